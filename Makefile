@@ -1,0 +1,74 @@
+SHELL := /bin/bash
+BUILD ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+
+HUB_F := rtl/jh_hub.f
+HUB_TOP := jh_top
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -j $(JOBS) -O2 -CFLAGS -O1
+SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+TESTS :=
+KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_issues.txt 2>/dev/null | awk 'NF {print $$1}')
+
+.PHONY: all lint test elab clean test-summary
+all: lint elab test
+
+include tools/tools.mk
+
+# SIMULATION TEST RULE
+# $(1) test name, $(2) top module, $(3) file list, $(4) run arguments, $(5) generator command or empty
+define sim_test
+TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1):
+	@mkdir -p $(BUILD)/test/$(1)
+	@if [ -n "$(5)" ]; then $(5) $(BUILD)/test/$(1) > $(BUILD)/test/$(1)/gen.log 2>&1 || { echo "FAIL $(1) (generator)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; }; fi
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/test/$(1)/obj \
+		> $(BUILD)/test/$(1)/build.log 2>&1 || { echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; }
+	@cd $(BUILD)/test/$(1) && timeout 1500 ./obj/V$(2) $(SIM_RUN_FLAGS) +outdir=. $(4) > sim.log 2>&1; \
+		rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q '%Error\|%Fatal\|Assertion failed' sim.log; \
+		then echo "PASS $(1)"; echo pass > result; else echo "FAIL $(1) (rc $$$$rc, see $(BUILD)/test/$(1)/sim.log)"; echo fail > result; fi
+endef
+
+-include $(sort $(wildcard dv/unit/*/test.mk))
+-include $(sort $(wildcard dv/tb/test.mk))
+
+# TEST SUMMARY
+# A known issue that fails is reported but does not fail the run; every other failure does.
+test:
+	@rm -rf $(BUILD)/test/*/result
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS)) || true
+	@$(MAKE) --no-print-directory test-summary
+
+test-summary:
+	@pass=0; fail=0; known=0; bad=""; \
+	for t in $(TESTS); do \
+		r=$$(cat $(BUILD)/test/$$t/result 2>/dev/null || echo missing); \
+		if [ "$$r" = pass ]; then pass=$$((pass+1)); \
+		elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then known=$$((known+1)); echo "known issue: $$t"; \
+		else fail=$$((fail+1)); bad="$$bad $$t"; fi; \
+	done; \
+	echo "known issues failing: $$known"; \
+	[ -z "$$bad" ] || echo "failed:$$bad"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+# LINT
+lint:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall -Wno-fatal -f $(HUB_F) lint/verilator.vlt --top-module $(HUB_TOP) \
+		> $(BUILD)/lint/verilator.log 2>&1; rc=$$?; cat $(BUILD)/lint/verilator.log | grep -v '^-' | head -100; \
+		[ $$rc -eq 0 ] && ! grep -q '^%Warning\|^%Error' $(BUILD)/lint/verilator.log
+	$(SLANG) -f $(HUB_F) --top $(HUB_TOP) -Weverything $(SLANG_WAIVERS) > $(BUILD)/lint/slang.log 2>&1; rc=$$?; \
+		tail -40 $(BUILD)/lint/slang.log; [ $$rc -eq 0 ] && grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint/slang.log
+
+SLANG_WAIVERS := $(shell sed -e 's/\#.*//' lint/slang.waivers 2>/dev/null)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,660 @@
+Jinhua-MCDD interface specification
+===================================
+
+The hub build takes two complex 12-bit ADC samples per cycle at 333.33 MHz,
+splits them into 32 bins and demodulates up to 64 scheduled bursts at a time.
+It answers every plan entry with one record on the record stream and every
+detected burst with one packet on the soft-bit stream. This document gives
+what is seen at the ports and registers, and is the reference for the
+testbench and the model. Figures in it are the specification's.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk`` (333.33 MHz, 3.0 ns). ``rst_n`` is active low,
+asserted asynchronously and released synchronously inside the block. It
+clears all control state. After ``rst_n`` both plan banks are empty and the
+block arms nothing until a bank has been committed and a frame strobe has
+come.
+
+The host can hold the signal path in reset with the ``DATAPATH_RESET`` bit of
+``CTRL``. It covers the front, channelizer, select, start-of-burst search,
+hold buffers, acquisition, loops, demapper and the writer side of the
+soft-bit buffer. The register file, the plan banks, the timebase, the plan
+walk, the report unit and the reader side of the soft-bit buffer keep
+running. While it is asserted:
+
+* arming stops, and every entry armed or active when it was asserted is
+  reported with status aborted at its normal due cycle;
+* entries of the current frame that are not armed by the end of the frame
+  are reported as frame ended;
+* the packet on the soft-bit stream completes, and each burst still being
+  written leaves as a descriptor-only packet with the dropped flag;
+* the gain word holds its last value.
+
+Arming resumes at the first accepted frame strobe after ``DATAPATH_RESET``
+is cleared. No AXI4-Lite transfer is accepted while ``rst_n`` is asserted or
+during the two cycles of its synchronous release; the first transfer may be
+presented in the cycle after that and is accepted normally.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 333.33 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, active low.
+   * - ``adc_pair``
+     - in
+     - 48
+     - Two complex samples, ``{s1.im, s1.re, s0.im, s0.re}``, 12-bit two's
+       complement each. ``s0`` is the earlier sample.
+   * - ``frame_strobe``
+     - in
+     - 1
+     - One-cycle pulse announcing a frame, synchronous to ``clk``.
+   * - ``amp_gain``
+     - out
+     - 10
+     - Gain word to the external amplifier, 1/16 dB per step, 0 dB at 512.
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 18-bit address, 32-bit data, ``wstrb`` and ``prot``
+       accepted. Responses OKAY or SLVERR.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+   * - ``m_axis_llr_*``
+     - out
+     - 128
+     - Soft-bit stream: ``tdata``, ``tkeep`` (16), ``tlast``, ``tuser``
+       (descriptor beat), ``tvalid``, ``tready`` in.
+   * - ``m_axis_rec_*``
+     - out
+     - 128
+     - Record stream, one beat per record: ``tdata``, ``tlast`` (always 1
+       with ``tvalid``), ``tvalid``, ``tready`` in.
+
+Both streams follow AXI4-Stream: once ``tvalid`` is high it stays high and
+the beat stays unchanged until ``tready`` is high in the same cycle.
+
+Time
+----
+
+A tick is one ADC sample period (1.5 ns), so a cycle holds two ticks. The
+block counts ticks on a 48-bit free-running timebase that starts at zero
+when the reset is released and is never loaded. The ADC pair presented in a
+cycle whose timebase reads ``t`` carries ticks ``t`` (``s0``) and ``t + 1``
+(``s1``). Every comparison of two ticks uses the sign of their 48-bit
+modular difference.
+
+The host sees time as the timebase plus an offset. Writing ``TIME_LO`` and
+then ``TIME_HI`` sets the offset so that host time reads the written value
+in the cycle of the ``TIME_HI`` write. The offset changes nothing that is
+scheduled.
+
+Frames and apertures
+--------------------
+
+A ``frame_strobe`` in the cycle whose timebase reads ``s`` announces a frame
+that starts at tick ``F = s + FRAME_LEAD``. Plan ticks are relative to
+``F``. A strobe that comes less than ``FRAME_LEAD`` ticks after the previous
+accepted strobe is ignored and sets the sticky ``STROBE_EARLY`` status bit.
+The frame number counts accepted strobes from zero after reset, so the
+first frame is number 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``FRAME_LEAD``
+     - 16,384 ticks
+     - Strobe to frame start.
+   * - ``A``
+     - 1,024 ticks
+     - Arming lookahead before an aperture opens.
+   * - ``ARM_MIN_LEAD``
+     - 64 ticks
+     - Least time between examining an entry and its open tick.
+   * - ``G``
+     - register ``GUARD``, 0 to 16,383 ticks
+     - Guard on each side of the scheduled tick.
+   * - ``L``
+     - 4,096 cycles
+     - Aperture close to record due.
+   * - ``RELEASE_LATENCY``
+     - 2 cycles
+     - Record departure to context reuse.
+
+For rate code ``r`` the symbol rate is ``2^(r+1)`` Msym/s and
+``D = 8 / 2^r``. A symbol lasts ``125 D / 3`` ticks. For an entry with
+plan tick ``T`` and length ``N`` symbols (preamble included):
+
+* ``open = F + T - G``;
+* ``close = F + T + G + ceil(N x 125 D / 3)``;
+* the due tick is ``close + 2 L``, and the due cycle is the first cycle
+  whose timebase reads at least the due tick.
+
+The burst's arrival is the tick at which the centre of preamble symbol 0
+lies. The search accepts only arrivals within ``G`` of ``F + T``, so an
+accepted burst always ends before its aperture closes.
+
+Plan entries and banks
+----------------------
+
+There are two banks of 4,096 entries. One is active and the engine walks
+it, the other is the shadow, which the host writes through the plan window.
+An entry takes four 32-bit words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31:0
+     - ``tick``, plan tick ``T`` relative to the frame start
+   * - 1
+     - 31:0
+     - ``offset``, carrier offset from the bin centre, two's complement, in
+       units of ``f_bin / 2^32`` with ``f_bin`` = 41.667 MHz
+   * - 2
+     - 12:0
+     - ``length``, symbols including the 64-symbol preamble, 128 to 4,096
+   * - 2
+     - 17:16
+     - ``rate``, 0 to 3 for 2, 4, 8 and 16 Msym/s
+   * - 2
+     - 21:20
+     - ``modulation``, 0 QPSK, 1 8PSK, 2 16QAM, 3 reserved
+   * - 2
+     - 28:24
+     - ``bin``, 0 to 31
+   * - 3
+     - 31:0
+     - reserved, written as zero and read back as written
+
+Bin ``k`` is centred at ``k x 20.833`` MHz for ``k < 16`` and at
+``(k - 32) x 20.833`` MHz otherwise. The planned carrier frequency is the
+bin centre plus the offset.
+
+Commit and swap
+^^^^^^^^^^^^^^^
+
+The host writes the shadow bank and then writes ``PLAN_COMMIT`` with the
+entry count (0 to 4,096). The shadow is then pending. A pending bank is
+write protected: plan-window writes and a second commit answer SLVERR and
+change nothing. Reads of the plan window always return the shadow bank's
+words and answer OKAY.
+
+At the next accepted strobe the pending bank becomes the next active bank.
+The old active bank goes on being walked for the entries that open before
+the new frame start, and only then does the engine move to the new bank
+(the old bank is draining). The old bank stays write protected while it
+drains, and becomes the shadow after. Entries of the old bank not armed
+when it stops draining are reported as frame ended. If no bank is pending
+at a strobe, the active bank is walked again for the new frame. After
+``rst_n`` neither bank is valid, and a strobe with nothing committed arms
+nothing.
+
+A commit accepted in the same cycle as an accepted strobe, or later, is
+swapped at the following strobe. A commit accepted in any earlier cycle is
+swapped at this strobe.
+
+The walk
+^^^^^^^^
+
+The engine examines one entry per cycle in plan order. Entry ``e`` is
+examined in cycle ``w(e)``, the later of ``w(e-1) + 1`` and the first cycle
+whose timebase reads at least ``open(e) - A``. The walk of a bank begins in
+the cycle after the strobe for a bank that was idle, or in the cycle after
+the old bank stops draining. The old bank stops draining at the first entry
+whose open tick is at or past the new frame start, or at its last entry.
+
+An examined entry is rejected in this order of precedence:
+
+* invalid: rate or modulation reserved (8PSK and 16QAM are reserved in
+  this release), length outside 128 to 4,096, bin over 31, or
+  ``T - G`` before the frame start;
+* late: fewer than ``ARM_MIN_LEAD`` ticks remain from the timebase in
+  ``w(e)`` to ``open(e)``;
+* no free context: all 64 contexts are held.
+
+Otherwise it takes the lowest-numbered free context. A rejected entry has
+an empty aperture at the later of ``open(e)`` and ``t(w(e)) + A``, and its
+due tick is that tick plus ``2 L``. Frame-ended entries are due at
+``F' + 2 L``, where ``F'`` is the start of the frame that ended the walk.
+While ``DATAPATH_RESET`` is set the walk examines nothing, so every
+remaining entry of the frame becomes frame ended.
+
+A context is held from the cycle it is taken until its record departs. It
+is free for an entry examined ``RELEASE_LATENCY`` cycles after that
+departure or later.
+
+Records
+-------
+
+Every plan entry yields exactly one record, in order of due cycle. Records
+due in the same cycle leave in order of frame number and then plan index.
+A record departs in its due cycle or one cycle after the record before it,
+whichever is later, so its departure cycle depends on the plan alone and
+never on detection, backpressure or load. With the record stream always
+ready, a record appears on ``m_axis_rec`` with ``tvalid`` high in exactly
+its departure cycle. Records pass through a 512-entry FIFO; if it is full
+at a departure the record is lost, the sticky ``REC_OVERFLOW`` bit is set
+and ``REC_LOST`` counts it.
+
+.. list-table:: Record beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 127
+     - reserved, zero
+   * - 126:111
+     - ``frame``, frame number of the entry
+   * - 110:99
+     - ``index``, plan index
+   * - 98:93
+     - ``ctx``, context, zero for a rejected entry
+   * - 92:89
+     - ``status``
+   * - 88
+     - ``dropped``, soft bits dropped
+   * - 87:64
+     - ``arrival``, signed, 1/256 symbol, relative to ``F + T``
+   * - 63:32
+     - ``freq_error``, signed, ``f_tick / 2^32`` with ``f_tick`` =
+       666.67 MHz, measured minus planned carrier
+   * - 31:16
+     - ``power``, signed, 1/16 dB
+   * - 15:0
+     - ``esn0``, signed, 1/16 dB
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - Code
+     - Status
+     - Measurements
+   * - 0
+     - detected
+     - all fields valid, packet on the soft-bit stream
+   * - 1
+     - missed
+     - zero
+   * - 2
+     - invalid
+     - zero
+   * - 3
+     - late
+     - zero
+   * - 4
+     - no free context
+     - zero
+   * - 5
+     - frame ended
+     - zero
+   * - 6
+     - aborted
+     - zero
+
+``power`` is the burst's mean power at the amplifier input in dB relative to
+a complex tone of amplitude 2,048 ADC steps through a 0 dB amplifier.
+``esn0`` is measured over the data symbols.
+
+Soft-bit packets
+----------------
+
+Each detected burst leaves as one packet: a descriptor beat with ``tuser``
+high, then its LLR beats. Packets leave in order of burst completion. An
+LLR beat holds 16 LLRs, LLR ``i`` in bits ``8i+7:8i`` sign-extended from 6
+bits. Each LLR is the max-log log-likelihood ratio ``ln P(b=0)/P(b=1)``
+in steps of 0.5, saturated at plus and minus 31. ``tkeep`` is all ones
+except on the last beat, where it marks the bytes that hold LLRs, from byte
+0 up. ``tlast`` is high on the last beat of the packet, which is the
+descriptor itself for a packet without LLRs.
+
+.. list-table:: Descriptor beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 127:104
+     - reserved, zero
+   * - 103:88
+     - ``frame``
+   * - 87:76
+     - ``index``
+   * - 75:70
+     - ``ctx``
+   * - 69:65
+     - ``bin``
+   * - 64:63
+     - ``rate``
+   * - 62:61
+     - ``modulation``
+   * - 60:48
+     - ``length``
+   * - 47:33
+     - ``llr_count``, number of LLRs that follow
+   * - 32
+     - ``dropped``
+   * - 31:0
+     - ``tick``, plan tick ``T``
+
+A burst carries ``(length - 64) x bits per symbol`` LLRs in symbol order,
+the bits of a symbol in mapping order. QPSK is Gray mapped with bit 0 on
+the in-phase sign and bit 1 on the quadrature sign, a zero bit giving a
+positive component.
+
+Soft-bit space is reserved at arming for ``length x bits per symbol``
+LLRs, rounded up to 64-word pages of the 65,536-word buffer. A burst whose
+reservation fails is still demodulated and measured, but its soft bits are
+dropped whole: its packet is the descriptor alone with ``dropped`` set and
+``llr_count`` zero, and its record carries the dropped flag. A missed burst
+returns its reservation and produces no packet. With a sink that is always
+ready no burst is dropped while the reservations in flight fit.
+
+Signal levels and measurements
+------------------------------
+
+The external amplifier applies gain word ``g`` as ``(g - 512) / 16`` dB
+after ``AMP_LATENCY`` cycles. The front applies the inverse of every gain
+change at the same sample, so the level after the front equals the
+amplifier input times ``10^((GAIN_REF - 512) / 320)`` in ADC steps,
+whatever the gain word. Every later stage has unity passband gain.
+
+The preamble is 64 BPSK symbols on the QPSK diagonal: symbol ``k`` is
+``(1 + j) / sqrt(2)`` times ``+1`` when bit ``k`` of ``PREAMBLE`` is zero
+and ``-1`` when it is one. The default is ``0xF63035966FCBD51F``. Transmit
+and receive pulses are root raised cosine with roll-off 0.2.
+
+The frequency error is the acquisition estimate plus the carrier loop's
+integrator at the end of the burst. The arrival is the acquisition estimate
+of the tick of preamble symbol 0.
+
+Capacity
+--------
+
+A context is held for ``A + 2 G + N`` symbol periods ``+ L``. 64 contexts
+serve 32 carriers of back-to-back bursts when every burst lasts at least
+``A + 2 G + 2 L`` ticks, which at 16 Msym/s is ``221 + 2 G / 41.67``
+symbols. 64 carriers need a gap of that length between bursts. Soft-bit
+reservations fit 64 bursts of 4,096 16QAM symbols.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Plan-window write and commit in the same cycle
+     - Not possible on AXI4-Lite, which handles one write at a time.
+       Writes are served in the order their address and data complete.
+   * - Commit and strobe in one cycle
+     - The commit is swapped at the following strobe.
+   * - AXI read and write to one register in one cycle
+     - The read returns the value before the write.
+   * - Records due in one cycle
+     - Leave on consecutive cycles in order of frame and plan index.
+   * - Reservation and release of soft-bit space in one cycle
+     - The release is counted first, so the reservation sees the freed
+       pages.
+   * - Context release and examination in one cycle
+     - The context is free only ``RELEASE_LATENCY`` cycles after the
+       departure.
+
+Registers
+---------
+
+All registers are 32 bits wide at word-aligned byte addresses. Reserved
+bits read as zero and ignore writes. An access to an address that is
+neither a register nor the plan window answers SLVERR; a write there
+changes nothing and a read returns zero. ``wstrb`` is honoured on RW
+registers; a write with a partial ``wstrb`` to ``TIME_HI`` or
+``PLAN_COMMIT`` acts on the bytes given, zero elsewhere.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 14 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4A480001
+     - block identifier and version
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``DATAPATH_RESET``, 1 ``AGC_ENABLE``
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 bank 0 valid, 1 bank 1 valid, 2 active bank, 3 commit pending,
+       4 draining, 5 ``STROBE_EARLY`` (sticky), 6 ``REC_OVERFLOW`` (sticky)
+   * - 0x0010
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - 0 record overflow, 1 early strobe, 2 burst dropped, 3 frame
+       started; each set on the event, cleared by writing one
+   * - 0x0014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits; ``irq`` is high while any enabled bit is set
+   * - 0x0018
+     - ``FRAME``
+     - RO
+     - 0
+     - 15:0 number of the current frame
+   * - 0x0020
+     - ``TIME_LO``
+     - RW
+     - 0
+     - host time 31:0; a read latches bits 47:32 for ``TIME_HI``
+   * - 0x0024
+     - ``TIME_HI``
+     - RW
+     - 0
+     - 15:0 host time 47:32; a write sets host time to the value written
+       here and to ``TIME_LO``
+   * - 0x0028
+     - ``STROBE_TIME_LO``
+     - RO
+     - 0
+     - host time of the last accepted strobe, 31:0
+   * - 0x002C
+     - ``STROBE_TIME_HI``
+     - RO
+     - 0
+     - 15:0, bits 47:32 of the same
+   * - 0x0030
+     - ``GUARD``
+     - RW
+     - 64
+     - 13:0 ``G`` in ticks
+   * - 0x0034
+     - ``PLAN_COMMIT``
+     - WO
+     - 
+     - 12:0 entry count; SLVERR while the shadow is protected or for a
+       count over 4,096
+   * - 0x0040
+     - ``GAIN_MANUAL``
+     - RW
+     - 512
+     - 9:0 gain word while the AGC is disabled
+   * - 0x0044
+     - ``GAIN_LIMITS``
+     - RW
+     - 0x03FF0000
+     - 9:0 minimum, 25:16 maximum gain word
+   * - 0x0048
+     - ``GAIN_REF``
+     - RW
+     - 512
+     - 9:0 gain word at which the front's compensation is unity
+   * - 0x004C
+     - ``AMP_LATENCY``
+     - RW
+     - 4
+     - 5:0 cycles from gain word to amplifier
+   * - 0x0050
+     - ``FRONT_FILTER``
+     - RW
+     - 0x0000060C
+     - 3:0 DC leak shift, 12:8 power window as log2 cycles
+   * - 0x0054
+     - ``ATTACK``
+     - RW
+     - 0x00040060
+     - 15:0 window power threshold in 1/16 dB below full scale, 23:16 clip
+       count threshold
+   * - 0x0058
+     - ``AGC_STEPS``
+     - RW
+     - 0x00000160
+     - 7:0 attack step, 11:8 decay step, in gain codes
+   * - 0x005C
+     - ``AGC_TIMES``
+     - RW
+     - 0x10000400
+     - 15:0 decay interval, 31:16 hold after attack, in cycles
+   * - 0x0060
+     - ``AGC_TARGET``
+     - RW
+     - 320
+     - 15:0 power above which decay stops, 1/16 dB below full scale
+   * - 0x0064
+     - ``FRONT_GAIN``
+     - RO
+     - 
+     - 9:0 gain word now
+   * - 0x0068
+     - ``FRONT_POWER``
+     - RO
+     - 
+     - 15:0 last window power, 1/16 dB below full scale
+   * - 0x006C
+     - ``FRONT_EVENTS``
+     - RO
+     - 0
+     - 15:0 clips, 31:16 attacks, both saturating
+   * - 0x0080
+     - ``PREAMBLE_LO``
+     - RW
+     - 0x6FCBD51F
+     - preamble bits 31:0
+   * - 0x0084
+     - ``PREAMBLE_HI``
+     - RW
+     - 0xF6303596
+     - preamble bits 63:32
+   * - 0x0088
+     - ``SOB_THRESHOLD``
+     - RW
+     - 0x20001800
+     - 15:0 lower, 31:16 upper threshold, normalized metric in 1.15
+   * - 0x008C
+     - ``SOB_SEARCH``
+     - RW
+     - 8
+     - 7:0 max-search length in half-symbol steps
+   * - 0x00A0
+     - ``LOOP_STAGE0``
+     - RW
+     - 0x0B050904
+     - 4:0 carrier proportional shift, 12:8 carrier integral shift,
+       20:16 timing proportional shift, 28:24 timing integral shift
+   * - 0x00A4
+     - ``LOOP_STAGE1``
+     - RW
+     - 0x0C060B05
+     - same fields, second stage
+   * - 0x00A8
+     - ``LOOP_STAGE2``
+     - RW
+     - 0x0D070D06
+     - same fields, third stage
+   * - 0x00AC
+     - ``LOOP_STAGE_SYMBOLS``
+     - RW
+     - 0x00800020
+     - 11:0 first symbol of stage 1, 27:16 first symbol of stage 2
+   * - 0x00B0
+     - ``LOOP_MISC``
+     - RW
+     - 0x00060106
+     - 4:0 quadricorrelator shift, 8 quadricorrelator enable, 20:16
+       digital gain loop shift
+   * - 0x00C0
+     - ``REC_SENT``
+     - RO
+     - 0
+     - records sent, wrapping
+   * - 0x00C4
+     - ``REC_LOST``
+     - RO
+     - 0
+     - 15:0 records lost to overflow, saturating
+   * - 0x00C8
+     - ``OUT_PACKETS``
+     - RO
+     - 0
+     - packets sent, wrapping
+   * - 0x00CC
+     - ``OUT_DROPPED``
+     - RO
+     - 0
+     - bursts whose soft bits were dropped, wrapping
+   * - 0x00D0
+     - ``OUT_FREE_PAGES``
+     - RO
+     - 1024
+     - 15:0 free soft-bit pages
+   * - 0x00E0
+     - ``CTX_BUSY_LO``
+     - RO
+     - 0
+     - contexts 31 to 0 held
+   * - 0x00E4
+     - ``CTX_BUSY_HI``
+     - RO
+     - 0
+     - contexts 63 to 32 held
+   * - 0x10000
+     - plan window
+     - RW
+     - 
+     - entry ``e`` word ``w`` at ``0x10000 + 16 e + 4 w``, shadow bank
+
+A plan-window write to the protected shadow answers SLVERR and changes
+nothing. RO registers ignore writes and answer OKAY.

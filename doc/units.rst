@@ -1,0 +1,164 @@
+Unit interfaces
+===============
+
+The units meet through the signals that ``rtl/jh_top.sv`` wires and the
+types in ``rtl/jh_pkg.sv``. This note gives the rules those types do not
+carry: when a signal may be asserted, what a number means and which fixed
+latencies a unit may count on. Names follow ``source_destination_meaning``,
+and ``all`` marks a broadcast.
+
+Contexts
+--------
+
+A context number is ``{lane, pipe, slot}`` (2, 1 and 3 bits), so pipe
+``p = ctx[5:3]`` and slot ``ctx[2:0]``. Lane ``ctx[5:4]`` holds pipes
+``2 x lane`` and ``2 x lane + 1``. Per-pipe arrays are indexed by ``p``.
+
+``plan_all_arm_valid`` with ``plan_all_arm`` arms one context, at most one
+per cycle. Every unit keeps its own copy of what it needs from the arm
+command. ``plan_all_release_valid`` with ``plan_all_release_ctx`` frees a
+context after its record has left. A context is never armed again before
+its release, and its aperture opens at least ``ARM_MIN_LEAD - 2`` ticks
+after the arm cycle. Units must have finished a context by its due cycle,
+which ``L`` guarantees when every latency below is met.
+
+Timebase
+--------
+
+``plan_all_tick`` is the free timebase, the tick of ``s0`` of the ADC pair
+at the top's port in the same cycle. It advances by two every cycle.
+
+Front to channelizer
+--------------------
+
+``front_chan_pair`` carries two samples and the tick of ``s0`` when it
+entered the block. ``front_chan_valid`` is high every cycle once the
+pipeline has filled. The samples are the ADC samples times
+``10^((GAIN_REF - g) / 320)``, where ``g`` is the gain word in force at the
+amplifier for that sample. This places the ADC's 12 bits in the low part of
+the 18-bit word, with 6 bits of headroom for the compensation.
+
+Channelizer to select
+---------------------
+
+Every 8 cycles the channelizer delivers one bin frame of 32 bins, four bins
+per cycle in order 0 to 3, 4 to 7 and so on, with ``chan_select_valid``
+high. Each sample carries its bin and the frame number, which is
+``tick[47:4]`` of the newest input sample that entered the frame's
+filtering. Bins have unity passband gain and the usual FFT ordering. The
+odd-stack phase correction is applied, so a tone at a fixed frequency keeps
+a continuous phase from frame to frame in its bin.
+
+Select outputs
+--------------
+
+``select_all_valid[p]`` and ``select_all_sample[p]`` carry at most one
+sample per cycle for pipe ``p``. A context produces two samples per symbol,
+numbered from 0 at its aperture open. Sample ``n`` is the matched-filter
+output (root raised cosine, roll-off 0.2, unity DC gain) taken at tick
+``open + n x 125 D / 6`` of the input, so a burst whose preamble symbol 0
+is centred on that tick has ``n`` as an on-time sample. The NCO removes the
+planned offset before filtering. The feed runs until the first sample at or
+after ``close``, which is flagged ``last``. The output of sample ``n``
+leaves select within 2,600 cycles of the tick it stands for, at every rate.
+
+``exponent`` is the context's block-floating shift from the power tracker,
+0 to 8. The start-of-burst search stores ``x >>> (8 - exponent)``
+saturated to 8 bits and expands it back by ``<< (8 - exponent)``. The
+tracker picks the exponent that puts the tracked RMS near 32 in that
+8-bit mantissa.
+
+``select_front_active`` is high while any context is between its open and
+close ticks.
+
+Start-of-burst search
+---------------------
+
+The search runs on the contexts of its pipe from their first sample. A
+half-symbol step is evaluated at every sample. The candidate arrival of a
+step is the sample index of the on-time sample of preamble symbol 0. Steps
+with arrivals from ``G`` before ``T`` to ``G`` after it are eligible, and
+one further step on each side is evaluated so that a peak outside the range
+is seen as such. A metric above the lower threshold opens a max search over
+``search_steps`` steps; at its end the best step is accepted if it is
+eligible and above the upper threshold, otherwise the search continues.
+When no eligible step remains, the context is missed.
+
+``sob_all_outcome_valid[p]`` with ``sob_all_outcome[p]`` reports each armed
+context exactly once: detected with its ``start_index``, or missed. It
+comes before the context's close tick plus 2,600 cycles. For a detection,
+``sob_acq_valid[p]`` with ``sob_acq_sums[p]`` offers the acquisition sums
+and stays until ``acq_sob_ready[p]``. The sums are in select output units:
+``seg_on[k]`` is the sum over preamble symbols ``8k`` to ``8k+7`` of the
+on-time samples times the conjugate preamble symbol, and ``seg_mid[k]`` the
+sum over the same symbols of the mid-symbol samples between symbols ``j``
+and ``j+1`` times the conjugate of ``(c(j) - c(j+1)) / 2``, where ``c`` is
+the preamble symbol, without derotation. ``freq_cell`` is the winning cell
+in units of ``Rs / 128``. ``energy`` is the sum of ``|x|^2`` over the 128
+window samples.
+
+Hold buffer
+-----------
+
+The hold buffer keeps the last ``HOLD_DEPTH`` select samples of each
+context. When a context is detected, it presents to the loops the samples
+from ``start_index + 128 - HOLD_HISTORY`` on. ``hold_loops_ready[p][s]``
+is high while slot ``s`` has a sample to give.
+``loops_hold_pop_valid[p]`` with ``loops_hold_pop_slot[p]`` takes the next
+sample, which appears on ``hold_loops_sample[p]`` with
+``hold_loops_valid[p]`` exactly ``HOLD_READ_LATENCY`` cycles later. The
+loops never pop one slot twice within ``LOOP_ISSUE_CYCLES`` cycles, and the
+ready bit reflects a pop within that time. A missed context and a released
+context are emptied.
+
+Acquisition
+-----------
+
+``acq_sob_ready`` accepts at most one set of sums every two cycles over
+all pipes, round robin. ``acq_all_valid`` with ``acq_all_result`` gives one
+result per accepted set, within 64 cycles:
+
+* ``start_index`` and ``tau``: preamble symbol 0 is centred at sample
+  ``start_index + tau / 128``;
+* ``phase`` of preamble symbol 0 and ``freq`` in cycles per sample times
+  ``2^32`` at two samples per symbol, both of the residual after select;
+* ``amplitude``, the RMS symbol amplitude in select units, and ``gain``,
+  ``SYM_ONE / amplitude``;
+* ``noise``, the noise variance over unit symbol power;
+* ``arrival`` in 1/256 symbol relative to ``T``, and ``power`` in 1/16 dB
+  as the record gives them.
+
+Loops
+-----
+
+The loops load a context from ``acq_all_result`` and then pop its hold
+samples. Symbols leave on ``loops_demap_symbol[p]`` scaled so that unit
+symbol power is ``SYM_ONE``, flagged ``first`` and ``last``, one burst's
+``length - 64`` data symbols in order. ``loops_report_end[p]`` gives the
+frequency error in ``f_tick / 2^32`` in the cycle of the last symbol or
+later, before the due cycle.
+
+Demapper
+--------
+
+One demapper per lane takes both pipes' symbols and emits one LLR group
+per symbol on ``demap_out_llr[lane]``, in symbol order per context, with
+``first`` and ``last`` from the symbol. The LLR scale comes from the
+context's ``noise``. ``demap_report_end[lane]`` gives Es/N0 in 1/16 dB
+after the last symbol.
+
+Soft-bit buffer
+---------------
+
+For every arm command the buffer answers on ``out_report_reserve`` exactly
+``OUT_RESERVE_LATENCY`` cycles later with the dropped flag. It never
+stalls the demappers.
+
+Plan to report
+--------------
+
+``plan_report_sched`` announces every plan entry once, in the order the
+walk decides it, with its context (if any), its reject status (or
+detected for an armed entry) and its due tick. The report orders records
+by due cycle, then frame, then index, and returns each context on
+``report_plan_release_*`` in the cycle its record departs.

@@ -1,0 +1,415 @@
+// Widths, records and commands shared by every unit of the block.
+package jh_pkg;
+
+  // CLOCK AND TIME
+  localparam int TICK_W = 48;  // free-running tick timebase
+  localparam int PLAN_TICK_W = 32;  // plan tick, relative to the frame start
+  localparam int TICKS_PER_CYCLE = 2;
+  localparam int FRAME_LEAD = 16384;  // ticks from frame strobe to frame start
+  localparam int ARM_LEAD = 1024;  // lookahead A in ticks
+  localparam int ARM_MIN_LEAD = 64;  // ticks an entry needs between examination and open
+  localparam int REPORT_LATENCY = 4096;  // L in cycles, aperture close to record due
+  localparam int RELEASE_LATENCY = 2;  // cycles from record departure to context reuse
+  localparam int GUARD_W = 14;  // guard G in ticks
+  localparam int FRAME_NUM_W = 16;
+
+  // CONTEXTS
+  localparam int NUM_CTX = 64;
+  localparam int CTX_W = 6;
+  localparam int NUM_LANES = 4;
+  localparam int NUM_PIPES = 8;  // two per lane
+  localparam int PIPE_W = 3;
+  localparam int SLOTS_PER_PIPE = 8;
+  localparam int SLOT_W = 3;
+
+  // ADC, FRONT AND AMPLIFIER
+  localparam int ADC_W = 12;
+  localparam int FRONT_W = 18;
+  localparam int GAIN_W = 10;  // amplifier gain word, 1/16 dB per step
+
+  // CHANNELIZER
+  localparam int NUM_BINS = 32;
+  localparam int BIN_IDX_W = 5;
+  localparam int BINS_PER_CYCLE = 4;
+  localparam int BIN_FRAME_CYCLES = 8;
+  localparam int BIN_FRAME_TICKS = 16;
+  localparam int BIN_W = 18;
+  localparam int BIN_FRAME_W = TICK_W - 4;  // tick[47:4] of the newest input sample
+
+  // PLAN
+  localparam int PLAN_ENTRIES = 4096;
+  localparam int PLAN_IDX_W = 12;
+  localparam int PLAN_COUNT_W = 13;
+  localparam int LEN_W = 13;
+  localparam int LEN_MIN = 128;
+  localparam int LEN_MAX = 4096;
+  localparam int RATE_W = 2;
+  localparam int MOD_W = 2;
+  localparam int OFFSET_W = 32;  // bin-rate NCO units, f_bin / 2^32
+
+  // SELECT AND SOB
+  localparam int SEL_W = 16;  // select output, full precision
+  localparam int SEL_EXP_W = 4;
+  localparam int SAMPLE_IDX_W = 16;  // samples since aperture open, two per symbol
+  localparam int PREAMBLE_LEN = 64;
+  localparam int SOB_MANT_W = 8;
+  localparam int ACQ_SUM_W = 24;  // sums in select output units
+  localparam int ENERGY_W = 40;
+  localparam int CELL_W = 6;  // coarse frequency cell, -24 to 23, Rs/128 each
+  localparam logic [PREAMBLE_LEN-1:0] PREAMBLE_DEFAULT = 64'hF630_3596_6FCB_D51F;
+
+  // HOLD BUFFER
+  localparam int HOLD_DEPTH = 128;  // samples per context
+  localparam int HOLD_HISTORY = 8;  // samples handed to the loops before the first data symbol
+  localparam int HOLD_READ_LATENCY = 2;  // pop to data, cycles
+  localparam int LOOP_ISSUE_CYCLES = 10;  // minimum spacing of one context's samples
+
+  // ACQ, LOOPS, DEMAP
+  localparam int PHASE_W = 16;  // 2 pi = 2^16
+  localparam int FREQ_W = 32;  // cycles per sample at two samples per symbol, times 2^32
+  localparam int TAU_W = 9;  // 1/256 symbol
+  localparam int ARRIVAL_W = 24;  // 1/256 symbol, relative to T
+  localparam int AMP_W = 16;
+  localparam int DB_W = 16;  // 1/16 dB
+  localparam int UF_MANT_W = 12;
+  localparam int UF_EXP_W = 6;
+  localparam int SYM_W = 12;
+  localparam int SYM_ONE = 512;  // unit RMS symbol after digital gain
+  localparam int GAIN_UNITY = 512;  // gain word of a 0 dB amplifier
+  localparam int LLR_W = 6;
+  localparam int LLR_MAX = 31;  // LLR saturates at plus and minus this, 0.5 nat per step
+  localparam int MAX_BITS_PER_SYM = 4;
+
+  // SOFT-BIT BUFFER AND STREAMS
+  localparam int AXIS_W = 128;
+  localparam int AXIS_KEEP_W = 16;
+  localparam int LLR_PER_BEAT = 16;
+  localparam int OUT_WORDS = 65536;
+  localparam int OUT_PAGE_WORDS = 64;
+  localparam int OUT_PAGES = OUT_WORDS / OUT_PAGE_WORDS;
+  localparam int LLR_COUNT_W = 15;  // up to 4096 x 4
+  localparam int RECORD_FIFO_DEPTH = 512;
+  localparam int OUT_RESERVE_LATENCY = 2;  // arm to reservation result, cycles
+
+  // HOST
+  localparam int AXIL_ADDR_W = 18;
+  localparam int AXIL_DATA_W = 32;
+  localparam int PLAN_WIN_ADDR_W = 14;  // entry index and word
+  localparam int PLAN_WIN_LATENCY = 2;
+
+  // ENCODINGS
+  typedef enum logic [RATE_W-1:0] {
+    RATE_2M  = 2'd0,
+    RATE_4M  = 2'd1,
+    RATE_8M  = 2'd2,
+    RATE_16M = 2'd3
+  } jh_rate_e;
+
+  typedef enum logic [MOD_W-1:0] {
+    MOD_QPSK  = 2'd0,
+    MOD_8PSK  = 2'd1,
+    MOD_16QAM = 2'd2,
+    MOD_RSVD  = 2'd3
+  } jh_mod_e;
+
+  typedef enum logic [3:0] {
+    STATUS_DETECTED    = 4'd0,
+    STATUS_MISSED      = 4'd1,
+    STATUS_INVALID     = 4'd2,
+    STATUS_LATE        = 4'd3,
+    STATUS_NO_CONTEXT  = 4'd4,
+    STATUS_FRAME_ENDED = 4'd5,
+    STATUS_ABORTED     = 4'd6
+  } jh_status_e;
+
+  // SAMPLES
+  typedef struct packed {
+    logic signed [ADC_W-1:0] im;
+    logic signed [ADC_W-1:0] re;
+  } jh_adc_cplx_t;
+
+  typedef struct packed {
+    jh_adc_cplx_t s1;  // later sample
+    jh_adc_cplx_t s0;  // earlier sample
+  } jh_adc_pair_t;
+
+  typedef struct packed {
+    logic signed [FRONT_W-1:0] im;
+    logic signed [FRONT_W-1:0] re;
+  } jh_front_cplx_t;
+
+  typedef struct packed {
+    logic [TICK_W-1:0] tick;  // tick of s0
+    jh_front_cplx_t s1;
+    jh_front_cplx_t s0;
+  } jh_front_pair_t;
+
+  typedef struct packed {
+    logic signed [BIN_W-1:0] im;
+    logic signed [BIN_W-1:0] re;
+  } jh_bin_cplx_t;
+
+  typedef struct packed {
+    logic [BIN_FRAME_W-1:0] frame;
+    logic [BIN_IDX_W-1:0] bin;
+    jh_bin_cplx_t data;
+  } jh_bin_sample_t;
+
+  typedef struct packed {
+    logic signed [SEL_W-1:0] im;
+    logic signed [SEL_W-1:0] re;
+  } jh_sel_cplx_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [SAMPLE_IDX_W-1:0] index;
+    logic last;  // final sample of the context feed
+    logic [SEL_EXP_W-1:0] exponent;
+    jh_sel_cplx_t data;
+  } jh_sel_sample_t;
+
+  typedef struct packed {
+    logic signed [ACQ_SUM_W-1:0] im;
+    logic signed [ACQ_SUM_W-1:0] re;
+  } jh_sum_cplx_t;
+
+  typedef struct packed {
+    logic signed [SYM_W-1:0] im;
+    logic signed [SYM_W-1:0] re;
+  } jh_sym_cplx_t;
+
+  typedef struct packed {
+    logic signed [UF_EXP_W-1:0] exponent;
+    logic [UF_MANT_W-1:0] mant;  // 1.11, value = mant x 2^(exponent - 11)
+  } jh_ufloat_t;
+
+  // PLAN ENTRY AND CONTEXT COMMANDS
+  typedef struct packed {
+    logic [PLAN_TICK_W-1:0] tick;
+    logic signed [OFFSET_W-1:0] offset;
+    logic [BIN_IDX_W-1:0] bin;
+    jh_rate_e rate;
+    jh_mod_e modulation;
+    logic [LEN_W-1:0] length;  // symbols, preamble included
+  } jh_entry_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [FRAME_NUM_W-1:0] frame;
+    logic [PLAN_IDX_W-1:0] index;
+    jh_entry_t entry;
+    logic [TICK_W-1:0] sched_tick;  // T on the free timebase
+    logic [TICK_W-1:0] open_tick;
+    logic [TICK_W-1:0] close_tick;
+    logic [GUARD_W-1:0] guard;
+  } jh_arm_t;
+
+  // SOB OUTCOME AND ACQUISITION SUMS
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic detected;  // zero for a miss
+    logic [SAMPLE_IDX_W-1:0] start_index;  // on-time sample of preamble symbol 0
+  } jh_outcome_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [SAMPLE_IDX_W-1:0] start_index;
+    logic signed [CELL_W-1:0] freq_cell;
+    jh_sum_cplx_t [7:0] seg_on;
+    jh_sum_cplx_t [7:0] seg_mid;
+    logic [ENERGY_W-1:0] energy;  // window energy, select units squared
+    logic [DB_W-1:0] metric;  // winning normalized metric, 1.15
+  } jh_sob_acq_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [SAMPLE_IDX_W-1:0] start_index;
+    logic signed [TAU_W-1:0] tau;  // preamble symbol 0 at start_index + tau / 128 samples
+    logic [PHASE_W-1:0] phase;
+    logic signed [FREQ_W-1:0] freq;
+    logic [AMP_W-1:0] amplitude;  // select units
+    jh_ufloat_t gain;  // SYM_ONE / amplitude
+    jh_ufloat_t noise;  // noise variance over unit symbol power
+    logic signed [ARRIVAL_W-1:0] arrival;
+    logic signed [DB_W-1:0] power;
+  } jh_acq_result_t;
+
+  // SYMBOLS, LLRS AND END-OF-BURST MEASUREMENTS
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic first;
+    logic last;
+    jh_sym_cplx_t data;
+  } jh_symbol_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic first;
+    logic last;
+    logic [2:0] count;  // valid LLRs, from llr[0]
+    logic [MAX_BITS_PER_SYM-1:0][LLR_W-1:0] llr;
+  } jh_llr_group_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic signed [FREQ_W-1:0] freq_error;  // f_tick / 2^32
+  } jh_loop_end_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic signed [DB_W-1:0] esn0;
+  } jh_demap_end_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic dropped;
+  } jh_reserve_t;
+
+  // RECORD AND DESCRIPTOR BEATS
+  typedef struct packed {
+    logic [0:0] reserved;
+    logic [FRAME_NUM_W-1:0] frame;
+    logic [PLAN_IDX_W-1:0] index;
+    logic [CTX_W-1:0] ctx;
+    jh_status_e status;
+    logic dropped;
+    logic signed [ARRIVAL_W-1:0] arrival;
+    logic signed [FREQ_W-1:0] freq_error;
+    logic signed [DB_W-1:0] power;
+    logic signed [DB_W-1:0] esn0;
+  } jh_record_t;
+
+  typedef struct packed {
+    logic [23:0] reserved;
+    logic [FRAME_NUM_W-1:0] frame;
+    logic [PLAN_IDX_W-1:0] index;
+    logic [CTX_W-1:0] ctx;
+    logic [BIN_IDX_W-1:0] bin;
+    jh_rate_e rate;
+    jh_mod_e modulation;
+    logic [LEN_W-1:0] length;
+    logic [LLR_COUNT_W-1:0] llr_count;
+    logic dropped;
+    logic [PLAN_TICK_W-1:0] tick;
+  } jh_descriptor_t;
+
+  // CONFIGURATION
+  typedef struct packed {
+    logic agc_enable;
+    logic [GAIN_W-1:0] gain_manual;
+    logic [GAIN_W-1:0] gain_min;
+    logic [GAIN_W-1:0] gain_max;
+    logic [GAIN_W-1:0] gain_ref;  // gain word at which compensation is unity
+    logic [5:0] amp_latency;  // cycles from gain word to amplifier
+    logic [3:0] dc_shift;  // leak of the DC integrator, 2^-shift per sample
+    logic [4:0] window_log2;  // power window, 2^n cycles
+    logic [15:0] attack_power;  // window power threshold, dBFS x 16 below full scale
+    logic [7:0] attack_clips;
+    logic [7:0] attack_step;  // gain codes per attack
+    logic [3:0] decay_step;  // gain codes per decay interval
+    logic [15:0] decay_interval;  // cycles
+    logic [15:0] hold_cycles;  // no decay for this long after an attack
+    logic [15:0] target_power;  // decay stops above this, same units as attack_power
+  } jh_cfg_front_t;
+
+  typedef struct packed {
+    logic [PREAMBLE_LEN-1:0] preamble;
+    logic [15:0] threshold_low;  // normalized metric, 1.15
+    logic [15:0] threshold_high;
+    logic [7:0] search_steps;  // max-search length, half-symbol steps
+  } jh_cfg_sob_t;
+
+  typedef struct packed {
+    logic [2:0][4:0] carrier_kp_shift;  // stage 0 to 2
+    logic [2:0][4:0] carrier_ki_shift;
+    logic [2:0][4:0] timing_kp_shift;
+    logic [2:0][4:0] timing_ki_shift;
+    logic [1:0][11:0] stage_symbols;  // symbol count at which stage 1 and 2 begin
+    logic [4:0] quad_shift;  // quadricorrelator gain in stage 0
+    logic quad_enable;
+    logic [4:0] gain_shift;  // digital gain loop
+  } jh_cfg_loops_t;
+
+  typedef struct packed {
+    logic [GUARD_W-1:0] guard;
+    logic [TICK_W-1:0] time_offset;  // host time minus free timebase
+  } jh_cfg_plan_t;
+
+  typedef struct packed {
+    jh_cfg_front_t front;
+    jh_cfg_sob_t sob;
+    jh_cfg_loops_t loops;
+    jh_cfg_plan_t plan;
+    logic datapath_reset;
+  } jh_cfg_t;
+
+  // PLAN TO REPORT
+  typedef struct packed {
+    logic [FRAME_NUM_W-1:0] frame;
+    logic [PLAN_IDX_W-1:0] index;
+    logic has_ctx;
+    logic [CTX_W-1:0] ctx;
+    jh_status_e status;  // rejects carry their code, armed entries STATUS_DETECTED
+    logic [TICK_W-1:0] due_tick;
+  } jh_sched_t;
+
+  // HOST TO PLAN WINDOW
+  typedef struct packed {
+    logic commit;  // wdata holds the entry count
+    logic write;
+    logic [PLAN_WIN_ADDR_W-1:0] addr;  // entry x 4 + word
+    logic [AXIL_DATA_W-1:0] wdata;
+  } jh_plan_win_req_t;
+
+  typedef struct packed {
+    logic error;  // SLVERR
+    logic [AXIL_DATA_W-1:0] rdata;
+  } jh_plan_win_rsp_t;
+
+  // STATUS TO HOST
+  typedef struct packed {
+    logic [GAIN_W-1:0] gain;
+    logic [15:0] window_power;  // same units as attack_power
+    logic [15:0] clip_count;
+    logic [15:0] attack_count;
+  } jh_front_status_t;
+
+  typedef struct packed {
+    logic [1:0] bank_valid;
+    logic active_bank;
+    logic commit_pending;
+    logic draining;  // old bank still armed after the strobe
+    logic strobe_early;  // sticky
+    logic [FRAME_NUM_W-1:0] frame;
+    logic [TICK_W-1:0] time_now;  // host time
+    logic [TICK_W-1:0] strobe_time;  // host time of the last accepted strobe
+    logic [NUM_CTX-1:0] ctx_busy;
+  } jh_plan_status_t;
+
+  typedef struct packed {
+    logic overflow;  // sticky
+    logic [15:0] lost_records;
+    logic [31:0] records_sent;
+  } jh_report_status_t;
+
+  typedef struct packed {
+    logic [15:0] free_pages;
+    logic [31:0] packets_sent;
+    logic [31:0] bursts_dropped;
+  } jh_out_status_t;
+
+  // HELPERS
+  function automatic int unsigned bits_per_symbol(jh_mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 2;
+      MOD_8PSK: return 3;
+      MOD_16QAM: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] pipe_lane(logic [PIPE_W-1:0] pipe);
+    return pipe[PIPE_W-1:1];
+  endfunction
+
+endpackage
