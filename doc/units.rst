@@ -46,6 +46,8 @@ per cycle in order 0 to 3, 4 to 7 and so on, with ``chan_select_valid``
 high. Each sample carries its bin and the frame number, which is
 ``tick[47:4]`` of the newest input sample that entered the frame's
 filtering. Bins have unity passband gain and the usual FFT ordering. The
+prototype is linear phase with 512 taps, so a bin sample of frame ``f``
+stands for the input around tick ``16 f + 15 - 255.5``. The
 odd-stack phase correction is applied, so a tone at a fixed frequency keeps
 a continuous phase from frame to frame in its bin.
 
@@ -83,6 +85,12 @@ is seen as such. A metric above the lower threshold opens a max search over
 ``search_steps`` steps; at its end the best step is accepted if it is
 eligible and above the upper threshold, otherwise the search continues.
 When no eligible step remains, the context is missed.
+
+The metric of a step is ``|C|^2 / (32 E)``, where ``C`` is the largest of
+the 48 cells (each a coherent sum over the 64 on-time samples of the
+candidate, as the segment sums and DFTs form it) and ``E`` is the energy of
+the 128 window samples. A noiseless burst on time and on a cell gives 1.
+It is compared with thresholds by cross-multiplication, never divided.
 
 ``sob_all_outcome_valid[p]`` with ``sob_all_outcome[p]`` reports each armed
 context exactly once: detected with its ``start_index``, or missed. It
@@ -126,7 +134,9 @@ result per accepted set, within 64 cycles:
   ``SYM_ONE / amplitude``;
 * ``noise``, the noise variance over unit symbol power;
 * ``arrival`` in 1/256 symbol relative to ``T``, and ``power`` in 1/16 dB
-  as the record gives them.
+  as the record gives them. The power is ``20 log10(amplitude / 2048)``
+  minus ``(GAIN_REF - 512) / 16`` dB, so acq takes ``GAIN_REF`` from the
+  host.
 
 Loops
 -----
