@@ -1,0 +1,431 @@
+// One select pipe: eight time-shared contexts, mixer, half-bands and matched filter.
+module jh_select_pipe
+  import jh_pkg::*;
+  import jh_select_pkg::*;
+#(
+    parameter int PIPE = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                           buffer_pipe_read_valid,
+    input  logic         [     SLOT_W-1:0] buffer_pipe_read_slot,
+    input  logic         [FRAME_NUM_W-1:0] buffer_pipe_read_frame,
+    output logic         [  BIN_IDX_W-1:0] pipe_buffer_bin,
+    input  jh_bin_cplx_t                   buffer_pipe_sample,
+
+    input logic    [TICK_W-1:0] plan_all_tick,
+    input logic                 plan_all_arm_valid,
+    input jh_arm_t              plan_all_arm,
+    input logic                 plan_all_release_valid,
+    input logic    [ CTX_W-1:0] plan_all_release_ctx,
+
+    output logic           pipe_all_valid,
+    output jh_sel_sample_t pipe_all_sample,
+    output logic           pipe_front_active
+);
+
+  localparam int BASE_W = 15;
+  localparam int POS_W = 14;
+  localparam int MULT_W = 8;
+  localparam int DIFF_W = KEY_W;
+  // Start of the first decimated sample relative to open, in position units, for rate codes 0 to 3.
+  // It is 4608 (D - 1) / D and comes from the three-sample delay of each half-band in use.
+  localparam logic [3:0][POS_W-1:0] HalfbandAdvance = {14'd0, 14'd2304, 14'd3456, 14'd4032};
+
+  // CONTEXT STATE
+  ctx_t [SLOTS_PER_PIPE-1:0] ctx_q;
+  logic [SLOTS_PER_PIPE-1:0][KEY_W-1:0] open_key_q;
+  logic [SLOTS_PER_PIPE-1:0][KEY_W-1:0] close_key_q;
+  logic [SLOTS_PER_PIPE-1:0] aperture_q;
+  jh_bin_cplx_t [SLOTS_PER_PIPE-1:0][HB_STAGES:0] pending_q;
+
+  logic arm_hit;
+  logic release_hit;
+  logic [SLOT_W-1:0] release_slot;
+
+  assign arm_hit = plan_all_arm_valid && (plan_all_arm.ctx[CTX_W-1:SLOT_W] == PIPE_W'(PIPE));
+  assign release_hit = plan_all_release_valid
+      && (plan_all_release_ctx[CTX_W-1:SLOT_W] == PIPE_W'(PIPE));
+  assign release_slot = plan_all_release_ctx[SLOT_W-1:0];
+
+  // ARM STAGE 1
+  logic arm_valid_a1;
+  logic [SLOT_W-1:0] arm_slot_a1;
+  jh_rate_e arm_rate_a1;
+  logic [BIN_IDX_W-1:0] arm_bin_a1;
+  logic [OFFSET_W-1:0] arm_offset_a1;
+  logic [FRAME_NUM_W-1:0] arm_frame_a1;
+  logic [3:0] arm_open_low_a1;
+  logic [DIFF_W-1:0] arm_span_a1;
+  logic [KEY_W-1:0] arm_open_key_a1;
+  logic [KEY_W-1:0] arm_close_key_a1;
+  logic [KEY_W:0] close_round;
+
+  assign close_round = plan_all_arm.close_tick[KEY_W:0] + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_valid_a1 <= 1'b0;
+    end else begin
+      arm_valid_a1 <= arm_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arm_hit) begin
+      arm_slot_a1      <= plan_all_arm.ctx[SLOT_W-1:0];
+      arm_rate_a1      <= plan_all_arm.entry.rate;
+      arm_bin_a1       <= plan_all_arm.entry.bin;
+      arm_offset_a1    <= plan_all_arm.entry.offset;
+      arm_frame_a1     <= plan_all_arm.open_tick[FRAME_NUM_W+3:4];
+      arm_open_low_a1  <= plan_all_arm.open_tick[3:0];
+      arm_span_a1      <= plan_all_arm.close_tick[DIFF_W-1:0] - plan_all_arm.open_tick[DIFF_W-1:0];
+      arm_open_key_a1  <= plan_all_arm.open_tick[KEY_W:1];
+      arm_close_key_a1 <= close_round[KEY_W:1];
+    end
+  end
+
+  // ARM STAGE 2
+  // Output 0 lies (48 r + 11544) / D units into the first sample, r = open mod 16 + 48.
+  logic [BASE_W-1:0] base_a1;
+  logic [BASE_W-1:0] base_shifted_a1;
+  logic arm_valid_a2;
+  logic [SLOT_W-1:0] arm_slot_a2;
+  jh_rate_e arm_rate_a2;
+  logic [BIN_IDX_W-1:0] arm_bin_a2;
+  logic [OFFSET_W-1:0] arm_offset_a2;
+  logic [FRAME_NUM_W-1:0] arm_frame_a2;
+  logic [POS_W-1:0] arm_position_a2;
+  logic signed [REMAIN_W-1:0] arm_remaining_a2;
+  logic [KEY_W-1:0] arm_open_key_a2;
+  logic [KEY_W-1:0] arm_close_key_a2;
+
+  assign base_a1 = BASE_W'(48) * BASE_W'(arm_open_low_a1) + BASE_W'(13848);
+  assign base_shifted_a1 = base_a1 >> (2'd3 - arm_rate_a1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_valid_a2 <= 1'b0;
+    end else begin
+      arm_valid_a2 <= arm_valid_a1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arm_valid_a1) begin
+      arm_slot_a2      <= arm_slot_a1;
+      arm_rate_a2      <= arm_rate_a1;
+      arm_bin_a2       <= arm_bin_a1;
+      arm_offset_a2    <= arm_offset_a1;
+      arm_frame_a2     <= arm_frame_a1 - FRAME_NUM_W'(START_LEAD_FRAMES);
+      arm_position_a2  <= POS_W'(base_shifted_a1) + HalfbandAdvance[arm_rate_a1];
+      arm_remaining_a2 <= (REMAIN_W'(arm_span_a1) <<< 2) + (REMAIN_W'(arm_span_a1) <<< 1);
+      arm_open_key_a2  <= arm_open_key_a1;
+      arm_close_key_a2 <= arm_close_key_a1;
+    end
+  end
+
+  // ARM STAGE 3
+  // The whole sample count is position / 768, taken as (position / 256) x 171 / 512.
+  logic [POS_W-9:0] position_high;
+  logic [POS_W+MULT_W-9:0] position_scaled;
+  logic arm_valid_a3;
+  logic [SLOT_W-1:0] arm_slot_a3;
+  jh_rate_e arm_rate_a3;
+  logic [BIN_IDX_W-1:0] arm_bin_a3;
+  logic [OFFSET_W-1:0] arm_offset_a3;
+  logic [FRAME_NUM_W-1:0] arm_frame_a3;
+  logic [POS_W-1:0] arm_position_a3;
+  logic [WAIT_W-1:0] arm_whole_a3;
+  logic signed [REMAIN_W-1:0] arm_remaining_a3;
+  logic [KEY_W-1:0] arm_open_key_a3;
+  logic [KEY_W-1:0] arm_close_key_a3;
+  logic [POS_W-1:0] arm_frac_a3;
+
+  assign position_high   = arm_position_a2[POS_W-1:8];
+  assign position_scaled = position_high * MULT_W'(171);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_valid_a3 <= 1'b0;
+    end else begin
+      arm_valid_a3 <= arm_valid_a2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arm_valid_a2) begin
+      arm_slot_a3      <= arm_slot_a2;
+      arm_rate_a3      <= arm_rate_a2;
+      arm_bin_a3       <= arm_bin_a2;
+      arm_offset_a3    <= arm_offset_a2;
+      arm_frame_a3     <= arm_frame_a2;
+      arm_position_a3  <= arm_position_a2;
+      arm_whole_a3     <= WAIT_W'(position_scaled >> 9);
+      arm_remaining_a3 <= arm_remaining_a2;
+      arm_open_key_a3  <= arm_open_key_a2;
+      arm_close_key_a3 <= arm_close_key_a2;
+    end
+  end
+
+  assign arm_frac_a3 = arm_position_a3 - ((POS_W'(arm_whole_a3) << 9) + (POS_W'(arm_whole_a3) << 8));
+
+  ctx_t arm_ctx;
+
+  always_comb begin
+    arm_ctx             = '0;
+    arm_ctx.state       = CTX_ARMED;
+    arm_ctx.rate        = arm_rate_a3;
+    arm_ctx.bin         = arm_bin_a3;
+    arm_ctx.offset      = arm_offset_a3;
+    arm_ctx.start_frame = arm_frame_a3;
+    arm_ctx.wait_count  = arm_whole_a3 + WAIT_W'(17);
+    arm_ctx.frac        = FRAC_W'(arm_frac_a3);
+    arm_ctx.remaining   = arm_remaining_a3;
+  end
+
+  // SCHEDULE
+  ctx_t ctx_c0;
+  logic [FRAME_NUM_W-1:0] frame_lag;
+  logic start_c0;
+  logic process_c0;
+  logic process_c1;
+  logic first_c1;
+  logic [SLOT_W-1:0] slot_c1;
+
+  assign ctx_c0 = ctx_q[buffer_pipe_read_slot];
+  assign frame_lag = buffer_pipe_read_frame - ctx_c0.start_frame;
+  assign start_c0 = (ctx_c0.state == CTX_ARMED) && !frame_lag[FRAME_NUM_W-1];
+  assign process_c0 = buffer_pipe_read_valid && ((ctx_c0.state == CTX_RUNNING) || start_c0);
+  assign pipe_buffer_bin = ctx_c0.bin;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      process_c1 <= 1'b0;
+    end else begin
+      process_c1 <= process_c0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (buffer_pipe_read_valid) begin
+      first_c1 <= start_c0;
+      slot_c1  <= buffer_pipe_read_slot;
+    end
+  end
+
+  // DELAY LINES
+  logic [LINE_WORD_W-1:0] line_read;
+  line_word_t line_old;
+  line_word_t line_new;
+
+  jh_ram_1r1w #(
+      .DEPTH(SLOTS_PER_PIPE),
+      .WIDTH(LINE_WORD_W)
+  ) u_lines (
+      .clk    (clk),
+      .wr_en  (process_c1),
+      .wr_addr(slot_c1),
+      .wr_data(line_new),
+      .rd_en  (buffer_pipe_read_valid),
+      .rd_addr(buffer_pipe_read_slot),
+      .rd_data(line_read)
+  );
+
+  // A context's first frame sees cleared lines, so nothing from its previous burst leaks in.
+  assign line_old = first_c1 ? '0 : line_word_t'(line_read);
+
+  // CONTEXT UPDATE
+  ctx_t ctx_c1;
+  ctx_t ctx_next;
+  jh_bin_cplx_t [HB_STAGES:0] pending_c1;
+  logic [HB_STAGES:1] stage_input;
+  logic [HB_STAGES:1] stage_output;
+  logic [1:0] stage_count;
+  logic rrc_input;
+  jh_bin_cplx_t rrc_sample;
+  logic emit;
+  logic last;
+  logic wrap_twice;
+  jh_bin_cplx_t [HB_STAGES:1][HB_TAPS-1:0] halfband_window;
+  jh_bin_cplx_t [RRC_TAPS-1:0] rrc_window;
+
+  assign ctx_c1 = ctx_q[slot_c1];
+  assign pending_c1 = pending_q[slot_c1];
+  assign stage_count = 2'd3 - ctx_c1.rate;
+  assign rrc_input = ctx_c1.pending_valid[stage_count];
+  assign rrc_sample = pending_c1[stage_count];
+  assign emit = process_c1 && rrc_input && (ctx_c1.wait_count == WAIT_W'(1));
+  assign last = emit && (ctx_c1.remaining <= 0);
+  assign wrap_twice = ctx_c1.frac >= FRAC_W'(2 * POS_SAMPLE - POS_STEP);
+
+  always_comb begin
+    for (int j = 1; j <= HB_STAGES; j++) begin
+      stage_input[j] = (j <= int'(stage_count)) && ctx_c1.pending_valid[j-1];
+      stage_output[j] = stage_input[j] && ctx_c1.parity[j];
+      halfband_window[j] = {line_old.halfband[j-1], pending_c1[j-1]};
+    end
+    rrc_window = {line_old.rrc, rrc_sample};
+  end
+
+  always_comb begin
+    line_new = line_old;
+    for (int j = 1; j <= HB_STAGES; j++) begin
+      if (stage_input[j]) begin
+        line_new.halfband[j-1] = {line_old.halfband[j-1][HB_LINE-2:0], pending_c1[j-1]};
+      end
+    end
+    if (rrc_input) begin
+      line_new.rrc = {line_old.rrc[RRC_LINE-2:0], rrc_sample};
+    end
+  end
+
+  always_comb begin
+    ctx_next = ctx_c1;
+    ctx_next.state = last ? CTX_DONE : CTX_RUNNING;
+    ctx_next.phase = ctx_c1.phase + ctx_c1.offset;
+    ctx_next.parity = ctx_c1.parity ^ stage_input;
+    ctx_next.pending_valid = {stage_output, 1'b1};
+    if (rrc_input) begin
+      ctx_next.wait_count = ctx_c1.wait_count - 1'b1;
+    end
+    if (emit) begin
+      ctx_next.wait_count = wrap_twice ? WAIT_W'(2) : WAIT_W'(1);
+      ctx_next.frac = wrap_twice ? ctx_c1.frac - FRAC_W'(2 * POS_SAMPLE - POS_STEP)
+          : ctx_c1.frac + FRAC_W'(POS_STEP - POS_SAMPLE);
+      ctx_next.index = ctx_c1.index + 1'b1;
+      ctx_next.remaining = ctx_c1.remaining - (REMAIN_W'(125) <<< (2'd3 - ctx_c1.rate));
+    end
+  end
+
+  // CONTEXT REGISTERS
+  // Release wins over arming, and arming over the frame update of the same slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS_PER_PIPE; s++) begin
+        if (release_hit && (release_slot == SLOT_W'(s))) begin
+          ctx_q[s].state <= CTX_IDLE;
+        end else if (arm_valid_a3 && (arm_slot_a3 == SLOT_W'(s))) begin
+          ctx_q[s] <= arm_ctx;
+        end else if (process_c1 && (slot_c1 == SLOT_W'(s)) && (ctx_q[s].state != CTX_IDLE)) begin
+          ctx_q[s] <= ctx_next;
+        end
+      end
+    end
+  end
+
+  // APERTURE FLAGS
+  // Keys compare tick bits 24:1 of the next cycle, so a flag is high in every cycle that holds
+  // a tick from open to close - 1.
+  logic [KEY_W-1:0] next_key;
+
+  assign next_key = plan_all_tick[KEY_W:1] + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aperture_q  <= '0;
+      open_key_q  <= '0;
+      close_key_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS_PER_PIPE; s++) begin
+        if (release_hit && (release_slot == SLOT_W'(s))) begin
+          aperture_q[s] <= 1'b0;
+        end else if (arm_valid_a3 && (arm_slot_a3 == SLOT_W'(s))) begin
+          aperture_q[s]  <= 1'b0;
+          open_key_q[s]  <= arm_open_key_a3;
+          close_key_q[s] <= arm_close_key_a3;
+        end else if (ctx_q[s].state != CTX_IDLE) begin
+          if (close_key_q[s] == next_key) begin
+            aperture_q[s] <= 1'b0;
+          end else if (open_key_q[s] == next_key) begin
+            aperture_q[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign pipe_front_active = |aperture_q;
+
+  // ARITHMETIC
+  logic nco_valid;
+  logic [SLOT_W-1:0] nco_slot;
+  jh_bin_cplx_t nco_sample;
+  logic [HB_STAGES:1] halfband_valid;
+  logic [HB_STAGES:1][SLOT_W-1:0] halfband_slot;
+  jh_bin_cplx_t [HB_STAGES:1] halfband_sample;
+  logic rrc_valid;
+  out_tag_t rrc_tag;
+  jh_sel_cplx_t rrc_out;
+  out_tag_t emit_tag;
+
+  jh_select_nco u_nco (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_nco_valid    (process_c1),
+      .ctl_nco_slot     (slot_c1),
+      .ctl_nco_phase    (ctx_c1.phase),
+      .buffer_nco_sample(buffer_pipe_sample),
+      .nco_pipe_valid   (nco_valid),
+      .nco_pipe_slot    (nco_slot),
+      .nco_pipe_sample  (nco_sample)
+  );
+
+  for (genvar j = 1; j <= HB_STAGES; j++) begin : g_halfband
+    jh_select_halfband u_halfband (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .ctl_halfband_valid  (process_c1 && stage_output[j]),
+        .ctl_halfband_slot   (slot_c1),
+        .ctl_halfband_window (halfband_window[j]),
+        .halfband_pipe_valid (halfband_valid[j]),
+        .halfband_pipe_slot  (halfband_slot[j]),
+        .halfband_pipe_sample(halfband_sample[j])
+    );
+  end
+
+  // PENDING SAMPLES
+  // Written four and five cycles after the read, well before the slot comes round again.
+  always_ff @(posedge clk) begin
+    if (nco_valid) begin
+      pending_q[nco_slot][0] <= nco_sample;
+    end
+    for (int j = 1; j <= HB_STAGES; j++) begin
+      if (halfband_valid[j]) begin
+        pending_q[halfband_slot[j]][j] <= halfband_sample[j];
+      end
+    end
+  end
+
+  assign emit_tag.slot  = slot_c1;
+  assign emit_tag.index = ctx_c1.index;
+  assign emit_tag.last  = last;
+
+  jh_select_rrc u_rrc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_rrc_valid     (emit),
+      .ctl_rrc_tag       (emit_tag),
+      .ctl_rrc_frac      (ctx_c1.frac),
+      .ctl_rrc_window    (rrc_window),
+      .rrc_tracker_valid (rrc_valid),
+      .rrc_tracker_tag   (rrc_tag),
+      .rrc_tracker_sample(rrc_out)
+  );
+
+  jh_select_tracker #(
+      .PIPE(PIPE)
+  ) u_tracker (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rrc_tracker_valid (rrc_valid),
+      .rrc_tracker_tag   (rrc_tag),
+      .rrc_tracker_sample(rrc_out),
+      .tracker_all_valid (pipe_all_valid),
+      .tracker_all_sample(pipe_all_sample)
+  );
+
+endmodule

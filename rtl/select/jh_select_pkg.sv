@@ -1,0 +1,58 @@
+// Context layout and fixed figures of the burst selector.
+package jh_select_pkg;
+
+  import jh_pkg::*;
+
+  localparam int HB_STAGES = 3;
+  localparam int HB_TAPS = 15;
+  localparam int HB_LINE = HB_TAPS - 1;  // stored samples, the newest comes from the pending slot
+  localparam int RRC_TAPS = 32;
+  localparam int RRC_LINE = RRC_TAPS - 1;
+  localparam int SAMPLE_W = 2 * BIN_W;
+  localparam int LINE_WORD_W = (HB_STAGES * HB_LINE + RRC_LINE) * SAMPLE_W;
+
+  // POSITION UNITS
+  // A decimated sample is 768 units at every rate and an output step is 1000 units, so the
+  // 125/96 step and every open tick land on the grid exactly.
+  localparam int POS_SAMPLE = 768;
+  localparam int POS_STEP = 1000;
+  localparam int FRAC_W = 10;
+  localparam int WAIT_W = 6;
+  localparam int REMAIN_W = 25;  // 1/6 tick, up to the longest aperture
+  localparam int KEY_W = 24;  // tick bits 24:1 for the aperture flags
+  localparam int START_LEAD_FRAMES = 3;  // first frame used is open / 16 - 3
+
+  typedef enum logic [1:0] {
+    CTX_IDLE    = 2'd0,
+    CTX_ARMED   = 2'd1,
+    CTX_RUNNING = 2'd2,
+    CTX_DONE    = 2'd3
+  } ctx_state_e;
+
+  typedef struct packed {
+    ctx_state_e state;
+    jh_rate_e rate;
+    logic [BIN_IDX_W-1:0] bin;
+    logic [OFFSET_W-1:0] offset;
+    logic [FRAME_NUM_W-1:0] start_frame;
+    logic [OFFSET_W-1:0] phase;
+    logic [HB_STAGES:1] parity;  // odd input count per half-band stage
+    logic [HB_STAGES:0] pending_valid;  // 0 is the mixer output, j the output of stage j
+    logic [WAIT_W-1:0] wait_count;  // decimated samples until the next output
+    logic [FRAC_W-1:0] frac;  // position of the next output inside its sample
+    logic [SAMPLE_IDX_W-1:0] index;
+    logic signed [REMAIN_W-1:0] remaining;  // close minus time of the next output
+  } ctx_t;
+
+  typedef struct packed {
+    jh_bin_cplx_t [RRC_LINE-1:0] rrc;
+    jh_bin_cplx_t [HB_STAGES-1:0][HB_LINE-1:0] halfband;
+  } line_word_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [SAMPLE_IDX_W-1:0] index;
+    logic last;
+  } out_tag_t;
+
+endpackage
