@@ -7,3 +7,4 @@ jh_select_rrc.sv
 jh_select_tracker.sv
 jh_select_pipe.sv
 jh_select.sv
+jh_select_checker.sv
