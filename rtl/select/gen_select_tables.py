@@ -113,7 +113,7 @@ def main():
     lines.append("  localparam int RRC_COEF_W = 16;")
     lines.append("")
     lines.append("  // QUARTER SINE, 2^15 FULL SCALE")
-    lines.append("  localparam logic signed [SINE_ENTRIES-1:0][TRIG_W-1:0] SINE = {")
+    lines.append("  localparam logic signed [SINE_ENTRIES-1:0][TRIG_W-1:0] SINE = '{")
     items = [sv_literal(int(v), 17) for v in sine[::-1]]
     for i in range(0, len(items), 8):
         tail = "," if i + 8 < len(items) else ""
@@ -121,15 +121,15 @@ def main():
     lines.append("  };")
     lines.append("")
     lines.append("  // HALF-BAND TAPS AT DISTANCE 1, 3, 5 AND 7 FROM THE CENTRE, 2^16 FULL SCALE")
-    lines.append("  localparam logic signed [3:0][HB_COEF_W-1:0] HALFBAND = {")
+    lines.append("  localparam logic signed [3:0][HB_COEF_W-1:0] HALFBAND = '{")
     lines.append("      " + ", ".join(sv_literal(int(v), 16) for v in halfband[::-1]))
     lines.append("  };")
     lines.append("")
     lines.append("  // POLYPHASE RRC, ROW PER PHASE, 2^16 FULL SCALE")
-    lines.append("  localparam logic signed [RRC_PHASES-1:0][RRC_TAPS-1:0][RRC_COEF_W-1:0] RRC = {")
+    lines.append("  localparam logic signed [RRC_PHASES-1:0][RRC_TAPS-1:0][RRC_COEF_W-1:0] RRC = '{")
     for phase in range(RRC_PHASES - 1, -1, -1):
         row = [sv_literal(int(v), 16) for v in table[phase][::-1]]
-        lines.append("      {")
+        lines.append("      '{")
         for i in range(0, len(row), 8):
             tail = "," if i + 8 < len(row) else ""
             lines.append("          " + ", ".join(row[i : i + 8]) + tail)

@@ -3,7 +3,10 @@ module jh_select
   import jh_pkg::*;
 (
     input logic clk,
+    // The bound checker samples rst_n for disable iff, which is not a second reset path.
+    // verilator lint_off SYNCASYNCNET
     input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
 
     input logic                                chan_select_valid,
     input jh_bin_sample_t [BINS_PER_CYCLE-1:0] chan_select_bins,

@@ -18,6 +18,7 @@ module jh_select_frame_buffer
 
   localparam int GROUP_W = BIN_IDX_W - 2;
   localparam logic [GROUP_W-1:0] LastGroup = GROUP_W'(BIN_FRAME_CYCLES - 1);
+  localparam logic [SLOT_W-1:0] LastSlot = SLOT_W'(SLOTS_PER_PIPE - 1);
 
   jh_bin_cplx_t [1:0][NUM_BINS-1:0] bins_q;
   logic [1:0][FRAME_NUM_W-1:0] frame_q;
@@ -58,7 +59,7 @@ module jh_select_frame_buffer
         read_active_q <= 1'b1;
         read_slot_q   <= '0;
       end else if (read_active_q) begin
-        read_active_q <= (read_slot_q != SLOT_W'(SLOTS_PER_PIPE - 1));
+        read_active_q <= (read_slot_q != LastSlot);
         read_slot_q   <= read_slot_q + 1'b1;
       end
     end

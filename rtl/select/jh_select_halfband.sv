@@ -34,11 +34,11 @@ module jh_select_halfband
   assign coef = HALFBAND;
 
   function automatic logic signed [BIN_W-1:0] saturate(sum_t value);
-    logic signed [SUM_W-FRAC_BITS-1:0] shifted;
-    shifted = SUM_W'(value) >>> FRAC_BITS;
-    if (shifted > (2 ** (BIN_W - 1)) - 1) begin
+    sum_t shifted;
+    shifted = value >>> FRAC_BITS;
+    if (shifted > sum_t'((2 ** (BIN_W - 1)) - 1)) begin
       return BIN_W'((2 ** (BIN_W - 1)) - 1);
-    end else if (shifted < -(2 ** (BIN_W - 1))) begin
+    end else if (shifted < -sum_t'(2 ** (BIN_W - 1))) begin
       return BIN_W'(-(2 ** (BIN_W - 1)));
     end
     return BIN_W'(shifted);
@@ -76,8 +76,8 @@ module jh_select_halfband
       slot_c3   <= slot_c2;
       centre_c3 <= centre_c2;
       for (int k = 0; k < PAIRS; k++) begin
-        product_re_c3[k] <= pair_re_c2[k] * coef[k];
-        product_im_c3[k] <= pair_im_c2[k] * coef[k];
+        product_re_c3[k] <= product_t'(pair_re_c2[k]) * product_t'(coef[k]);
+        product_im_c3[k] <= product_t'(pair_im_c2[k]) * product_t'(coef[k]);
       end
     end
   end

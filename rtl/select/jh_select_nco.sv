@@ -2,48 +2,50 @@
 module jh_select_nco
   import jh_pkg::*;
   import jh_select_table_pkg::*;
-(
+#(
+    parameter int INDEX_W = 10
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic                        ctl_nco_valid,
-    input logic         [  SLOT_W-1:0] ctl_nco_slot,
-    input logic         [OFFSET_W-1:0] ctl_nco_phase,
-    input jh_bin_cplx_t                buffer_nco_sample,
+    input logic                      ctl_nco_valid,
+    input logic         [SLOT_W-1:0] ctl_nco_slot,
+    input logic         [ INDEX_W:0] ctl_nco_phase,
+    input jh_bin_cplx_t              buffer_nco_sample,
 
     output logic                      nco_pipe_valid,
     output logic         [SLOT_W-1:0] nco_pipe_slot,
     output jh_bin_cplx_t              nco_pipe_sample
 );
 
-  localparam int INDEX_W = 10;
   localparam int PRODUCT_W = BIN_W + TRIG_W;
   localparam int SUM_W = PRODUCT_W + 1;
   localparam int FRAC_BITS = 15;
+
+  localparam logic [INDEX_W-1:0] QuarterTurn = INDEX_W'(256);
 
   typedef logic signed [TRIG_W-1:0] trig_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  function automatic trig_t sine_of(logic [INDEX_W-1:0] index);
+  function automatic trig_t sine_of(logic [INDEX_W-1:0] angle);
     logic [8:0] address;
-    address = index[INDEX_W-2] ? 9'd256 - {1'b0, index[7:0]} : {1'b0, index[7:0]};
-    return index[INDEX_W-1] ? -SINE[address] : SINE[address];
+    address = angle[INDEX_W-2] ? 9'd256 - {1'b0, angle[7:0]} : {1'b0, angle[7:0]};
+    return angle[INDEX_W-1] ? -$signed(SINE[address]) : $signed(SINE[address]);
   endfunction
 
   function automatic logic signed [BIN_W-1:0] saturate(sum_t value);
-    logic signed [SUM_W-FRAC_BITS-1:0] shifted;
-    shifted = SUM_W'(value) >>> FRAC_BITS;
-    if (shifted > (2 ** (BIN_W - 1)) - 1) begin
+    sum_t shifted;
+    shifted = value >>> FRAC_BITS;
+    if (shifted > sum_t'((2 ** (BIN_W - 1)) - 1)) begin
       return BIN_W'((2 ** (BIN_W - 1)) - 1);
-    end else if (shifted < -(2 ** (BIN_W - 1))) begin
+    end else if (shifted < -sum_t'(2 ** (BIN_W - 1))) begin
       return BIN_W'(-(2 ** (BIN_W - 1)));
     end
     return BIN_W'(shifted);
   endfunction
 
   // TABLE LOOKUP
-  logic [INDEX_W:0] index_round;
   logic [INDEX_W-1:0] index;
   logic valid_c2;
   logic [SLOT_W-1:0] slot_c2;
@@ -51,13 +53,13 @@ module jh_select_nco
   trig_t sin_c2;
   jh_bin_cplx_t sample_c2;
 
-  assign index_round = ctl_nco_phase[OFFSET_W-1-:INDEX_W+1] + 1'b1;
-  assign index = index_round[INDEX_W:1];
+  // Round to the nearest of the 1024 table phases.
+  assign index = ctl_nco_phase[INDEX_W:1] + INDEX_W'(ctl_nco_phase[0]);
 
   always_ff @(posedge clk) begin
     if (ctl_nco_valid) begin
       slot_c2   <= ctl_nco_slot;
-      cos_c2    <= sine_of(index + INDEX_W'(256));
+      cos_c2    <= sine_of(index + QuarterTurn);
       sin_c2    <= sine_of(index);
       sample_c2 <= buffer_nco_sample;
     end
@@ -74,10 +76,10 @@ module jh_select_nco
   always_ff @(posedge clk) begin
     if (valid_c2) begin
       slot_c3   <= slot_c2;
-      re_cos_c3 <= sample_c2.re * cos_c2;
-      im_sin_c3 <= sample_c2.im * sin_c2;
-      im_cos_c3 <= sample_c2.im * cos_c2;
-      re_sin_c3 <= sample_c2.re * sin_c2;
+      re_cos_c3 <= product_t'(sample_c2.re) * product_t'(cos_c2);
+      im_sin_c3 <= product_t'(sample_c2.im) * product_t'(sin_c2);
+      im_cos_c3 <= product_t'(sample_c2.im) * product_t'(cos_c2);
+      re_sin_c3 <= product_t'(sample_c2.re) * product_t'(sin_c2);
     end
   end
 

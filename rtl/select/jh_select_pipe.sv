@@ -14,9 +14,12 @@ module jh_select_pipe
     output logic         [  BIN_IDX_W-1:0] pipe_buffer_bin,
     input  jh_bin_cplx_t                   buffer_pipe_sample,
 
+    // Only tick bits 24:1 and the arm fields a context keeps are used.
+    // verilator lint_off UNUSEDSIGNAL
     input logic    [TICK_W-1:0] plan_all_tick,
     input logic                 plan_all_arm_valid,
     input jh_arm_t              plan_all_arm,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                 plan_all_release_valid,
     input logic    [ CTX_W-1:0] plan_all_release_ctx,
 
@@ -26,12 +29,29 @@ module jh_select_pipe
 );
 
   localparam int BASE_W = 15;
-  localparam int POS_W = 14;
+  localparam int NCO_INDEX_W = 10;
   localparam int MULT_W = 8;
+  localparam logic [PIPE_W-1:0] PipeId = PIPE_W'(unsigned'(PIPE));
+  localparam logic [FRAC_W-1:0] FracWrapTwice = FRAC_W'(2 * POS_SAMPLE - POS_STEP);
+  localparam logic [FRAC_W-1:0] FracWrapOnce = FRAC_W'(POS_STEP - POS_SAMPLE);
+  localparam logic [WAIT_W-1:0] WaitOne = WAIT_W'(1);
+  localparam logic [WAIT_W-1:0] WaitTwo = WAIT_W'(2);
+  localparam logic [WAIT_W-1:0] WaitStart = WAIT_W'(17);  // output 0 waits for sample m + 16
+  localparam logic [FRAME_NUM_W-1:0] StartLead = FRAME_NUM_W'(START_LEAD_FRAMES);
+  localparam logic [BASE_W-1:0] BaseScale = BASE_W'(48);
+  localparam logic [BASE_W-1:0] BaseOffset = BASE_W'(13848);
+  localparam logic [MULT_W-1:0] ThirdScale = MULT_W'(171);
+  localparam logic [1:0] LastRate = 2'd3;
+  localparam int POS_W = 14;
   localparam int DIFF_W = KEY_W;
   // Start of the first decimated sample relative to open, in position units, for rate codes 0 to 3.
   // It is 4608 (D - 1) / D and comes from the three-sample delay of each half-band in use.
   localparam logic [3:0][POS_W-1:0] HalfbandAdvance = {14'd0, 14'd2304, 14'd3456, 14'd4032};
+
+  typedef jh_bin_cplx_t [HB_TAPS-1:0] hb_window_t;
+  typedef jh_bin_cplx_t [HB_LINE-1:0] hb_line_t;
+  typedef jh_bin_cplx_t [RRC_TAPS-1:0] rrc_window_t;
+  typedef jh_bin_cplx_t [RRC_LINE-1:0] rrc_line_t;
 
   // CONTEXT STATE
   ctx_t [SLOTS_PER_PIPE-1:0] ctx_q;
@@ -44,9 +64,8 @@ module jh_select_pipe
   logic release_hit;
   logic [SLOT_W-1:0] release_slot;
 
-  assign arm_hit = plan_all_arm_valid && (plan_all_arm.ctx[CTX_W-1:SLOT_W] == PIPE_W'(PIPE));
-  assign release_hit = plan_all_release_valid
-      && (plan_all_release_ctx[CTX_W-1:SLOT_W] == PIPE_W'(PIPE));
+  assign arm_hit = plan_all_arm_valid && (plan_all_arm.ctx[CTX_W-1:SLOT_W] == PipeId);
+  assign release_hit = plan_all_release_valid && (plan_all_release_ctx[CTX_W-1:SLOT_W] == PipeId);
   assign release_slot = plan_all_release_ctx[SLOT_W-1:0];
 
   // ARM STAGE 1
@@ -60,9 +79,6 @@ module jh_select_pipe
   logic [DIFF_W-1:0] arm_span_a1;
   logic [KEY_W-1:0] arm_open_key_a1;
   logic [KEY_W-1:0] arm_close_key_a1;
-  logic [KEY_W:0] close_round;
-
-  assign close_round = plan_all_arm.close_tick[KEY_W:0] + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,19 +93,19 @@ module jh_select_pipe
       arm_slot_a1      <= plan_all_arm.ctx[SLOT_W-1:0];
       arm_rate_a1      <= plan_all_arm.entry.rate;
       arm_bin_a1       <= plan_all_arm.entry.bin;
-      arm_offset_a1    <= plan_all_arm.entry.offset;
+      arm_offset_a1    <= $unsigned(plan_all_arm.entry.offset);
       arm_frame_a1     <= plan_all_arm.open_tick[FRAME_NUM_W+3:4];
       arm_open_low_a1  <= plan_all_arm.open_tick[3:0];
       arm_span_a1      <= plan_all_arm.close_tick[DIFF_W-1:0] - plan_all_arm.open_tick[DIFF_W-1:0];
       arm_open_key_a1  <= plan_all_arm.open_tick[KEY_W:1];
-      arm_close_key_a1 <= close_round[KEY_W:1];
+      arm_close_key_a1 <= plan_all_arm.close_tick[KEY_W:1] + KEY_W'(plan_all_arm.close_tick[0]);
     end
   end
 
   // ARM STAGE 2
   // Output 0 lies (48 r + 11544) / D units into the first sample, r = open mod 16 + 48.
   logic [BASE_W-1:0] base_a1;
-  logic [BASE_W-1:0] base_shifted_a1;
+  logic [POS_W-1:0] base_shifted_a1;
   logic arm_valid_a2;
   logic [SLOT_W-1:0] arm_slot_a2;
   jh_rate_e arm_rate_a2;
@@ -101,8 +117,8 @@ module jh_select_pipe
   logic [KEY_W-1:0] arm_open_key_a2;
   logic [KEY_W-1:0] arm_close_key_a2;
 
-  assign base_a1 = BASE_W'(48) * BASE_W'(arm_open_low_a1) + BASE_W'(13848);
-  assign base_shifted_a1 = base_a1 >> (2'd3 - arm_rate_a1);
+  assign base_a1 = BaseScale * BASE_W'(arm_open_low_a1) + BaseOffset;
+  assign base_shifted_a1 = POS_W'(base_a1 >> (LastRate - 2'(arm_rate_a1)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,9 +134,9 @@ module jh_select_pipe
       arm_rate_a2      <= arm_rate_a1;
       arm_bin_a2       <= arm_bin_a1;
       arm_offset_a2    <= arm_offset_a1;
-      arm_frame_a2     <= arm_frame_a1 - FRAME_NUM_W'(START_LEAD_FRAMES);
-      arm_position_a2  <= POS_W'(base_shifted_a1) + HalfbandAdvance[arm_rate_a1];
-      arm_remaining_a2 <= (REMAIN_W'(arm_span_a1) <<< 2) + (REMAIN_W'(arm_span_a1) <<< 1);
+      arm_frame_a2     <= arm_frame_a1 - StartLead;
+      arm_position_a2  <= base_shifted_a1 + HalfbandAdvance[arm_rate_a1];
+      arm_remaining_a2 <= $signed((REMAIN_W'(arm_span_a1) << 2) + (REMAIN_W'(arm_span_a1) << 1));
       arm_open_key_a2  <= arm_open_key_a1;
       arm_close_key_a2 <= arm_close_key_a1;
     end
@@ -141,10 +157,10 @@ module jh_select_pipe
   logic signed [REMAIN_W-1:0] arm_remaining_a3;
   logic [KEY_W-1:0] arm_open_key_a3;
   logic [KEY_W-1:0] arm_close_key_a3;
-  logic [POS_W-1:0] arm_frac_a3;
+  logic [FRAC_W-1:0] arm_frac_a3;
 
-  assign position_high   = arm_position_a2[POS_W-1:8];
-  assign position_scaled = position_high * MULT_W'(171);
+  assign position_high = arm_position_a2[POS_W-1:8];
+  assign position_scaled = (POS_W + MULT_W - 8)'(position_high) * (POS_W + MULT_W - 8)'(ThirdScale);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,7 +185,7 @@ module jh_select_pipe
     end
   end
 
-  assign arm_frac_a3 = arm_position_a3 - ((POS_W'(arm_whole_a3) << 9) + (POS_W'(arm_whole_a3) << 8));
+  assign arm_frac_a3 = FRAC_W'(arm_position_a3 - ((POS_W'(arm_whole_a3) << 9) + (POS_W'(arm_whole_a3) << 8)));
 
   ctx_t arm_ctx;
 
@@ -180,13 +196,12 @@ module jh_select_pipe
     arm_ctx.bin         = arm_bin_a3;
     arm_ctx.offset      = arm_offset_a3;
     arm_ctx.start_frame = arm_frame_a3;
-    arm_ctx.wait_count  = arm_whole_a3 + WAIT_W'(17);
-    arm_ctx.frac        = FRAC_W'(arm_frac_a3);
+    arm_ctx.wait_count  = arm_whole_a3 + WaitStart;
+    arm_ctx.frac        = arm_frac_a3;
     arm_ctx.remaining   = arm_remaining_a3;
   end
 
   // SCHEDULE
-  ctx_t ctx_c0;
   logic [FRAME_NUM_W-1:0] frame_lag;
   logic start_c0;
   logic process_c0;
@@ -194,11 +209,10 @@ module jh_select_pipe
   logic first_c1;
   logic [SLOT_W-1:0] slot_c1;
 
-  assign ctx_c0 = ctx_q[buffer_pipe_read_slot];
-  assign frame_lag = buffer_pipe_read_frame - ctx_c0.start_frame;
-  assign start_c0 = (ctx_c0.state == CTX_ARMED) && !frame_lag[FRAME_NUM_W-1];
-  assign process_c0 = buffer_pipe_read_valid && ((ctx_c0.state == CTX_RUNNING) || start_c0);
-  assign pipe_buffer_bin = ctx_c0.bin;
+  assign frame_lag = buffer_pipe_read_frame - ctx_q[buffer_pipe_read_slot].start_frame;
+  assign start_c0 = (ctx_q[buffer_pipe_read_slot].state == CTX_ARMED) && !frame_lag[FRAME_NUM_W-1];
+  assign process_c0 = buffer_pipe_read_valid && ((ctx_q[buffer_pipe_read_slot].state == CTX_RUNNING) || start_c0);
+  assign pipe_buffer_bin = ctx_q[buffer_pipe_read_slot].bin;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,31 +267,31 @@ module jh_select_pipe
 
   assign ctx_c1 = ctx_q[slot_c1];
   assign pending_c1 = pending_q[slot_c1];
-  assign stage_count = 2'd3 - ctx_c1.rate;
+  assign stage_count = LastRate - 2'(ctx_c1.rate);
   assign rrc_input = ctx_c1.pending_valid[stage_count];
   assign rrc_sample = pending_c1[stage_count];
-  assign emit = process_c1 && rrc_input && (ctx_c1.wait_count == WAIT_W'(1));
+  assign emit = process_c1 && rrc_input && (ctx_c1.wait_count == WaitOne);
   assign last = emit && (ctx_c1.remaining <= 0);
-  assign wrap_twice = ctx_c1.frac >= FRAC_W'(2 * POS_SAMPLE - POS_STEP);
+  assign wrap_twice = ctx_c1.frac >= FracWrapTwice;
 
   always_comb begin
     for (int j = 1; j <= HB_STAGES; j++) begin
       stage_input[j] = (j <= int'(stage_count)) && ctx_c1.pending_valid[j-1];
       stage_output[j] = stage_input[j] && ctx_c1.parity[j];
-      halfband_window[j] = {line_old.halfband[j-1], pending_c1[j-1]};
+      halfband_window[j] = hb_window_t'({line_old.halfband[j-1], pending_c1[j-1]});
     end
-    rrc_window = {line_old.rrc, rrc_sample};
+    rrc_window = rrc_window_t'({line_old.rrc, rrc_sample});
   end
 
   always_comb begin
     line_new = line_old;
     for (int j = 1; j <= HB_STAGES; j++) begin
       if (stage_input[j]) begin
-        line_new.halfband[j-1] = {line_old.halfband[j-1][HB_LINE-2:0], pending_c1[j-1]};
+        line_new.halfband[j-1] = hb_line_t'({line_old.halfband[j-1][HB_LINE-2:0], pending_c1[j-1]});
       end
     end
     if (rrc_input) begin
-      line_new.rrc = {line_old.rrc[RRC_LINE-2:0], rrc_sample};
+      line_new.rrc = rrc_line_t'({line_old.rrc[RRC_LINE-2:0], rrc_sample});
     end
   end
 
@@ -291,11 +305,10 @@ module jh_select_pipe
       ctx_next.wait_count = ctx_c1.wait_count - 1'b1;
     end
     if (emit) begin
-      ctx_next.wait_count = wrap_twice ? WAIT_W'(2) : WAIT_W'(1);
-      ctx_next.frac = wrap_twice ? ctx_c1.frac - FRAC_W'(2 * POS_SAMPLE - POS_STEP)
-          : ctx_c1.frac + FRAC_W'(POS_STEP - POS_SAMPLE);
+      ctx_next.wait_count = wrap_twice ? WaitTwo : WaitOne;
+      ctx_next.frac = wrap_twice ? ctx_c1.frac - FracWrapTwice : ctx_c1.frac + FracWrapOnce;
       ctx_next.index = ctx_c1.index + 1'b1;
-      ctx_next.remaining = ctx_c1.remaining - (REMAIN_W'(125) <<< (2'd3 - ctx_c1.rate));
+      ctx_next.remaining = ctx_c1.remaining - $signed(REMAIN_W'(125) << stage_count);
     end
   end
 
@@ -306,11 +319,11 @@ module jh_select_pipe
       ctx_q <= '0;
     end else begin
       for (int s = 0; s < SLOTS_PER_PIPE; s++) begin
-        if (release_hit && (release_slot == SLOT_W'(s))) begin
+        if (release_hit && (release_slot == s[SLOT_W-1:0])) begin
           ctx_q[s].state <= CTX_IDLE;
-        end else if (arm_valid_a3 && (arm_slot_a3 == SLOT_W'(s))) begin
+        end else if (arm_valid_a3 && (arm_slot_a3 == s[SLOT_W-1:0])) begin
           ctx_q[s] <= arm_ctx;
-        end else if (process_c1 && (slot_c1 == SLOT_W'(s)) && (ctx_q[s].state != CTX_IDLE)) begin
+        end else if (process_c1 && (slot_c1 == s[SLOT_W-1:0]) && (ctx_q[s].state != CTX_IDLE)) begin
           ctx_q[s] <= ctx_next;
         end
       end
@@ -331,9 +344,9 @@ module jh_select_pipe
       close_key_q <= '0;
     end else begin
       for (int s = 0; s < SLOTS_PER_PIPE; s++) begin
-        if (release_hit && (release_slot == SLOT_W'(s))) begin
+        if (release_hit && (release_slot == s[SLOT_W-1:0])) begin
           aperture_q[s] <= 1'b0;
-        end else if (arm_valid_a3 && (arm_slot_a3 == SLOT_W'(s))) begin
+        end else if (arm_valid_a3 && (arm_slot_a3 == s[SLOT_W-1:0])) begin
           aperture_q[s]  <= 1'b0;
           open_key_q[s]  <= arm_open_key_a3;
           close_key_q[s] <= arm_close_key_a3;
@@ -367,7 +380,7 @@ module jh_select_pipe
       .rst_n            (rst_n),
       .ctl_nco_valid    (process_c1),
       .ctl_nco_slot     (slot_c1),
-      .ctl_nco_phase    (ctx_c1.phase),
+      .ctl_nco_phase    (ctx_c1.phase[OFFSET_W-1-:NCO_INDEX_W+1]),
       .buffer_nco_sample(buffer_pipe_sample),
       .nco_pipe_valid   (nco_valid),
       .nco_pipe_slot    (nco_slot),
@@ -409,7 +422,7 @@ module jh_select_pipe
       .rst_n             (rst_n),
       .ctl_rrc_valid     (emit),
       .ctl_rrc_tag       (emit_tag),
-      .ctl_rrc_frac      (ctx_c1.frac),
+      .ctl_rrc_quarter   (ctx_c1.frac[FRAC_W-1:2]),
       .ctl_rrc_window    (rrc_window),
       .rrc_tracker_valid (rrc_valid),
       .rrc_tracker_tag   (rrc_tag),

@@ -9,7 +9,7 @@ module jh_select_rrc
 
     input logic                                       ctl_rrc_valid,
     input out_tag_t                                   ctl_rrc_tag,
-    input logic         [                 FRAC_W-1:0] ctl_rrc_frac,
+    input logic         [                 FRAC_W-3:0] ctl_rrc_quarter,
     input jh_bin_cplx_t [jh_select_pkg::RRC_TAPS-1:0] ctl_rrc_window,
 
     output logic         rrc_tracker_valid,
@@ -21,11 +21,12 @@ module jh_select_rrc
   localparam int PRODUCT_W = BIN_W + RRC_COEF_W;
   localparam int SUM_W = PRODUCT_W + 5;
   localparam int FRAC_BITS = 16;
-  localparam int PHASE_W = 6;
+  localparam int TAP_PHASE_W = 6;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [RRC_COEF_W-1:0] coef_t;
+  typedef coef_t [TAPS-1:0] coef_row_t;
 
   function automatic logic signed [SEL_W-1:0] saturate(sum_t value);
     logic signed [SUM_W-1:0] shifted;
@@ -40,17 +41,15 @@ module jh_select_rrc
 
   // PHASE AND TAPS
   // The phase is frac / 12, taken as (frac / 4) x 171 / 512, which is exact over 0 to 767.
-  logic [FRAC_W-3:0] quarter;
   logic [FRAC_W+5:0] scaled;
-  logic [PHASE_W-1:0] phase;
+  logic [TAP_PHASE_W-1:0] phase;
   logic valid_c2;
   out_tag_t tag_c2;
   coef_t [TAPS-1:0] coef_c2;
   jh_bin_cplx_t [TAPS-1:0] window_c2;
 
-  assign quarter = ctl_rrc_frac[FRAC_W-1:2];
-  assign scaled  = quarter * 8'd171;
-  assign phase   = scaled[PHASE_W+8:9];
+  assign scaled = ctl_rrc_quarter * 8'd171;
+  assign phase  = TAP_PHASE_W'(scaled >> 9);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,7 +62,7 @@ module jh_select_rrc
   always_ff @(posedge clk) begin
     if (ctl_rrc_valid) begin
       tag_c2    <= ctl_rrc_tag;
-      coef_c2   <= RRC[phase];
+      coef_c2   <= coef_row_t'(RRC[phase]);
       window_c2 <= ctl_rrc_window;
     end
   end
@@ -86,8 +85,8 @@ module jh_select_rrc
     if (valid_c2) begin
       tag_c3 <= tag_c2;
       for (int i = 0; i < TAPS; i++) begin
-        product_re_c3[i] <= window_c2[i].re * coef_c2[i];
-        product_im_c3[i] <= window_c2[i].im * coef_c2[i];
+        product_re_c3[i] <= product_t'(window_c2[i].re) * product_t'(coef_c2[i]);
+        product_im_c3[i] <= product_t'(window_c2[i].im) * product_t'(coef_c2[i]);
       end
     end
   end

@@ -39,7 +39,7 @@ module jh_select_tracker
     end else if (exponent < 0) begin
       exponent = 0;
     end
-    return SEL_EXP_W'(exponent);
+    return SEL_EXP_W'($unsigned(exponent));
   endfunction
 
   // SQUARES
@@ -51,10 +51,14 @@ module jh_select_tracker
 
   always_ff @(posedge clk) begin
     if (rrc_tracker_valid) begin
-      tag_c8       <= rrc_tracker_tag;
-      sample_c8    <= rrc_tracker_sample;
-      square_re_c8 <= SQUARE_W'(rrc_tracker_sample.re * rrc_tracker_sample.re);
-      square_im_c8 <= SQUARE_W'(rrc_tracker_sample.im * rrc_tracker_sample.im);
+      tag_c8 <= rrc_tracker_tag;
+      sample_c8 <= rrc_tracker_sample;
+      square_re_c8 <= $unsigned(
+          SQUARE_W'(rrc_tracker_sample.re) * SQUARE_W'(rrc_tracker_sample.re)
+      );
+      square_im_c8 <= $unsigned(
+          SQUARE_W'(rrc_tracker_sample.im) * SQUARE_W'(rrc_tracker_sample.im)
+      );
     end
   end
 
@@ -81,9 +85,9 @@ module jh_select_tracker
 
   assign power_old = power_q[tag_c9.slot];
   assign power_step = ($signed({1'b0, magnitude_c9}) - $signed({1'b0, power_old})) >>> LEAK_SHIFT;
-  assign power_new = (tag_c9.index == '0) ? magnitude_c9 : POWER_W'($signed(
-      {1'b0, power_old}
-  ) + power_step);
+  assign power_new = (tag_c9.index == '0) ? magnitude_c9 : $unsigned(
+      POWER_W'($signed({1'b0, power_old}) + power_step)
+  );
 
   always_ff @(posedge clk) begin
     if (valid_c9) begin
