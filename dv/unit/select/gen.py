@@ -108,7 +108,7 @@ class Scenario:
                     )
                     peak = np.abs(np.concatenate([out.real, out.imag])).max()
                     assert peak < 30000, f"context {ctx} would saturate"
-                    exponents = model.tracker_exponents(out)
+                    exponents = model.exponent_bounds(out)
                     ideal = self.ideal_symbols(number, out)
                     fh.write(f"S {ctx} {len(out)} {int(aborted)} {number}\n")
                     for n, value in enumerate(out):
@@ -116,7 +116,7 @@ class Scenario:
                         ontime, ideal_value = ideal.get(n, (0, 0j))
                         fh.write(
                             f"{n} {int(np.round(value.real * 16))} {int(np.round(value.imag * 16))} "
-                            f"{int(n == len(out) - 1)} {tick6} {exponents[n]} {ontime} "
+                            f"{int(n == len(out) - 1)} {tick6} {exponents[n][0]} {exponents[n][1]} {ontime} "
                             f"{int(np.round(ideal_value.real * 16))} {int(np.round(ideal_value.imag * 16))}\n"
                         )
                     stats.append((ctx, number, len(out)))
@@ -199,7 +199,8 @@ def scenario_chain(outdir):
         rate = (ctx // 3) % 4
         open_tick = release_tick + 200 + int(rng.integers(0, 64))
         close_tick = open_tick + span_ticks(rate, 30) + int(rng.integers(0, 200))
-        sc.arm(ctx, open_tick, close_tick, rate, b, int(round(nu * 2**32)), int(rng.integers(64, 120)))
+        lead = 62 if ctx % 9 == 0 else int(rng.integers(64, 120))
+        sc.arm(ctx, open_tick, close_tick, rate, b, int(round(nu * 2**32)), lead)
         end_tick = max(end_tick, close_tick + LATENCY_TICKS + 200)
     assert end_tick < 16 * sc.frames - 4000
     stats = sc.write(outdir, end_tick)
@@ -241,6 +242,32 @@ def scenario_reset(outdir):
     print(f"{len(stats)} context segments, {sum(s[2] for s in stats)} samples, end tick {end_tick}")
 
 
+def scenario_full(outdir):
+    """Every context at 16 Msym/s, two per bin on one burst each, all running together."""
+    sc = Scenario(seed=37, frames=900)
+    rng = sc.rng
+    sc.add_noise(20.0)
+    rate = 3
+    end_tick = 0
+    for b in range(NUM_BINS):
+        nu = rng.uniform(-0.03, 0.03)
+        offset = int(round(nu * 2**32))
+        symbols = qpsk(rng, 40)
+        first_open = 1500 + 24 * b + int(rng.integers(0, 8))
+        centre = first_open + 24 * 125 / 6
+        sc.add_burst(b, offset, rate, centre, symbols, 4000.0)
+        # the second context opens 250 ticks earlier, so symbol 0 is its sample 36
+        for ctx, open_tick, start in ((b, first_open, 24), (b + 32, first_open - 250, 36)):
+            close_tick = open_tick + span_ticks(rate, start + 2 * len(symbols) + 16)
+            lead = 62 if b % 4 == 0 else int(rng.integers(64, 1024))
+            sc.arm(ctx, open_tick, close_tick, rate, b, offset, lead)
+            sc.bursts[len(sc.segments) - 1] = (start, symbols)
+            end_tick = max(end_tick, close_tick + LATENCY_TICKS + 200)
+    assert end_tick < 16 * sc.frames - 4000
+    stats = sc.write(outdir, end_tick)
+    print(f"{len(stats)} context segments, {sum(s[2] for s in stats)} samples, end tick {end_tick}")
+
+
 if __name__ == "__main__":
-    SCENARIOS = {"chain": scenario_chain, "reset": scenario_reset}
+    SCENARIOS = {"chain": scenario_chain, "reset": scenario_reset, "full": scenario_full}
     SCENARIOS[sys.argv[1]](sys.argv[2])

@@ -81,13 +81,15 @@ def context_output(bins, open_tick, close_tick, rate, bin_index, offset):
     return out, first_frame
 
 
-def tracker_exponents(samples):
-    """Exponents of the power tracker, run on the samples rounded to integers."""
+def tracker_exponents(samples, slack=0.0):
+    """Exponents of the power tracker on integer samples whose magnitude is moved by slack LSB."""
     power = 0
     result = []
     for n, value in enumerate(samples):
-        re = int(np.round(value.real))
-        im = int(np.round(value.imag))
+        size = max(abs(value) + slack, 0.0)
+        scaled = value / abs(value) * size if abs(value) > 0 else complex(size, 0)
+        re = int(np.round(scaled.real))
+        im = int(np.round(scaled.imag))
         magnitude = re * re + im * im
         if n == 0:
             power = magnitude
@@ -96,6 +98,13 @@ def tracker_exponents(samples):
         length = int(power).bit_length()
         result.append(min(8, max(0, 13 - length // 2)))
     return result
+
+
+def exponent_bounds(samples, slack=2.0):
+    """Exponent range that output errors of up to slack LSB can give."""
+    low = tracker_exponents(samples, slack)
+    high = tracker_exponents(samples, -slack)
+    return list(zip(low, high))
 
 
 def rrc_pulse(t_symbols):

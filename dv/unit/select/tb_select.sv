@@ -13,7 +13,8 @@ module tb_select;
     int im16;
     bit last;
     longint tick6;
-    int exponent;
+    int exponent_min;
+    int exponent_max;
     bit ontime;
     int ideal_re16;
     int ideal_im16;
@@ -64,7 +65,8 @@ module tb_select;
   int errors;
   int checked;
   int max_error16;
-  int exponent_misses;
+  int exponent_misses;  // samples whose exponent the model leaves open
+  longint max_lag6;
   // aperture windows per context for the activity check
   longint window_open[NUM_CTX];
   longint window_close[NUM_CTX];
@@ -134,18 +136,19 @@ module tb_select;
       for (int i = 0; i < count; i++) begin
         code = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %d\n",
+            "%d %d %d %d %d %d %d %d %d %d\n",
             item.index,
             item.re16,
             item.im16,
             item.last,
             item.tick6,
-            item.exponent,
+            item.exponent_min,
+            item.exponent_max,
             item.ontime,
             item.ideal_re16,
             item.ideal_im16
         );
-        if (code != 9) $fatal(1, "expect.txt line unreadable");
+        if (code != 10) $fatal(1, "expect.txt line unreadable");
         item.aborted = aborted != 0;
         item.segment = segment;
         expect_q[ctx].push_back(item);
@@ -272,13 +275,14 @@ module tb_select;
               $error("context %0d sample %0d left %0d ticks after its tick", ctx, sample.index,
                      lag6 / 6);
               errors++;
-            end else if (int'(sample.exponent) > item.exponent + 1
-                || int'(sample.exponent) + 1 < item.exponent) begin
-              $error("context %0d sample %0d: exponent %0d, expected %0d", ctx, sample.index,
-                     sample.exponent, item.exponent);
+            end else if (int'(sample.exponent) < item.exponent_min
+                || int'(sample.exponent) > item.exponent_max) begin
+              $error("context %0d sample %0d: exponent %0d, expected %0d to %0d", ctx,
+                     sample.index, sample.exponent, item.exponent_min, item.exponent_max);
               errors++;
             end
-            if (int'(sample.exponent) != item.exponent) exponent_misses++;
+            if (item.exponent_min != item.exponent_max) exponent_misses++;
+            if (lag6 > max_lag6) max_lag6 = lag6;
             checked++;
             if (item.ontime) begin
               burst_error[ctx] += (real'(got_re) * 16 - item.ideal_re16) ** 2
@@ -344,6 +348,7 @@ module tb_select;
     checked = 0;
     max_error16 = 0;
     exponent_misses = 0;
+    max_lag6 = 0;
     activity_errors = 0;
     bursts_checked = 0;
     cmd_next = 0;
@@ -380,8 +385,9 @@ module tb_select;
       end
     end
     if (activity_errors != 0) errors++;
-    $display("checked %0d samples, worst error %0.2f LSB, exponent off by one %0d, bursts %0d",
-             checked, max_error16 / 16.0, exponent_misses, bursts_checked);
+    $display("checked %0d samples, worst error %0.2f LSB, open exponents %0d, bursts %0d", checked,
+             max_error16 / 16.0, exponent_misses, bursts_checked);
+    $display("longest lag %0d cycles after the tick a sample stands for", max_lag6 / 12);
     $display("front active in %0d of %0d cycles", active_cycles, cycles);
     if (checked == 0) $fatal(1, "no samples checked");
     if (errors == 0) $display("TEST PASSED");
