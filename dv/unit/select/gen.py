@@ -199,6 +199,9 @@ def scenario_chain(outdir):
         rate = (ctx // 3) % 4
         open_tick = release_tick + 200 + int(rng.integers(0, 64))
         close_tick = open_tick + span_ticks(rate, 30) + int(rng.integers(0, 200))
+        if ctx % 2 == 0:
+            # close on a sample tick, so that sample is the last
+            close_tick = open_tick + 125 * model.decimation(rate) * 36 // 6
         lead = 62 if ctx % 9 == 0 else int(rng.integers(64, 120))
         sc.arm(ctx, open_tick, close_tick, rate, b, int(round(nu * 2**32)), lead)
         end_tick = max(end_tick, close_tick + LATENCY_TICKS + 200)
