@@ -319,15 +319,19 @@ module tb_select;
 
   // ACTIVITY FLAG
   int activity_errors;
+  int peak_open;  // most apertures open at once
   always @(posedge clk) begin
     automatic bit expected = 1'b0;
+    automatic int open_count = 0;
     if (rst_n) begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (window_armed[c] && longint'(plan_all_tick) + 1 >= window_open[c]
             && longint'(plan_all_tick) < window_close[c]) begin
           expected = 1'b1;
+          open_count++;
         end
       end
+      if (open_count > peak_open) peak_open = open_count;
       if (select_front_active !== expected) begin
         if (activity_errors < 10) begin
           $error("front active %0d, expected %0d at tick %0d", select_front_active, expected,
@@ -350,6 +354,7 @@ module tb_select;
     exponent_misses = 0;
     max_lag6 = 0;
     activity_errors = 0;
+    peak_open = 0;
     bursts_checked = 0;
     cmd_next = 0;
     reset_cycles = 0;
@@ -388,7 +393,8 @@ module tb_select;
     $display("checked %0d samples, worst error %0.2f LSB, open exponents %0d, bursts %0d", checked,
              max_error16 / 16.0, exponent_misses, bursts_checked);
     $display("longest lag %0d cycles after the tick a sample stands for", max_lag6 / 12);
-    $display("front active in %0d of %0d cycles", active_cycles, cycles);
+    $display("front active in %0d of %0d cycles, at most %0d apertures open at once",
+             active_cycles, cycles, peak_open);
     if (checked == 0) $fatal(1, "no samples checked");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
