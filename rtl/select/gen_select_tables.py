@@ -115,14 +115,12 @@ def main():
     lines.append("  // QUARTER SINE, 2^15 FULL SCALE")
     lines.append("  localparam logic signed [SINE_ENTRIES-1:0][TRIG_W-1:0] SINE = '{")
     items = [sv_literal(int(v), 17) for v in sine[::-1]]
-    for i in range(0, len(items), 8):
-        tail = "," if i + 8 < len(items) else ""
-        lines.append("      " + ", ".join(items[i : i + 8]) + tail)
+    lines.append(",\n".join("      " + item for item in items))
     lines.append("  };")
     lines.append("")
     lines.append("  // HALF-BAND TAPS AT DISTANCE 1, 3, 5 AND 7 FROM THE CENTRE, 2^16 FULL SCALE")
     lines.append("  localparam logic signed [3:0][HB_COEF_W-1:0] HALFBAND = '{")
-    lines.append("      " + ", ".join(sv_literal(int(v), 16) for v in halfband[::-1]))
+    lines.append(",\n".join("      " + sv_literal(int(v), 16) for v in halfband[::-1]))
     lines.append("  };")
     lines.append("")
     lines.append("  // POLYPHASE RRC, ROW PER PHASE, 2^16 FULL SCALE")
@@ -130,9 +128,7 @@ def main():
     for phase in range(RRC_PHASES - 1, -1, -1):
         row = [sv_literal(int(v), 16) for v in table[phase][::-1]]
         lines.append("      '{")
-        for i in range(0, len(row), 8):
-            tail = "," if i + 8 < len(row) else ""
-            lines.append("          " + ", ".join(row[i : i + 8]) + tail)
+        lines.append(",\n".join("          " + item for item in row))
         lines.append("      }" + ("," if phase > 0 else ""))
     lines.append("  };")
     lines.append("")
