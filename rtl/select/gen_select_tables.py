@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Write the constant tables of the burst selector: NCO sine, half-band and polyphase RRC."""
-
 import sys
 from pathlib import Path
 

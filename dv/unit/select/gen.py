@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Stimulus and expected samples for the select tests."""
-
 import sys
 from pathlib import Path
 
@@ -203,6 +201,13 @@ def scenario_chain(outdir):
             # close on a sample tick, so that sample is the last
             close_tick = open_tick + 125 * model.decimation(rate) * 36 // 6
         lead = 62 if ctx % 9 == 0 else int(rng.integers(64, 120))
+        if ctx == 63:
+            # a 2 Msym/s burst whose symbol 0 sits on the open tick
+            b, nu, rate = 31, 0.11, 0
+            symbols = qpsk(np.random.default_rng(99), 24)
+            sc.add_burst(b, int(round(nu * 2**32)), rate, open_tick, symbols, 5000.0)
+            close_tick = open_tick + span_ticks(rate, 2 * len(symbols) + 16)
+            sc.bursts[len(sc.segments)] = (0, symbols)
         sc.arm(ctx, open_tick, close_tick, rate, b, int(round(nu * 2**32)), lead)
         end_tick = max(end_tick, close_tick + LATENCY_TICKS + 200)
     assert end_tick < 16 * sc.frames - 4000

@@ -1,5 +1,3 @@
-"""Floating-point model of one select context: mixer, half-bands and interpolating RRC."""
-
 import sys
 from fractions import Fraction
 from pathlib import Path
