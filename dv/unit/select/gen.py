@@ -233,7 +233,8 @@ def scenario_reset(outdir):
         close_tick = open_tick + 12000
         sc.arm(ctx, open_tick, close_tick, rate, b, int(round(nu * 2**32)), 500)
     reset_tick = 9000
-    sc.reset(reset_tick, 20)
+    reset_cycles = 20
+    sc.reset(reset_tick, reset_cycles)
     end_tick = 0
     for i, ctx in enumerate(before[:8]):
         sc.release(ctx, reset_tick + 60 + 2 * i)
@@ -242,6 +243,9 @@ def scenario_reset(outdir):
         b, nu, _ = tones[(i + 5) % 32]
         rate = i % 4
         open_tick = reset_tick + 400 + 50 * i
+        if ctx == 1:
+            # armed in the first cycle after the reset ends
+            open_tick = reset_tick + 2 * reset_cycles + 300
         close_tick = open_tick + max(2000, span_ticks(rate, 32))
         sc.arm(ctx, open_tick, close_tick, rate, b, int(round(nu * 2**32)), 300)
         end_tick = max(end_tick, close_tick + LATENCY_TICKS + 200)
