@@ -44,8 +44,8 @@ module jh_select_pipe
   localparam logic [1:0] LastRate = 2'd3;
   localparam int POS_W = 14;
   localparam int DIFF_W = KEY_W;
-  // Start of the first decimated sample relative to open, in position units, for rate codes 0 to 3.
-  // It is 4608 (D - 1) / D and comes from the three-sample delay of each half-band in use.
+  // Extra position of output 0 from the centre delays of the half-bands in use, 4608 (D - 1) / D
+  // units for rate codes 0 to 3.
   localparam logic [3:0][POS_W-1:0] HalfbandAdvance = {14'd0, 14'd2304, 14'd3456, 14'd4032};
 
   typedef jh_bin_cplx_t [HB_TAPS-1:0] hb_window_t;
