@@ -32,8 +32,9 @@ Front to channelizer
 --------------------
 
 ``front_chan_pair`` carries two samples and the tick of ``s0`` when it
-entered the block. ``front_chan_valid`` is high every cycle once the
-pipeline has filled. The samples are the ADC samples times
+entered the block, 6 cycles after it entered. ``front_chan_valid`` is high
+every cycle from 70 cycles after the datapath reset is released, once the
+gain history behind the compensation is known. The samples are the ADC samples times
 ``10^((GAIN_REF - g) / 320)``, where ``g`` is the gain word in force at the
 amplifier for that sample. This places the ADC's 12 bits in the low part of
 the 18-bit word, with 6 bits of headroom for the compensation.
@@ -49,7 +50,10 @@ filtering. Bins have unity passband gain and the usual FFT ordering. The
 prototype is linear phase with 512 taps, so a bin sample of frame ``f``
 stands for the input around tick ``16 f + 15 - 255.5``. The
 odd-stack phase correction is applied, so a tone at a fixed frequency keeps
-a continuous phase from frame to frame in its bin.
+a continuous phase from frame to frame in its bin. After a reset, or any
+gap in ``front_chan_valid``, no frame is delivered until 512 consecutive
+samples have entered. The first bins of frame ``f`` leave 32 cycles after
+the pair that carries tick ``16 f + 14``.
 
 Select outputs
 --------------
@@ -60,8 +64,10 @@ numbered from 0 at its aperture open. Sample ``n`` is the matched-filter
 output (root raised cosine, roll-off 0.2, unity DC gain) taken at tick
 ``open + n x 125 D / 6`` of the input, so a burst whose preamble symbol 0
 is centred on that tick has ``n`` as an on-time sample. The NCO removes the
-planned offset before filtering. The feed runs until the first sample at or
-after ``close``, which is flagged ``last``. The output of sample ``n``
+planned offset before filtering. The feed runs until ``SEL_FLUSH``
+samples past the first sample at or after ``close``, and the final sample
+is flagged ``last``. The flush gives the loops the interpolator and Gardner
+samples after the last symbol of a burst that arrives at the late edge. The output of sample ``n``
 leaves select within 2,600 cycles of the tick it stands for, at every rate.
 
 ``exponent`` is the context's block-floating shift from the power tracker,
@@ -102,7 +108,8 @@ on-time samples times the conjugate preamble symbol, and ``seg_mid[k]`` the
 sum over the same symbols of the mid-symbol samples between symbols ``j``
 and ``j+1`` times the conjugate of ``(c(j) - c(j+1)) / 2``, where ``c`` is
 the preamble symbol, without derotation. ``freq_cell`` is the winning cell
-in units of ``Rs / 128``. ``energy`` is the sum of ``|x|^2`` over the 128
+in units of ``Rs / 128``, from -16 to 15 (hypothesis ``h`` in -1 to 1 and
+DFT cell ``d`` in -8 to 7 give ``8 h + d``). ``energy`` is the sum of ``|x|^2`` over the 128
 window samples.
 
 Hold buffer
@@ -144,7 +151,9 @@ Loops
 The loops load a context from ``acq_all_result`` and then pop its hold
 samples. Symbols leave on ``loops_demap_symbol[p]`` scaled so that unit
 symbol power is ``SYM_ONE``, flagged ``first`` and ``last``, one burst's
-``length - 64`` data symbols in order. ``loops_report_end[p]`` gives the
+``length - 64`` data symbols in order. If a context's samples end before its last data symbol, the loops emit the
+remaining symbols as zeros, so the packet is never short and the context
+never waits past its due cycle. ``loops_report_end[p]`` gives the
 frequency error in ``f_tick / 2^32`` in the cycle of the last symbol or
 later, before the due cycle.
 

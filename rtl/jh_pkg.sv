@@ -51,11 +51,12 @@ package jh_pkg;
   localparam int SEL_W = 16;  // select output, full precision
   localparam int SEL_EXP_W = 4;
   localparam int SAMPLE_IDX_W = 16;  // samples since aperture open, two per symbol
+  localparam int SEL_FLUSH = 8;  // samples fed past the aperture close
   localparam int PREAMBLE_LEN = 64;
   localparam int SOB_MANT_W = 8;
   localparam int ACQ_SUM_W = 24;  // sums in select output units
   localparam int ENERGY_W = 40;
-  localparam int CELL_W = 6;  // coarse frequency cell, -24 to 23, Rs/128 each
+  localparam int CELL_W = 6;  // coarse frequency cell, -16 to 15, Rs/128 each
   localparam logic [PREAMBLE_LEN-1:0] PREAMBLE_DEFAULT = 64'hF630_3596_6FCB_D51F;
 
   // HOLD BUFFER
