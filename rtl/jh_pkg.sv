@@ -32,7 +32,6 @@ package jh_pkg;
   localparam int BIN_IDX_W = 5;
   localparam int BINS_PER_CYCLE = 4;
   localparam int BIN_FRAME_CYCLES = 8;
-  localparam int BIN_FRAME_TICKS = 16;
   localparam int BIN_W = 18;
   localparam int BIN_FRAME_W = TICK_W - 4;  // tick[47:4] of the newest input sample
 
@@ -398,19 +397,5 @@ package jh_pkg;
     logic [31:0] packets_sent;
     logic [31:0] bursts_dropped;
   } jh_out_status_t;
-
-  // HELPERS
-  function automatic int unsigned bits_per_symbol(jh_mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 2;
-      MOD_8PSK: return 3;
-      MOD_16QAM: return 4;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic logic [1:0] pipe_lane(logic [PIPE_W-1:0] pipe);
-    return pipe[PIPE_W-1:1];
-  endfunction
 
 endpackage
