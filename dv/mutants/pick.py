@@ -19,11 +19,22 @@ OPERATORS = [
     (r"(?<==) *!", " "),
 ]
 
-TESTS = {}
+# File name prefix to the test that should catch a fault there, longest prefix first.
+TESTS = []
 for line in open("dv/mutants/unit_tests.txt"):
-    fields = line.split()
+    fields = line.split("#")[0].split()
     if len(fields) == 2:
-        TESTS[fields[0]] = fields[1]
+        TESTS.append((fields[0], fields[1]))
+TESTS.sort(key=lambda item: -len(item[0]))
+
+
+def test_for(path):
+    name = path.rsplit("/", 1)[-1]
+    for prefix, test in TESTS:
+        if name.startswith(prefix):
+            return test
+    raise SystemExit(f"no test named for {path}")
+
 
 rows = open("dv/mutants/table.tsv").read().count("\n") - 1
 for entry in sys.stdin:
@@ -38,4 +49,4 @@ for entry in sys.stdin:
     else:
         continue
     rows += 1
-    print("\t".join([f"M{rows:02d}", path, str(lineno), text.strip(), new.strip(), TESTS[unit]]))
+    print("\t".join([f"M{rows:02d}", path, str(lineno), text.strip(), new.strip(), test_for(path)]))
