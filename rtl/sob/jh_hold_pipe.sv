@@ -1,0 +1,156 @@
+// Hold buffer of one pipe, a circular buffer per slot in one register file.
+module jh_hold_pipe
+  import jh_pkg::*;
+#(
+    parameter int PIPE = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic           select_hold_valid,
+    input jh_sel_sample_t select_hold_sample,
+
+    input logic        sob_hold_outcome_valid,
+    input jh_outcome_t sob_hold_outcome,
+
+    input logic              plan_hold_release_valid,
+    input logic [SLOT_W-1:0] plan_hold_release_slot,
+
+    input logic              loops_hold_pop_valid,
+    input logic [SLOT_W-1:0] loops_hold_pop_slot,
+
+    output logic           [SLOTS_PER_PIPE-1:0] hold_loops_ready,
+    output logic                                hold_loops_valid,
+    output jh_sel_sample_t                      hold_loops_sample
+);
+
+  localparam int DEPTH_W = $clog2(HOLD_DEPTH);
+  localparam int ADDR_W = SLOT_W + DEPTH_W;
+  localparam bit [SAMPLE_IDX_W-1:0] START_OFFSET = SAMPLE_IDX_W'(2 * PREAMBLE_LEN - HOLD_HISTORY);
+  localparam bit [SAMPLE_IDX_W-1:0] ONE = SAMPLE_IDX_W'(1);
+
+  typedef struct packed {
+    logic last;
+    logic [SEL_EXP_W-1:0] exponent;
+    jh_sel_cplx_t data;
+  } hold_word_t;
+
+  // SLOT STATE
+  logic [SLOTS_PER_PIPE-1:0] slot_active;
+  logic [SLOTS_PER_PIPE-1:0][SAMPLE_IDX_W-1:0] slot_write_next;
+  logic [SLOTS_PER_PIPE-1:0][SAMPLE_IDX_W-1:0] slot_read_index;
+
+  logic [SLOT_W-1:0] write_slot;
+  logic [SLOT_W-1:0] outcome_slot;
+
+  assign write_slot   = select_hold_sample.ctx[SLOT_W-1:0];
+  assign outcome_slot = sob_hold_outcome.ctx[SLOT_W-1:0];
+
+  for (genvar slot = 0; slot < SLOTS_PER_PIPE; slot++) begin : g_slot
+    logic write_here;
+    logic pop_here;
+    logic detect_here;
+    logic clear_here;
+    localparam bit [SLOT_W-1:0] SLOT_ID = SLOT_W'(slot);
+    logic [SAMPLE_IDX_W-1:0] level;
+
+    assign write_here = select_hold_valid && (write_slot == SLOT_ID);
+    assign pop_here = loops_hold_pop_valid && (loops_hold_pop_slot == SLOT_ID);
+    assign detect_here = sob_hold_outcome_valid && sob_hold_outcome.detected &&
+        (outcome_slot == SLOT_ID);
+    assign clear_here = (plan_hold_release_valid && (plan_hold_release_slot == SLOT_ID)) ||
+        (sob_hold_outcome_valid && !sob_hold_outcome.detected && (outcome_slot == SLOT_ID));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_active[slot] <= 1'b0;
+      end else if (clear_here) begin
+        slot_active[slot] <= 1'b0;
+      end else if (detect_here) begin
+        slot_active[slot] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_write_next[slot] <= '0;
+      end else if (write_here) begin
+        slot_write_next[slot] <= select_hold_sample.index + ONE;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_read_index[slot] <= '0;
+      end else if (detect_here) begin
+        slot_read_index[slot] <= sob_hold_outcome.start_index + START_OFFSET;
+      end else if (pop_here) begin
+        slot_read_index[slot] <= slot_read_index[slot] + ONE;
+      end
+    end
+
+    // Both indices are modular, so the sign of the level says whether the reader is ahead.
+    assign level = slot_write_next[slot] - slot_read_index[slot];
+    assign hold_loops_ready[slot] = slot_active[slot] && (level != '0) && !level[SAMPLE_IDX_W-1];
+  end
+
+  // BUFFER
+  hold_word_t write_word;
+  hold_word_t read_word;
+  logic [ADDR_W-1:0] write_addr;
+  logic [ADDR_W-1:0] read_addr;
+  logic [SAMPLE_IDX_W-1:0] pop_index;
+
+  assign write_word.last = select_hold_sample.last;
+  assign write_word.exponent = select_hold_sample.exponent;
+  assign write_word.data = select_hold_sample.data;
+  assign write_addr = {write_slot, select_hold_sample.index[DEPTH_W-1:0]};
+  assign pop_index = slot_read_index[loops_hold_pop_slot];
+  assign read_addr = {loops_hold_pop_slot, pop_index[DEPTH_W-1:0]};
+
+  jh_ram_1r1w #(
+      .DEPTH(SLOTS_PER_PIPE * HOLD_DEPTH),
+      .WIDTH($bits(hold_word_t))
+  ) u_buffer (
+      .clk    (clk),
+      .wr_en  (select_hold_valid),
+      .wr_addr(write_addr),
+      .wr_data(write_word),
+      .rd_en  (loops_hold_pop_valid),
+      .rd_addr(read_addr),
+      .rd_data(read_word)
+  );
+
+  // READ PIPELINE
+  logic pop_valid_q1;
+  logic [SLOT_W-1:0] pop_slot_q1;
+  logic [SAMPLE_IDX_W-1:0] pop_index_q1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_valid_q1 <= 1'b0;
+      hold_loops_valid <= 1'b0;
+    end else begin
+      pop_valid_q1 <= loops_hold_pop_valid;
+      hold_loops_valid <= pop_valid_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loops_hold_pop_valid) begin
+      pop_slot_q1  <= loops_hold_pop_slot;
+      pop_index_q1 <= pop_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_valid_q1) begin
+      hold_loops_sample.ctx <= {PIPE_W'(PIPE), pop_slot_q1};
+      hold_loops_sample.index <= pop_index_q1;
+      hold_loops_sample.last <= read_word.last;
+      hold_loops_sample.exponent <= read_word.exponent;
+      hold_loops_sample.data <= read_word.data;
+    end
+  end
+
+endmodule

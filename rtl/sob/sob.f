@@ -1,0 +1,3 @@
+jh_hold_pipe.sv
+jh_hold.sv
+jh_hold_checker.sv
