@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+"""Stimulus and expected outcomes for the start-of-burst search testbench."""
+import os
+import sys
+
+import numpy as np
+
+import sob_model as model
+
+SEED = 20261220
+PREAMBLE = 0xF63035966FCBD51F
+LOW = round(0.20 * 32768)
+HIGH = round(0.30 * 32768)
+SEARCH_STEPS = 6
+NOISE_RMS = 300.0
+ROLLOFF = 0.2
+PIPES = 8
+SLOTS = 8
+ROUNDS = 2
+DATA_SYMBOLS = 80
+
+
+def raised_cosine(t):
+    t = np.asarray(t, dtype=float)
+    out = np.sinc(t) * np.cos(np.pi * ROLLOFF * t)
+    denom = 1.0 - (2.0 * ROLLOFF * t) ** 2
+    edge = np.abs(denom) < 1e-9
+    out = np.where(edge, np.pi / 4 * np.sinc(1 / (2 * ROLLOFF)), out / np.where(edge, 1.0, denom))
+    return out
+
+
+def root_raised_cosine(span, sps):
+    t = np.arange(-span * sps, span * sps + 1) / sps
+    out = np.zeros_like(t)
+    for i, tt in enumerate(t):
+        if abs(tt) < 1e-12:
+            out[i] = 1 - ROLLOFF + 4 * ROLLOFF / np.pi
+        elif abs(abs(4 * ROLLOFF * tt) - 1) < 1e-9:
+            out[i] = ROLLOFF / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * ROLLOFF)) +
+                                             (1 - 2 / np.pi) * np.cos(np.pi / (4 * ROLLOFF)))
+        else:
+            out[i] = (np.sin(np.pi * tt * (1 - ROLLOFF)) + 4 * ROLLOFF * tt *
+                      np.cos(np.pi * tt * (1 + ROLLOFF))) / (np.pi * tt * (1 - (4 * ROLLOFF * tt) ** 2))
+    return out / np.sqrt(np.sum(out ** 2))
+
+
+def noise(rng, count, rms):
+    taps = root_raised_cosine(8, 2)
+    white = rng.normal(size=count + len(taps)) + 1j * rng.normal(size=count + len(taps))
+    shaped = np.convolve(white, taps, mode="valid")[:count]
+    return shaped * rms / np.sqrt(np.mean(np.abs(shaped) ** 2))
+
+
+def burst(rng, count, arrival, amplitude, offset, phase):
+    """Matched-filter output at two samples per symbol, preamble symbol 0 at sample arrival."""
+    signs = model.preamble_signs(PREAMBLE)
+    data = (rng.choice([-1, 1], DATA_SYMBOLS) + 1j * rng.choice([-1, 1], DATA_SYMBOLS)) / np.sqrt(2)
+    symbols = np.concatenate([signs * (1 + 1j) / np.sqrt(2), data]) * amplitude
+    t = (np.arange(count) - arrival) / 2.0
+    out = np.zeros(count, dtype=complex)
+    for k, symbol in enumerate(symbols):
+        near = np.abs(t - k) < 12
+        out[near] += symbol * raised_cosine(t[near] - k)
+    return out * np.exp(1j * (2 * np.pi * offset * t + phase))
+
+
+def exponents(x):
+    """Block-floating exponent that puts the tracked RMS near 32 in the stored mantissa."""
+    out = np.zeros(len(x), dtype=np.int64)
+    tracked = NOISE_RMS ** 2
+    for n, value in enumerate(x):
+        rms = np.sqrt(tracked)
+        shift = int(np.ceil(np.log2(max(rms, 1.0) / 32.0)))
+        out[n] = int(np.clip(model.EXP_MAX - shift, 0, model.EXP_MAX))
+        tracked += (abs(value) ** 2 - tracked) / 8.0
+    return out
+
+
+def make_case(rng, kind, guard, rate, **options):
+    last = model.last_step(guard, rate)
+    length = last + model.WINDOW_LEN + 40
+    x = noise(rng, length, NOISE_RMS)
+    level_db = options.get("snr_db", 10.0)
+    amplitude = NOISE_RMS * 10 ** (level_db / 20)
+    arrival = options.get("arrival")
+    if kind != "noise":
+        x = x + burst(rng, length, arrival, amplitude, options.get("offset", 0.0),
+                      rng.uniform(0, 2 * np.pi))
+    if kind == "after_strong":
+        # tail of a burst 30 dB up, ending just before the weak burst
+        strong = NOISE_RMS * 10 ** (30 / 20)
+        tail = burst(rng, length, arrival - 2 * (model.PREAMBLE_LEN + DATA_SYMBOLS) - 8, strong,
+                     0.03, 0.4)
+        x = x + tail
+    re = np.clip(np.round(x.real), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(x.imag), -32768, 32767).astype(np.int64)
+    return {
+        "kind": kind,
+        "guard": guard,
+        "rate": rate,
+        "length": length,
+        "re": re,
+        "im": im,
+        "exp": exponents(re + 1j * im),
+        "arrival": arrival,
+        "physical": options.get("physical"),
+    }
+
+
+def scenarios(rng):
+    cases = []
+    # offsets across plus and minus 10% of the symbol rate
+    for offset in (-0.10, -0.08, -0.05, -0.03, 0.0, 0.02, 0.04, 0.06, 0.09, 0.10):
+        for arrival in (20, 61):
+            cases.append(make_case(rng, "offset", 1000, 3, arrival=arrival, offset=offset,
+                                   physical=True))
+    # aperture edges at two rates: on the edges and half a symbol outside
+    for guard, rate in ((1000, 3), (1500, 1)):
+        last = model.last_step(guard, rate)
+        for arrival, inside in ((0, True), (last, True), (-1, False), (last + 1, False)):
+            cases.append(make_case(rng, "edge", guard, rate, arrival=arrival, offset=0.01,
+                                   snr_db=14.0, physical=inside))
+    # level steps
+    for level in (20.0, 30.0):
+        for arrival in (30, 70):
+            cases.append(make_case(rng, "level", 1000, 3, arrival=arrival, offset=-0.04,
+                                   snr_db=level, physical=True))
+    for arrival in (40, 80):
+        cases.append(make_case(rng, "after_strong", 1000, 3, arrival=arrival, offset=0.05,
+                               snr_db=10.0, physical=None))
+    # noise only
+    while len(cases) < PIPES * SLOTS * ROUNDS:
+        cases.append(make_case(rng, "noise", int(rng.integers(600, 1400)), int(rng.integers(2, 4)),
+                               physical=False))
+    order = rng.permutation(len(cases))
+    return [cases[i] for i in order]
+
+
+def main():
+    outdir = sys.argv[-1]
+    os.makedirs(outdir, exist_ok=True)
+    rng = np.random.default_rng(SEED)
+    cases = scenarios(rng)
+
+    events = []
+    expect = []
+    summary = {"detected": 0, "false": 0, "missed_physical": 0, "wrong_position": 0}
+    cycle = 10
+    for round_index in range(ROUNDS):
+        batch = cases[round_index * PIPES * SLOTS:(round_index + 1) * PIPES * SLOTS]
+        start = cycle
+        for ctx, case in enumerate(batch):
+            events.append((start + ctx, "A", ctx, case["guard"], case["rate"]))
+        feed_start = start + PIPES * SLOTS + 16
+        finish = feed_start
+        for ctx, case in enumerate(batch):
+            pipe, slot = ctx // SLOTS, ctx % SLOTS
+            for n in range(case["length"]):
+                when = feed_start + SLOTS * n + slot
+                events.append((when, "S", pipe, ctx, n, int(n == case["length"] - 1),
+                               int(case["exp"][n]), int(case["re"][n]), int(case["im"][n])))
+                finish = max(finish, when)
+            result = model.steps(case["re"], case["im"], case["exp"], PREAMBLE)
+            detected, start_index, step = model.decide(result, case["guard"], case["rate"], LOW,
+                                                       HIGH, SEARCH_STEPS, case["length"])
+            key = round_index * PIPES * SLOTS + ctx
+            expect.append("O %d %d %d %d" % (key, ctx, int(detected), start_index))
+            if detected:
+                summary["detected"] += 1
+                on = [v for pair in zip(result["on"][0][step], result["on"][1][step]) for v in pair]
+                mid = [v for pair in zip(result["mid"][0][step], result["mid"][1][step]) for v in pair]
+                metric = min(65535, (int(result["power"][step]) << 10) // int(result["energy"][step]))
+                expect.append("Q %d %d %d %d %d %d %s" % (
+                    key, ctx, start_index, model.cell_of(int(result["position"][step])),
+                    int(result["energy"][step]), metric, " ".join(str(int(v)) for v in on + mid)))
+            # the model itself must find what was sent
+            if case["physical"] is True and not detected:
+                summary["missed_physical"] += 1
+                print("model missed", case["kind"], case["arrival"], file=sys.stderr)
+            if case["physical"] is True and detected and abs(start_index - case["arrival"]) > 1:
+                summary["wrong_position"] += 1
+                print("model misplaced", case["kind"], case["arrival"], start_index, file=sys.stderr)
+            if case["physical"] is False and detected:
+                summary["false"] += 1
+                print("model false detection", case["kind"], case["arrival"], file=sys.stderr)
+        release = finish + 400
+        for ctx in range(PIPES * SLOTS):
+            events.append((release + ctx, "R", ctx))
+        cycle = release + PIPES * SLOTS + 20
+
+    events.sort(key=lambda e: (e[0], "ASR".index(e[1])))
+    with open(os.path.join(outdir, "config.txt"), "w") as handle:
+        handle.write("%x %d %d %d %d\n" % (PREAMBLE, LOW, HIGH, SEARCH_STEPS, cycle + 100))
+    with open(os.path.join(outdir, "events.txt"), "w") as handle:
+        for event in events:
+            handle.write(" ".join(str(v) for v in (event[1], event[0]) + event[2:]) + "\n")
+    with open(os.path.join(outdir, "expect.txt"), "w") as handle:
+        handle.write("%d\n" % len([e for e in expect if e[0] == "O"]))
+        handle.write("\n".join(expect) + "\n")
+    print(summary)
+    if summary["missed_physical"] or summary["false"] or summary["wrong_position"]:
+        sys.exit("the model disagrees with the stimulus it was given")
+
+
+if __name__ == "__main__":
+    main()

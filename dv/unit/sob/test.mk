@@ -1,0 +1,1 @@
+$(eval $(call sim_test,sob,tb_sob,dv/unit/sob/tb.f,,$(PYTHON) dv/unit/sob/gen.py))

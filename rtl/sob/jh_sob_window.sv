@@ -1,0 +1,190 @@
+// Preamble windows of one pipe, stored compressed and expanded to one scale per step.
+module jh_sob_window
+  import jh_pkg::*;
+  import jh_sob_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic           select_sob_valid,
+    input jh_sel_sample_t select_sob_sample,
+
+    output logic                            window_corr_valid,
+    output sob_meta_t                       window_corr_meta,
+    output sob_x_t    [WINDOW_LEN-1:0][1:0] window_corr_samples  // [j][0] real, [j][1] imaginary
+);
+
+  localparam int WORD_W = WINDOW_LEN * $bits(sob_stored_t);
+  localparam int POWER_IN_W = 2 * SOB_MANT_W + 1 + 2 * EXP_MAX;
+  localparam bit [SAMPLE_IDX_W-1:0] WINDOW_FULL = SAMPLE_IDX_W'(WINDOW_LEN);
+
+  function automatic logic signed [SOB_MANT_W-1:0] compress(logic signed [SEL_W-1:0] value,
+                                                            logic [SEL_EXP_W-1:0] exponent);
+    logic signed [SEL_W-1:0] shifted;
+    shifted = value >>> (EXP_MAX - exponent);
+    if (shifted > SEL_W'(2 ** (SOB_MANT_W - 1) - 1)) begin
+      return SOB_MANT_W'(2 ** (SOB_MANT_W - 1) - 1);
+    end else if (shifted < -SEL_W'(2 ** (SOB_MANT_W - 1))) begin
+      return SOB_MANT_W'(-(2 ** (SOB_MANT_W - 1)));
+    end
+    return shifted[SOB_MANT_W-1:0];
+  endfunction
+
+  function automatic logic [POWER_IN_W-1:0] stored_power(sob_stored_t value);
+    logic signed [2*SOB_MANT_W-1:0] re_square;
+    logic signed [2*SOB_MANT_W-1:0] im_square;
+    logic [2*SOB_MANT_W:0] mantissa_power;
+    re_square = value.re * value.re;
+    im_square = value.im * value.im;
+    mantissa_power = {1'b0, re_square} + {1'b0, im_square};
+    return POWER_IN_W'(mantissa_power) << (2 * (EXP_MAX - value.exponent));
+  endfunction
+
+  // STAGE 0: READ REQUEST AND COMPRESSION
+  logic                           valid_q1;
+  logic        [      SLOT_W-1:0] slot_q1;
+  logic        [SAMPLE_IDX_W-1:0] index_q1;
+  logic                           last_q1;
+  sob_stored_t                    incoming_q1;
+  logic        [   SEL_EXP_W-1:0] exponent_in;
+  logic        [      WORD_W-1:0] word_read;
+
+  assign exponent_in = (select_sob_sample.exponent > SEL_EXP_W'(EXP_MAX)) ? SEL_EXP_W'(EXP_MAX) :
+      select_sob_sample.exponent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q1 <= 1'b0;
+    end else begin
+      valid_q1 <= select_sob_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_sob_valid) begin
+      slot_q1 <= select_sob_sample.ctx[SLOT_W-1:0];
+      index_q1 <= select_sob_sample.index;
+      last_q1 <= select_sob_sample.last;
+      incoming_q1.exponent <= exponent_in;
+      incoming_q1.re <= compress(select_sob_sample.data.re, exponent_in);
+      incoming_q1.im <= compress(select_sob_sample.data.im, exponent_in);
+    end
+  end
+
+  // STAGE 1: SHIFT AND WRITE BACK
+  // The next sample of the same context must not be read before this write, which the
+  // select schedule guarantees by spacing a context's samples.
+  logic        [WORD_W-1:0] word_shifted;
+  sob_stored_t              leaving;
+
+  assign word_shifted = {incoming_q1, word_read[WORD_W-1:$bits(sob_stored_t)]};
+  assign leaving = word_read[$bits(sob_stored_t)-1:0];
+
+  jh_ram_1r1w #(
+      .DEPTH(SLOTS_PER_PIPE),
+      .WIDTH(WORD_W)
+  ) u_window (
+      .clk    (clk),
+      .wr_en  (valid_q1),
+      .wr_addr(slot_q1),
+      .wr_data(word_shifted),
+      .rd_en  (select_sob_valid),
+      .rd_addr(select_sob_sample.ctx[SLOT_W-1:0]),
+      .rd_data(word_read)
+  );
+
+  logic                    valid_q2;
+  logic [      SLOT_W-1:0] slot_q2;
+  logic [SAMPLE_IDX_W-1:0] index_q2;
+  logic                    last_q2;
+  logic [      WORD_W-1:0] word_q2;
+  logic [  POWER_IN_W-1:0] power_in_q2;
+  logic [  POWER_IN_W-1:0] power_out_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q2 <= 1'b0;
+    end else begin
+      valid_q2 <= valid_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q1) begin
+      slot_q2 <= slot_q1;
+      index_q2 <= index_q1;
+      last_q2 <= last_q1;
+      word_q2 <= word_shifted;
+      power_in_q2 <= stored_power(incoming_q1);
+      power_out_q2 <= (index_q1 >= WINDOW_FULL) ? stored_power(leaving) : '0;
+    end
+  end
+
+  // STAGE 2: ENERGY AND EXPANSION
+  // Positions older than sample 0 still hold an earlier context and are read as zero.
+  logic [SLOTS_PER_PIPE-1:0][ENERGY_W-1:0] slot_energy;
+  logic [ENERGY_W-1:0] energy_base;
+  logic [ENERGY_W-1:0] energy_next;
+
+  assign energy_base = (index_q2 == '0) ? '0 : slot_energy[slot_q2];
+  assign energy_next = energy_base + ENERGY_W'(power_in_q2) - ENERGY_W'(power_out_q2);
+
+  for (genvar slot = 0; slot < SLOTS_PER_PIPE; slot++) begin : g_energy
+    localparam bit [SLOT_W-1:0] SLOT_ID = SLOT_W'(slot);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_energy[slot] <= '0;
+      end else if (valid_q2 && (slot_q2 == SLOT_ID)) begin
+        slot_energy[slot] <= energy_next;
+      end
+    end
+  end
+
+  logic [TAG_W-1:0] step_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_corr_valid <= 1'b0;
+    end else begin
+      window_corr_valid <= valid_q2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_tag <= '0;
+    end else if (valid_q2) begin
+      step_tag <= step_tag + TAG_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q2) begin
+      window_corr_meta.slot <= slot_q2;
+      window_corr_meta.index <= index_q2;
+      window_corr_meta.last <= last_q2;
+      window_corr_meta.energy <= energy_next;
+      window_corr_meta.tag <= step_tag;
+    end
+  end
+
+  for (genvar position = 0; position < WINDOW_LEN; position++) begin : g_expand
+    localparam bit [SAMPLE_IDX_W-1:0] OLDEST = SAMPLE_IDX_W'(WINDOW_LEN - 1 - position);
+    sob_stored_t stored;
+    logic        present;
+
+    assign stored  = word_q2[position*$bits(sob_stored_t)+:$bits(sob_stored_t)];
+    assign present = index_q2 >= OLDEST;
+
+    always_ff @(posedge clk) begin
+      if (valid_q2) begin
+        window_corr_samples[position][0] <= present ?
+            X_W'(sob_x_t'(stored.re) <<< (EXP_MAX - stored.exponent)) : '0;
+        window_corr_samples[position][1] <= present ?
+            X_W'(sob_x_t'(stored.im) <<< (EXP_MAX - stored.exponent)) : '0;
+      end
+    end
+  end
+
+endmodule
