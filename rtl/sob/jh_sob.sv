@@ -9,7 +9,10 @@ module jh_sob
     input jh_sel_sample_t [NUM_PIPES-1:0] select_all_sample,
 
     input logic                plan_all_arm_valid,
+    // The search takes only the context, rate and guard of the arm command.
+    /* verilator lint_off UNUSEDSIGNAL */
     input jh_arm_t             plan_all_arm,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                plan_all_release_valid,
     input logic    [CTX_W-1:0] plan_all_release_ctx,
 
@@ -30,6 +33,8 @@ module jh_sob
   localparam int RECIP_SHIFT = 23;
   localparam int SCALED_W = GUARD_W + 4;
   localparam int PRODUCT_W = SCALED_W + 17;
+  localparam bit [SCALED_W-1:0] TWELVE = SCALED_W'(12);
+  localparam bit [PRODUCT_W-1:0] RECIP_FACTOR = PRODUCT_W'(RECIP_125);
 
   logic arm_valid_q1;
   logic [CTX_W-1:0] arm_ctx_q1;
@@ -37,7 +42,7 @@ module jh_sob
   logic [PRODUCT_W-1:0] arm_product_q1;
   logic [SCALED_W-1:0] guard_scaled;
 
-  assign guard_scaled = SCALED_W'(plan_all_arm.guard) * SCALED_W'(12);
+  assign guard_scaled = SCALED_W'(plan_all_arm.guard) * TWELVE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,7 +56,7 @@ module jh_sob
     if (plan_all_arm_valid) begin
       arm_ctx_q1 <= plan_all_arm.ctx;
       arm_rate_q1 <= plan_all_arm.entry.rate;
-      arm_product_q1 <= PRODUCT_W'(guard_scaled) * PRODUCT_W'(RECIP_125);
+      arm_product_q1 <= PRODUCT_W'(guard_scaled) * RECIP_FACTOR;
     end
   end
 

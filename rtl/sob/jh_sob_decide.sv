@@ -37,11 +37,13 @@ module jh_sob_decide
   localparam int MUL_LATENCY = 4;
   localparam int METRIC_DELAY = 3;  // metric arrives this many cycles after the decision
   localparam int THRESH_W = 16;
-  localparam int SCALED_W = POWER_W + 10;  // |C|^2 x 2^10 against threshold x E in 1.15
+  localparam int SCALED_W = THRESH_W + ENERGY_W;  // |C|^2 x 2^10 against threshold x E in 1.15
   localparam int STEP_W = SAMPLE_IDX_W + 1;
   localparam bit [STEP_W-1:0] FIRST_INDEX = STEP_W'(WINDOW_LEN - 2);  // arrival -1
   localparam bit [STEP_W-1:0] ZERO_INDEX = STEP_W'(WINDOW_LEN - 1);  // arrival 0
-  localparam bit [STEP_W-1:0] BEYOND_INDEX = STEP_W'(WINDOW_LEN);  // one past the last arrival
+  localparam bit [STEP_W-1:0] STEP_ONE = STEP_W'(1);
+  localparam bit [SAMPLE_IDX_W-1:0] START_OFFSET = SAMPLE_IDX_W'(WINDOW_LEN - 1);
+  localparam logic signed [CELL_W-1:0] CELL_ONE = 1;
 
   // CONTEXT STATE
   logic [SLOTS_PER_PIPE-1:0] slot_armed;
@@ -157,8 +159,8 @@ module jh_sob_decide
 
   always_ff @(posedge clk) begin
     if (valid_q[MUL_LATENCY]) begin
-      above_low_q5 <= (SCALED_W + 2)'(power_scaled) > (SCALED_W + 2)'(low_product);
-      above_high_q5 <= (SCALED_W + 2)'(power_scaled) > (SCALED_W + 2)'(high_product);
+      above_low_q5 <= power_scaled > low_product;
+      above_high_q5 <= power_scaled > high_product;
       better_q5 <= new_product > best_product;
     end
   end
@@ -187,8 +189,8 @@ module jh_sob_decide
   assign last_index = STEP_W'(slot_last_step[slot]) + ZERO_INDEX;
   assign steps = (host_sob_search_steps == '0) ? 8'd1 : host_sob_search_steps;
   assign active = valid_q[DECIDE_STAGE] && slot_armed[slot] && !slot_done[slot];
-  assign in_range = (index >= FIRST_INDEX) && (index <= last_index + STEP_W'(1));
-  assign final_step = index == last_index + STEP_W'(1);
+  assign in_range = (index >= FIRST_INDEX) && (index <= last_index + STEP_ONE);
+  assign final_step = index == last_index + STEP_ONE;
   assign opening = in_range && !slot_searching[slot] && above_low_q5;
   assign take = opening || (in_range && slot_searching[slot] && better_q5);
   assign window_open = in_range && (slot_searching[slot] || opening);
@@ -342,7 +344,7 @@ module jh_sob_decide
   always_comb begin
     lowest_pending = '0;
     for (int candidate = SLOTS_PER_PIPE - 1; candidate >= 0; candidate--) begin
-      if (slot_pending[candidate]) lowest_pending = SLOT_W'(candidate);
+      if (slot_pending[candidate]) lowest_pending = SLOT_W'(unsigned'(candidate));
     end
   end
 
@@ -376,9 +378,11 @@ module jh_sob_decide
   function automatic logic signed [CELL_W-1:0] cell_of(logic [CELL_POS_W-1:0] position);
     logic signed [CELL_W-1:0] hypothesis;
     logic signed [CELL_W-1:0] bin;
-    hypothesis = CELL_W'({1'b0, position[5:4]}) - CELL_W'(1);
+    logic signed [CELL_W-1:0] half;
+    hypothesis = signed'(CELL_W'(position[5:4])) - CELL_ONE;
     bin = CELL_W'(signed'(position[2:0]));
-    return (hypothesis <<< 3) + (bin <<< 1) + CELL_W'({1'b0, position[3]});
+    half = signed'(CELL_W'(position[3]));
+    return (hypothesis <<< 3) + (bin <<< 1) + half;
   endfunction
 
   logic [SLOT_W-1:0] record_slot;
@@ -390,7 +394,7 @@ module jh_sob_decide
   always_ff @(posedge clk) begin
     if (issue) begin
       record_slot   <= issue_slot;
-      record_start  <= slot_best_index[issue_slot] - SAMPLE_IDX_W'(WINDOW_LEN - 1);
+      record_start  <= slot_best_index[issue_slot] - START_OFFSET;
       record_cell   <= cell_of(slot_best_position[issue_slot]);
       record_energy <= slot_best_energy[issue_slot];
       record_metric <= slot_best_metric[issue_slot];

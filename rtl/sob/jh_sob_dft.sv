@@ -1,6 +1,5 @@
 // Plain and half-cell 8-point DFTs across the segments of one hypothesis.
 module jh_sob_dft
-  import jh_pkg::*;
   import jh_sob_pkg::*;
 (
     input logic clk,
@@ -40,8 +39,8 @@ module jh_sob_dft
   for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_twiddle
     localparam logic signed [TW_W-1:0] COS = twiddle_cos(segment);
     localparam logic signed [TW_W-1:0] SIN = twiddle_sin(segment);
-    twiddle_prod_t rounded_re;
-    twiddle_prod_t rounded_im;
+    dft_t rounded_re;
+    dft_t rounded_im;
 
     always_ff @(posedge clk) begin
       if (seg_dft_valid) begin
@@ -54,17 +53,17 @@ module jh_sob_dft
       end
     end
 
-    assign rounded_re = (twiddle_q1[segment][0] + twiddle_q1[segment][1] +
-                         twiddle_prod_t'(2 ** ROUND_BIT)) >>> TW_FRAC;
-    assign rounded_im = (twiddle_q1[segment][2] - twiddle_q1[segment][3] +
-                         twiddle_prod_t'(2 ** ROUND_BIT)) >>> TW_FRAC;
+    assign rounded_re = DFT_W'((twiddle_q1[segment][0] + twiddle_q1[segment][1] +
+                                twiddle_prod_t'(2 ** ROUND_BIT)) >>> TW_FRAC);
+    assign rounded_im = DFT_W'((twiddle_q1[segment][2] - twiddle_q1[segment][3] +
+                                twiddle_prod_t'(2 ** ROUND_BIT)) >>> TW_FRAC);
 
     always_ff @(posedge clk) begin
       if (valid_q[1]) begin
         input_q2[0][segment][0] <= plain_q1[segment][0];
         input_q2[0][segment][1] <= plain_q1[segment][1];
-        input_q2[1][segment][0] <= DFT_W'(rounded_re);
-        input_q2[1][segment][1] <= DFT_W'(rounded_im);
+        input_q2[1][segment][0] <= rounded_re;
+        input_q2[1][segment][1] <= rounded_im;
       end
     end
   end
@@ -131,16 +130,16 @@ module jh_sob_dft
 
     for (genvar odd = 0; odd < 2; odd++) begin : g_rotate
       for (genvar part = 0; part < 2; part++) begin : g_part
-        half_prod_t rounded;
+        dft_t rounded;
         always_ff @(posedge clk) begin
           if (valid_q[3]) begin
             prod_q4[odd][part] <= pre_q3[odd][part] * TW_W'(DFT_HALF);
           end
         end
-        assign rounded = (prod_q4[odd][part] + half_prod_t'(2 ** ROUND_BIT)) >>> TW_FRAC;
+        assign rounded = DFT_W'((prod_q4[odd][part] + half_prod_t'(2 ** ROUND_BIT)) >>> TW_FRAC);
         always_ff @(posedge clk) begin
           if (valid_q[4]) begin
-            diff_q5[2*odd+1][part] <= DFT_W'(rounded);
+            diff_q5[2*odd+1][part] <= rounded;
           end
         end
       end

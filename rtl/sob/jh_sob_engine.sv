@@ -35,7 +35,7 @@ module jh_sob_engine
   // WINDOW
   logic window_valid;
   sob_meta_t window_meta;
-  sob_x_t [WINDOW_LEN-1:0][1:0] window_samples;
+  sob_x_t window_samples[WINDOW_LEN][2];
 
   jh_sob_window u_window (
       .clk                (clk),

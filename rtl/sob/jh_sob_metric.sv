@@ -18,15 +18,21 @@ module jh_sob_metric
   localparam int SEED_INDEX_W = 8;
   localparam int RECIP_W = MANT_W + 1;
   localparam int SHIFT_W = 8;
-  localparam int PROD_W = MANT_W + RECIP_W;
+  localparam int PRODUCT_W = MANT_W + RECIP_W;
   localparam int POS_E_W = $clog2(ENERGY_W);
   localparam int POS_N_W = $clog2(POWER_W);
+  localparam bit [POS_E_W-1:0] ENERGY_TOP = POS_E_W'(ENERGY_W - 1);
+  localparam bit [POS_N_W-1:0] POWER_TOP = POS_N_W'(POWER_W - 1);
+  localparam logic signed [SHIFT_W-1:0] SHIFT_BASE = 25;  // 2^35 reciprocal scale less 2^10
+  localparam logic signed [SHIFT_W-1:0] SHIFT_LIMIT = SHIFT_W'(PRODUCT_W);
+  localparam bit [2*MANT_W:0] TWO = {1'b1, {(2 * MANT_W) {1'b0}}};
+  localparam bit [PRODUCT_W-1:0] METRIC_MAX = PRODUCT_W'({DB_W{1'b1}});
 
   function automatic logic [POS_E_W-1:0] top_bit_energy(logic [ENERGY_W-1:0] value);
     logic [POS_E_W-1:0] position;
     position = '0;
     for (int bit_index = 0; bit_index < ENERGY_W; bit_index++) begin
-      if (value[bit_index]) position = POS_E_W'(bit_index);
+      if (value[bit_index]) position = POS_E_W'(unsigned'(bit_index));
     end
     return position;
   endfunction
@@ -35,7 +41,7 @@ module jh_sob_metric
     logic [POS_N_W-1:0] position;
     position = '0;
     for (int bit_index = 0; bit_index < POWER_W; bit_index++) begin
-      if (value[bit_index]) position = POS_N_W'(bit_index);
+      if (value[bit_index]) position = POS_N_W'(unsigned'(bit_index));
     end
     return position;
   endfunction
@@ -72,17 +78,17 @@ module jh_sob_metric
   logic [MANT_W-1:0] power_mant_q2;
   logic signed [SHIFT_W-1:0] shift_q2;
   logic zero_q2;
-  logic [ENERGY_W-1:0] energy_aligned;
-  logic [POWER_W-1:0] power_aligned;
+  logic [MANT_W-1:0] energy_mant;
+  logic [MANT_W-1:0] power_mant;
 
-  assign energy_aligned = energy_q1 << (POS_E_W'(ENERGY_W - 1) - energy_top_q1);
-  assign power_aligned  = power_q1 << (POS_N_W'(POWER_W - 1) - power_top_q1);
+  assign energy_mant = MANT_W'((energy_q1 << (ENERGY_TOP - energy_top_q1)) >> (ENERGY_W - MANT_W));
+  assign power_mant  = MANT_W'((power_q1 << (POWER_TOP - power_top_q1)) >> (POWER_W - MANT_W));
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      energy_mant_q2 <= energy_aligned[ENERGY_W-1-:MANT_W];
-      power_mant_q2 <= power_aligned[POWER_W-1-:MANT_W];
-      shift_q2 <= SHIFT_W'(25) + SHIFT_W'(energy_top_q1) - SHIFT_W'(power_top_q1);
+      energy_mant_q2 <= energy_mant;
+      power_mant_q2 <= power_mant;
+      shift_q2 <= SHIFT_BASE + signed'(SHIFT_W'(energy_top_q1)) - signed'(SHIFT_W'(power_top_q1));
       zero_q2 <= zero_q1;
     end
   end
@@ -97,14 +103,12 @@ module jh_sob_metric
   logic [MANT_W-1:0] seed_q5;
   logic [RECIP_W-1:0] recip_q6;
   logic [MANT_W+RECIP_W-1:0] refined;
-  logic [2*MANT_W:0] two_minus;
 
   jh_sob_recip_rom u_rom (
       .index(energy_mant_q2[MANT_W-2-:SEED_INDEX_W]),
       .seed (seed)
   );
 
-  assign two_minus = (2 * MANT_W + 1)'(1) << (2 * MANT_W);
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
@@ -116,12 +120,12 @@ module jh_sob_metric
       seed_q4  <= seed_q3;
     end
     if (valid_q[4]) begin
-      correction_q5 <= RECIP_W'((two_minus - (2 * MANT_W + 1)'(check_q4)) >> (MANT_W - 1));
+      correction_q5 <= RECIP_W'((TWO - {1'b0, check_q4}) >> (MANT_W - 1));
       seed_q5 <= seed_q4;
     end
   end
 
-  assign refined = seed_q5 * correction_q5;
+  assign refined = {1'b0, seed_q5} * correction_q5;
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
@@ -145,14 +149,14 @@ module jh_sob_metric
   end
 
   // STAGES 7 AND 8: PRODUCT AND SCALE
-  logic [PROD_W-1:0] product_q7;
+  logic [PRODUCT_W-1:0] product_q7;
   logic signed [SHIFT_W-1:0] shift_q7;
   logic zero_q7;
-  logic [PROD_W-1:0] scaled;
+  logic [PRODUCT_W-1:0] scaled;
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      product_q7 <= power_mant_q[6] * recip_q6;
+      product_q7 <= {1'b0, power_mant_q[6]} * recip_q6;
       shift_q7 <= shift_q[6];
       zero_q7 <= zero_q[6];
     end
@@ -162,9 +166,9 @@ module jh_sob_metric
 
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
-      if (zero_q7 || shift_q7 > SHIFT_W'(PROD_W)) begin
+      if (zero_q7 || shift_q7 > SHIFT_LIMIT) begin
         metric_decide_value <= '0;
-      end else if (shift_q7 <= 0 || scaled > PROD_W'({DB_W{1'b1}})) begin
+      end else if (shift_q7 <= 0 || scaled > METRIC_MAX) begin
         metric_decide_value <= '1;
       end else begin
         metric_decide_value <= DB_W'(scaled);

@@ -1,6 +1,5 @@
 // Power of the 48 frequency cells and the strongest of them.
 module jh_sob_peak
-  import jh_pkg::*;
   import jh_sob_pkg::*;
 (
     input logic clk,
@@ -39,10 +38,19 @@ module jh_sob_peak
   candidate_t level0_q2[NUM_CELLS];
 
   for (genvar position = 0; position < NUM_CELLS; position++) begin : g_cell
+    // A cell never exceeds 2^22 in magnitude, so its power fits POWER_W bits and the top
+    // bits of the squares are left unused.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [2*CELL_SUM_W-1:0] re_square;
+    logic signed [2*CELL_SUM_W-1:0] im_square;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign re_square = dft_peak_cells[position].re * dft_peak_cells[position].re;
+    assign im_square = dft_peak_cells[position].im * dft_peak_cells[position].im;
+
     always_ff @(posedge clk) begin
       if (dft_peak_valid) begin
-        square_q1[position][0] <= POWER_W'(dft_peak_cells[position].re * dft_peak_cells[position].re);
-        square_q1[position][1] <= POWER_W'(dft_peak_cells[position].im * dft_peak_cells[position].im);
+        square_q1[position][0] <= unsigned'(re_square[POWER_W-1:0]);
+        square_q1[position][1] <= unsigned'(im_square[POWER_W-1:0]);
       end
     end
     always_ff @(posedge clk) begin

@@ -8,9 +8,9 @@ module jh_sob_seg
 
     input logic [PREAMBLE_LEN-1:0] host_sob_preamble,
 
-    input logic                            window_seg_valid,
-    input sob_meta_t                       window_seg_meta,
-    input sob_x_t    [WINDOW_LEN-1:0][1:0] window_seg_samples,
+    input logic      window_seg_valid,
+    input sob_meta_t window_seg_meta,
+    input sob_x_t    window_seg_samples[WINDOW_LEN][2],
 
     output logic                                          seg_dft_valid,
     output sob_meta_t                                     seg_dft_meta,
@@ -59,8 +59,8 @@ module jh_sob_seg
 
   // STAGE 1: PREAMBLE SIGNS
   // The mid-symbol weight is (c(j) - c(j+1)) / 2, and the last mid sample has no known successor.
-  y_t [PREAMBLE_LEN-1:0][1:0] ontime_q1;
-  y_t [PREAMBLE_LEN-1:0][1:0] mid_q1;
+  y_t ontime_q1[PREAMBLE_LEN][2];
+  y_t mid_q1[PREAMBLE_LEN][2];
 
   for (genvar symbol = 0; symbol < PREAMBLE_LEN; symbol++) begin : g_sign
     logic flip;
@@ -85,7 +85,7 @@ module jh_sob_seg
       always_ff @(posedge clk) begin
         if (window_seg_valid) begin
           ontime_q1[symbol][part] <= flip ? -ontime : ontime;
-          mid_q1[symbol][part] <= mid_zero ? '0 : (mid_flip ? -mid : mid);
+          mid_q1[symbol][part] <= mid_zero ? y_t'(0) : (mid_flip ? -mid : mid);
         end
       end
     end
@@ -105,7 +105,7 @@ module jh_sob_seg
   hyp_sum_t hyp_q4[2][NUM_SEGMENTS][2];
 
   for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_segment
-    for (genvar part = 0; part < 2; part++) begin : g_part
+    for (genvar part = 0; part < 2; part++) begin : g_sum_part
       for (genvar half = 0; half < 2; half++) begin : g_half
         localparam int BASE = segment * SEGMENT_LEN + half * HALF;
         always_ff @(posedge clk) begin
@@ -181,7 +181,7 @@ module jh_sob_seg
     end
 
     for (genvar positive = 0; positive < 2; positive++) begin : g_hyp
-      for (genvar part = 0; part < 2; part++) begin : g_part
+      for (genvar part = 0; part < 2; part++) begin : g_hyp_part
         always_ff @(posedge clk) begin
           if (valid_q[3]) begin
             hyp_q4[positive][segment][part] <=
@@ -199,13 +199,12 @@ module jh_sob_seg
   logic signed [ROT_PROD_W-1:0] rotate_product_q5[2][NUM_SEGMENTS][2];
 
   for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_round
-    for (genvar part = 0; part < 2; part++) begin : g_part
+    for (genvar part = 0; part < 2; part++) begin : g_round_part
       for (genvar positive = 0; positive < 2; positive++) begin : g_hyp
         localparam int HYP = 2 * positive;
-        hyp_sum_t rounded;
         logic signed [SEG_W-1:0] scaled;
-        assign rounded = (hyp_q4[positive][segment][part] + hyp_sum_t'(2 ** ROUND_BIT)) >>> TW_FRAC;
-        assign scaled = SEG_W'(rounded);
+        assign scaled = SEG_W'((hyp_q4[positive][segment][part] + hyp_sum_t'(2 ** ROUND_BIT)) >>>
+                               TW_FRAC);
         always_ff @(posedge clk) begin
           if (valid_q[4]) begin
             if (part == 0) begin

@@ -24,8 +24,12 @@ module jh_sob_wide_mul #(
   logic [A_LIMBS*LIMB_W-1:0] a_padded;
   logic [B_LIMBS*LIMB_W-1:0] b_padded;
 
-  assign a_padded = (A_LIMBS * LIMB_W)'(a);
-  assign b_padded = (B_LIMBS * LIMB_W)'(b);
+  always_comb begin
+    a_padded = '0;
+    a_padded[A_W-1:0] = a;
+    b_padded = '0;
+    b_padded[B_W-1:0] = b;
+  end
 
   // STAGE 1: LIMB PRODUCTS
   logic [PART_W-1:0] part_q1[A_LIMBS][B_LIMBS];

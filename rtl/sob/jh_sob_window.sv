@@ -9,25 +9,32 @@ module jh_sob_window
     input logic           select_sob_valid,
     input jh_sel_sample_t select_sob_sample,
 
-    output logic                            window_corr_valid,
-    output sob_meta_t                       window_corr_meta,
-    output sob_x_t    [WINDOW_LEN-1:0][1:0] window_corr_samples  // [j][0] real, [j][1] imaginary
+    output logic      window_corr_valid,
+    output sob_meta_t window_corr_meta,
+    output sob_x_t    window_corr_samples[WINDOW_LEN][2]  // [j][0] real, [j][1] imaginary
 );
 
   localparam int WORD_W = WINDOW_LEN * $bits(sob_stored_t);
   localparam int POWER_IN_W = 2 * SOB_MANT_W + 1 + 2 * EXP_MAX;
   localparam bit [SAMPLE_IDX_W-1:0] WINDOW_FULL = SAMPLE_IDX_W'(WINDOW_LEN);
 
+  localparam bit [SEL_EXP_W-1:0] EXP_TOP = SEL_EXP_W'(EXP_MAX);
+  localparam logic signed [SEL_W-1:0] LIMIT_HIGH = 2 ** (SOB_MANT_W - 1) - 1;
+  localparam logic signed [SEL_W-1:0] LIMIT_LOW = -(2 ** (SOB_MANT_W - 1));
+  localparam logic signed [SOB_MANT_W-1:0] STORED_HIGH = 2 ** (SOB_MANT_W - 1) - 1;
+  localparam logic signed [SOB_MANT_W-1:0] STORED_LOW = -(2 ** (SOB_MANT_W - 1));
+  localparam bit [TAG_W-1:0] TAG_STEP = TAG_W'(1);
+
   function automatic logic signed [SOB_MANT_W-1:0] compress(logic signed [SEL_W-1:0] value,
                                                             logic [SEL_EXP_W-1:0] exponent);
     logic signed [SEL_W-1:0] shifted;
-    shifted = value >>> (EXP_MAX - exponent);
-    if (shifted > SEL_W'(2 ** (SOB_MANT_W - 1) - 1)) begin
-      return SOB_MANT_W'(2 ** (SOB_MANT_W - 1) - 1);
-    end else if (shifted < -SEL_W'(2 ** (SOB_MANT_W - 1))) begin
-      return SOB_MANT_W'(-(2 ** (SOB_MANT_W - 1)));
+    shifted = value >>> (EXP_TOP - exponent);
+    if (shifted > LIMIT_HIGH) begin
+      return STORED_HIGH;
+    end else if (shifted < LIMIT_LOW) begin
+      return STORED_LOW;
     end
-    return shifted[SOB_MANT_W-1:0];
+    return signed'(shifted[SOB_MANT_W-1:0]);
   endfunction
 
   function automatic logic [POWER_IN_W-1:0] stored_power(sob_stored_t value);
@@ -37,7 +44,7 @@ module jh_sob_window
     re_square = value.re * value.re;
     im_square = value.im * value.im;
     mantissa_power = {1'b0, re_square} + {1'b0, im_square};
-    return POWER_IN_W'(mantissa_power) << (2 * (EXP_MAX - value.exponent));
+    return POWER_IN_W'(mantissa_power) << {EXP_TOP - value.exponent, 1'b0};
   endfunction
 
   // STAGE 0: READ REQUEST AND COMPRESSION
@@ -49,8 +56,7 @@ module jh_sob_window
   logic        [   SEL_EXP_W-1:0] exponent_in;
   logic        [      WORD_W-1:0] word_read;
 
-  assign exponent_in = (select_sob_sample.exponent > SEL_EXP_W'(EXP_MAX)) ? SEL_EXP_W'(EXP_MAX) :
-      select_sob_sample.exponent;
+  assign exponent_in = (select_sob_sample.exponent > EXP_TOP) ? EXP_TOP : select_sob_sample.exponent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,7 +161,7 @@ module jh_sob_window
     if (!rst_n) begin
       step_tag <= '0;
     end else if (valid_q2) begin
-      step_tag <= step_tag + TAG_W'(1);
+      step_tag <= step_tag + TAG_STEP;
     end
   end
 
@@ -174,15 +180,19 @@ module jh_sob_window
     sob_stored_t stored;
     logic        present;
 
-    assign stored  = word_q2[position*$bits(sob_stored_t)+:$bits(sob_stored_t)];
-    assign present = index_q2 >= OLDEST;
+    assign stored = word_q2[position*$bits(sob_stored_t)+:$bits(sob_stored_t)];
+    if (position == WINDOW_LEN - 1) begin : g_newest
+      assign present = 1'b1;
+    end else begin : g_older
+      assign present = index_q2 >= OLDEST;
+    end
 
     always_ff @(posedge clk) begin
       if (valid_q2) begin
         window_corr_samples[position][0] <= present ?
-            X_W'(sob_x_t'(stored.re) <<< (EXP_MAX - stored.exponent)) : '0;
+            sob_x_t'(stored.re) <<< (EXP_TOP - stored.exponent) : sob_x_t'(0);
         window_corr_samples[position][1] <= present ?
-            X_W'(sob_x_t'(stored.im) <<< (EXP_MAX - stored.exponent)) : '0;
+            sob_x_t'(stored.im) <<< (EXP_TOP - stored.exponent) : sob_x_t'(0);
       end
     end
   end
