@@ -11,6 +11,9 @@ module jh_sob_dft
     output sob_cell_t [CELLS_PER_HYP-1:0] dft_peak_cells  // plain m = 0 to 7, then half-cell
 );
 
+  // Simulation builds one copy for every instance.
+  /*verilator no_inline_module*/
+
   localparam int LATENCY = 6;
   localparam int DFT_W = CELL_SUM_W + 2;
   localparam int TWIDDLE_W = SEG_W + TW_W;

@@ -11,6 +11,9 @@ module jh_sob_wide_mul #(
     output logic [A_W+B_W-1:0] product
 );
 
+  // Simulation builds one copy for every instance.
+  /*verilator no_inline_module*/
+
   localparam int LIMB_W = 16;
   localparam int A_LIMBS = (A_W + LIMB_W - 1) / LIMB_W;
   localparam int B_LIMBS = (B_W + LIMB_W - 1) / LIMB_W;

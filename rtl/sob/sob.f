@@ -9,6 +9,7 @@ jh_sob_metric.sv
 jh_sob_decide.sv
 jh_sob_engine.sv
 jh_sob.sv
+jh_sob_checker.sv
 jh_hold_pipe.sv
 jh_hold.sv
 jh_hold_checker.sv

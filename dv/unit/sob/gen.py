@@ -16,7 +16,9 @@ NOISE_RMS = 300.0
 ROLLOFF = 0.2
 PIPES = 8
 SLOTS = 8
-ROUNDS = 2
+ROUNDS = 4
+RESET_ROUND = 2  # reset in the middle of this round's feed
+RESET_CYCLES = 2
 DATA_SYMBOLS = 80
 
 
@@ -129,11 +131,23 @@ def scenarios(rng):
         cases.append(make_case(rng, "after_strong", 1000, 3, arrival=arrival, offset=0.05,
                                snr_db=10.0, physical=None))
     # noise only
-    while len(cases) < PIPES * SLOTS * ROUNDS:
+    while len(cases) < PIPES * SLOTS * (ROUNDS - 1):
         cases.append(make_case(rng, "noise", int(rng.integers(600, 1400)), int(rng.integers(2, 4)),
                                physical=False))
     order = rng.permutation(len(cases))
-    return [cases[i] for i in order]
+    cases = [cases[i] for i in order]
+
+    # the round cut by the reset
+    cut = []
+    for offset in np.linspace(-0.1, 0.1, 16):
+        cut.append(make_case(rng, "offset", 1000, 3, arrival=int(rng.integers(0, 20)),
+                             offset=offset, physical=True))
+    while len(cut) < PIPES * SLOTS:
+        cut.append(make_case(rng, "noise", 1000, 3, physical=False))
+    order = rng.permutation(len(cut))
+    cut = [cut[i] for i in order]
+    start = RESET_ROUND * PIPES * SLOTS
+    return cases[:start] + cut + cases[start:]
 
 
 def main():
@@ -174,6 +188,8 @@ def main():
                     key, ctx, start_index, model.cell_of(int(result["position"][step])),
                     int(result["energy"][step]), metric, " ".join(str(int(v)) for v in on + mid)))
             # the model itself must find what was sent
+            if round_index == RESET_ROUND:
+                continue
             if case["physical"] is True and not detected:
                 summary["missed_physical"] += 1
                 print("model missed", case["kind"], case["arrival"], file=sys.stderr)
@@ -183,12 +199,21 @@ def main():
             if case["physical"] is False and detected:
                 summary["false"] += 1
                 print("model false detection", case["kind"], case["arrival"], file=sys.stderr)
+        if round_index == RESET_ROUND:
+            # the next round arms in the first cycle after the reset ends
+            reset = feed_start + SLOTS * 150
+            events[:] = [e for e in events if not (e[1] == "S" and e[0] >= reset)]
+            events.append((reset, "X", RESET_CYCLES))
+            for ctx in range(PIPES * SLOTS):
+                expect.append("I %d %d" % (round_index * PIPES * SLOTS + ctx, ctx))
+            cycle = reset + RESET_CYCLES
+            continue
         release = finish + 400
         for ctx in range(PIPES * SLOTS):
             events.append((release + ctx, "R", ctx))
         cycle = release + PIPES * SLOTS + 20
 
-    events.sort(key=lambda e: (e[0], "ASR".index(e[1])))
+    events.sort(key=lambda e: (e[0], "XASR".index(e[1])))
     with open(os.path.join(outdir, "config.txt"), "w") as handle:
         handle.write("%x %d %d %d %d\n" % (PREAMBLE, LOW, HIGH, SEARCH_STEPS, cycle + 100))
     with open(os.path.join(outdir, "events.txt"), "w") as handle:

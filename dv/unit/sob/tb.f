@@ -11,4 +11,5 @@ rtl/sob/jh_sob_metric.sv
 rtl/sob/jh_sob_decide.sv
 rtl/sob/jh_sob_engine.sv
 rtl/sob/jh_sob.sv
+rtl/sob/jh_sob_checker.sv
 dv/unit/sob/tb_sob.sv

@@ -50,6 +50,9 @@ module tb_sob;
   int expect_metric[MAX_KEYS];
   int expect_sums[MAX_KEYS][SUM_VALUES];
   int outcome_seen[MAX_KEYS];
+  bit interrupted[MAX_KEYS];
+  bit reset_seen;
+  int reset_release;
   int acq_seen[MAX_KEYS];
   int key_of_ctx[NUM_CTX];
   int arms;
@@ -86,7 +89,10 @@ module tb_sob;
     )) begin
       code = $fscanf(file, "%s %d %d", kind, key, ctx);
       if (code != 3) break;
-      if (kind == "O") begin
+      if (kind == "I") begin
+        interrupted[key] = 1'b1;
+        code = $fscanf(file, "\n");
+      end else if (kind == "O") begin
         code = $fscanf(file, "%d %d\n", detected, start);
         expect_detected[key] = detected != 0;
         expect_start[key] = start;
@@ -116,9 +122,18 @@ module tb_sob;
     select_all_valid = '0;
     plan_all_arm_valid = 1'b0;
     plan_all_release_valid = 1'b0;
+    if (cycle == reset_release) rst_n = 1'b1;
     while (have_next && next_cycle == cycle) begin
       int code;
-      if (next_kind == "S") begin
+      if (next_kind == "X") begin
+        int length;
+        code = $fscanf(events_file, "%d\n", length);
+        // reset in mid-feed, the next arm comes in the first cycle after it
+        rst_n = 1'b0;
+        reset_release = cycle + length;
+        reset_seen = 1'b1;
+        for (int pipe = 0; pipe < NUM_PIPES; pipe++) stalled[pipe] = 1'b0;
+      end else if (next_kind == "S") begin
         int pipe, ctx, index, last, exponent, re, im;
         code = $fscanf(events_file, "%d %d %d %d %d %d %d\n", pipe, ctx, index, last, exponent, re,
                        im);
@@ -162,6 +177,9 @@ module tb_sob;
         if (ctx / SLOTS_PER_PIPE != pipe)
           fail($sformatf("outcome of context %0d on pipe %0d", ctx, pipe));
         outcome_seen[key]++;
+        if (interrupted[key] && reset_seen) begin
+          fail($sformatf("context %0d arm %0d: outcome after the reset", ctx, key));
+        end
         if (sob_all_outcome[pipe].detected) detections++;
         else misses++;
         if (sob_all_outcome[pipe].detected != expect_detected[key] ||
@@ -194,6 +212,9 @@ module tb_sob;
         int got[SUM_VALUES];
         int metric_error;
         acq_seen[key]++;
+        if (interrupted[key] && reset_seen) begin
+          fail($sformatf("context %0d arm %0d: sums after the reset", ctx, key));
+        end
         for (int k = 0; k < 8; k++) begin
           got[2*k] = sums.seg_on[k].re;
           got[2*k+1] = sums.seg_on[k].im;
@@ -258,6 +279,8 @@ module tb_sob;
     read_event_head();
 
     errors = 0;
+    reset_seen = 1'b0;
+    reset_release = -1;
     arms = 0;
     cycle = 0;
     select_all_valid = '0;
@@ -281,10 +304,19 @@ module tb_sob;
     end
 
     for (int key = 0; key < expect_count; key++) begin
-      if (outcome_seen[key] != 1) begin
+      if (interrupted[key]) begin
+        if (outcome_seen[key] > 1 || acq_seen[key] > outcome_seen[key]) begin
+          fail($sformatf(
+               "arm %0d: %0d outcomes and %0d sums around the reset",
+               key,
+               outcome_seen[key],
+               acq_seen[key]
+               ));
+        end
+      end else if (outcome_seen[key] != 1) begin
         fail($sformatf("arm %0d: %0d outcomes", key, outcome_seen[key]));
       end
-      if (acq_seen[key] != int'(expect_detected[key])) begin
+      if (!interrupted[key] && acq_seen[key] != int'(expect_detected[key])) begin
         fail($sformatf(
              "arm %0d: %0d sets of sums for detected %0d", key, acq_seen[key], expect_detected[key]
              ));
@@ -292,7 +324,7 @@ module tb_sob;
     end
     $display("arms %0d, detections %0d, misses %0d, stalled cycles %0d", arms, detections, misses,
              stalls);
-    if (arms != expect_count || detections == 0 || misses == 0 || stalls == 0) begin
+    if (arms != expect_count || detections == 0 || misses == 0 || stalls == 0 || !reset_seen) begin
       fail("stimulus did not exercise the search");
     end
     if (errors == 0) begin
