@@ -41,7 +41,7 @@ module jh_sob_decide
   localparam int STEP_W = SAMPLE_IDX_W + 1;
   localparam bit [STEP_W-1:0] FIRST_INDEX = STEP_W'(WINDOW_LEN - 2);  // arrival -1
   localparam bit [STEP_W-1:0] ZERO_INDEX = STEP_W'(WINDOW_LEN - 1);  // arrival 0
-  localparam bit [STEP_W-1:0] STEP_ONE = STEP_W'(1);
+  localparam bit [STEP_W-1:0] WINDOW_INDEX = STEP_W'(WINDOW_LEN);
   localparam bit [SAMPLE_IDX_W-1:0] START_OFFSET = SAMPLE_IDX_W'(WINDOW_LEN - 1);
   localparam logic signed [CELL_W-1:0] CELL_ONE = 1;
 
@@ -52,7 +52,8 @@ module jh_sob_decide
   logic [SLOTS_PER_PIPE-1:0] slot_best_high;
   logic [SLOTS_PER_PIPE-1:0] slot_pending;
   logic [SLOTS_PER_PIPE-1:0][7:0] slot_remaining;
-  logic [SLOTS_PER_PIPE-1:0][SAMPLE_IDX_W-1:0] slot_last_step;
+  logic [SLOTS_PER_PIPE-1:0][STEP_W-1:0] slot_last_index;  // newest sample of the last eligible step
+  logic [SLOTS_PER_PIPE-1:0][STEP_W-1:0] slot_final_index;  // one step beyond it
   logic [SLOTS_PER_PIPE-1:0][SAMPLE_IDX_W-1:0] slot_best_index;
   logic [SLOTS_PER_PIPE-1:0][CELL_POS_W-1:0] slot_best_position;
   logic [SLOTS_PER_PIPE-1:0][POWER_W-1:0] slot_best_power;
@@ -169,6 +170,7 @@ module jh_sob_decide
   logic [SLOT_W-1:0] slot;
   logic [STEP_W-1:0] index;
   logic [STEP_W-1:0] last_index;
+  logic [STEP_W-1:0] final_index;
   logic [7:0] steps;
   logic active;
   logic in_range;
@@ -186,11 +188,12 @@ module jh_sob_decide
 
   assign slot = meta_q[DECIDE_STAGE].slot;
   assign index = STEP_W'(meta_q[DECIDE_STAGE].index);
-  assign last_index = STEP_W'(slot_last_step[slot]) + ZERO_INDEX;
+  assign last_index = slot_last_index[slot];
+  assign final_index = slot_final_index[slot];
   assign steps = (host_sob_search_steps == '0) ? 8'd1 : host_sob_search_steps;
   assign active = valid_q[DECIDE_STAGE] && slot_armed[slot] && !slot_done[slot];
-  assign in_range = (index >= FIRST_INDEX) && (index <= last_index + STEP_ONE);
-  assign final_step = index == last_index + STEP_ONE;
+  assign in_range = (index >= FIRST_INDEX) && (index <= final_index);
+  assign final_step = index == final_index;
   assign opening = in_range && !slot_searching[slot] && above_low_q5;
   assign take = opening || (in_range && slot_searching[slot] && better_q5);
   assign window_open = in_range && (slot_searching[slot] || opening);
@@ -250,7 +253,8 @@ module jh_sob_decide
         slot_done[ctx_slot] <= 1'b0;
         slot_searching[ctx_slot] <= 1'b0;
         slot_remaining[ctx_slot] <= '0;
-        slot_last_step[ctx_slot] <= '0;
+        slot_last_index[ctx_slot] <= '0;
+        slot_final_index[ctx_slot] <= '0;
       end else if (release_here) begin
         slot_armed[ctx_slot] <= 1'b0;
         slot_done[ctx_slot] <= 1'b0;
@@ -259,7 +263,8 @@ module jh_sob_decide
         slot_armed[ctx_slot] <= 1'b1;
         slot_done[ctx_slot] <= 1'b0;
         slot_searching[ctx_slot] <= 1'b0;
-        slot_last_step[ctx_slot] <= plan_sob_arm_last_step;
+        slot_last_index[ctx_slot] <= STEP_W'(plan_sob_arm_last_step) + ZERO_INDEX;
+        slot_final_index[ctx_slot] <= STEP_W'(plan_sob_arm_last_step) + WINDOW_INDEX;
       end else if (step_here) begin
         slot_done[ctx_slot] <= accept || miss;
         slot_searching[ctx_slot] <= searching_next;

@@ -129,7 +129,7 @@ def scenarios(rng):
                                    snr_db=level, physical=True))
     for arrival in (40, 80):
         cases.append(make_case(rng, "after_strong", 1000, 3, arrival=arrival, offset=0.05,
-                               snr_db=10.0, physical=None))
+                               snr_db=10.0, physical=True))
     # noise only
     while len(cases) < PIPES * SLOTS * (ROUNDS - 1):
         cases.append(make_case(rng, "noise", int(rng.integers(600, 1400)), int(rng.integers(2, 4)),
