@@ -9,9 +9,13 @@ import sob_model as model
 
 SEED = 20261220
 PREAMBLE = 0xF63035966FCBD51F
-LOW = round(0.20 * 32768)
-HIGH = round(0.30 * 32768)
-SEARCH_STEPS = 6
+# thresholds and max-search length of each round, written between rounds
+ROUND_CONFIG = [
+    (round(0.20 * 32768), round(0.30 * 32768), 6),
+    (round(0.15 * 32768), round(0.35 * 32768), 3),
+    (round(0.20 * 32768), round(0.30 * 32768), 6),
+    (round(0.25 * 32768), round(0.30 * 32768), 12),
+]
 NOISE_RMS = 300.0
 ROLLOFF = 0.2
 PIPES = 8
@@ -162,7 +166,9 @@ def main():
     cycle = 10
     for round_index in range(ROUNDS):
         batch = cases[round_index * PIPES * SLOTS:(round_index + 1) * PIPES * SLOTS]
+        low, high, search_steps = ROUND_CONFIG[round_index]
         start = cycle
+        events.append((start, "C", low, high, search_steps))
         for ctx, case in enumerate(batch):
             events.append((start + ctx, "A", ctx, case["guard"], case["rate"]))
         feed_start = start + PIPES * SLOTS + 16
@@ -175,8 +181,8 @@ def main():
                                int(case["exp"][n]), int(case["re"][n]), int(case["im"][n])))
                 finish = max(finish, when)
             result = model.steps(case["re"], case["im"], case["exp"], PREAMBLE)
-            detected, start_index, step = model.decide(result, case["guard"], case["rate"], LOW,
-                                                       HIGH, SEARCH_STEPS, case["length"])
+            detected, start_index, step = model.decide(result, case["guard"], case["rate"], low,
+                                                       high, search_steps, case["length"])
             key = round_index * PIPES * SLOTS + ctx
             expect.append("O %d %d %d %d" % (key, ctx, int(detected), start_index))
             if detected:
@@ -213,9 +219,9 @@ def main():
             events.append((release + ctx, "R", ctx))
         cycle = release + PIPES * SLOTS + 20
 
-    events.sort(key=lambda e: (e[0], "XASR".index(e[1])))
+    events.sort(key=lambda e: (e[0], "XCASR".index(e[1])))
     with open(os.path.join(outdir, "config.txt"), "w") as handle:
-        handle.write("%x %d %d %d %d\n" % (PREAMBLE, LOW, HIGH, SEARCH_STEPS, cycle + 100))
+        handle.write("%x %d\n" % (PREAMBLE, cycle + 100))
     with open(os.path.join(outdir, "events.txt"), "w") as handle:
         for event in events:
             handle.write(" ".join(str(v) for v in (event[1], event[0]) + event[2:]) + "\n")

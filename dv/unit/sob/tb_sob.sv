@@ -133,6 +133,12 @@ module tb_sob;
         reset_release = cycle + length;
         reset_seen = 1'b1;
         for (int pipe = 0; pipe < NUM_PIPES; pipe++) stalled[pipe] = 1'b0;
+      end else if (next_kind == "C") begin
+        int low, high, search_steps;
+        code = $fscanf(events_file, "%d %d %d\n", low, high, search_steps);
+        host_sob_cfg.threshold_low = 16'(low);
+        host_sob_cfg.threshold_high = 16'(high);
+        host_sob_cfg.search_steps = 8'(search_steps);
       end else if (next_kind == "S") begin
         int pipe, ctx, index, last, exponent, re, im;
         code = $fscanf(events_file, "%d %d %d %d %d %d %d\n", pipe, ctx, index, last, exponent, re,
@@ -263,16 +269,14 @@ module tb_sob;
     int file;
     int code;
     longint unsigned preamble;
-    int low, high, search_steps;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     file = $fopen({outdir, "/config.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open config.txt");
-    code = $fscanf(file, "%h %d %d %d %d", preamble, low, high, search_steps, end_cycle);
+    code = $fscanf(file, "%h %d", preamble, end_cycle);
     $fclose(file);
+    if (code != 2) $fatal(1, "config.txt unreadable");
+    host_sob_cfg = '0;
     host_sob_cfg.preamble = preamble;
-    host_sob_cfg.threshold_low = 16'(low);
-    host_sob_cfg.threshold_high = 16'(high);
-    host_sob_cfg.search_steps = 8'(search_steps);
     read_expectations();
     events_file = $fopen({outdir, "/events.txt"}, "r");
     if (events_file == 0) $fatal(1, "cannot open events.txt");
