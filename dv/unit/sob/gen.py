@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Stimulus and expected outcomes for the start-of-burst search testbench."""
 import os
 import sys
 

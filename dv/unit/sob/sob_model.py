@@ -1,4 +1,3 @@
-"""Integer model of the start-of-burst search: window, cells, metric, decision and sums."""
 import numpy as np
 
 PREAMBLE_LEN = 64
