@@ -21,12 +21,12 @@ def main():
         ");",
         "",
         "  always_comb begin",
-        "    unique case (index)",
+        "    case (index)",
     ]
     for index in range(1 << INDEX_W):
         label = "%d'd%d:" % (INDEX_W, index)
-        lines.append("      %-8sseed = %d'd%d;" % (label, MANT_W, seed(index)))
-    lines += ["    endcase", "  end", "", "endmodule", ""]
+        lines.append("      %s seed = %d'd%d;" % (label, MANT_W, seed(index)))
+    lines += ["      default: seed = '0;", "    endcase", "  end", "", "endmodule", ""]
     with open(out, "w") as handle:
         handle.write("\n".join(lines))
 

@@ -72,6 +72,12 @@ module jh_sob_dft
   end
 
   // STAGES 3 TO 6: DECIMATION IN FREQUENCY
+  sob_cell_t cells_q6[CELLS_PER_HYP];
+
+  for (genvar position = 0; position < CELLS_PER_HYP; position++) begin : g_out
+    assign dft_peak_cells[position] = cells_q6[position];
+  end
+
   for (genvar half = 0; half < 2; half++) begin : g_dft
     dft_t sum_q3[4][2];  // x[k] + x[k+4]
     dft_t diff_q3[4][2];  // x[k] - x[k+4], with the trivial twiddles applied
@@ -176,14 +182,14 @@ module jh_sob_dft
 
       always_ff @(posedge clk) begin
         if (valid_q[5]) begin
-          dft_peak_cells[8*half+odd].re   <= CELL_SUM_W'(e_re + f_re);
-          dft_peak_cells[8*half+odd].im   <= CELL_SUM_W'(e_im + f_im);
-          dft_peak_cells[8*half+2+odd].re <= CELL_SUM_W'(p_re + q_im);
-          dft_peak_cells[8*half+2+odd].im <= CELL_SUM_W'(p_im - q_re);
-          dft_peak_cells[8*half+4+odd].re <= CELL_SUM_W'(e_re - f_re);
-          dft_peak_cells[8*half+4+odd].im <= CELL_SUM_W'(e_im - f_im);
-          dft_peak_cells[8*half+6+odd].re <= CELL_SUM_W'(p_re - q_im);
-          dft_peak_cells[8*half+6+odd].im <= CELL_SUM_W'(p_im + q_re);
+          cells_q6[8*half+odd].re   <= CELL_SUM_W'(e_re + f_re);
+          cells_q6[8*half+odd].im   <= CELL_SUM_W'(e_im + f_im);
+          cells_q6[8*half+2+odd].re <= CELL_SUM_W'(p_re + q_im);
+          cells_q6[8*half+2+odd].im <= CELL_SUM_W'(p_im - q_re);
+          cells_q6[8*half+4+odd].re <= CELL_SUM_W'(e_re - f_re);
+          cells_q6[8*half+4+odd].im <= CELL_SUM_W'(e_im - f_im);
+          cells_q6[8*half+6+odd].re <= CELL_SUM_W'(p_re - q_im);
+          cells_q6[8*half+6+odd].im <= CELL_SUM_W'(p_im + q_re);
         end
       end
     end

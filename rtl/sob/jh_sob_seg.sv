@@ -197,53 +197,64 @@ module jh_sob_seg
   // Under h = +1 or -1 the segment start advances by half a turn per segment, so odd
   // segments change sign after rounding.
   logic signed [ROT_PROD_W-1:0] rotate_product_q5[2][NUM_SEGMENTS][2];
+  sob_seg_t sums_q5[NUM_HYP][NUM_SEGMENTS];
 
   for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_round
-    for (genvar part = 0; part < 2; part++) begin : g_round_part
-      for (genvar positive = 0; positive < 2; positive++) begin : g_hyp
-        localparam int HYP = 2 * positive;
-        logic signed [SEG_W-1:0] scaled;
-        assign scaled = SEG_W'((hyp_q4[positive][segment][part] + hyp_sum_t'(2 ** ROUND_BIT)) >>>
-                               TW_FRAC);
-        always_ff @(posedge clk) begin
-          if (valid_q[4]) begin
-            if (part == 0) begin
-              seg_dft_sums[HYP][segment].re <= (segment % 2 == 1) ? -scaled : scaled;
-            end else begin
-              seg_dft_sums[HYP][segment].im <= (segment % 2 == 1) ? -scaled : scaled;
-            end
-          end
-        end
-      end
-
+    for (genvar positive = 0; positive < 2; positive++) begin : g_hyp
+      localparam int HYP = 2 * positive;
+      sob_seg_t scaled;
+      assign scaled.re = SEG_W'((hyp_q4[positive][segment][0] + hyp_sum_t'(2 ** ROUND_BIT)) >>>
+                                TW_FRAC);
+      assign scaled.im = SEG_W'((hyp_q4[positive][segment][1] + hyp_sum_t'(2 ** ROUND_BIT)) >>>
+                                TW_FRAC);
       always_ff @(posedge clk) begin
         if (valid_q[4]) begin
-          if (part == 0) begin
-            seg_dft_sums[1][segment].re <= plain_q4[segment][part];
-          end else begin
-            seg_dft_sums[1][segment].im <= plain_q4[segment][part];
-          end
+          sums_q5[HYP][segment].re <= (segment % 2 == 1) ? -scaled.re : scaled.re;
+          sums_q5[HYP][segment].im <= (segment % 2 == 1) ? -scaled.im : scaled.im;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_q[4]) begin
+        sums_q5[1][segment].re <= plain_q4[segment][0];
+        sums_q5[1][segment].im <= plain_q4[segment][1];
+      end
+    end
+
+    for (genvar part = 0; part < 2; part++) begin : g_round_part
+      always_ff @(posedge clk) begin
+        if (valid_q[4]) begin
           rotate_product_q5[0][segment][part] <= rotate_q4[0][segment][part] * ROT_W'(ROT_CONST);
           rotate_product_q5[1][segment][part] <= rotate_q4[1][segment][part] * ROT_W'(ROT_CONST);
         end
       end
     end
+
+    for (genvar hypothesis = 0; hypothesis < NUM_HYP; hypothesis++) begin : g_out
+      assign seg_dft_sums[hypothesis][segment] = sums_q5[hypothesis][segment];
+    end
   end
 
   // STAGE 6: ACQUISITION SUMS
+  jh_sum_cplx_t on_q6 [NUM_SEGMENTS];
+  jh_sum_cplx_t mid_q6[NUM_SEGMENTS];
+
   for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_acq
     always_ff @(posedge clk) begin
       if (valid_q[5]) begin
-        seg_acq_sums.seg_on[segment].re <= ACQ_SUM_W'(
+        on_q6[segment].re <= ACQ_SUM_W'(
             (rotate_product_q5[0][segment][0] + (ROT_PROD_W'(1) <<< (ROT_FRAC - 1))) >>> ROT_FRAC);
-        seg_acq_sums.seg_on[segment].im <= ACQ_SUM_W'(
+        on_q6[segment].im <= ACQ_SUM_W'(
             (rotate_product_q5[0][segment][1] + (ROT_PROD_W'(1) <<< (ROT_FRAC - 1))) >>> ROT_FRAC);
-        seg_acq_sums.seg_mid[segment].re <= ACQ_SUM_W'(
+        mid_q6[segment].re <= ACQ_SUM_W'(
             (rotate_product_q5[1][segment][0] + (ROT_PROD_W'(1) <<< (ROT_FRAC - 1))) >>> ROT_FRAC);
-        seg_acq_sums.seg_mid[segment].im <= ACQ_SUM_W'(
+        mid_q6[segment].im <= ACQ_SUM_W'(
             (rotate_product_q5[1][segment][1] + (ROT_PROD_W'(1) <<< (ROT_FRAC - 1))) >>> ROT_FRAC);
       end
     end
+    assign seg_acq_sums.seg_on[segment]  = on_q6[segment];
+    assign seg_acq_sums.seg_mid[segment] = mid_q6[segment];
   end
 
   assign seg_dft_valid = valid_q[5];

@@ -69,6 +69,10 @@ module tb_sob;
     $error("cycle %0d: %s", cycle, message);
   endtask
 
+  // sums offered and not taken in the last cycle
+  jh_sob_acq_t held[NUM_PIPES];
+  bit stalled[NUM_PIPES];
+
   // FILE READING
   int events_file;
   string outdir;
@@ -172,8 +176,6 @@ module tb_sob;
   endtask
 
   // OUTPUT CHECKS
-  jh_sob_acq_t held[NUM_PIPES];
-  bit stalled[NUM_PIPES];
 
   task automatic check_outputs();
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
