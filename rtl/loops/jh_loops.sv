@@ -1,0 +1,65 @@
+// Tracking loops of all pipes, one engine of eight contexts per pipe.
+module jh_loops
+  import jh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic           acq_all_valid,
+    input jh_acq_result_t acq_all_result,
+
+    input  logic           [NUM_PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready,
+    input  logic           [NUM_PIPES-1:0]                     hold_loops_valid,
+    input  jh_sel_sample_t [NUM_PIPES-1:0]                     hold_loops_sample,
+    output logic           [NUM_PIPES-1:0]                     loops_hold_pop_valid,
+    output logic           [NUM_PIPES-1:0][        SLOT_W-1:0] loops_hold_pop_slot,
+
+    input logic                plan_all_arm_valid,
+    input jh_arm_t             plan_all_arm,
+    input logic                plan_all_release_valid,
+    input logic    [CTX_W-1:0] plan_all_release_ctx,
+
+    input jh_cfg_loops_t host_loops_cfg,
+
+    output logic         [NUM_PIPES-1:0] loops_demap_valid,
+    output jh_symbol_t   [NUM_PIPES-1:0] loops_demap_symbol,
+    output logic         [NUM_PIPES-1:0] loops_report_valid,
+    output jh_loop_end_t [NUM_PIPES-1:0] loops_report_end
+);
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe
+    logic acq_valid;
+    logic arm_valid;
+    logic release_valid;
+
+    assign acq_valid = acq_all_valid && acq_all_result.ctx[CTX_W-1:SLOT_W] == PIPE_W'(p);
+    assign arm_valid = plan_all_arm_valid && plan_all_arm.ctx[CTX_W-1:SLOT_W] == PIPE_W'(p);
+    assign release_valid = plan_all_release_valid && plan_all_release_ctx[CTX_W-1:SLOT_W] == PIPE_W'(p);
+
+    jh_loops_engine #(
+        .PIPE(PIPE_W'(p))
+    ) u_engine (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .acq_loops_valid         (acq_valid),
+        .acq_loops_result        (acq_all_result),
+        .hold_loops_ready        (hold_loops_ready[p]),
+        .hold_loops_valid        (hold_loops_valid[p]),
+        .hold_loops_sample       (hold_loops_sample[p]),
+        .loops_hold_pop_valid    (loops_hold_pop_valid[p]),
+        .loops_hold_pop_slot     (loops_hold_pop_slot[p]),
+        .plan_loops_arm_valid    (arm_valid),
+        .plan_loops_arm_slot     (plan_all_arm.ctx[SLOT_W-1:0]),
+        .plan_loops_arm_length   (plan_all_arm.entry.length),
+        .plan_loops_arm_rate     (plan_all_arm.entry.rate),
+        .plan_loops_release_valid(release_valid),
+        .plan_loops_release_slot (plan_all_release_ctx[SLOT_W-1:0]),
+        .host_loops_cfg          (host_loops_cfg),
+        .loops_demap_valid       (loops_demap_valid[p]),
+        .loops_demap_symbol      (loops_demap_symbol[p]),
+        .loops_report_valid      (loops_report_valid[p]),
+        .loops_report_end        (loops_report_end[p])
+    );
+  end
+
+endmodule

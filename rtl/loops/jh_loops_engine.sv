@@ -1,0 +1,615 @@
+// One loop engine: fine interpolator, carrier NCO, digital gain and the three loops of eight contexts.
+module jh_loops_engine
+  import jh_pkg::*;
+#(
+    parameter logic [PIPE_W-1:0] PIPE = '0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic           acq_loops_valid,  // result for a context of this pipe
+    input jh_acq_result_t acq_loops_result,
+
+    input logic           [SLOTS_PER_PIPE-1:0] hold_loops_ready,
+    input logic                                hold_loops_valid,
+    input jh_sel_sample_t                      hold_loops_sample,
+
+    output logic              loops_hold_pop_valid,
+    output logic [SLOT_W-1:0] loops_hold_pop_slot,
+
+    input logic                  plan_loops_arm_valid,   // arm for a context of this pipe
+    input logic     [SLOT_W-1:0] plan_loops_arm_slot,
+    input logic     [ LEN_W-1:0] plan_loops_arm_length,
+    input jh_rate_e              plan_loops_arm_rate,
+
+    input logic              plan_loops_release_valid,
+    input logic [SLOT_W-1:0] plan_loops_release_slot,
+
+    input jh_cfg_loops_t host_loops_cfg,
+
+    output logic         loops_demap_valid,
+    output jh_symbol_t   loops_demap_symbol,
+    output logic         loops_report_valid,
+    output jh_loop_end_t loops_report_end
+);
+
+  localparam int SLOTS = SLOTS_PER_PIPE;
+  localparam int COUNT_W = LEN_W + 1;
+  localparam int TAPS = 8;
+  localparam int LINE = 10;  // stored samples before the newest
+  localparam int COEF_W = 12;
+  localparam int Y_W = 19;  // interpolator output, two fraction bits
+  localparam int G_W = 18;  // gain times cos or sin, 14 fraction bits
+  localparam int S_W = 18;  // normalized sample, three fraction bits
+  localparam int TAU_FRAC = 16;
+  localparam int TAUS_W = 20;  // timing state in samples
+  localparam int GM_W = 16;  // gain mantissa, 14 fraction bits
+  localparam int EN_W = 24;
+  localparam int ERR_W = 18;
+  localparam int AMP_TARGET = 5793;  // SYM_ONE sqrt(2) with three fraction bits
+  localparam logic [31:0] REPORT_SCALE = 32'd25769804;  // 6 / 1000 x 2^32
+  localparam logic signed [TAUS_W-1:0] TAU_MAX = TAUS_W'((2 << TAU_FRAC) - 1);
+  localparam logic signed [TAUS_W-1:0] TAU_MIN = -TAUS_W'(2 << TAU_FRAC);
+  localparam logic [GM_W-1:0] GM_MIN = GM_W'(1 << 13);
+
+  typedef logic signed [SEL_W-1:0] x_t;
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [Y_W-1:0] y_t;
+  typedef logic signed [SEL_W+COEF_W-1:0] tap_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [COUNT_W-1:0] index;
+    logic strobe;  // on-time sample
+    logic update;  // loops run on this symbol
+    logic first;
+    logic last;
+    logic [1:0] stage;
+  } tag_t;
+
+  // CONTEXT STATE
+  logic [SLOTS-1:0][31:0] theta_q;
+  logic [SLOTS-1:0][31:0] freq_q;
+  logic signed [SLOTS-1:0][TAUS_W-1:0] tau_q;
+  logic signed [SLOTS-1:0][TAUS_W-1:0] drift_q;
+  logic [SLOTS-1:0][GM_W-1:0] gm_q;
+  logic signed [SLOTS-1:0][UF_EXP_W-1:0] gexp_q;
+  logic signed [SLOTS-1:0][ERR_W-1:0] eprev_q;
+  jh_sel_cplx_t [SLOTS-1:0][LINE-1:0] line_q;
+  logic [SLOTS-1:0][2*Y_W-1:0] yprev_q;
+  logic [SLOTS-1:0][2*Y_W-1:0] ymid_q;
+  logic [SLOTS-1:0][LEN_W-1:0] length_q;
+  logic [SLOTS-1:0][RATE_W-1:0] rate_q;
+
+  // SCHEDULER
+  logic [COUNT_W-1:0] pop_index;
+  logic pop_last;
+  logic [SLOT_W-1:0] load_slot;
+
+  assign load_slot = acq_loops_result.ctx[SLOT_W-1:0];
+
+  jh_loops_sched #(
+      .COUNT_W(COUNT_W)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_valid(acq_loops_valid),
+      .load_slot(load_slot),
+      .load_total(COUNT_W'({length_q[load_slot], 1'b0}) - COUNT_W'(2 * PREAMBLE_LEN - 12)),
+      .stop_valid(plan_loops_release_valid),
+      .stop_slot(plan_loops_release_slot),
+      .hold_loops_ready(hold_loops_ready),
+      .loops_hold_pop_valid(loops_hold_pop_valid),
+      .loops_hold_pop_slot(loops_hold_pop_slot),
+      .pop_index(pop_index),
+      .pop_last(pop_last)
+  );
+
+  // VALID CHAIN
+  logic [11:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_q <= '0;
+    else valid_q <= {valid_q[10:0], loops_hold_pop_valid};
+  end
+
+  tag_t [11:0] tag_q;
+  tag_t tag_in;
+  logic [COUNT_W-1:0] symbol_index;
+
+  assign symbol_index = (pop_index - COUNT_W'(13)) >> 1;
+
+  always_comb begin
+    tag_in.slot   = loops_hold_pop_slot;
+    tag_in.index  = pop_index;
+    tag_in.strobe = pop_index[0];
+    tag_in.update = pop_index[0] && pop_index >= COUNT_W'(13);
+    tag_in.first  = pop_index == COUNT_W'(13);
+    tag_in.last   = pop_last;
+    if (symbol_index < COUNT_W'(host_loops_cfg.stage_symbols[0])) tag_in.stage = 2'd0;
+    else if (symbol_index < COUNT_W'(host_loops_cfg.stage_symbols[1])) tag_in.stage = 2'd1;
+    else tag_in.stage = 2'd2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (loops_hold_pop_valid) tag_q[0] <= tag_in;
+    for (int i = 1; i < 12; i++) begin
+      if (valid_q[i-1]) tag_q[i] <= tag_q[i-1];
+    end
+  end
+
+  // STAGE 0: STATE SNAPSHOT
+  logic [31:0] theta_s0;
+  logic [31:0] freq_s0;
+  logic signed [TAUS_W-1:0] tau_s0;
+  logic signed [TAUS_W-1:0] drift_s0;
+  logic [GM_W-1:0] gm_s0;
+  logic signed [UF_EXP_W-1:0] gexp_s0;
+  logic signed [ERR_W-1:0] eprev_s0;
+  jh_sel_cplx_t [LINE-1:0] line_s0;
+  logic [2*Y_W-1:0] yprev_s0;
+  logic [2*Y_W-1:0] ymid_s0;
+
+  always_ff @(posedge clk) begin
+    if (loops_hold_pop_valid) begin
+      theta_s0 <= theta_q[loops_hold_pop_slot];
+      freq_s0 <= freq_q[loops_hold_pop_slot];
+      tau_s0 <= tau_q[loops_hold_pop_slot];
+      drift_s0 <= drift_q[loops_hold_pop_slot];
+      gm_s0 <= gm_q[loops_hold_pop_slot];
+      gexp_s0 <= gexp_q[loops_hold_pop_slot];
+      eprev_s0 <= eprev_q[loops_hold_pop_slot];
+      line_s0 <= line_q[loops_hold_pop_slot];
+      yprev_s0 <= yprev_q[loops_hold_pop_slot];
+      ymid_s0 <= ymid_q[loops_hold_pop_slot];
+    end
+  end
+
+  // STAGE 1: COEFFICIENTS, WINDOW, SINE AND COSINE
+  logic [TAPS*COEF_W-1:0] coef_word;
+  logic [11:0] sin_mag;
+  logic [11:0] cos_mag;
+  logic [9:0] nco_phase;
+  logic [1:0] basepoint;
+
+  assign nco_phase = theta_s0[31:22];
+  assign basepoint = tau_s0[TAU_FRAC+1:TAU_FRAC];
+
+  jh_loops_coef_table u_coef_table (
+      .index(tau_s0[TAU_FRAC-1-:6]),
+      .value(coef_word)
+  );
+
+  jh_loops_sin_table u_sin_table (
+      .index(nco_phase[8] ? ~nco_phase[7:0] : nco_phase[7:0]),
+      .value(sin_mag)
+  );
+
+  jh_loops_sin_table u_cos_table (
+      .index(nco_phase[8] ? nco_phase[7:0] : ~nco_phase[7:0]),
+      .value(cos_mag)
+  );
+
+  coef_t [TAPS-1:0] coef_s1;
+  jh_sel_cplx_t [TAPS-1:0] window_s1;
+  logic newest_s1;  // last tap takes the arriving sample
+  logic signed [12:0] sin_s1;
+  logic signed [12:0] cos_s1;
+  logic [GM_W+1:0] gm2_s1;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      for (int m = 0; m < TAPS; m++) begin
+        coef_s1[m] <= coef_t'(coef_word[COEF_W*m+:COEF_W]);
+      end
+      // tap m reads the sample 8 - basepoint - m back from the newest, basepoint -2 to 1
+      for (int m = 0; m < TAPS; m++) begin
+        unique case (basepoint)
+          2'b10:   window_s1[m] <= line_s0[9-m];
+          2'b11:   window_s1[m] <= line_s0[8-m];
+          2'b00:   window_s1[m] <= line_s0[7-m];
+          default: window_s1[m] <= (m == TAPS - 1) ? '0 : line_s0[6-m];
+        endcase
+      end
+      newest_s1 <= basepoint == 2'b01;
+      sin_s1 <= nco_phase[9] ? -13'(sin_mag) : 13'(sin_mag);
+      cos_s1 <= (nco_phase[9] ^ nco_phase[8]) ? -13'(cos_mag) : 13'(cos_mag);
+      gm2_s1 <= (GM_W + 2)'((2 * GM_W)'(gm_s0) * (2 * GM_W)'(gm_s0) >> 14);
+    end
+  end
+
+  // STAGE 2: TAP PRODUCTS, GAIN TIMES PHASOR, DELAY LINE WRITE
+  tap_t [TAPS-1:0] tap_re_s2;
+  tap_t [TAPS-1:0] tap_im_s2;
+  logic signed [G_W-1:0] rot_re_s2;
+  logic signed [G_W-1:0] rot_im_s2;
+  jh_sel_cplx_t [TAPS-1:0] window;
+  logic signed [GM_W+13:0] gain_cos;
+  logic signed [GM_W+13:0] gain_sin;
+
+  logic [GM_W-1:0] gm_s1;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) gm_s1 <= gm_s0;
+  end
+
+  always_comb begin
+    window = window_s1;
+    if (newest_s1) window[TAPS-1] = hold_loops_sample.data;
+    gain_cos = (GM_W + 14)'(signed'({1'b0, gm_s1})) * (GM_W + 14)'(cos_s1);
+    gain_sin = (GM_W + 14)'(signed'({1'b0, gm_s1})) * (GM_W + 14)'(sin_s1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      for (int m = 0; m < TAPS; m++) begin
+        tap_re_s2[m] <= tap_t'(x_t'(window[m].re) * coef_s1[m]);
+        tap_im_s2[m] <= tap_t'(x_t'(window[m].im) * coef_s1[m]);
+      end
+      rot_re_s2 <= G_W'(gain_cos >>> 12);
+      rot_im_s2 <= G_W'(gain_sin >>> 12);
+    end
+  end
+
+  // STAGE 3: HALF SUMS
+  logic signed [SEL_W+COEF_W+2:0] half_re_s3[2];
+  logic signed [SEL_W+COEF_W+2:0] half_im_s3[2];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      for (int h = 0; h < 2; h++) begin
+        half_re_s3[h] <= (SEL_W + COEF_W + 3)'(tap_re_s2[4*h]) + (SEL_W + COEF_W + 3)'(tap_re_s2[4*h+1]) +
+            ((SEL_W + COEF_W + 3)'(tap_re_s2[4*h+2]) + (SEL_W + COEF_W + 3)'(tap_re_s2[4*h+3]));
+        half_im_s3[h] <= (SEL_W + COEF_W + 3)'(tap_im_s2[4*h]) + (SEL_W + COEF_W + 3)'(tap_im_s2[4*h+1]) +
+            ((SEL_W + COEF_W + 3)'(tap_im_s2[4*h+2]) + (SEL_W + COEF_W + 3)'(tap_im_s2[4*h+3]));
+      end
+    end
+  end
+
+  // STAGE 4: INTERPOLATED SAMPLE
+  logic signed [SEL_W+COEF_W+3:0] sum_re;
+  logic signed [SEL_W+COEF_W+3:0] sum_im;
+  y_t y_re_s4;
+  y_t y_im_s4;
+  logic signed [G_W-1:0] rot_re_s3;
+  logic signed [G_W-1:0] rot_im_s3;
+
+  assign sum_re = (SEL_W + COEF_W + 4)'(half_re_s3[0]) + (SEL_W + COEF_W + 4)'(half_re_s3[1]) +
+      (SEL_W + COEF_W + 4)'(1 << 7);
+  assign sum_im = (SEL_W + COEF_W + 4)'(half_im_s3[0]) + (SEL_W + COEF_W + 4)'(half_im_s3[1]) +
+      (SEL_W + COEF_W + 4)'(1 << 7);
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      rot_re_s3 <= rot_re_s2;
+      rot_im_s3 <= rot_im_s2;
+    end
+    if (valid_q[3]) begin
+      y_re_s4 <= y_t'(sum_re >>> 8);
+      y_im_s4 <= y_t'(sum_im >>> 8);
+    end
+  end
+
+  // STAGE 5: DEROTATION PRODUCTS, GARDNER DIFFERENCE
+  logic signed [G_W-1:0] rot_re_s4;
+  logic signed [G_W-1:0] rot_im_s4;
+  logic signed [Y_W+G_W-1:0] prod_rr_s5;
+  logic signed [Y_W+G_W-1:0] prod_ii_s5;
+  logic signed [Y_W+G_W-1:0] prod_ir_s5;
+  logic signed [Y_W+G_W-1:0] prod_ri_s5;
+  logic signed [Y_W:0] diff_re_s5;
+  logic signed [Y_W:0] diff_im_s5;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      rot_re_s4 <= rot_re_s3;
+      rot_im_s4 <= rot_im_s3;
+    end
+    if (valid_q[4]) begin
+      prod_rr_s5 <= (Y_W + G_W)'(y_re_s4) * (Y_W + G_W)'(rot_re_s4);
+      prod_ii_s5 <= (Y_W + G_W)'(y_im_s4) * (Y_W + G_W)'(rot_im_s4);
+      prod_ir_s5 <= (Y_W + G_W)'(y_im_s4) * (Y_W + G_W)'(rot_re_s4);
+      prod_ri_s5 <= (Y_W + G_W)'(y_re_s4) * (Y_W + G_W)'(rot_im_s4);
+      diff_re_s5 <= (Y_W + 1)'(y_t'(yprev_s4[Y_W-1:0])) - (Y_W + 1)'(y_re_s4);
+      diff_im_s5 <= (Y_W + 1)'(y_t'(yprev_s4[2*Y_W-1:Y_W])) - (Y_W + 1)'(y_im_s4);
+    end
+  end
+
+  // snapshot fields needed after stage 0
+  logic [31:0] theta_d[10:1];
+  logic [31:0] freq_d[10:1];
+  logic signed [TAUS_W-1:0] tau_d[10:1];
+  logic signed [TAUS_W-1:0] drift_d[10:1];
+  logic [GM_W-1:0] gm_d[10:1];
+  logic signed [UF_EXP_W-1:0] gexp_d[10:1];
+  logic signed [ERR_W-1:0] eprev_d[10:1];
+  logic [GM_W+1:0] gm2_d[10:2];
+  logic [2*Y_W-1:0] yprev_s4;
+  logic [2*Y_W-1:0] ymid_d[6:1];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      theta_d[1] <= theta_s0;
+      freq_d[1] <= freq_s0;
+      tau_d[1] <= tau_s0;
+      drift_d[1] <= drift_s0;
+      gm_d[1] <= gm_s0;
+      gexp_d[1] <= gexp_s0;
+      eprev_d[1] <= eprev_s0;
+      ymid_d[1] <= ymid_s0;
+    end
+    if (valid_q[1]) gm2_d[2] <= gm2_s1;
+    for (int i = 2; i <= 10; i++) begin
+      if (valid_q[i-1]) begin
+        theta_d[i] <= theta_d[i-1];
+        freq_d[i] <= freq_d[i-1];
+        tau_d[i] <= tau_d[i-1];
+        drift_d[i] <= drift_d[i-1];
+        gm_d[i] <= gm_d[i-1];
+        gexp_d[i] <= gexp_d[i-1];
+        eprev_d[i] <= eprev_d[i-1];
+      end
+    end
+    for (int i = 3; i <= 10; i++) begin
+      if (valid_q[i-1]) gm2_d[i] <= gm2_d[i-1];
+    end
+    for (int i = 2; i <= 6; i++) begin
+      if (valid_q[i-1]) ymid_d[i] <= ymid_d[i-1];
+    end
+  end
+
+  logic [2*Y_W-1:0] yprev_d[3:1];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) yprev_d[1] <= yprev_s0;
+    if (valid_q[1]) yprev_d[2] <= yprev_d[1];
+    if (valid_q[2]) yprev_d[3] <= yprev_d[2];
+    if (valid_q[3]) yprev_s4 <= yprev_d[3];
+  end
+
+  // STAGE 6: NORMALIZED SAMPLE, GARDNER PRODUCTS
+  localparam int Z_W = Y_W + G_W + 1;
+  logic signed [Z_W-1:0] z_re;
+  logic signed [Z_W-1:0] z_im;
+  logic signed [Z_W-1:0] z_re_shift;
+  logic signed [Z_W-1:0] z_im_shift;
+  logic [4:0] norm_shift;
+  logic signed [S_W-1:0] s_re_s6;
+  logic signed [S_W-1:0] s_im_s6;
+  logic signed [2*Y_W+1:0] gard_re_s6;
+  logic signed [2*Y_W+1:0] gard_im_s6;
+
+  function automatic logic signed [S_W-1:0] saturate_s(logic signed [Z_W-1:0] value);
+    if (value > Z_W'((1 << (S_W - 1)) - 1)) return S_W'((1 << (S_W - 1)) - 1);
+    if (value < -Z_W'(1 << (S_W - 1))) return -S_W'(1 << (S_W - 1));
+    return S_W'(value);
+  endfunction
+
+  // 13 - exponent keeps three fraction bits, and exponents above 13 are taken as 13
+  assign norm_shift = (gexp_d[5] > 6'sd13) ? 5'd0 : 5'(6'sd13 - gexp_d[5]);
+  assign z_re = Z_W'(prod_rr_s5) + Z_W'(prod_ii_s5);
+  assign z_im = Z_W'(prod_ir_s5) - Z_W'(prod_ri_s5);
+  assign z_re_shift = z_re >>> norm_shift;
+  assign z_im_shift = z_im >>> norm_shift;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      s_re_s6 <= saturate_s(z_re_shift);
+      s_im_s6 <= saturate_s(z_im_shift);
+      gard_re_s6 <= (2 * Y_W + 2)'(diff_re_s5) * (2 * Y_W + 2)'(y_t'(ymid_d[5][Y_W-1:0]));
+      gard_im_s6 <= (2 * Y_W + 2)'(diff_im_s5) * (2 * Y_W + 2)'(y_t'(ymid_d[5][2*Y_W-1:Y_W]));
+    end
+  end
+
+  // STAGE 7: SYMBOL, DETECTORS, GARDNER NORMALIZATION
+  logic signed [S_W:0] costas;
+  logic [S_W:0] amp_sum;
+  logic signed [2*Y_W+2:0] gard_sum;
+  logic signed [6:0] gard_shift;
+  logic signed [EN_W-1:0] gard_norm;
+  logic signed [SYM_W-1:0] sym_re;
+  logic signed [SYM_W-1:0] sym_im;
+
+  function automatic logic signed [SYM_W-1:0] round_symbol(logic signed [S_W-1:0] value);
+    logic signed [S_W-3:0] rounded;
+    rounded = (S_W - 2)'((S_W + 1)'(value) + (S_W + 1)'(4) >>> 3);
+    if (rounded > (S_W - 2)'((1 << (SYM_W - 1)) - 1)) return SYM_W'((1 << (SYM_W - 1)) - 1);
+    if (rounded < -(S_W - 2)'((1 << (SYM_W - 1)) - 1)) return -SYM_W'((1 << (SYM_W - 1)) - 1);
+    return SYM_W'(rounded);
+  endfunction
+
+  function automatic logic signed [EN_W-1:0] shift_saturate(logic signed [2*Y_W+2:0] value,
+                                                            logic signed [6:0] amount);
+    logic signed [2*Y_W+2+40:0] wide;
+    if (amount < 0) wide = (2 * Y_W + 43)'(value) >>> (-amount);
+    else wide = (2 * Y_W + 43)'(value) <<< amount;
+    if (wide > (2 * Y_W + 43)'((1 << (EN_W - 1)) - 1)) return EN_W'((1 << (EN_W - 1)) - 1);
+    if (wide < -(2 * Y_W + 43)'((1 << (EN_W - 1)) - 1)) return -EN_W'((1 << (EN_W - 1)) - 1);
+    return EN_W'(wide);
+  endfunction
+
+  assign costas = (s_re_s6[S_W-1] ? -(S_W + 1)'(s_im_s6) : (S_W + 1)'(s_im_s6)) -
+      (s_im_s6[S_W-1] ? -(S_W + 1)'(s_re_s6) : (S_W + 1)'(s_re_s6));
+  assign amp_sum = (S_W + 1)'(s_re_s6[S_W-1] ? -s_re_s6 : s_re_s6) +
+      (S_W + 1)'(s_im_s6[S_W-1] ? -s_im_s6 : s_im_s6);
+  assign gard_sum = (2 * Y_W + 3)'(gard_re_s6) + (2 * Y_W + 3)'(gard_im_s6);
+  assign gard_shift = 7'({gexp_d[6], 1'b0}) - 7'sd4;
+  assign gard_norm = shift_saturate(gard_sum, gard_shift);
+  assign sym_re = round_symbol(s_re_s6);
+  assign sym_im = round_symbol(s_im_s6);
+
+  logic signed [ERR_W-1:0] costas_s7;
+  logic signed [ERR_W-1:0] amp_err_s7;
+  logic signed [ EN_W-1:0] gard_s7;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[6]) begin
+      // error in phase units is about twice the detector output at this scale
+      costas_s7 <= (costas > (S_W + 1)'(16383)) ? ERR_W'(32767) :
+          (costas < -(S_W + 1)'(16383)) ? -ERR_W'(32767) : ERR_W'(costas <<< 1);
+      amp_err_s7 <= ERR_W'(AMP_TARGET) - ERR_W'(amp_sum);
+      gard_s7 <= gard_norm;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loops_demap_valid <= 1'b0;
+    end else begin
+      loops_demap_valid <= valid_q[6] && tag_q[6].update;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[6] && tag_q[6].update) begin
+      loops_demap_symbol.ctx <= {PIPE, tag_q[6].slot};
+      loops_demap_symbol.first <= tag_q[6].first;
+      loops_demap_symbol.last <= tag_q[6].last;
+      loops_demap_symbol.data.re <= sym_re;
+      loops_demap_symbol.data.im <= sym_im;
+    end
+  end
+
+  // STAGE 8: LOOP TERMS
+  logic [4:0] carrier_kp;
+  logic [4:0] carrier_ki;
+  logic [4:0] timing_kp;
+  logic [4:0] timing_ki;
+  logic quad_on;
+
+  assign carrier_kp = host_loops_cfg.carrier_kp_shift[tag_q[7].stage];
+  assign carrier_ki = host_loops_cfg.carrier_ki_shift[tag_q[7].stage];
+  assign timing_kp = host_loops_cfg.timing_kp_shift[tag_q[8].stage];
+  assign timing_ki = host_loops_cfg.timing_ki_shift[tag_q[8].stage];
+  assign quad_on = host_loops_cfg.quad_enable && tag_q[7].stage == 2'd0;
+
+  logic signed [31:0] prop_s8;
+  logic signed [31:0] integ_s8;
+  logic signed [31:0] quad_s8;
+  logic signed [GM_W+1:0] gain_step_s8;
+  logic signed [EN_W+GM_W+2:0] gard_prod_s8;
+  logic signed [ERR_W-1:0] costas_s8;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      prop_s8 <= 32'(((48'(costas_s7)) <<< 16) >>> carrier_kp);
+      integ_s8 <= 32'(((48'(costas_s7)) <<< 15) >>> carrier_ki);
+      quad_s8 <= quad_on ? 32'(((48'(costas_s7 - eprev_d[7])) <<< 15) >>> host_loops_cfg.quad_shift) : '0;
+      gain_step_s8 <= (GM_W + 2)'(((32'(amp_err_s7)) <<< 2) >>> host_loops_cfg.gain_shift);
+      gard_prod_s8 <= (EN_W + GM_W + 3)'(gard_s7) * (EN_W + GM_W + 3)'(signed'({1'b0, gm2_d[7]}));
+      costas_s8 <= costas_s7;
+    end
+  end
+
+  // STAGE 9: STATE UPDATE
+  logic signed [TAUS_W+1:0] gard_err;
+  logic signed [TAUS_W+1:0] tau_sum;
+  logic signed [TAUS_W+1:0] drift_sum;
+  logic signed [GM_W+2:0] gm_sum;
+  logic [31:0] theta_next;
+  logic [31:0] freq_next;
+  logic signed [TAUS_W-1:0] tau_next;
+  logic signed [TAUS_W-1:0] drift_next;
+  logic [GM_W-1:0] gm_next;
+
+  always_comb begin
+    if (gard_prod_s8 >>> 14 > (EN_W + GM_W + 3)'(1 << TAUS_W))
+      gard_err = (TAUS_W + 2)'(1 << TAUS_W);
+    else if (gard_prod_s8 >>> 14 < -(EN_W + GM_W + 3)'(1 << TAUS_W))
+      gard_err = -(TAUS_W + 2)'(1 << TAUS_W);
+    else gard_err = (TAUS_W + 2)'(gard_prod_s8 >>> 14);
+
+    tau_sum = (TAUS_W + 2)'(tau_d[8]) + (TAUS_W + 2)'(drift_d[8]) + (gard_err >>> timing_kp);
+    drift_sum = (TAUS_W + 2)'(drift_d[8]) + (gard_err >>> timing_ki);
+    gm_sum = (GM_W + 3)'(signed'({1'b0, gm_d[8]})) + (GM_W + 3)'(gain_step_s8);
+
+    theta_next = theta_d[8] + freq_d[8];
+    freq_next = freq_d[8];
+    tau_next = tau_d[8];
+    drift_next = drift_d[8];
+    gm_next = gm_d[8];
+    if (tag_q[8].update) begin
+      theta_next = theta_d[8] + freq_d[8] + 32'(prop_s8);
+      freq_next = freq_d[8] + 32'(integ_s8) + 32'(quad_s8);
+      tau_next = (tau_sum > (TAUS_W + 2)'(TAU_MAX)) ? TAU_MAX :
+          (tau_sum < (TAUS_W + 2)'(TAU_MIN)) ? TAU_MIN : TAUS_W'(tau_sum);
+      drift_next = (drift_sum > (TAUS_W + 2)'(1 << (TAU_FRAC - 2))) ? TAUS_W'(1 << (TAU_FRAC - 2)) :
+          (drift_sum < -(TAUS_W + 2)'(1 << (TAU_FRAC - 2))) ? -TAUS_W'(1 << (TAU_FRAC - 2)) :
+          TAUS_W'(drift_sum);
+      gm_next = (gm_sum < (GM_W + 3)'(GM_MIN)) ? GM_MIN :
+          (gm_sum > (GM_W + 3)'((1 << GM_W) - 1)) ? '1 : GM_W'(gm_sum);
+    end
+  end
+
+  // CONTEXT STATE WRITES
+  logic [31:0] load_theta;
+
+  assign load_theta = {acq_loops_result.phase, 16'd0} + (acq_loops_result.freq <<< 7) -
+      (acq_loops_result.freq <<< 4) + (acq_loops_result.freq <<< 1) + acq_loops_result.freq;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (plan_loops_arm_valid && plan_loops_arm_slot == SLOT_W'(s)) begin
+        length_q[s] <= plan_loops_arm_length;
+        rate_q[s]   <= plan_loops_arm_rate;
+      end
+      if (acq_loops_valid && load_slot == SLOT_W'(s)) begin
+        theta_q[s] <= load_theta;
+        freq_q[s] <= acq_loops_result.freq;
+        tau_q[s] <= TAUS_W'(acq_loops_result.tau) <<< (TAU_FRAC - 7);
+        drift_q[s] <= '0;
+        gm_q[s] <= {1'b0, acq_loops_result.gain.mant, 3'd0};
+        gexp_q[s] <= acq_loops_result.gain.exponent;
+        eprev_q[s] <= '0;
+        line_q[s] <= '0;
+        yprev_q[s] <= '0;
+        ymid_q[s] <= '0;
+      end else begin
+        if (valid_q[1] && tag_q[1].slot == SLOT_W'(s)) begin
+          line_q[s] <= {line_q[s][LINE-2:0], hold_loops_sample.data};
+        end
+        if (valid_q[3] && tag_q[3].slot == SLOT_W'(s)) begin
+          if (tag_q[3].strobe) yprev_q[s] <= {y_t'(sum_im >>> 8), y_t'(sum_re >>> 8)};
+          else ymid_q[s] <= {y_t'(sum_im >>> 8), y_t'(sum_re >>> 8)};
+        end
+        if (valid_q[8] && tag_q[8].slot == SLOT_W'(s)) begin
+          theta_q[s] <= theta_next;
+          freq_q[s] <= freq_next;
+          tau_q[s] <= tau_next;
+          drift_q[s] <= drift_next;
+          gm_q[s] <= gm_next;
+          if (tag_q[8].update) eprev_q[s] <= costas_s8;
+        end
+      end
+    end
+  end
+
+  // FREQUENCY REPORT, 6 / (125 D) CYCLES PER TICK FROM CYCLES PER SAMPLE
+  logic signed [63:0] report_prod_s10;
+  logic [RATE_W-1:0] report_rate_s10;
+  logic [SLOT_W-1:0] report_slot_s10;
+  logic report_valid_s10;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_valid_s10   <= 1'b0;
+      loops_report_valid <= 1'b0;
+    end else begin
+      report_valid_s10   <= valid_q[8] && tag_q[8].last;
+      loops_report_valid <= report_valid_s10;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[8] && tag_q[8].last) begin
+      report_prod_s10 <= 64'(signed'(freq_next)) * 64'(REPORT_SCALE);
+      report_rate_s10 <= rate_q[tag_q[8].slot];
+      report_slot_s10 <= tag_q[8].slot;
+    end
+    if (report_valid_s10) begin
+      loops_report_end.ctx <= {PIPE, report_slot_s10};
+      loops_report_end.freq_error <= FREQ_W'((report_prod_s10 <<< report_rate_s10) >>> 32);
+    end
+  end
+
+endmodule
