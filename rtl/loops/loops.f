@@ -3,3 +3,4 @@ jh_loops_sin_table.sv
 jh_loops_sched.sv
 jh_loops_engine.sv
 jh_loops.sv
+jh_loops_checker.sv

@@ -1,0 +1,380 @@
+// Testbench of the loop engines with a hold-buffer model.
+module tb_loops;
+  import jh_pkg::*;
+
+  localparam int MAX_BURSTS = 16;
+  localparam int MAX_SAMPLES = 8300;
+  localparam int MAX_SYMBOLS = 4096;
+  localparam int BACKLOG = 24;  // samples waiting when a context starts
+  localparam int SAMPLE_PERIOD_X10 = 104;  // cycles per sample at 16 Msym/s, times 10
+  localparam int SETTLE = 150;  // symbols before SER and MER are counted
+  localparam real MER_MIN_HIGH = 18.5;  // dB, bursts at Es/N0 20 dB
+  localparam real MER_MIN_LOW = 9.0;  // dB, bursts at Es/N0 10 dB
+  localparam real SER_MAX_LOW = 0.01;
+  localparam int WATCHDOG = 60000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1.5 clk = ~clk;
+
+  logic acq_all_valid;
+  jh_acq_result_t acq_all_result;
+  logic [NUM_PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready;
+  logic [NUM_PIPES-1:0] hold_loops_valid;
+  jh_sel_sample_t [NUM_PIPES-1:0] hold_loops_sample;
+  logic [NUM_PIPES-1:0] loops_hold_pop_valid;
+  logic [NUM_PIPES-1:0][SLOT_W-1:0] loops_hold_pop_slot;
+  logic plan_all_arm_valid;
+  jh_arm_t plan_all_arm;
+  logic plan_all_release_valid;
+  logic [CTX_W-1:0] plan_all_release_ctx;
+  jh_cfg_loops_t host_loops_cfg;
+  logic [NUM_PIPES-1:0] loops_demap_valid;
+  jh_symbol_t [NUM_PIPES-1:0] loops_demap_symbol;
+  logic [NUM_PIPES-1:0] loops_report_valid;
+  jh_loop_end_t [NUM_PIPES-1:0] loops_report_end;
+
+  jh_loops u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .acq_all_valid         (acq_all_valid),
+      .acq_all_result        (acq_all_result),
+      .hold_loops_ready      (hold_loops_ready),
+      .hold_loops_valid      (hold_loops_valid),
+      .hold_loops_sample     (hold_loops_sample),
+      .loops_hold_pop_valid  (loops_hold_pop_valid),
+      .loops_hold_pop_slot   (loops_hold_pop_slot),
+      .plan_all_arm_valid    (plan_all_arm_valid),
+      .plan_all_arm          (plan_all_arm),
+      .plan_all_release_valid(plan_all_release_valid),
+      .plan_all_release_ctx  (plan_all_release_ctx),
+      .host_loops_cfg        (host_loops_cfg),
+      .loops_demap_valid     (loops_demap_valid),
+      .loops_demap_symbol    (loops_demap_symbol),
+      .loops_report_valid    (loops_report_valid),
+      .loops_report_end      (loops_report_end)
+  );
+
+  // BURSTS
+  int num_bursts;
+  int pops;
+  int length;
+  int burst_ctx[MAX_BURSTS];
+  int acq_fields[MAX_BURSTS][9];
+  logic [15:0] sample_re[MAX_BURSTS][MAX_SAMPLES];
+  logic [15:0] sample_im[MAX_BURSTS][MAX_SAMPLES];
+  logic [1:0] data_bits[MAX_BURSTS][MAX_SYMBOLS];
+  int burst_of_ctx[NUM_CTX];
+
+  task automatic read_bursts(string path);
+    int fd;
+    int n;
+    int value;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    n = $fscanf(fd, "%h %h %h", num_bursts, pops, length);
+    if (n != 3 || num_bursts > MAX_BURSTS || pops + 4 > MAX_SAMPLES) $fatal(1, "bad header");
+    for (int b = 0; b < num_bursts; b++) begin
+      for (int f = 0; f < 9; f++) begin
+        n = $fscanf(fd, "%h", acq_fields[b][f]);
+        if (n != 1) $fatal(1, "short burst header %0d", b);
+      end
+      burst_ctx[b] = acq_fields[b][0];
+      burst_of_ctx[burst_ctx[b]] = b;
+      for (int i = 0; i < pops + 4; i++) begin
+        n = $fscanf(fd, "%h %h", sample_re[b][i], sample_im[b][i]);
+        if (n != 2) $fatal(1, "short samples %0d", b);
+      end
+      for (int i = 0; i < length - PREAMBLE_LEN; i++) begin
+        n = $fscanf(fd, "%h", value);
+        if (n != 1) $fatal(1, "short data %0d", b);
+        data_bits[b][i] = 2'(value);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // HOLD BUFFER MODEL
+  longint cycle = 0;
+  longint start_cycle[MAX_BURSTS];
+  int popped[MAX_BURSTS];
+  int available[MAX_BURSTS];
+  longint last_pop[MAX_BURSTS];
+  bit started[MAX_BURSTS];
+  int max_backlog = 0;
+  int errors = 0;
+  logic [NUM_PIPES-1:0] pend_valid[2];
+  jh_sel_sample_t [NUM_PIPES-1:0] pend_sample[2];
+  jh_sel_sample_t [NUM_PIPES-1:0] pend_next;
+  logic [NUM_PIPES-1:0] out_valid;
+  jh_sel_sample_t [NUM_PIPES-1:0] out_sample;
+
+  always_comb begin
+    hold_loops_ready = '0;
+    for (int b = 0; b < num_bursts; b++) begin
+      if (started[b] && available[b] > popped[b]) begin
+        hold_loops_ready[burst_ctx[b]/8][burst_ctx[b]%8] = 1'b1;
+      end
+    end
+  end
+
+  // a slot the engine could have issued in the previous cycle
+  logic [NUM_PIPES-1:0] could_issue;
+
+  // The model runs at the falling edge, where every output of the engines is settled.
+  always @(negedge clk) begin
+    cycle = cycle + 1;
+    if (rst_n) begin
+      // issue rules, checked against the pop visible in this cycle
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (could_issue[p] && !loops_hold_pop_valid[p]) begin
+          $error("pipe %0d left a ready context idle at cycle %0d", p, cycle);
+          errors++;
+        end
+        if (loops_hold_pop_valid[p]) begin
+          automatic int b = burst_of_ctx[p*8+loops_hold_pop_slot[p]];
+          if (!hold_loops_ready[p][loops_hold_pop_slot[p]]) begin
+            $error("pop of slot %0d of pipe %0d without ready", loops_hold_pop_slot[p], p);
+            errors++;
+          end
+          if (cycle - last_pop[b] < LOOP_ISSUE_CYCLES) begin
+            $error("ctx %0d issued %0d cycles after its last issue", burst_ctx[b],
+                   cycle - last_pop[b]);
+            errors++;
+          end
+          last_pop[b] = cycle;
+          pend_next[p].ctx = CTX_W'(burst_ctx[b]);
+          pend_next[p].index = SAMPLE_IDX_W'(popped[b]);
+          pend_next[p].last = 1'b0;
+          pend_next[p].exponent = '0;
+          pend_next[p].data.re = sample_re[b][popped[b]];
+          pend_next[p].data.im = sample_im[b][popped[b]];
+          popped[b]++;
+        end
+      end
+      // data of the pop two cycles back
+      out_valid = pend_valid[1];
+      out_sample = pend_sample[1];
+      pend_valid[1] = pend_valid[0];
+      pend_sample[1] = pend_sample[0];
+      pend_valid[0] = loops_hold_pop_valid;
+      pend_sample[0] = pend_next;
+
+      // arrivals and backlog
+      for (int b = 0; b < num_bursts; b++) begin
+        if (started[b]) begin
+          available[b] = BACKLOG + int'((cycle - start_cycle[b]) * 10 / SAMPLE_PERIOD_X10);
+          if (available[b] > pops) available[b] = pops;
+          if (available[b] - popped[b] > max_backlog) max_backlog = available[b] - popped[b];
+        end
+      end
+
+      // eligibility for the next cycle's pop
+      for (int p = 0; p < NUM_PIPES; p++) could_issue[p] = 1'b0;
+      for (int b = 0; b < num_bursts; b++) begin
+        if (started[b] && available[b] > popped[b] && popped[b] < pops &&
+            cycle + 1 - last_pop[b] >= LOOP_ISSUE_CYCLES) begin
+          could_issue[burst_ctx[b]/8] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign hold_loops_valid  = out_valid;
+  assign hold_loops_sample = out_sample;
+
+  // OUTPUT CHECKS
+  int trace_fd;
+  bit quality;  // MER and low Es/N0 SER limits
+  int symbols[MAX_BURSTS];
+  int lasts[MAX_BURSTS];
+  int reports[MAX_BURSTS];
+  int symbol_errors[MAX_BURSTS];
+  real signal_power[MAX_BURSTS];
+  real error_power[MAX_BURSTS];
+
+  function automatic int sext(int value, int width);
+    int v = value & ((1 << width) - 1);
+    return (v >= (1 << (width - 1))) ? v - (1 << width) : v;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (loops_demap_valid[p]) begin
+          automatic jh_symbol_t sym = loops_demap_symbol[p];
+          automatic int b = burst_of_ctx[sym.ctx];
+          automatic int n = symbols[b];
+          automatic real ideal_re;
+          automatic real ideal_im;
+          automatic real got_re = real'(sext(int'(sym.data.re), SYM_W));
+          automatic real got_im = real'(sext(int'(sym.data.im), SYM_W));
+          automatic logic [1:0] decided;
+          if (sym.ctx[5:3] != 3'(p)) begin
+            $error("symbol of ctx %0d on pipe %0d", sym.ctx, p);
+            errors++;
+          end
+          if (sym.first != (n == 0) || sym.last != (n == length - PREAMBLE_LEN - 1)) begin
+            $error("ctx %0d symbol %0d: first %0d last %0d", sym.ctx, n, sym.first, sym.last);
+            errors++;
+          end
+          if (n >= length - PREAMBLE_LEN) begin
+            $error("ctx %0d: symbol past the burst", sym.ctx);
+            errors++;
+          end else begin
+            ideal_re = data_bits[b][n][0] ? -362.039 : 362.039;
+            ideal_im = data_bits[b][n][1] ? -362.039 : 362.039;
+            decided  = {got_im < 0.0, got_re < 0.0};
+            if (n >= SETTLE) begin
+              if (decided != data_bits[b][n]) symbol_errors[b]++;
+              signal_power[b] += ideal_re * ideal_re + ideal_im * ideal_im;
+              error_power[b] += (got_re - ideal_re) ** 2 + (got_im - ideal_im) ** 2;
+            end
+          end
+          $fdisplay(trace_fd, "%0d %0d %0d %0d %0d", sym.ctx, n, int'(got_re), int'(got_im),
+                    data_bits[b][n]);
+          if (sym.last) lasts[b]++;
+          symbols[b]++;
+        end
+        if (loops_report_valid[p]) begin
+          automatic int b = burst_of_ctx[loops_report_end[p].ctx];
+          automatic int diff = int'(loops_report_end[p].freq_error) - acq_fields[b][6];
+          reports[b]++;
+          if (lasts[b] != 1) begin
+            $error("ctx %0d: report before its last symbol", burst_ctx[b]);
+            errors++;
+          end
+          $display("ctx %0d frequency report %0d, true %0d", burst_ctx[b],
+                   int'(loops_report_end[p].freq_error), acq_fields[b][6]);
+          if (diff > acq_fields[b][7] || diff < -acq_fields[b][7]) begin
+            $error("ctx %0d: frequency error off by %0d", burst_ctx[b], diff);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // SEQUENCE
+  initial begin
+    string outdir;
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    quality = $test$plusargs("quality");
+    for (int i = 0; i < NUM_CTX; i++) burst_of_ctx[i] = 0;
+    read_bursts({outdir, "/bursts.txt"});
+    trace_fd = $fopen({outdir, "/symbols.txt"}, "w");
+    for (int b = 0; b < num_bursts; b++) begin
+      started[b] = 1'b0;
+      popped[b] = 0;
+      available[b] = 0;
+      last_pop[b] = -100;
+      symbols[b] = 0;
+      lasts[b] = 0;
+      reports[b] = 0;
+      symbol_errors[b] = 0;
+      signal_power[b] = 0.0;
+      error_power[b] = 0.0;
+    end
+    pend_valid[0] = '0;
+    pend_valid[1] = '0;
+    pend_sample[0] = '0;
+    pend_sample[1] = '0;
+    pend_next = '0;
+    out_valid = '0;
+    out_sample = '0;
+    could_issue = '0;
+    acq_all_valid = 1'b0;
+    acq_all_result = '0;
+    plan_all_arm_valid = 1'b0;
+    plan_all_arm = '0;
+    plan_all_release_valid = 1'b0;
+    plan_all_release_ctx = '0;
+    host_loops_cfg = '0;
+    host_loops_cfg.carrier_kp_shift = {5'd6, 5'd5, 5'd4};
+    host_loops_cfg.carrier_ki_shift = {5'd13, 5'd11, 5'd9};
+    host_loops_cfg.timing_kp_shift = {5'd7, 5'd6, 5'd5};
+    host_loops_cfg.timing_ki_shift = {5'd13, 5'd12, 5'd11};
+    host_loops_cfg.stage_symbols = {12'd128, 12'd32};
+    host_loops_cfg.quad_shift = 5'd6;
+    host_loops_cfg.quad_enable = 1'b1;
+    host_loops_cfg.gain_shift = 5'd6;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.1 rst_n = 1'b1;
+
+    // arm, then load each context from its acquisition result
+    for (int b = 0; b < num_bursts; b++) begin
+      @(posedge clk);
+      #0.1;
+      plan_all_arm_valid = 1'b1;
+      plan_all_arm.ctx = CTX_W'(burst_ctx[b]);
+      plan_all_arm.entry.length = LEN_W'(length);
+      plan_all_arm.entry.rate = RATE_16M;
+    end
+    @(posedge clk);
+    #0.1 plan_all_arm_valid = 1'b0;
+    for (int b = 0; b < num_bursts; b++) begin
+      repeat (2) @(posedge clk);
+      #0.1;
+      acq_all_valid = 1'b1;
+      acq_all_result = '0;
+      acq_all_result.ctx = CTX_W'(burst_ctx[b]);
+      acq_all_result.tau = TAU_W'(acq_fields[b][1]);
+      acq_all_result.phase = PHASE_W'(acq_fields[b][2]);
+      acq_all_result.freq = FREQ_W'(acq_fields[b][3]);
+      acq_all_result.gain.mant = UF_MANT_W'(acq_fields[b][4]);
+      acq_all_result.gain.exponent = UF_EXP_W'(acq_fields[b][5]);
+      @(posedge clk);
+      #0.1 acq_all_valid = 1'b0;
+      start_cycle[b] = cycle + longint'($urandom_range(8));
+      started[b] = 1'b1;
+    end
+
+    fork
+      begin
+        automatic bit done = 1'b0;
+        while (!done) begin
+          @(posedge clk);
+          done = 1'b1;
+          for (int b = 0; b < num_bursts; b++) if (reports[b] == 0) done = 1'b0;
+        end
+      end
+      begin
+        repeat (WATCHDOG) @(posedge clk);
+        $error("watchdog: not every burst finished");
+        errors++;
+      end
+    join_any
+    repeat (50) @(posedge clk);
+
+    // SUMMARY
+    for (int b = 0; b < num_bursts; b++) begin
+      automatic real mer = 10.0 * $log10(signal_power[b] / (error_power[b] + 1.0e-9));
+      automatic real ser = real'(symbol_errors[b]) / real'(length - PREAMBLE_LEN - SETTLE);
+      automatic bit  high = acq_fields[b][8] != 0;
+      $display("ctx %0d: %0d symbols, SER %f, MER %0.2f dB", burst_ctx[b], symbols[b], ser, mer);
+      if (symbols[b] != length - PREAMBLE_LEN || lasts[b] != 1 || reports[b] != 1) begin
+        $error("ctx %0d: %0d symbols, %0d last, %0d reports", burst_ctx[b], symbols[b], lasts[b],
+               reports[b]);
+        errors++;
+      end
+      if (high && symbol_errors[b] != 0) begin
+        $error("ctx %0d: %0d symbol errors at Es/N0 20 dB", burst_ctx[b], symbol_errors[b]);
+        errors++;
+      end
+      if (quality && (high ? mer < MER_MIN_HIGH : (mer < MER_MIN_LOW || ser > SER_MAX_LOW))) begin
+        $error("ctx %0d: SER %f MER %0.2f dB below the limit", burst_ctx[b], ser, mer);
+        errors++;
+      end
+    end
+    $display("largest backlog %0d samples", max_backlog);
+    if (max_backlog > BACKLOG + 4) begin
+      $error("backlog grew to %0d samples", max_backlog);
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED: %0d bursts", num_bursts);
+    else $fatal(1, "TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

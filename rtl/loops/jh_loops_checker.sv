@@ -1,0 +1,101 @@
+// Issue spacing and end-of-burst rules of one loop engine.
+module jh_loops_checker
+  import jh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic           acq_loops_valid,
+    input jh_acq_result_t acq_loops_result,
+
+    input logic [SLOTS_PER_PIPE-1:0] hold_loops_ready,
+    input logic                      hold_loops_valid,
+    input logic                      loops_hold_pop_valid,
+    input logic [        SLOT_W-1:0] loops_hold_pop_slot,
+
+    input logic         loops_demap_valid,
+    input jh_symbol_t   loops_demap_symbol,
+    input logic         loops_report_valid,
+    input jh_loop_end_t loops_report_end
+);
+
+  // The reset both clears the flops and disables the properties.
+  // verilator lint_off SYNCASYNCNET
+  localparam int SINCE_W = $clog2(LOOP_ISSUE_CYCLES) + 1;
+
+  // CYCLES SINCE EACH SLOT'S LAST ISSUE
+  logic [SLOTS_PER_PIPE-1:0][SINCE_W-1:0] since_q;
+  logic [SLOTS_PER_PIPE-1:0] ended_q;  // last symbol of the burst has left
+  logic [SLOTS_PER_PIPE-1:0] ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_q <= '1;
+      ended_q <= '0;
+      ready_q <= '0;
+    end else begin
+      ready_q <= hold_loops_ready;
+      for (int s = 0; s < SLOTS_PER_PIPE; s++) begin
+        if (loops_hold_pop_valid && loops_hold_pop_slot == SLOT_W'(s)) since_q[s] <= SINCE_W'(1);
+        else if (since_q[s] != '1) since_q[s] <= since_q[s] + SINCE_W'(1);
+        if (acq_loops_valid && acq_loops_result.ctx[SLOT_W-1:0] == SLOT_W'(s)) begin
+          ended_q[s] <= 1'b0;
+        end else if (loops_demap_valid && loops_demap_symbol.last &&
+                     loops_demap_symbol.ctx[SLOT_W-1:0] == SLOT_W'(s)) begin
+          ended_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // PROPERTIES
+  for (genvar s = 0; s < SLOTS_PER_PIPE; s++) begin : g_slot
+    logic pop_here;
+    assign pop_here = loops_hold_pop_valid && loops_hold_pop_slot == SLOT_W'(s);
+
+    a_issue_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n) pop_here |-> since_q[s] >= SINCE_W'(LOOP_ISSUE_CYCLES))
+    else $error("slot %0d issued twice within %0d cycles", s, LOOP_ISSUE_CYCLES);
+
+    a_issue_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) pop_here |-> ready_q[s])
+    else $error("slot %0d issued without a ready sample", s);
+  end
+
+  logic [HOLD_READ_LATENCY-1:0] pop_delay_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pop_delay_q <= '0;
+    else pop_delay_q <= {pop_delay_q[HOLD_READ_LATENCY-2:0], loops_hold_pop_valid};
+  end
+
+  a_hold_data :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_loops_valid == pop_delay_q[HOLD_READ_LATENCY-1])
+  else $error("hold data without a pop %0d cycles before", HOLD_READ_LATENCY);
+
+  a_nothing_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loops_demap_valid |-> !ended_q[loops_demap_symbol.ctx[SLOT_W-1:0]])
+  else $error("symbol of ctx %0d after its last symbol", loops_demap_symbol.ctx);
+
+  a_report_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loops_report_valid |-> ended_q[loops_report_end.ctx[SLOT_W-1:0]])
+  else $error("frequency report of ctx %0d before its last symbol", loops_report_end.ctx);
+
+endmodule
+
+bind jh_loops_engine jh_loops_checker u_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .acq_loops_valid     (acq_loops_valid),
+    .acq_loops_result    (acq_loops_result),
+    .hold_loops_ready    (hold_loops_ready),
+    .hold_loops_valid    (hold_loops_valid),
+    .loops_hold_pop_valid(loops_hold_pop_valid),
+    .loops_hold_pop_slot (loops_hold_pop_slot),
+    .loops_demap_valid   (loops_demap_valid),
+    .loops_demap_symbol  (loops_demap_symbol),
+    .loops_report_valid  (loops_report_valid),
+    .loops_report_end    (loops_report_end)
+);
