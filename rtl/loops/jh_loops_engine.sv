@@ -41,8 +41,8 @@ module jh_loops_engine
   localparam int Y_W = 19;  // interpolator output, two fraction bits
   localparam int G_W = 18;  // gain times cos or sin, 14 fraction bits
   localparam int S_W = 18;  // normalized sample, three fraction bits
-  localparam int TAU_FRAC = 16;
-  localparam int TAUS_W = 20;  // timing state in samples
+  localparam int TAU_FRAC = 24;  // eight bits below the interpolator phase keep the shifted loop terms unbiased
+  localparam int TAUS_W = 28;  // timing state in samples
   localparam int GM_W = 16;  // gain mantissa, 14 fraction bits
   localparam int EN_W = 24;
   localparam int ERR_W = 18;
@@ -513,11 +513,11 @@ module jh_loops_engine
   logic [GM_W-1:0] gm_next;
 
   always_comb begin
-    if (gard_prod_s8 >>> 14 > (EN_W + GM_W + 3)'(1 << TAUS_W))
+    if (gard_prod_s8 >>> (38 - TAU_FRAC) > (EN_W + GM_W + 3)'(1 << TAUS_W))
       gard_err = (TAUS_W + 2)'(1 << TAUS_W);
-    else if (gard_prod_s8 >>> 14 < -(EN_W + GM_W + 3)'(1 << TAUS_W))
+    else if (gard_prod_s8 >>> (38 - TAU_FRAC) < -(EN_W + GM_W + 3)'(1 << TAUS_W))
       gard_err = -(TAUS_W + 2)'(1 << TAUS_W);
-    else gard_err = (TAUS_W + 2)'(gard_prod_s8 >>> 14);
+    else gard_err = (TAUS_W + 2)'(gard_prod_s8 >>> (38 - TAU_FRAC));
 
     tau_sum = (TAUS_W + 2)'(tau_d[8]) + (TAUS_W + 2)'(drift_d[8]) + (gard_err >>> timing_kp);
     drift_sum = (TAUS_W + 2)'(drift_d[8]) + (gard_err >>> timing_ki);
