@@ -15,7 +15,10 @@ module jh_loops
     output logic           [NUM_PIPES-1:0][        SLOT_W-1:0] loops_hold_pop_slot,
 
     input logic                plan_all_arm_valid,
+    // only the context, length and rate of an arm command are kept
+    // verilator lint_off UNUSEDSIGNAL
     input jh_arm_t             plan_all_arm,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                plan_all_release_valid,
     input logic    [CTX_W-1:0] plan_all_release_ctx,
 
@@ -28,16 +31,17 @@ module jh_loops
 );
 
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe
+    localparam logic [PIPE_W-1:0] PIPE_ID = p;
     logic acq_valid;
     logic arm_valid;
     logic release_valid;
 
-    assign acq_valid = acq_all_valid && acq_all_result.ctx[CTX_W-1:SLOT_W] == PIPE_W'(p);
-    assign arm_valid = plan_all_arm_valid && plan_all_arm.ctx[CTX_W-1:SLOT_W] == PIPE_W'(p);
-    assign release_valid = plan_all_release_valid && plan_all_release_ctx[CTX_W-1:SLOT_W] == PIPE_W'(p);
+    assign acq_valid = acq_all_valid && acq_all_result.ctx[CTX_W-1:SLOT_W] == PIPE_ID;
+    assign arm_valid = plan_all_arm_valid && plan_all_arm.ctx[CTX_W-1:SLOT_W] == PIPE_ID;
+    assign release_valid = plan_all_release_valid && plan_all_release_ctx[CTX_W-1:SLOT_W] == PIPE_ID;
 
     jh_loops_engine #(
-        .PIPE(PIPE_W'(p))
+        .PIPE(PIPE_ID)
     ) u_engine (
         .clk                     (clk),
         .rst_n                   (rst_n),

@@ -5,6 +5,8 @@ module jh_loops_checker
     input logic clk,
     input logic rst_n,
 
+    // the checker reads context numbers only
+    // verilator lint_off UNUSEDSIGNAL
     input logic           acq_loops_valid,
     input jh_acq_result_t acq_loops_result,
 
@@ -17,11 +19,15 @@ module jh_loops_checker
     input jh_symbol_t   loops_demap_symbol,
     input logic         loops_report_valid,
     input jh_loop_end_t loops_report_end
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   // The reset both clears the flops and disables the properties.
   // verilator lint_off SYNCASYNCNET
+  localparam int unsigned SLOTS = SLOTS_PER_PIPE;
   localparam int SINCE_W = $clog2(LOOP_ISSUE_CYCLES) + 1;
+  localparam logic [SINCE_W-1:0] SPACING = SINCE_W'(LOOP_ISSUE_CYCLES);
+  localparam logic [SINCE_W-1:0] ONE = SINCE_W'(1);
 
   // CYCLES SINCE EACH SLOT'S LAST ISSUE
   logic [SLOTS_PER_PIPE-1:0][SINCE_W-1:0] since_q;
@@ -35,9 +41,9 @@ module jh_loops_checker
       ready_q <= '0;
     end else begin
       ready_q <= hold_loops_ready;
-      for (int s = 0; s < SLOTS_PER_PIPE; s++) begin
-        if (loops_hold_pop_valid && loops_hold_pop_slot == SLOT_W'(s)) since_q[s] <= SINCE_W'(1);
-        else if (since_q[s] != '1) since_q[s] <= since_q[s] + SINCE_W'(1);
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        if (loops_hold_pop_valid && loops_hold_pop_slot == SLOT_W'(s)) since_q[s] <= ONE;
+        else if (since_q[s] != '1) since_q[s] <= since_q[s] + 1'b1;
         if (acq_loops_valid && acq_loops_result.ctx[SLOT_W-1:0] == SLOT_W'(s)) begin
           ended_q[s] <= 1'b0;
         end else if (loops_demap_valid && loops_demap_symbol.last &&
@@ -49,12 +55,13 @@ module jh_loops_checker
   end
 
   // PROPERTIES
-  for (genvar s = 0; s < SLOTS_PER_PIPE; s++) begin : g_slot
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    localparam logic [SLOT_W-1:0] SLOT_ID = s;
     logic pop_here;
-    assign pop_here = loops_hold_pop_valid && loops_hold_pop_slot == SLOT_W'(s);
+    assign pop_here = loops_hold_pop_valid && loops_hold_pop_slot == SLOT_ID;
 
     a_issue_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n) pop_here |-> since_q[s] >= SINCE_W'(LOOP_ISSUE_CYCLES))
+    assert property (@(posedge clk) disable iff (!rst_n) pop_here |-> since_q[s] >= SPACING)
     else $error("slot %0d issued twice within %0d cycles", s, LOOP_ISSUE_CYCLES);
 
     a_issue_ready :

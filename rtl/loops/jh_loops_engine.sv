@@ -12,7 +12,10 @@ module jh_loops_engine
 
     input logic           [SLOTS_PER_PIPE-1:0] hold_loops_ready,
     input logic                                hold_loops_valid,
+    // only the data of a sample is used
+    // verilator lint_off UNUSEDSIGNAL
     input jh_sel_sample_t                      hold_loops_sample,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic              loops_hold_pop_valid,
     output logic [SLOT_W-1:0] loops_hold_pop_slot,
@@ -32,30 +35,38 @@ module jh_loops_engine
     output logic         loops_report_valid,
     output jh_loop_end_t loops_report_end
 );
-
-  localparam int SLOTS = SLOTS_PER_PIPE;
+  localparam int unsigned SLOTS = SLOTS_PER_PIPE;
   localparam int COUNT_W = LEN_W + 1;
-  localparam int TAPS = 8;
+  localparam int unsigned TAPS = 8;
   localparam int LINE = 10;  // stored samples before the newest
   localparam int COEF_W = 12;
+  localparam int unsigned COEF_STEP = COEF_W;
+  localparam int COEF_WORD_W = 8 * COEF_W;
   localparam int Y_W = 19;  // interpolator output, two fraction bits
   localparam int G_W = 18;  // gain times cos or sin, 14 fraction bits
   localparam int S_W = 18;  // normalized sample, three fraction bits
+  localparam logic signed [SEL_W+COEF_W+3:0] ROUND_HALF = 1 << 7;
   localparam int TAU_FRAC = 24;  // eight bits below the interpolator phase keep the shifted loop terms unbiased
   localparam int TAUS_W = 28;  // timing state in samples
   localparam int GM_W = 16;  // gain mantissa, 14 fraction bits
   localparam int EN_W = 24;
   localparam int ERR_W = 18;
-  localparam int AMP_TARGET = 5793;  // SYM_ONE sqrt(2) with three fraction bits
+  localparam logic signed [ERR_W-1:0] AMP_TARGET = 5793;  // SYM_ONE sqrt(2) with three fraction bits
+  localparam logic [COUNT_W-1:0] FIRST_DATA = 13;  // sample number of the first data symbol
+  localparam logic [COUNT_W-1:0] PREAMBLE_SAMPLES = COUNT_W'(2 * PREAMBLE_LEN - 12);
   localparam logic [31:0] REPORT_SCALE = 32'd25769804;  // 6 / 1000 x 2^32
   localparam logic signed [TAUS_W-1:0] TAU_MAX = TAUS_W'((2 << TAU_FRAC) - 1);
   localparam logic signed [TAUS_W-1:0] TAU_MIN = -TAUS_W'(2 << TAU_FRAC);
   localparam logic [GM_W-1:0] GM_MIN = GM_W'(1 << 13);
 
-  typedef logic signed [SEL_W-1:0] x_t;
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [Y_W-1:0] y_t;
   typedef logic signed [SEL_W+COEF_W-1:0] tap_t;
+  typedef logic signed [TAUS_W-1:0] tau_t;
+  typedef logic signed [UF_EXP_W-1:0] gexp_t;
+  typedef logic signed [ERR_W-1:0] err_t;
+  typedef logic signed [12:0] trig_t;
+  typedef jh_sel_cplx_t [LINE-1:0] line_t;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
@@ -70,11 +81,11 @@ module jh_loops_engine
   // CONTEXT STATE
   logic [SLOTS-1:0][31:0] theta_q;
   logic [SLOTS-1:0][31:0] freq_q;
-  logic signed [SLOTS-1:0][TAUS_W-1:0] tau_q;
-  logic signed [SLOTS-1:0][TAUS_W-1:0] drift_q;
+  tau_t [SLOTS-1:0] tau_q;
+  tau_t [SLOTS-1:0] drift_q;
   logic [SLOTS-1:0][GM_W-1:0] gm_q;
-  logic signed [SLOTS-1:0][UF_EXP_W-1:0] gexp_q;
-  logic signed [SLOTS-1:0][ERR_W-1:0] eprev_q;
+  gexp_t [SLOTS-1:0] gexp_q;
+  err_t [SLOTS-1:0] eprev_q;
   jh_sel_cplx_t [SLOTS-1:0][LINE-1:0] line_q;
   logic [SLOTS-1:0][2*Y_W-1:0] yprev_q;
   logic [SLOTS-1:0][2*Y_W-1:0] ymid_q;
@@ -95,7 +106,7 @@ module jh_loops_engine
       .rst_n(rst_n),
       .load_valid(acq_loops_valid),
       .load_slot(load_slot),
-      .load_total(COUNT_W'({length_q[load_slot], 1'b0}) - COUNT_W'(2 * PREAMBLE_LEN - 12)),
+      .load_total({length_q[load_slot], 1'b0} - PREAMBLE_SAMPLES),
       .stop_valid(plan_loops_release_valid),
       .stop_slot(plan_loops_release_slot),
       .hold_loops_ready(hold_loops_ready),
@@ -117,14 +128,14 @@ module jh_loops_engine
   tag_t tag_in;
   logic [COUNT_W-1:0] symbol_index;
 
-  assign symbol_index = (pop_index - COUNT_W'(13)) >> 1;
+  assign symbol_index = (pop_index - FIRST_DATA) >> 1;
 
   always_comb begin
     tag_in.slot   = loops_hold_pop_slot;
     tag_in.index  = pop_index;
     tag_in.strobe = pop_index[0];
-    tag_in.update = pop_index[0] && pop_index >= COUNT_W'(13);
-    tag_in.first  = pop_index == COUNT_W'(13);
+    tag_in.update = pop_index[0] && pop_index >= FIRST_DATA;
+    tag_in.first  = pop_index == FIRST_DATA;
     tag_in.last   = pop_last;
     if (symbol_index < COUNT_W'(host_loops_cfg.stage_symbols[0])) tag_in.stage = 2'd0;
     else if (symbol_index < COUNT_W'(host_loops_cfg.stage_symbols[1])) tag_in.stage = 2'd1;
@@ -133,7 +144,7 @@ module jh_loops_engine
 
   always_ff @(posedge clk) begin
     if (loops_hold_pop_valid) tag_q[0] <= tag_in;
-    for (int i = 1; i < 12; i++) begin
+    for (int unsigned i = 1; i < 12; i++) begin
       if (valid_q[i-1]) tag_q[i] <= tag_q[i-1];
     end
   end
@@ -166,7 +177,7 @@ module jh_loops_engine
   end
 
   // STAGE 1: COEFFICIENTS, WINDOW, SINE AND COSINE
-  logic [TAPS*COEF_W-1:0] coef_word;
+  logic [COEF_WORD_W-1:0] coef_word;
   logic [11:0] sin_mag;
   logic [11:0] cos_mag;
   logic [9:0] nco_phase;
@@ -199,21 +210,21 @@ module jh_loops_engine
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      for (int m = 0; m < TAPS; m++) begin
-        coef_s1[m] <= coef_t'(coef_word[COEF_W*m+:COEF_W]);
+      for (int unsigned m = 0; m < TAPS; m++) begin
+        coef_s1[m] <= coef_t'(coef_word[COEF_STEP*m+:COEF_W]);
       end
       // tap m reads the sample 8 - basepoint - m back from the newest, basepoint -2 to 1
-      for (int m = 0; m < TAPS; m++) begin
+      for (int unsigned m = 0; m < TAPS; m++) begin
         unique case (basepoint)
-          2'b10:   window_s1[m] <= line_s0[9-m];
-          2'b11:   window_s1[m] <= line_s0[8-m];
-          2'b00:   window_s1[m] <= line_s0[7-m];
-          default: window_s1[m] <= (m == TAPS - 1) ? '0 : line_s0[6-m];
+          2'b10: window_s1[m] <= line_s0[9-m];
+          2'b11: window_s1[m] <= line_s0[8-m];
+          2'b00: window_s1[m] <= line_s0[7-m];
+          2'b01: window_s1[m] <= (m == TAPS - 1) ? '0 : line_s0[6-m];
         endcase
       end
       newest_s1 <= basepoint == 2'b01;
-      sin_s1 <= nco_phase[9] ? -13'(sin_mag) : 13'(sin_mag);
-      cos_s1 <= (nco_phase[9] ^ nco_phase[8]) ? -13'(cos_mag) : 13'(cos_mag);
+      sin_s1 <= nco_phase[9] ? -trig_t'({1'b0, sin_mag}) : trig_t'({1'b0, sin_mag});
+      cos_s1 <= (nco_phase[9] ^ nco_phase[8]) ? -trig_t'({1'b0, cos_mag}) : trig_t'({1'b0, cos_mag});
       gm2_s1 <= (GM_W + 2)'((2 * GM_W)'(gm_s0) * (2 * GM_W)'(gm_s0) >> 14);
     end
   end
@@ -242,9 +253,9 @@ module jh_loops_engine
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      for (int m = 0; m < TAPS; m++) begin
-        tap_re_s2[m] <= tap_t'(x_t'(window[m].re) * coef_s1[m]);
-        tap_im_s2[m] <= tap_t'(x_t'(window[m].im) * coef_s1[m]);
+      for (int unsigned m = 0; m < TAPS; m++) begin
+        tap_re_s2[m] <= tap_t'(window[m].re) * tap_t'(coef_s1[m]);
+        tap_im_s2[m] <= tap_t'(window[m].im) * tap_t'(coef_s1[m]);
       end
       rot_re_s2 <= G_W'(gain_cos >>> 12);
       rot_im_s2 <= G_W'(gain_sin >>> 12);
@@ -257,7 +268,7 @@ module jh_loops_engine
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      for (int h = 0; h < 2; h++) begin
+      for (int unsigned h = 0; h < 2; h++) begin
         half_re_s3[h] <= (SEL_W + COEF_W + 3)'(tap_re_s2[4*h]) + (SEL_W + COEF_W + 3)'(tap_re_s2[4*h+1]) +
             ((SEL_W + COEF_W + 3)'(tap_re_s2[4*h+2]) + (SEL_W + COEF_W + 3)'(tap_re_s2[4*h+3]));
         half_im_s3[h] <= (SEL_W + COEF_W + 3)'(tap_im_s2[4*h]) + (SEL_W + COEF_W + 3)'(tap_im_s2[4*h+1]) +
@@ -275,9 +286,9 @@ module jh_loops_engine
   logic signed [G_W-1:0] rot_im_s3;
 
   assign sum_re = (SEL_W + COEF_W + 4)'(half_re_s3[0]) + (SEL_W + COEF_W + 4)'(half_re_s3[1]) +
-      (SEL_W + COEF_W + 4)'(1 << 7);
+      ROUND_HALF;
   assign sum_im = (SEL_W + COEF_W + 4)'(half_im_s3[0]) + (SEL_W + COEF_W + 4)'(half_im_s3[1]) +
-      (SEL_W + COEF_W + 4)'(1 << 7);
+      ROUND_HALF;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
@@ -287,31 +298,6 @@ module jh_loops_engine
     if (valid_q[3]) begin
       y_re_s4 <= y_t'(sum_re >>> 8);
       y_im_s4 <= y_t'(sum_im >>> 8);
-    end
-  end
-
-  // STAGE 5: DEROTATION PRODUCTS, GARDNER DIFFERENCE
-  logic signed [G_W-1:0] rot_re_s4;
-  logic signed [G_W-1:0] rot_im_s4;
-  logic signed [Y_W+G_W-1:0] prod_rr_s5;
-  logic signed [Y_W+G_W-1:0] prod_ii_s5;
-  logic signed [Y_W+G_W-1:0] prod_ir_s5;
-  logic signed [Y_W+G_W-1:0] prod_ri_s5;
-  logic signed [Y_W:0] diff_re_s5;
-  logic signed [Y_W:0] diff_im_s5;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      rot_re_s4 <= rot_re_s3;
-      rot_im_s4 <= rot_im_s3;
-    end
-    if (valid_q[4]) begin
-      prod_rr_s5 <= (Y_W + G_W)'(y_re_s4) * (Y_W + G_W)'(rot_re_s4);
-      prod_ii_s5 <= (Y_W + G_W)'(y_im_s4) * (Y_W + G_W)'(rot_im_s4);
-      prod_ir_s5 <= (Y_W + G_W)'(y_im_s4) * (Y_W + G_W)'(rot_re_s4);
-      prod_ri_s5 <= (Y_W + G_W)'(y_re_s4) * (Y_W + G_W)'(rot_im_s4);
-      diff_re_s5 <= (Y_W + 1)'(y_t'(yprev_s4[Y_W-1:0])) - (Y_W + 1)'(y_re_s4);
-      diff_im_s5 <= (Y_W + 1)'(y_t'(yprev_s4[2*Y_W-1:Y_W])) - (Y_W + 1)'(y_im_s4);
     end
   end
 
@@ -339,7 +325,7 @@ module jh_loops_engine
       ymid_d[1] <= ymid_s0;
     end
     if (valid_q[1]) gm2_d[2] <= gm2_s1;
-    for (int i = 2; i <= 10; i++) begin
+    for (int unsigned i = 2; i <= 10; i++) begin
       if (valid_q[i-1]) begin
         theta_d[i] <= theta_d[i-1];
         freq_d[i] <= freq_d[i-1];
@@ -350,10 +336,10 @@ module jh_loops_engine
         eprev_d[i] <= eprev_d[i-1];
       end
     end
-    for (int i = 3; i <= 10; i++) begin
+    for (int unsigned i = 3; i <= 10; i++) begin
       if (valid_q[i-1]) gm2_d[i] <= gm2_d[i-1];
     end
-    for (int i = 2; i <= 6; i++) begin
+    for (int unsigned i = 2; i <= 6; i++) begin
       if (valid_q[i-1]) ymid_d[i] <= ymid_d[i-1];
     end
   end
@@ -365,6 +351,31 @@ module jh_loops_engine
     if (valid_q[1]) yprev_d[2] <= yprev_d[1];
     if (valid_q[2]) yprev_d[3] <= yprev_d[2];
     if (valid_q[3]) yprev_s4 <= yprev_d[3];
+  end
+
+  // STAGE 5: DEROTATION PRODUCTS, GARDNER DIFFERENCE
+  logic signed [G_W-1:0] rot_re_s4;
+  logic signed [G_W-1:0] rot_im_s4;
+  logic signed [Y_W+G_W-1:0] prod_rr_s5;
+  logic signed [Y_W+G_W-1:0] prod_ii_s5;
+  logic signed [Y_W+G_W-1:0] prod_ir_s5;
+  logic signed [Y_W+G_W-1:0] prod_ri_s5;
+  logic signed [Y_W:0] diff_re_s5;
+  logic signed [Y_W:0] diff_im_s5;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      rot_re_s4 <= rot_re_s3;
+      rot_im_s4 <= rot_im_s3;
+    end
+    if (valid_q[4]) begin
+      prod_rr_s5 <= (Y_W + G_W)'(y_re_s4) * (Y_W + G_W)'(rot_re_s4);
+      prod_ii_s5 <= (Y_W + G_W)'(y_im_s4) * (Y_W + G_W)'(rot_im_s4);
+      prod_ir_s5 <= (Y_W + G_W)'(y_im_s4) * (Y_W + G_W)'(rot_re_s4);
+      prod_ri_s5 <= (Y_W + G_W)'(y_re_s4) * (Y_W + G_W)'(rot_im_s4);
+      diff_re_s5 <= (Y_W + 1)'(y_t'(yprev_s4[Y_W-1:0])) - (Y_W + 1)'(y_re_s4);
+      diff_im_s5 <= (Y_W + 1)'(y_t'(yprev_s4[2*Y_W-1:Y_W])) - (Y_W + 1)'(y_im_s4);
+    end
   end
 
   // STAGE 6: NORMALIZED SAMPLE, GARDNER PRODUCTS
@@ -386,7 +397,7 @@ module jh_loops_engine
   endfunction
 
   // 13 - exponent keeps three fraction bits, and exponents above 13 are taken as 13
-  assign norm_shift = (gexp_d[5] > 6'sd13) ? 5'd0 : 5'(6'sd13 - gexp_d[5]);
+  assign norm_shift = (gexp_d[5] > 6'sd13) ? 5'd0 : 5'(unsigned'(6'sd13 - gexp_d[5]));
   assign z_re = Z_W'(prod_rr_s5) + Z_W'(prod_ii_s5);
   assign z_im = Z_W'(prod_ir_s5) - Z_W'(prod_ri_s5);
   assign z_re_shift = z_re >>> norm_shift;
@@ -412,7 +423,7 @@ module jh_loops_engine
 
   function automatic logic signed [SYM_W-1:0] round_symbol(logic signed [S_W-1:0] value);
     logic signed [S_W-3:0] rounded;
-    rounded = (S_W - 2)'((S_W + 1)'(value) + (S_W + 1)'(4) >>> 3);
+    rounded = (S_W - 2)'(((S_W + 1)'(value) + (S_W + 1)'(4)) >>> 3);
     if (rounded > (S_W - 2)'((1 << (SYM_W - 1)) - 1)) return SYM_W'((1 << (SYM_W - 1)) - 1);
     if (rounded < -(S_W - 2)'((1 << (SYM_W - 1)) - 1)) return -SYM_W'((1 << (SYM_W - 1)) - 1);
     return SYM_W'(rounded);
@@ -430,10 +441,10 @@ module jh_loops_engine
 
   assign costas = (s_re_s6[S_W-1] ? -(S_W + 1)'(s_im_s6) : (S_W + 1)'(s_im_s6)) -
       (s_im_s6[S_W-1] ? -(S_W + 1)'(s_re_s6) : (S_W + 1)'(s_re_s6));
-  assign amp_sum = (S_W + 1)'(s_re_s6[S_W-1] ? -s_re_s6 : s_re_s6) +
-      (S_W + 1)'(s_im_s6[S_W-1] ? -s_im_s6 : s_im_s6);
+  assign amp_sum = (S_W + 1)'(unsigned'(s_re_s6[S_W-1] ? -s_re_s6 : s_re_s6)) +
+      (S_W + 1)'(unsigned'(s_im_s6[S_W-1] ? -s_im_s6 : s_im_s6));
   assign gard_sum = (2 * Y_W + 3)'(gard_re_s6) + (2 * Y_W + 3)'(gard_im_s6);
-  assign gard_shift = 7'({gexp_d[6], 1'b0}) - 7'sd4;
+  assign gard_shift = 7'(gexp_d[6]) * 7'sd2 - 7'sd4;
   assign gard_norm = shift_saturate(gard_sum, gard_shift);
   assign sym_re = round_symbol(s_re_s6);
   assign sym_im = round_symbol(s_im_s6);
@@ -447,7 +458,7 @@ module jh_loops_engine
       // error in phase units is about twice the detector output at this scale
       costas_s7 <= (costas > (S_W + 1)'(16383)) ? ERR_W'(32767) :
           (costas < -(S_W + 1)'(16383)) ? -ERR_W'(32767) : ERR_W'(costas <<< 1);
-      amp_err_s7 <= ERR_W'(AMP_TARGET) - ERR_W'(amp_sum);
+      amp_err_s7 <= AMP_TARGET - err_t'(signed'({1'b0, amp_sum}));
       gard_s7 <= gard_norm;
     end
   end
@@ -494,7 +505,7 @@ module jh_loops_engine
     if (valid_q[7]) begin
       prop_s8 <= 32'(((48'(costas_s7)) <<< 16) >>> carrier_kp);
       integ_s8 <= 32'(((48'(costas_s7)) <<< 15) >>> carrier_ki);
-      quad_s8 <= quad_on ? 32'(((48'(costas_s7 - eprev_d[7])) <<< 15) >>> host_loops_cfg.quad_shift) : '0;
+      quad_s8 <= quad_on ? 32'(((48'(err_t'(costas_s7 - eprev_d[7]))) <<< 15) >>> host_loops_cfg.quad_shift) : 32'sd0;
       gain_step_s8 <= (GM_W + 2)'(((32'(amp_err_s7)) <<< 2) >>> host_loops_cfg.gain_shift);
       gard_prod_s8 <= (EN_W + GM_W + 3)'(gard_s7) * (EN_W + GM_W + 3)'(signed'({1'b0, gm2_d[7]}));
       costas_s8 <= costas_s7;
@@ -529,33 +540,35 @@ module jh_loops_engine
     drift_next = drift_d[8];
     gm_next = gm_d[8];
     if (tag_q[8].update) begin
-      theta_next = theta_d[8] + freq_d[8] + 32'(prop_s8);
-      freq_next = freq_d[8] + 32'(integ_s8) + 32'(quad_s8);
+      theta_next = theta_d[8] + freq_d[8] + unsigned'(prop_s8);
+      freq_next = freq_d[8] + unsigned'(integ_s8) + unsigned'(quad_s8);
       tau_next = (tau_sum > (TAUS_W + 2)'(TAU_MAX)) ? TAU_MAX :
           (tau_sum < (TAUS_W + 2)'(TAU_MIN)) ? TAU_MIN : TAUS_W'(tau_sum);
       drift_next = (drift_sum > (TAUS_W + 2)'(1 << (TAU_FRAC - 2))) ? TAUS_W'(1 << (TAU_FRAC - 2)) :
           (drift_sum < -(TAUS_W + 2)'(1 << (TAU_FRAC - 2))) ? -TAUS_W'(1 << (TAU_FRAC - 2)) :
           TAUS_W'(drift_sum);
-      gm_next = (gm_sum < (GM_W + 3)'(GM_MIN)) ? GM_MIN :
-          (gm_sum > (GM_W + 3)'((1 << GM_W) - 1)) ? '1 : GM_W'(gm_sum);
+      gm_next = (gm_sum < signed'((GM_W + 3)'(GM_MIN))) ? GM_MIN :
+          (gm_sum > signed'((GM_W + 3)'({GM_W{1'b1}}))) ? '1 : GM_W'(unsigned'(gm_sum));
     end
   end
 
   // CONTEXT STATE WRITES
   logic [31:0] load_theta;
+  logic [31:0] load_freq;
 
-  assign load_theta = {acq_loops_result.phase, 16'd0} + (acq_loops_result.freq <<< 7) -
-      (acq_loops_result.freq <<< 4) + (acq_loops_result.freq <<< 1) + acq_loops_result.freq;
+  assign load_freq = unsigned'(acq_loops_result.freq);
+  assign load_theta = {acq_loops_result.phase, 16'd0} + (load_freq << 7) - (load_freq << 4) +
+      (load_freq << 1) + load_freq;
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
       if (plan_loops_arm_valid && plan_loops_arm_slot == SLOT_W'(s)) begin
         length_q[s] <= plan_loops_arm_length;
         rate_q[s]   <= plan_loops_arm_rate;
       end
       if (acq_loops_valid && load_slot == SLOT_W'(s)) begin
         theta_q[s] <= load_theta;
-        freq_q[s] <= acq_loops_result.freq;
+        freq_q[s] <= load_freq;
         tau_q[s] <= TAUS_W'(acq_loops_result.tau) <<< (TAU_FRAC - 7);
         drift_q[s] <= '0;
         gm_q[s] <= {1'b0, acq_loops_result.gain.mant, 3'd0};
@@ -566,7 +579,7 @@ module jh_loops_engine
         ymid_q[s] <= '0;
       end else begin
         if (valid_q[1] && tag_q[1].slot == SLOT_W'(s)) begin
-          line_q[s] <= {line_q[s][LINE-2:0], hold_loops_sample.data};
+          line_q[s] <= line_t'({line_q[s][LINE-2:0], hold_loops_sample.data});
         end
         if (valid_q[3] && tag_q[3].slot == SLOT_W'(s)) begin
           if (tag_q[3].strobe) yprev_q[s] <= {y_t'(sum_im >>> 8), y_t'(sum_re >>> 8)};
@@ -602,7 +615,7 @@ module jh_loops_engine
 
   always_ff @(posedge clk) begin
     if (valid_q[8] && tag_q[8].last) begin
-      report_prod_s10 <= 64'(signed'(freq_next)) * 64'(REPORT_SCALE);
+      report_prod_s10 <= 64'(signed'(freq_next)) * signed'(64'(REPORT_SCALE));
       report_rate_s10 <= rate_q[tag_q[8].slot];
       report_slot_s10 <= tag_q[8].slot;
     end

@@ -22,7 +22,9 @@ module jh_loops_sched
     output logic               pop_last
 );
 
+  localparam int unsigned SLOTS = SLOTS_PER_PIPE;
   localparam int COOL_W = $clog2(LOOP_ISSUE_CYCLES);
+  localparam logic [COOL_W-1:0] COOL_START = COOL_W'(LOOP_ISSUE_CYCLES - 1);
 
   logic [SLOTS_PER_PIPE-1:0][COUNT_W-1:0] issued_q;
   logic [SLOTS_PER_PIPE-1:0][COUNT_W-1:0] total_q;
@@ -31,16 +33,23 @@ module jh_loops_sched
   logic [SLOT_W-1:0] rr_next_q;
   logic [SLOT_W-1:0] grant_slot;
   logic grant;
+  logic found;
+  logic [SLOT_W-1:0] candidate;
 
   // ELIGIBILITY AND ROUND ROBIN
   always_comb begin
-    for (int s = 0; s < SLOTS_PER_PIPE; s++) begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
       eligible[s] = hold_loops_ready[s] && (issued_q[s] != total_q[s]) && (cool_q[s] == '0);
     end
     grant = |eligible;
     grant_slot = '0;
-    for (int i = SLOTS_PER_PIPE - 1; i >= 0; i--) begin
-      if (eligible[SLOT_W'(rr_next_q+SLOT_W'(i))]) grant_slot = SLOT_W'(rr_next_q + SLOT_W'(i));
+    found = 1'b0;
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      candidate = rr_next_q + SLOT_W'(i);
+      if (!found && eligible[candidate]) begin
+        grant_slot = candidate;
+        found = 1'b1;
+      end
     end
   end
 
@@ -52,11 +61,11 @@ module jh_loops_sched
       cool_q <= '0;
       rr_next_q <= '0;
     end else begin
-      for (int s = 0; s < SLOTS_PER_PIPE; s++) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
         if (grant && grant_slot == SLOT_W'(s)) begin
-          cool_q[s] <= COOL_W'(LOOP_ISSUE_CYCLES - 1);
+          cool_q[s] <= COOL_START;
         end else if (cool_q[s] != '0) begin
-          cool_q[s] <= cool_q[s] - COOL_W'(1);
+          cool_q[s] <= cool_q[s] - 1'b1;
         end
         if (load_valid && load_slot == SLOT_W'(s)) begin
           issued_q[s] <= '0;
@@ -65,10 +74,10 @@ module jh_loops_sched
           issued_q[s] <= '0;
           total_q[s]  <= '0;
         end else if (grant && grant_slot == SLOT_W'(s)) begin
-          issued_q[s] <= issued_q[s] + COUNT_W'(1);
+          issued_q[s] <= issued_q[s] + 1'b1;
         end
       end
-      if (grant) rr_next_q <= grant_slot + SLOT_W'(1);
+      if (grant) rr_next_q <= grant_slot + 1'b1;
     end
   end
 
@@ -84,7 +93,7 @@ module jh_loops_sched
       if (grant) begin
         loops_hold_pop_slot <= grant_slot;
         pop_index <= issued_q[grant_slot];
-        pop_last <= (issued_q[grant_slot] + COUNT_W'(1)) == total_q[grant_slot];
+        pop_last <= (issued_q[grant_slot] + 1'b1) == total_q[grant_slot];
       end
     end
   end
