@@ -7,3 +7,4 @@ jh_acq_timing_table.sv
 jh_acq_cordic.sv
 jh_acq_post.sv
 jh_acq.sv
+jh_acq_checker.sv

@@ -21,17 +21,23 @@ module jh_acq
     output jh_acq_result_t acq_all_result
 );
 
-  localparam int SEGS = 8;
+  localparam int unsigned SEGS = 8;
+  localparam int unsigned PIPES = NUM_PIPES;
+  localparam int unsigned SUM_BITS = ACQ_SUM_W;
+  localparam int unsigned ENERGY_BITS = ENERGY_W;
   localparam int NORM_W = 16;  // block-normalized sums
   localparam int PROD_W = 2 * NORM_W;
   localparam int ACC_W = 38;
   localparam int CORDIC_IN_W = 25;
   localparam int CORDIC_ITER = 16;
+  localparam int unsigned CORDIC_STEPS = CORDIC_ITER;
   localparam int MAG_W = CORDIC_IN_W + 2;
   localparam int GUARD_DIFF_W = 16;
-  localparam int GUARD_SCALE = 50332;  // 768 / 1000 x 2^16, guard ticks to 1/256 symbol at D = 8
-  localparam int NORM_MAX_BIT = 14;
+  localparam logic [GUARD_DIFF_W+16:0] GUARD_SCALE = 50332;  // 768 / 1000 x 2^16, guard ticks to 1/256 symbol at D = 8
+  localparam logic signed [5:0] NORM_MAX_BIT = 14;
   localparam int ENERGY_MANT_W = 16;
+  localparam logic [5:0] ENERGY_TOP = 6'(ENERGY_W - 1);
+  localparam logic [GUARD_DIFF_W+20:0] GUARD_ROUND = 1 << 15;
 
   typedef logic signed [NORM_W-1:0] norm_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -54,17 +60,23 @@ module jh_acq
   logic [NUM_PIPES-1:0] grant;
   logic [PIPE_W-1:0] grant_pipe;
   logic accept;
+  logic found;
+  logic [PIPE_W-1:0] candidate;
 
   always_comb begin
     grant = '0;
     grant_pipe = '0;
+    candidate = '0;
+    found = 1'b0;
     if (!accept_gap_q) begin
-      for (int i = NUM_PIPES - 1; i >= 0; i--) begin
-        if (sob_acq_valid[PIPE_W'(rr_next_q+PIPE_W'(i))]) begin
-          grant_pipe = PIPE_W'(rr_next_q + PIPE_W'(i));
+      for (int unsigned i = 0; i < PIPES; i++) begin
+        candidate = rr_next_q + PIPE_W'(i);
+        if (!found && sob_acq_valid[candidate]) begin
+          grant_pipe = candidate;
+          found = 1'b1;
         end
       end
-      grant[grant_pipe] = sob_acq_valid[grant_pipe];
+      grant[grant_pipe] = found;
     end
   end
 
@@ -77,7 +89,7 @@ module jh_acq
       accept_gap_q <= 1'b0;
     end else begin
       accept_gap_q <= accept;
-      if (accept) rr_next_q <= grant_pipe + PIPE_W'(1);
+      if (accept) rr_next_q <= grant_pipe + 1'b1;
     end
   end
 
@@ -107,14 +119,14 @@ module jh_acq
 
   always_comb begin
     span = '0;
-    for (int k = 0; k < SEGS; k++) begin
-      span |= sums_q1.seg_on[k].re ^ {ACQ_SUM_W{sums_q1.seg_on[k].re[ACQ_SUM_W-1]}};
-      span |= sums_q1.seg_on[k].im ^ {ACQ_SUM_W{sums_q1.seg_on[k].im[ACQ_SUM_W-1]}};
-      span |= sums_q1.seg_mid[k].re ^ {ACQ_SUM_W{sums_q1.seg_mid[k].re[ACQ_SUM_W-1]}};
-      span |= sums_q1.seg_mid[k].im ^ {ACQ_SUM_W{sums_q1.seg_mid[k].im[ACQ_SUM_W-1]}};
+    for (int unsigned k = 0; k < SEGS; k++) begin
+      span |= unsigned'(sums_q1.seg_on[k].re) ^ {ACQ_SUM_W{sums_q1.seg_on[k].re[ACQ_SUM_W-1]}};
+      span |= unsigned'(sums_q1.seg_on[k].im) ^ {ACQ_SUM_W{sums_q1.seg_on[k].im[ACQ_SUM_W-1]}};
+      span |= unsigned'(sums_q1.seg_mid[k].re) ^ {ACQ_SUM_W{sums_q1.seg_mid[k].re[ACQ_SUM_W-1]}};
+      span |= unsigned'(sums_q1.seg_mid[k].im) ^ {ACQ_SUM_W{sums_q1.seg_mid[k].im[ACQ_SUM_W-1]}};
     end
     energy_lead = '0;
-    for (int b = 0; b < ENERGY_W; b++) begin
+    for (int unsigned b = 0; b < ENERGY_BITS; b++) begin
       if (sums_q1.energy[b]) energy_lead = 6'(b);
     end
   end
@@ -124,7 +136,7 @@ module jh_acq
       sums_q2 <= sums_q1;
       span_q2 <= span;
       energy_lead_q2 <= energy_lead;
-      guard_product_q2 <= (GUARD_DIFF_W + 17)'(ctx_guard_q[sums_q1.ctx]) * (GUARD_DIFF_W + 17)'(GUARD_SCALE);
+      guard_product_q2 <= (GUARD_DIFF_W + 17)'(ctx_guard_q[sums_q1.ctx]) * GUARD_SCALE;
       rate_q2 <= ctx_rate_q[sums_q1.ctx];
     end
   end
@@ -146,12 +158,12 @@ module jh_acq
   logic [GUARD_DIFF_W+20:0] guard_scaled;
 
   always_comb begin
-    shift = 6'(-NORM_MAX_BIT);
-    for (int b = 0; b < ACQ_SUM_W; b++) begin
-      if (span_q2[b]) shift = 6'(b - NORM_MAX_BIT);
+    shift = -NORM_MAX_BIT;
+    for (int unsigned b = 0; b < SUM_BITS; b++) begin
+      if (span_q2[b]) shift = signed'(6'(b)) - NORM_MAX_BIT;
     end
-    energy_aligned = sums_q2.energy << (6'(ENERGY_W - 1) - energy_lead_q2);
-    guard_scaled = ((GUARD_DIFF_W + 21)'(guard_product_q2) << rate_q2) + (GUARD_DIFF_W + 21)'(1 << 15);
+    energy_aligned = sums_q2.energy << (ENERGY_TOP - energy_lead_q2);
+    guard_scaled   = ((GUARD_DIFF_W + 21)'(guard_product_q2) << rate_q2) + GUARD_ROUND;
   end
 
   always_ff @(posedge clk) begin
@@ -203,13 +215,13 @@ module jh_acq
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      for (int k = 0; k < SEGS; k++) begin
+      for (int unsigned k = 0; k < SEGS; k++) begin
         on_re_q4[k]  <= normalize(sums_q3.seg_on[k].re, shift_q3);
         on_im_q4[k]  <= normalize(sums_q3.seg_on[k].im, shift_q3);
         mid_re_q4[k] <= normalize(sums_q3.seg_mid[k].re, shift_q3);
         mid_im_q4[k] <= normalize(sums_q3.seg_mid[k].im, shift_q3);
-        cos_q4[k]    <= twiddle_cos(4'(sums_q3.freq_cell * CELL_W'(k)));
-        sin_q4[k]    <= twiddle_cos(4'(sums_q3.freq_cell * CELL_W'(k)) - 4'd4);
+        cos_q4[k]    <= twiddle_cos(4'(unsigned'(sums_q3.freq_cell) * CELL_W'(k)));
+        sin_q4[k]    <= twiddle_cos(4'(unsigned'(sums_q3.freq_cell) * CELL_W'(k)) - 4'd4);
       end
       cell_q4 <= sums_q3.freq_cell;
       start_q4 <= sums_q3.start_index;
@@ -237,13 +249,13 @@ module jh_acq
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
-      for (int k = 0; k < SEGS - 1; k++) begin
+      for (int unsigned k = 0; k < SEGS - 1; k++) begin
         slope_rr_q5[k] <= on_re_q4[k+1] * on_re_q4[k];
         slope_ii_q5[k] <= on_im_q4[k+1] * on_im_q4[k];
         slope_ir_q5[k] <= on_im_q4[k+1] * on_re_q4[k];
         slope_ri_q5[k] <= on_re_q4[k+1] * on_im_q4[k];
       end
-      for (int k = 0; k < SEGS; k++) begin
+      for (int unsigned k = 0; k < SEGS; k++) begin
         timing_rr_q5[k] <= mid_re_q4[k] * on_re_q4[k];
         timing_ii_q5[k] <= mid_im_q4[k] * on_im_q4[k];
         power_rr_q5[k]  <= on_re_q4[k] * on_re_q4[k];
@@ -257,22 +269,22 @@ module jh_acq
   end
 
   // STAGES 6 AND 7: ADDER TREES, FOUR TERMS PER STAGE
-  localparam int TERMS = 2 * SEGS;
-  localparam int GROUPS = TERMS / 4;
-  localparam int QTY = 6;  // slope re and im, timing num and den, rotated re and im
+  localparam int unsigned TERMS = 2 * SEGS;
+  localparam int unsigned GROUPS = TERMS / 4;
+  localparam int unsigned QTY = 6;  // slope re and im, timing num and den, rotated re and im
   acc_t [QTY-1:0][TERMS-1:0] terms;
   acc_t [QTY-1:0][GROUPS-1:0] partial_q6;
   acc_t [QTY-1:0] total_q7;
 
   always_comb begin
     terms = '0;
-    for (int k = 0; k < SEGS - 1; k++) begin
+    for (int unsigned k = 0; k < SEGS - 1; k++) begin
       terms[0][2*k]   = acc_t'(slope_rr_q5[k]);
       terms[0][2*k+1] = acc_t'(slope_ii_q5[k]);
       terms[1][2*k]   = acc_t'(slope_ir_q5[k]);
       terms[1][2*k+1] = -acc_t'(slope_ri_q5[k]);
     end
-    for (int k = 0; k < SEGS; k++) begin
+    for (int unsigned k = 0; k < SEGS; k++) begin
       terms[2][2*k]   = acc_t'(timing_rr_q5[k]);
       terms[2][2*k+1] = acc_t'(timing_ii_q5[k]);
       terms[3][2*k]   = acc_t'(power_rr_q5[k]);
@@ -286,8 +298,8 @@ module jh_acq
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
-      for (int q = 0; q < QTY; q++) begin
-        for (int g = 0; g < GROUPS; g++) begin
+      for (int unsigned q = 0; q < QTY; q++) begin
+        for (int unsigned g = 0; g < GROUPS; g++) begin
           partial_q6[q][g] <= (terms[q][4*g] + terms[q][4*g+1]) + (terms[q][4*g+2] + terms[q][4*g+3]);
         end
       end
@@ -296,7 +308,7 @@ module jh_acq
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      for (int q = 0; q < QTY; q++) begin
+      for (int unsigned q = 0; q < QTY; q++) begin
         total_q7[q] <= (partial_q6[q][0] + partial_q6[q][1]) + (partial_q6[q][2] + partial_q6[q][3]);
       end
     end
@@ -332,8 +344,6 @@ module jh_acq
   end
 
   // CORDICS: SEGMENT SLOPE, TIMING RATIO, ROTATED SUM
-  // the three CORDICs run in step, so one valid and one magnitude serve
-  // verilator lint_off UNUSEDSIGNAL
   logic slope_valid;
   logic timing_valid;
   logic rotated_valid;
@@ -342,7 +352,6 @@ module jh_acq
   logic [15:0] rotated_angle;
   logic [MAG_W-1:0] slope_magnitude;
   logic [MAG_W-1:0] timing_magnitude;
-  // verilator lint_on UNUSEDSIGNAL
   logic [MAG_W-1:0] rotated_magnitude;
 
   jh_acq_cordic #(
@@ -398,7 +407,7 @@ module jh_acq
 
   always_ff @(posedge clk) begin
     if (valid_q[7]) side_delay_q[0] <= side_q[7];
-    for (int i = 1; i <= CORDIC_ITER; i++) begin
+    for (int unsigned i = 1; i <= CORDIC_STEPS; i++) begin
       if (side_valid_q[i-1]) side_delay_q[i] <= side_delay_q[i-1];
     end
   end

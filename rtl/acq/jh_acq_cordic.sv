@@ -15,6 +15,7 @@ module jh_acq_cordic #(
 
   localparam int W = IN_W + 2;
   localparam int ANGLE_W = 20;
+  localparam logic [ANGLE_W-1:0] ANGLE_HALF = 1 << (ANGLE_W - 17);
 
   // ARCTANGENT OF 2^-i IN 2^20 PER TURN
   localparam logic [15:0][ANGLE_W-1:0] ATAN = {
@@ -93,10 +94,10 @@ module jh_acq_cordic #(
   // verilator lint_off UNUSEDSIGNAL
   logic [ANGLE_W-1:0] angle_round;
   // verilator lint_on UNUSEDSIGNAL
-  assign angle_round = z_q[ITER] + ANGLE_W'(1 << (ANGLE_W - 17));
+  assign angle_round = z_q[ITER] + ANGLE_HALF;
 
   assign out_valid = valid_q[ITER];
   assign out_angle = angle_round[ANGLE_W-1-:16];
-  assign out_magnitude = x_q[ITER];
+  assign out_magnitude = unsigned'(x_q[ITER]);
 
 endmodule

@@ -27,13 +27,22 @@ module jh_acq_post
 );
 
   localparam int STAGES = 13;
-  localparam int LOG2_Q8 = 24660;  // 320 log10(2) x 256
+  localparam int unsigned LAST_STAGE = STAGES;
+  localparam logic [23:0] LOG2_Q8 = 24660;  // 320 log10(2) x 256
   localparam logic [31:0] WINDOW_FRACTION = 32'd15979173;  // window signal power over symbol power, Q.24
   localparam logic [31:0] NOISE_FLOOR = 32'd1024;  // 2^-14 in Q.24
   localparam int SEG_COMP_W = 17;
+  localparam logic [DB_W-1:0] GAIN_CENTRE = DB_W'(GAIN_UNITY);
+  localparam logic [7:0] RATIO_OFFSET = 8'(2 * 8 - 14);
+  localparam logic [5:0] GAIN_EXP_TOP = 6'(8 + 8);
   localparam int AMP1_W = MAG_W + 16;
   localparam int AMP_FRAC = 28;  // fraction bits of the amplitude product
   localparam int AMP_FINE = 8;  // fraction bits kept for the gain, power and noise
+  localparam logic [23:0] POWER_OFFSET = 24'((11 + AMP_FINE) * 24660);
+  localparam logic [AMP1_W+23:0] AMP_ROUND = 1 << (AMP_FRAC - AMP_FINE - 1);
+  localparam int unsigned FINE_BITS = AMP_W + AMP_FINE;
+  localparam logic [4:0] FINE_TOP = 5'(AMP_W + AMP_FINE - 1);
+  localparam logic [AMP_W+AMP_FINE-1:0] FINE_HALF = 1 << (AMP_FINE - 1);
 
   logic [STAGES:1] valid_q;
 
@@ -74,7 +83,7 @@ module jh_acq_post
           default: '0
       };
     end
-    for (int i = 2; i <= STAGES; i++) begin
+    for (int unsigned i = 2; i <= LAST_STAGE; i++) begin
       if (valid_q[i-1]) carry_q[i] <= carry_next[i];
     end
   end
@@ -95,7 +104,7 @@ module jh_acq_post
       step_q1 <= step;
       omega_q1 <= (16'(in_cell) <<< 9) + (step >>> 3);
       cell_q1 <= in_cell;
-      phase_a_q1 <= in_rotated_angle - 16'(16'(in_cell) * 16'sd1792);
+      phase_a_q1 <= in_rotated_angle - unsigned'(16'(in_cell) * 16'sd1792);
       tau_index_q1 <= 9'(signed'(in_timing_angle) >>> 6);
       mag_q1 <= in_rotated_mag;
     end
@@ -103,6 +112,10 @@ module jh_acq_post
 
   // STAGE 2: TABLES, FREQUENCY, SLOPE PHASE CORRECTION
   logic signed [TAU_W-1:0] tau;
+  logic [TAU_W-1:0] tau_word;
+
+  assign tau = signed'(tau_word);
+
   logic [SEG_COMP_W-1:0] seg_comp;
   logic [15:0] slope_comp;
   // the tables take the upper bits only
@@ -114,12 +127,12 @@ module jh_acq_post
   logic [15:0] step_abs;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign omega_abs = omega_q1[15] ? 16'(-omega_q1) : omega_q1;
-  assign step_abs  = step_q1[15] ? 16'(-step_q1) : step_q1;
+  assign omega_abs = unsigned'(omega_q1[15] ? -omega_q1 : omega_q1);
+  assign step_abs  = unsigned'(step_q1[15] ? -step_q1 : step_q1);
 
   jh_acq_tau_table u_tau_table (
-      .index(tau_index_q1),
-      .value(tau)
+      .index(unsigned'(tau_index_q1)),
+      .value(tau_word)
   );
 
   jh_acq_segment_table u_segment_table (
@@ -146,7 +159,7 @@ module jh_acq_post
       seg_comp_q2 <= seg_comp;
       slope_comp_q2 <= slope_comp;
       freq_q2 <= (FREQ_W'(cell_q1) <<< 24) + (FREQ_W'(step_q1) <<< 12);
-      phase_b_q2 <= phase_a_q1 - 16'(step_q1 <<< 2) + 16'(step_q1 >>> 4);
+      phase_b_q2 <= phase_a_q1 - unsigned'(step_q1 <<< 2) + unsigned'(step_q1 >>> 4);
       omega_q2 <= omega_q1;
       mag_q2 <= mag_q1;
     end
@@ -158,7 +171,7 @@ module jh_acq_post
   logic [15:0] timing_comp;
   logic [7:0] tau_abs;
 
-  assign tau_abs = tau_q2[TAU_W-1] ? 8'(-tau_q2) : tau_q2[7:0];
+  assign tau_abs = 8'(unsigned'(tau_q2[TAU_W-1] ? -tau_q2 : tau_q2));
 
   jh_acq_timing_table u_timing_table (
       .index(tau_abs),
@@ -181,7 +194,7 @@ module jh_acq_post
       phase_b_q3 <= phase_b_q2;
       freq_q3 <= freq_q2;
       tau_q3 <= tau_q2;
-      arrival_q3 <= (ARRIVAL_W'(carry_q[2].start) <<< 7) + ARRIVAL_W'(tau_q2) - carry_q[2].guard_term;
+      arrival_q3 <= signed'((ARRIVAL_W'(carry_q[2].start) << 7) + unsigned'(ARRIVAL_W'(tau_q2)) - carry_q[2].guard_term);
     end
   end
 
@@ -192,7 +205,7 @@ module jh_acq_post
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       amp2_q4  <= (AMP1_W + 8)'(amp1_q3 >> 8) * (AMP1_W + 8)'(comp_q3 >> 14);
-      phase_q4 <= phase_b_q3 + 16'(phase_shift_q3 >>> 8) + {negative_q3, 15'd0};
+      phase_q4 <= phase_b_q3 + 16'(unsigned'(phase_shift_q3 >>> 8)) + {negative_q3, 15'd0};
     end
   end
 
@@ -205,8 +218,8 @@ module jh_acq_post
   // verilator lint_on UNUSEDSIGNAL
 
   assign amp_wide = (carry_q[4].shift < 0) ?
-      ((AMP1_W + 24)'(amp2_q4) >> (-carry_q[4].shift)) + (AMP1_W + 24)'(1 << (AMP_FRAC - AMP_FINE - 1)) :
-      ((AMP1_W + 24)'(amp2_q4) << carry_q[4].shift) + (AMP1_W + 24)'(1 << (AMP_FRAC - AMP_FINE - 1));
+      ((AMP1_W + 24)'(amp2_q4) >> unsigned'(-carry_q[4].shift)) + AMP_ROUND :
+      ((AMP1_W + 24)'(amp2_q4) << unsigned'(carry_q[4].shift)) + AMP_ROUND;
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
@@ -230,11 +243,11 @@ module jh_acq_post
 
   always_comb begin
     amp_lead = '0;
-    for (int b = 0; b < FINE_W; b++) begin
+    for (int unsigned b = 0; b < FINE_BITS; b++) begin
       if (amp_fine_q5[b]) amp_lead = 5'(b);
     end
-    amp_aligned = amp_fine_q5 << (5'(FINE_W - 1) - amp_lead);
-    amp_round   = (AMP_W + 1)'((amp_fine_q5 + FINE_W'(1 << (AMP_FINE - 1))) >> AMP_FINE);
+    amp_aligned = amp_fine_q5 << (FINE_TOP - amp_lead);
+    amp_round   = (AMP_W + 1)'((amp_fine_q5 + FINE_HALF) >> AMP_FINE);
   end
 
   always_ff @(posedge clk) begin
@@ -267,7 +280,7 @@ module jh_acq_post
     if (valid_q[6]) begin
       recip_q7 <= recip;
       amp_lead_q7 <= amp_lead_q6;
-      power_q8_q7 <= 24'(amp_lead_q6) * 24'(LOG2_Q8) + 24'(log_fraction) - 24'((11 + AMP_FINE) * LOG2_Q8);
+      power_q8_q7 <= signed'(24'(amp_lead_q6) * LOG2_Q8 + 24'(log_fraction) - POWER_OFFSET);
     end
   end
 
@@ -285,7 +298,7 @@ module jh_acq_post
       recip_sq_q8 <= recip_q7 * recip_q7;
       recip_q8 <= recip_q7;
       amp_lead_q8 <= amp_lead_q7;
-      power_q8 <= DB_W'((power_q8_q7 + 24'sd128) >>> 8) - DB_W'(host_acq_gain_ref) + DB_W'(GAIN_UNITY);
+      power_q8 <= signed'(DB_W'(unsigned'((power_q8_q7 + 24'sd128) >>> 8)) - DB_W'(host_acq_gain_ref) + GAIN_CENTRE);
     end
   end
 
@@ -296,7 +309,7 @@ module jh_acq_post
   always_ff @(posedge clk) begin
     if (valid_q[8]) begin
       ratio_q9 <= 32'(carry_q[8].energy_mant) * 32'(recip_sq_q8[2*UF_MANT_W-1-:16]);
-      ratio_shift_q9 <= 8'(carry_q[8].energy_lead) - 8'({amp_lead_q8, 1'b0}) + 8'(2 * AMP_FINE - 14);
+      ratio_shift_q9 <= signed'(8'(carry_q[8].energy_lead) - 8'({amp_lead_q8, 1'b0}) + RATIO_OFFSET);
     end
   end
 
@@ -335,7 +348,7 @@ module jh_acq_post
 
   always_comb begin
     noise_lead = '0;
-    for (int b = 0; b < 31; b++) begin
+    for (int unsigned b = 0; b < 31; b++) begin
       if (noise_fixed_q11[b]) noise_lead = 5'(b);
     end
   end
@@ -356,16 +369,13 @@ module jh_acq_post
 
   // results joining the carried fields
   always_comb begin
-    for (int i = 2; i <= STAGES; i++) carry_next[i] = carry_q[i-1];
+    for (int unsigned i = 2; i <= LAST_STAGE; i++) carry_next[i] = carry_q[i-1];
     carry_next[4].freq = freq_q3;
     carry_next[4].tau = tau_q3;
     carry_next[4].arrival = arrival_q3;
     carry_next[5].phase = phase_q4;
     carry_next[7].amplitude = amplitude_q6;
-    carry_next[9].gain = '{
-        exponent: UF_EXP_W'(6'(8 + AMP_FINE) - 6'(amp_lead_q8)),
-        mant: recip_q8
-    };
+    carry_next[9].gain = '{exponent: signed'(GAIN_EXP_TOP - 6'(amp_lead_q8)), mant: recip_q8};
     carry_next[9].power = power_q8;
   end
 
@@ -379,7 +389,7 @@ module jh_acq_post
       acq_all_result.amplitude <= carry_q[12].amplitude;
       acq_all_result.gain <= carry_q[12].gain;
       acq_all_result.noise <= '{
-          exponent: UF_EXP_W'(signed'({1'b0, noise_lead_q12}) - 6'sd24),
+          exponent: signed'({1'b0, noise_lead_q12}) - 6'sd24,
           mant: noise_aligned[30-:UF_MANT_W]
       };
       acq_all_result.arrival <= carry_q[12].arrival;
