@@ -482,16 +482,24 @@ module jh_loops_engine
   end
 
   // STAGE 8: LOOP TERMS
+  function automatic logic [4:0] stage_shift(logic [2:0][4:0] shifts, logic [1:0] stage);
+    case (stage)
+      2'd0: return shifts[0];
+      2'd1: return shifts[1];
+      default: return shifts[2];
+    endcase
+  endfunction
+
   logic [4:0] carrier_kp;
   logic [4:0] carrier_ki;
   logic [4:0] timing_kp;
   logic [4:0] timing_ki;
   logic quad_on;
 
-  assign carrier_kp = host_loops_cfg.carrier_kp_shift[tag_q[7].stage];
-  assign carrier_ki = host_loops_cfg.carrier_ki_shift[tag_q[7].stage];
-  assign timing_kp = host_loops_cfg.timing_kp_shift[tag_q[8].stage];
-  assign timing_ki = host_loops_cfg.timing_ki_shift[tag_q[8].stage];
+  assign carrier_kp = stage_shift(host_loops_cfg.carrier_kp_shift, tag_q[7].stage);
+  assign carrier_ki = stage_shift(host_loops_cfg.carrier_ki_shift, tag_q[7].stage);
+  assign timing_kp = stage_shift(host_loops_cfg.timing_kp_shift, tag_q[8].stage);
+  assign timing_ki = stage_shift(host_loops_cfg.timing_ki_shift, tag_q[8].stage);
   assign quad_on = host_loops_cfg.quad_enable && tag_q[7].stage == 2'd0;
 
   logic signed [31:0] prop_s8;
