@@ -15,6 +15,7 @@ RATE = 3  # 16 Msym/s
 AMP = 2000.0
 # pipe and slot of every burst, eight on pipe 0 and two on pipe 5
 CONTEXTS = [(0, s) for s in range(8)] + [(5, 2), (5, 6)]
+ROUNDS = 2  # the second round reuses every context
 
 
 def rc_pulse(t):
@@ -30,8 +31,8 @@ def main():
     rng = np.random.default_rng(SEED)
     signs = np.array([-1.0 if (PREAMBLE >> k) & 1 else 1.0 for k in range(64)])
     pops = 2 * LENGTH - 116
-    lines = [f"{len(CONTEXTS):x} {pops:x} {LENGTH:x}"]
-    for number, (pipe, slot) in enumerate(CONTEXTS):
+    lines = [f"{ROUNDS * len(CONTEXTS):x} {pops:x} {LENGTH:x}"]
+    for number, (pipe, slot) in enumerate(CONTEXTS * ROUNDS):
         esn0_db = 20.0 if number % 3 != 2 else 10.0
         freq = rng.uniform(-0.002, 0.002)  # cycles per symbol
         phase = rng.uniform(-np.pi, np.pi)
@@ -80,7 +81,7 @@ def main():
         lines.append(" ".join(f"{b:x}" for b in data_bits))
     with open(f"{out}/bursts.txt", "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    print(f"{len(CONTEXTS)} bursts of {LENGTH} symbols, {pops} samples each")
+    print(f"{ROUNDS * len(CONTEXTS)} bursts of {LENGTH} symbols, {pops} samples each")
 
 
 if __name__ == "__main__":

@@ -2,7 +2,9 @@
 module tb_loops;
   import jh_pkg::*;
 
-  localparam int MAX_BURSTS = 16;
+  localparam int MAX_BURSTS = 32;
+  localparam int RESET_AFTER = 4000;  // cycles into the second round
+  localparam int QUIET = 200;  // cycles checked for silence after the reset
   localparam int MAX_SAMPLES = 8300;
   localparam int MAX_SYMBOLS = 4096;
   localparam int BACKLOG = 24;  // samples waiting when a context starts
@@ -80,7 +82,6 @@ module tb_loops;
         if (n != 1) $fatal(1, "short burst header %0d", b);
       end
       burst_ctx[b] = acq_fields[b][0];
-      burst_of_ctx[burst_ctx[b]] = b;
       for (int i = 0; i < pops + 4; i++) begin
         n = $fscanf(fd, "%h %h", sample_re[b][i], sample_im[b][i]);
         if (n != 2) $fatal(1, "short samples %0d", b);
@@ -103,6 +104,7 @@ module tb_loops;
   bit started[MAX_BURSTS];
   int max_backlog = 0;
   int errors = 0;
+  bit quiet = 1'b0;  // nothing may leave the engines
   logic [NUM_PIPES-1:0] pend_valid[2];
   jh_sel_sample_t [NUM_PIPES-1:0] pend_sample[2];
   jh_sel_sample_t [NUM_PIPES-1:0] pend_next;
@@ -131,7 +133,11 @@ module tb_loops;
           $error("pipe %0d left a ready context idle at cycle %0d", p, cycle);
           errors++;
         end
-        if (loops_hold_pop_valid[p]) begin
+        if (quiet && loops_hold_pop_valid[p]) begin
+          $error("pop on pipe %0d after the reset", p);
+          errors++;
+        end
+        if (loops_hold_pop_valid[p] && !quiet) begin
           automatic int b = burst_of_ctx[p*8+loops_hold_pop_slot[p]];
           if (!hold_loops_ready[p][loops_hold_pop_slot[p]]) begin
             $error("pop of slot %0d of pipe %0d without ready", loops_hold_pop_slot[p], p);
@@ -201,7 +207,11 @@ module tb_loops;
   always @(negedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NUM_PIPES; p++) begin
-        if (loops_demap_valid[p]) begin
+        if (quiet && (loops_demap_valid[p] || loops_report_valid[p])) begin
+          $error("output on pipe %0d after the reset", p);
+          errors++;
+        end
+        if (loops_demap_valid[p] && !quiet) begin
           automatic jh_symbol_t sym = loops_demap_symbol[p];
           automatic int b = burst_of_ctx[sym.ctx];
           automatic int n = symbols[b];
@@ -236,7 +246,7 @@ module tb_loops;
           if (sym.last) lasts[b]++;
           symbols[b]++;
         end
-        if (loops_report_valid[p]) begin
+        if (loops_report_valid[p] && !quiet) begin
           automatic int b = burst_of_ctx[loops_report_end[p].ctx];
           automatic int diff = int'(loops_report_end[p].freq_error) - acq_fields[b][6];
           reports[b]++;
@@ -254,6 +264,89 @@ module tb_loops;
       end
     end
   end
+
+  // ROUNDS
+  task automatic start_round(int round);
+    int first = round * num_bursts / 2;
+    for (int b = first; b < first + num_bursts / 2; b++) begin
+      burst_of_ctx[burst_ctx[b]] = b;
+      started[b] = 1'b0;
+      popped[b] = 0;
+      available[b] = 0;
+      last_pop[b] = -100;
+      symbols[b] = 0;
+      lasts[b] = 0;
+      reports[b] = 0;
+      symbol_errors[b] = 0;
+      signal_power[b] = 0.0;
+      error_power[b] = 0.0;
+    end
+    for (int b = first; b < first + num_bursts / 2; b++) begin
+      @(posedge clk);
+      #0.1;
+      plan_all_arm_valid = 1'b1;
+      plan_all_arm.ctx = CTX_W'(burst_ctx[b]);
+      plan_all_arm.entry.length = LEN_W'(length);
+      plan_all_arm.entry.rate = RATE_16M;
+    end
+    @(posedge clk);
+    #0.1 plan_all_arm_valid = 1'b0;
+    for (int b = first; b < first + num_bursts / 2; b++) begin
+      repeat (2) @(posedge clk);
+      #0.1;
+      acq_all_valid = 1'b1;
+      acq_all_result = '0;
+      acq_all_result.ctx = CTX_W'(burst_ctx[b]);
+      acq_all_result.tau = TAU_W'(acq_fields[b][1]);
+      acq_all_result.phase = PHASE_W'(acq_fields[b][2]);
+      acq_all_result.freq = FREQ_W'(acq_fields[b][3]);
+      acq_all_result.gain.mant = UF_MANT_W'(acq_fields[b][4]);
+      acq_all_result.gain.exponent = UF_EXP_W'(acq_fields[b][5]);
+      @(posedge clk);
+      #0.1 acq_all_valid = 1'b0;
+      start_cycle[b] = cycle + longint'($urandom_range(8));
+      started[b] = 1'b1;
+    end
+  endtask
+
+  // A round runs until every burst has reported, or is cut by a reset after the given cycles.
+  task automatic run_round(int round, int reset_after);
+    int first = round * num_bursts / 2;
+    start_round(round);
+    fork
+      begin
+        automatic bit done = 1'b0;
+        automatic int waited = 0;
+        while (!done) begin
+          @(posedge clk);
+          waited++;
+          done = 1'b1;
+          for (int b = first; b < first + num_bursts / 2; b++) if (reports[b] == 0) done = 1'b0;
+          if (reset_after != 0 && waited >= reset_after) done = 1'b1;
+        end
+      end
+      begin
+        repeat (WATCHDOG) @(posedge clk);
+        $error("watchdog: round %0d did not finish", round);
+        errors++;
+      end
+    join_any
+    disable fork;
+    if (reset_after != 0) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      quiet = 1'b1;
+      for (int b = first; b < first + num_bursts / 2; b++) started[b] = 1'b0;
+      pend_valid[0] = '0;
+      pend_valid[1] = '0;
+      out_valid = '0;
+      could_issue = '0;
+      repeat (5) @(posedge clk);
+      #0.1 rst_n = 1'b1;
+      repeat (QUIET) @(posedge clk);
+      quiet = 1'b0;
+    end
+  endtask
 
   // SEQUENCE
   initial begin
@@ -302,49 +395,18 @@ module tb_loops;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1'b1;
 
-    // arm, then load each context from its acquisition result
-    for (int b = 0; b < num_bursts; b++) begin
+    // first round, then a second one cut by a reset and run again on the same contexts
+    run_round(0, 0);
+    for (int b = 0; b < num_bursts / 2; b++) begin
       @(posedge clk);
       #0.1;
-      plan_all_arm_valid = 1'b1;
-      plan_all_arm.ctx = CTX_W'(burst_ctx[b]);
-      plan_all_arm.entry.length = LEN_W'(length);
-      plan_all_arm.entry.rate = RATE_16M;
+      plan_all_release_valid = 1'b1;
+      plan_all_release_ctx   = CTX_W'(burst_ctx[b]);
     end
     @(posedge clk);
-    #0.1 plan_all_arm_valid = 1'b0;
-    for (int b = 0; b < num_bursts; b++) begin
-      repeat (2) @(posedge clk);
-      #0.1;
-      acq_all_valid = 1'b1;
-      acq_all_result = '0;
-      acq_all_result.ctx = CTX_W'(burst_ctx[b]);
-      acq_all_result.tau = TAU_W'(acq_fields[b][1]);
-      acq_all_result.phase = PHASE_W'(acq_fields[b][2]);
-      acq_all_result.freq = FREQ_W'(acq_fields[b][3]);
-      acq_all_result.gain.mant = UF_MANT_W'(acq_fields[b][4]);
-      acq_all_result.gain.exponent = UF_EXP_W'(acq_fields[b][5]);
-      @(posedge clk);
-      #0.1 acq_all_valid = 1'b0;
-      start_cycle[b] = cycle + longint'($urandom_range(8));
-      started[b] = 1'b1;
-    end
-
-    fork
-      begin
-        automatic bit done = 1'b0;
-        while (!done) begin
-          @(posedge clk);
-          done = 1'b1;
-          for (int b = 0; b < num_bursts; b++) if (reports[b] == 0) done = 1'b0;
-        end
-      end
-      begin
-        repeat (WATCHDOG) @(posedge clk);
-        $error("watchdog: not every burst finished");
-        errors++;
-      end
-    join_any
+    #0.1 plan_all_release_valid = 1'b0;
+    run_round(1, RESET_AFTER);
+    run_round(1, 0);
     repeat (50) @(posedge clk);
 
     // SUMMARY
