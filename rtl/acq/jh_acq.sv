@@ -57,6 +57,7 @@ module jh_acq
   // ROUND-ROBIN ACCEPT, AT MOST ONE SET EVERY TWO CYCLES
   logic [PIPE_W-1:0] rr_next_q;
   logic accept_gap_q;
+  logic running_q;  // low in reset and in the first cycle after it
   logic [NUM_PIPES-1:0] grant;
   logic [PIPE_W-1:0] grant_pipe;
   logic accept;
@@ -68,7 +69,7 @@ module jh_acq
     grant_pipe = '0;
     candidate = '0;
     found = 1'b0;
-    if (!accept_gap_q) begin
+    if (running_q && !accept_gap_q) begin
       for (int unsigned i = 0; i < PIPES; i++) begin
         candidate = rr_next_q + PIPE_W'(i);
         if (!found && sob_acq_valid[candidate]) begin
@@ -87,7 +88,9 @@ module jh_acq
     if (!rst_n) begin
       rr_next_q <= '0;
       accept_gap_q <= 1'b0;
+      running_q <= 1'b0;
     end else begin
+      running_q <= 1'b1;
       accept_gap_q <= accept;
       if (accept) rr_next_q <= grant_pipe + 1'b1;
     end

@@ -75,6 +75,7 @@ module tb_acq;
   int num_cases;
   int errors = 0;
   int results = 0;
+  int lost = 0;
   longint accept_cycle[NUM_CTX];
   int pending_case[NUM_CTX];
   longint cycle = 0;
@@ -262,6 +263,9 @@ module tb_acq;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PIPES; p++) wait_cycles[p] = 0;
+    end
     if (rst_n && armed) begin
       // handshake rules
       if ($countones(acq_sob_ready) > 1) begin
@@ -345,9 +349,32 @@ module tb_acq;
     #0.1 plan_all_arm_valid = 1'b0;
     armed = 1'b1;
 
-    // run until every case has its result
+    // reset in mid-traffic once half the results are in, the sets in flight are lost
     fork
-      wait (results == num_cases);
+      begin
+        wait (results >= num_cases / 2);
+        @(negedge clk);
+        rst_n = 1'b0;
+        for (int i = 0; i < NUM_CTX; i++) begin
+          if (pending_case[i] >= 0) begin
+            pending_case[i] = -1;
+            lost++;
+          end
+        end
+        repeat (3) begin
+          @(negedge clk);
+          if (acq_sob_ready != '0 || acq_all_valid) begin
+            $error("ready or result in reset");
+            errors++;
+          end
+        end
+        rst_n = 1'b1;
+      end
+    join_none
+
+    // run until every case not lost to the reset has its result
+    fork
+      wait (results + lost == num_cases && lost > 0);
       begin
         repeat (200000) @(posedge clk);
         $error("timeout with %0d of %0d results", results, num_cases);
@@ -355,7 +382,9 @@ module tb_acq;
       end
     join_any
     repeat (100) @(posedge clk);
-    if (errors == 0 && results == num_cases) $display("TEST PASSED: %0d cases", num_cases);
+    $display("%0d results, %0d sets lost to the reset", results, lost);
+    if (errors == 0 && results + lost == num_cases && lost > 0)
+      $display("TEST PASSED: %0d cases", num_cases);
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;
   end
