@@ -532,11 +532,11 @@ module jh_loops_engine
   logic [GM_W-1:0] gm_next;
 
   always_comb begin
-    if (gard_prod_s8 >>> (38 - TAU_FRAC) > (EN_W + GM_W + 3)'(1 << TAUS_W))
+    if (gard_prod_s8 >>> (30 - TAU_FRAC) > (EN_W + GM_W + 3)'(1 << TAUS_W))
       gard_err = (TAUS_W + 2)'(1 << TAUS_W);
-    else if (gard_prod_s8 >>> (38 - TAU_FRAC) < -(EN_W + GM_W + 3)'(1 << TAUS_W))
+    else if (gard_prod_s8 >>> (30 - TAU_FRAC) < -(EN_W + GM_W + 3)'(1 << TAUS_W))
       gard_err = -(TAUS_W + 2)'(1 << TAUS_W);
-    else gard_err = (TAUS_W + 2)'(gard_prod_s8 >>> (38 - TAU_FRAC));
+    else gard_err = (TAUS_W + 2)'(gard_prod_s8 >>> (30 - TAU_FRAC));
 
     tau_sum = (TAUS_W + 2)'(tau_d[8]) + (TAUS_W + 2)'(drift_d[8]) + (gard_err >>> timing_kp);
     drift_sum = (TAUS_W + 2)'(drift_d[8]) + (gard_err >>> timing_ki);
