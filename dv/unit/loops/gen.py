@@ -33,7 +33,8 @@ def main():
     pops = 2 * LENGTH - 116
     lines = [f"{ROUNDS * len(CONTEXTS):x} {pops:x} {LENGTH:x}"]
     for number, (pipe, slot) in enumerate(CONTEXTS * ROUNDS):
-        esn0_db = 20.0 if number % 3 != 2 else 10.0
+        pull_in = number % len(CONTEXTS) == 0  # large initial errors for the loops to remove
+        esn0_db = 30.0 if pull_in else 20.0 if number % 3 != 2 else 10.0
         freq = rng.uniform(-0.002, 0.002)  # cycles per symbol
         phase = rng.uniform(-np.pi, np.pi)
         delta = rng.uniform(-0.2, 0.2)  # symbols
@@ -46,6 +47,10 @@ def main():
         est_freq = freq + rng.uniform(-0.0006, 0.0006)
         est_delta = delta + rng.uniform(-0.04, 0.04)
         est_amp = amp * 10 ** (rng.uniform(-1, 1) / 20)
+        if pull_in:
+            est_phase = phase + 0.2
+            est_freq = freq + 0.0006
+            est_delta = delta + 0.15
 
         data_bits = rng.integers(0, 4, LENGTH - 64)
         data = ((1 - 2 * (data_bits & 1)) + 1j * (1 - 2 * (data_bits >> 1))) / math.sqrt(2)
@@ -73,7 +78,7 @@ def main():
         report_tol = round(0.0005 / 2 * 2**32 * 6 / (125 * d))  # 0.05 percent of the symbol rate
         ctx = pipe * 8 + slot
         head = [ctx, tau & 0x1FF, acq_phase, acq_freq & 0xFFFFFFFF, mant, exponent & 0x3F]
-        head += [report & 0xFFFFFFFF, report_tol, 1 if esn0_db >= 20 else 0]
+        head += [report & 0xFFFFFFFF, report_tol, 2 if pull_in else 1 if esn0_db >= 20 else 0]
         lines.append(" ".join(f"{v:x}" for v in head))
         re = np.clip(np.round(x.real), -32768, 32767).astype(int)
         im = np.clip(np.round(x.imag), -32768, 32767).astype(int)

@@ -13,6 +13,7 @@ module tb_loops;
   localparam real MER_MIN_HIGH = 18.5;  // dB, bursts at Es/N0 20 dB
   localparam real MER_MIN_LOW = 9.0;  // dB, bursts at Es/N0 10 dB
   localparam real SER_MAX_LOW = 0.01;
+  localparam real MER_MIN_PULL = 22.0;  // dB, Es/N0 30 dB after large initial errors
   localparam int WATCHDOG = 60000;
 
   logic clk = 1'b0;
@@ -418,6 +419,10 @@ module tb_loops;
       if (symbols[b] != length - PREAMBLE_LEN || lasts[b] != 1 || reports[b] != 1) begin
         $error("ctx %0d: %0d symbols, %0d last, %0d reports", burst_ctx[b], symbols[b], lasts[b],
                reports[b]);
+        errors++;
+      end
+      if (acq_fields[b][8] == 2 && mer < MER_MIN_PULL) begin
+        $error("ctx %0d: MER %0.2f dB after pull-in", burst_ctx[b], mer);
         errors++;
       end
       if (high && symbol_errors[b] != 0) begin
