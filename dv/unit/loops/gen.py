@@ -35,7 +35,9 @@ def main():
     for number, (pipe, slot) in enumerate(CONTEXTS * ROUNDS):
         pull_in = number % len(CONTEXTS) == 0  # large initial errors for the loops to remove
         esn0_db = 30.0 if pull_in else 20.0 if number % 3 != 2 else 10.0
-        freq = rng.uniform(-0.002, 0.002)  # cycles per symbol
+        # residual after select, up to the full offset of the specification in the second round
+        span = 0.002 if number < len(CONTEXTS) else 0.1
+        freq = rng.uniform(-span, span)  # cycles per symbol
         phase = rng.uniform(-np.pi, np.pi)
         delta = rng.uniform(-0.2, 0.2)  # symbols
         drift = rng.uniform(-2e-5, 2e-5)
