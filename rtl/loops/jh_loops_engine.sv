@@ -54,7 +54,6 @@ module jh_loops_engine
   localparam logic signed [ERR_W-1:0] AMP_TARGET = 5793;  // SYM_ONE sqrt(2) with three fraction bits
   localparam logic [COUNT_W-1:0] FIRST_DATA = 13;  // sample number of the first data symbol
   localparam logic [COUNT_W-1:0] PREAMBLE_SAMPLES = COUNT_W'(2 * PREAMBLE_LEN - 12);
-  localparam logic [31:0] REPORT_SCALE = 32'd25769804;  // 6 / 1000 x 2^32
   localparam logic signed [TAUS_W-1:0] TAU_MAX = TAUS_W'((2 << TAU_FRAC) - 1);
   localparam logic signed [TAUS_W-1:0] TAU_MIN = -TAUS_W'(2 << TAU_FRAC);
   localparam logic [GM_W-1:0] GM_MIN = GM_W'(1 << 13);
@@ -605,32 +604,18 @@ module jh_loops_engine
     end
   end
 
-  // FREQUENCY REPORT, 6 / (125 D) CYCLES PER TICK FROM CYCLES PER SAMPLE
-  logic signed [63:0] report_prod_s10;
-  logic [RATE_W-1:0] report_rate_s10;
-  logic [SLOT_W-1:0] report_slot_s10;
-  logic report_valid_s10;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_valid_s10   <= 1'b0;
-      loops_report_valid <= 1'b0;
-    end else begin
-      report_valid_s10   <= valid_q[8] && tag_q[8].last;
-      loops_report_valid <= report_valid_s10;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[8] && tag_q[8].last) begin
-      report_prod_s10 <= 64'(signed'(freq_next)) * signed'(64'(REPORT_SCALE));
-      report_rate_s10 <= rate_q[tag_q[8].slot];
-      report_slot_s10 <= tag_q[8].slot;
-    end
-    if (report_valid_s10) begin
-      loops_report_end.ctx <= {PIPE, report_slot_s10};
-      loops_report_end.freq_error <= FREQ_W'((report_prod_s10 <<< report_rate_s10) >>> 32);
-    end
-  end
+  // FREQUENCY REPORT
+  jh_loops_report #(
+      .PIPE(PIPE)
+  ) u_report (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (valid_q[8] && tag_q[8].last),
+      .in_slot           (tag_q[8].slot),
+      .in_freq           (freq_next),
+      .in_rate           (rate_q[tag_q[8].slot]),
+      .loops_report_valid(loops_report_valid),
+      .loops_report_end  (loops_report_end)
+  );
 
 endmodule

@@ -1,6 +1,7 @@
 jh_loops_coef_table.sv
 jh_loops_sin_table.sv
 jh_loops_sched.sv
+jh_loops_report.sv
 jh_loops_engine.sv
 jh_loops.sv
 jh_loops_checker.sv
