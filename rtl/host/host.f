@@ -1,0 +1,2 @@
+jh_host.sv
+jh_host_checker.sv
