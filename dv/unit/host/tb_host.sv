@@ -12,7 +12,7 @@ module tb_host;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_in_n = 1'b0;
+  logic rst_in_n = 1'b1;
   logic rst_n;
   always #5 clk = ~clk;
 
@@ -447,6 +447,8 @@ module tb_host;
   initial begin
     load_table();
     out_status.free_pages = 16'd1024;
+    // A falling edge at the start sets every reset flop before the first clock.
+    #1 rst_in_n = 0;
 
     // reset with requests already waiting
     repeat (4) @(negedge clk);

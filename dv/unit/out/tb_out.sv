@@ -1,0 +1,463 @@
+// Testbench of the soft-bit buffer: packets, drops, reservations and resets under backpressure.
+`timescale 1ns / 1ps
+module tb_out;
+  import jh_pkg::*;
+
+  parameter int NUM_PAGES = OUT_PAGES;
+
+  // CLOCK AND RESETS
+  logic clk = 1'b0;
+  logic rst_in_n = 1'b1;
+  logic dp_in_n = 1'b1;
+  logic rst_n;
+  logic dp_rst_n;
+  always #5 clk = ~clk;
+
+  jh_rst_sync u_sys_sync (
+      .clk      (clk),
+      .rst_in_n (rst_in_n),
+      .rst_out_n(rst_n)
+  );
+
+  jh_rst_sync u_dp_sync (
+      .clk      (clk),
+      .rst_in_n (rst_in_n && dp_in_n),
+      .rst_out_n(dp_rst_n)
+  );
+
+  // DUT
+  logic arm_valid = 0;
+  jh_arm_t arm = '0;
+  logic [NUM_PIPES-1:0] outcome_valid = '0;
+  jh_outcome_t [NUM_PIPES-1:0] outcome = '0;
+  logic [NUM_LANES-1:0] llr_valid = '0;
+  jh_llr_group_t [NUM_LANES-1:0] llr_group = '0;
+  logic reserve_valid;
+  jh_reserve_t reserve;
+  jh_out_status_t status;
+  logic tvalid, tready = 0, tlast, tuser;
+  logic [AXIS_W-1:0] tdata;
+  logic [AXIS_KEEP_W-1:0] tkeep;
+
+  jh_out #(
+      .NUM_PAGES(NUM_PAGES)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .dp_rst_n             (dp_rst_n),
+      .plan_all_arm_valid   (arm_valid),
+      .plan_all_arm         (arm),
+      .sob_all_outcome_valid(outcome_valid),
+      .sob_all_outcome      (outcome),
+      .demap_out_valid      (llr_valid),
+      .demap_out_llr        (llr_group),
+      .out_report_valid     (reserve_valid),
+      .out_report_reserve   (reserve),
+      .out_host_status      (status),
+      .m_axis_llr_tvalid    (tvalid),
+      .m_axis_llr_tready    (tready),
+      .m_axis_llr_tdata     (tdata),
+      .m_axis_llr_tkeep     (tkeep),
+      .m_axis_llr_tlast     (tlast),
+      .m_axis_llr_tuser     (tuser)
+  );
+
+  // BURSTS
+  typedef enum {
+    B_ARMED,
+    B_FEEDING,
+    B_DONE,
+    B_MISSED,
+    B_ABORTED
+  } bstate_e;
+
+  class burst_c;
+    int id;
+    int ctx;
+    jh_entry_t entry;
+    int need;
+    int nsym;
+    bit detect;
+    bstate_e state;
+    int arm_cycle;
+    int outcome_cycle;
+    int ready_cycle;
+    int next_sym;
+    int last_cycle = -1;
+    bit resp_seen;
+    bit resp_dropped;
+    bit aborted_detected;
+    bit received;
+    int packet_end_cycle = -1;
+    int llr[$];
+  endclass
+
+  burst_c bursts[$];
+  burst_c by_key[int];
+  burst_c ctx_owner[NUM_CTX];
+  int ctx_free_at[NUM_CTX];
+  burst_c arm_history[$];
+  int cycle = 0;
+  int errors = 0;
+  int next_id = 0;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endtask
+
+  // TEST KNOBS
+  int total_bursts = 300;
+  int arm_percent = 10;
+  int miss_percent = 10;
+  int max_length = 700;
+  int ready_mode = 0;  // 0 random, 1 long stalls, 2 always ready
+  bit stop_arming = 0;
+  bit dp_reset_active = 0;
+  int dp_reset_cycle = -1;
+
+  // STIMULUS
+  always @(negedge clk) begin
+    cycle++;
+    arm_valid = 0;
+    outcome_valid = '0;
+    llr_valid = '0;
+    arm = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    llr_group = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+
+    if (rst_n && dp_rst_n && !dp_reset_active) begin
+      // arm a burst on a free context
+      if (!stop_arming && next_id < total_bursts && $urandom_range(99) < arm_percent) begin
+        automatic int ctx = $urandom_range(NUM_CTX - 1);
+        if (ctx_owner[ctx] == null && cycle >= ctx_free_at[ctx]) begin
+          automatic burst_c b = new();
+          b.id = next_id++;
+          b.ctx = ctx;
+          b.entry.length = LEN_W'($urandom_range(LEN_MIN, max_length));
+          if ($urandom_range(9) == 0) b.entry.length = LEN_W'(LEN_MAX);
+          b.entry.tick = $urandom;
+          b.entry.bin = BIN_IDX_W'($urandom);
+          b.entry.rate = jh_rate_e'($urandom_range(3));
+          b.entry.modulation = MOD_QPSK;
+          b.entry.offset = $urandom;
+          b.need = (int'(b.entry.length) * 2 + 1023) / 1024;
+          b.nsym = int'(b.entry.length) - PREAMBLE_LEN;
+          if (b.entry.length == LEN_W'(LEN_MAX)) b.nsym = $urandom_range(64, 200);
+          b.detect = $urandom_range(99) >= miss_percent;
+          b.state = B_ARMED;
+          b.arm_cycle = cycle;
+          b.outcome_cycle = cycle + $urandom_range(3, 30);
+          for (int i = 0; i < 2 * b.nsym; i++) b.llr.push_back($urandom_range(62) - 31);
+          ctx_owner[ctx] = b;
+          by_key[b.id]   = b;
+          bursts.push_back(b);
+          arm_history.push_back(b);
+          arm_valid = 1;
+          arm.ctx   = CTX_W'(ctx);
+          arm.frame = FRAME_NUM_W'(b.id >> PLAN_IDX_W);
+          arm.index = PLAN_IDX_W'(b.id);
+          arm.entry = b.entry;
+        end
+      end
+
+      // outcomes, one per pipe
+      foreach (ctx_owner[c]) begin
+        automatic burst_c b = ctx_owner[c];
+        if (b != null && b.state == B_ARMED && cycle >= b.outcome_cycle && b.resp_seen
+            && !outcome_valid[c>>3]) begin
+          outcome_valid[c>>3] = 1;
+          outcome[c>>3].ctx = CTX_W'(c);
+          outcome[c>>3].detected = b.detect;
+          b.outcome_cycle = cycle;
+          if (b.detect) begin
+            b.state = B_FEEDING;
+            b.ready_cycle = cycle + $urandom_range(1, 8);
+          end else begin
+            b.state = B_MISSED;
+            ctx_owner[c] = null;
+            ctx_free_at[c] = cycle + 4;
+          end
+        end
+      end
+
+      // LLR groups, one per lane
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        automatic int start = $urandom_range(15);
+        for (int k = 0; k < 16 && !llr_valid[lane]; k++) begin
+          automatic int c = lane * 16 + (start + k) % 16;
+          automatic burst_c b = ctx_owner[c];
+          if (b != null && b.state == B_FEEDING && cycle >= b.ready_cycle) begin
+            llr_valid[lane] = 1;
+            llr_group[lane].ctx = CTX_W'(c);
+            llr_group[lane].first = b.next_sym == 0;
+            llr_group[lane].last = b.next_sym == b.nsym - 1;
+            llr_group[lane].count = 3'd2;
+            llr_group[lane].llr[0] = LLR_W'(b.llr[2*b.next_sym]);
+            llr_group[lane].llr[1] = LLR_W'(b.llr[2*b.next_sym+1]);
+            b.next_sym++;
+            b.ready_cycle = cycle + $urandom_range(0, 2);
+            if (b.next_sym == b.nsym) begin
+              b.state = B_DONE;
+              b.last_cycle = cycle;
+              ctx_owner[c] = null;
+              ctx_free_at[c] = cycle + $urandom_range(2, 40);
+            end
+          end
+        end
+      end
+    end
+
+    case (ready_mode)
+      0: tready = $urandom_range(99) < 70;
+      1: tready = ((cycle / 3000) % 2 == 1) && ($urandom_range(99) < 80);
+      default: tready = 1;
+    endcase
+  end
+
+  // RESERVATION RESPONSES
+  // Bounds on the pages held: a reservation must succeed when it fits
+  // even if every earlier burst still held its whole reservation, and must
+  // fail when the bursts surely still holding theirs leave no room.
+  int resp_checked = 0, resp_dropped_count = 0, resp_forced_ok = 0, resp_forced_fail = 0;
+
+  function automatic bit holds_upper(burst_c b, int now);
+    if (!b.resp_seen) return 1;
+    if (b.resp_dropped) return 0;
+    if (b.state == B_MISSED) return now <= b.outcome_cycle + 16;
+    if (b.state == B_ABORTED)
+      return !b.aborted_detected ? now <= dp_reset_cycle + 200
+                                      : (b.packet_end_cycle < 0 || now <= b.packet_end_cycle + 40);
+    if (b.state == B_DONE) return b.packet_end_cycle < 0 || now <= b.packet_end_cycle + 40;
+    return 1;
+  endfunction
+
+  function automatic bit holds_lower(burst_c b);
+    return b.resp_seen && !b.resp_dropped && (b.state == B_ARMED || b.state == B_FEEDING);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && reserve_valid) begin
+      automatic burst_c b;
+      automatic int upper = 0, lower = 0;
+      if (arm_history.size() == 0) fail("reservation answer without an arm");
+      else begin
+        b = arm_history.pop_front();
+        if (cycle != b.arm_cycle + OUT_RESERVE_LATENCY)
+          fail($sformatf("reservation for burst %0d after %0d cycles", b.id, cycle - b.arm_cycle));
+        if (int'(reserve.ctx) != b.ctx) fail("reservation answer for the wrong context");
+        foreach (bursts[i]) begin
+          if (bursts[i] != b) begin
+            if (holds_upper(bursts[i], cycle)) upper += bursts[i].need;
+            if (holds_lower(bursts[i])) lower += bursts[i].need;
+          end
+        end
+        b.resp_seen = 1;
+        b.resp_dropped = reserve.dropped;
+        resp_checked++;
+        if (reserve.dropped) resp_dropped_count++;
+        if (b.need <= NUM_PAGES - upper) begin
+          resp_forced_ok++;
+          if (reserve.dropped)
+            fail($sformatf(
+                 "burst %0d dropped needing %0d pages with at most %0d held", b.id, b.need, upper));
+        end
+        if (b.need > NUM_PAGES - lower) begin
+          resp_forced_fail++;
+          if (!reserve.dropped)
+            fail($sformatf(
+                 "burst %0d reserved %0d pages with at least %0d held", b.id, b.need, lower));
+        end
+      end
+    end
+  end
+
+  // PACKETS
+  int packets = 0, dropped_packets = 0, data_beats = 0;
+  burst_c rx_burst;
+  int rx_beat = 0;
+  int rx_count = 0;
+  int last_completion = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n && tvalid) fail("stream valid in reset");
+    if (rst_n && tvalid && tready) begin
+      if (tuser) begin
+        automatic jh_descriptor_t d;
+        automatic int key;
+        d   = tdata;
+        key = (int'(d.frame) << PLAN_IDX_W) | int'(d.index);
+        if (rx_burst != null) fail("descriptor inside a packet");
+        if (!by_key.exists(key)) fail($sformatf("packet for unknown burst %0d", key));
+        else begin
+          automatic burst_c b = by_key[key];
+          rx_burst = b;
+          rx_beat  = 0;
+          rx_count = int'(d.llr_count);
+          packets++;
+          if (b.received) fail($sformatf("second packet for burst %0d", b.id));
+          b.received = 1;
+          if (!b.detect) fail($sformatf("packet for missed burst %0d", b.id));
+          if (int'(d.ctx) != b.ctx || d.bin != b.entry.bin || d.rate != b.entry.rate
+              || d.modulation != b.entry.modulation || d.length != b.entry.length
+              || d.tick != b.entry.tick || d.reserved != '0)
+            fail($sformatf("descriptor fields of burst %0d", b.id));
+          if (d.dropped) begin
+            dropped_packets++;
+            if (d.llr_count != '0) fail("dropped packet with LLRs");
+            if (!b.resp_dropped && b.state != B_ABORTED
+                && !(dp_reset_cycle >= 0 && b.last_cycle >= dp_reset_cycle - 80))
+              fail($sformatf("burst %0d dropped though its reservation held", b.id));
+          end else begin
+            if (b.resp_dropped)
+              fail($sformatf("burst %0d sent though its reservation failed", b.id));
+            if (b.state == B_ABORTED && b.last_cycle < 0)
+              fail($sformatf("burst %0d cut by the datapath reset sent as complete", b.id));
+            if (rx_count != 2 * b.nsym)
+              fail($sformatf(
+                   "burst %0d announces %0d LLRs, expected %0d", b.id, rx_count, 2 * b.nsym));
+            // completion order, with slack for the lane queues
+            if (b.last_cycle + 200 < last_completion)
+              fail($sformatf("burst %0d left well after a later burst", b.id));
+            if (b.last_cycle > last_completion) last_completion = b.last_cycle;
+          end
+          if (tlast != (rx_count == 0)) fail("descriptor tlast");
+          if (tkeep != '1) fail("descriptor tkeep");
+          if (tlast) begin
+            b.packet_end_cycle = cycle;
+            rx_burst = null;
+          end
+        end
+      end else begin
+        if (rx_burst == null) fail("LLR beat outside a packet");
+        else begin
+          automatic int base = rx_beat * 16;
+          automatic int in_beat = rx_count - base > 16 ? 16 : rx_count - base;
+          automatic bit want_last = rx_count - base <= 16;
+          data_beats++;
+          if (tlast != want_last)
+            fail($sformatf("tlast on beat %0d of burst %0d", rx_beat, rx_burst.id));
+          for (int i = 0; i < 16; i++) begin
+            if (tkeep[i] != (i < in_beat)) fail("tkeep");
+            if (i < in_beat) begin
+              automatic int got = int'(signed'(tdata[8*i+:8]));
+              if (got != rx_burst.llr[base+i])
+                fail($sformatf(
+                     "burst %0d LLR %0d is %0d, expected %0d",
+                     rx_burst.id,
+                     base + i,
+                     got,
+                     rx_burst.llr[base+i]
+                     ));
+            end
+          end
+          rx_beat++;
+          if (tlast) begin
+            rx_burst.packet_end_cycle = cycle;
+            rx_burst = null;
+          end
+        end
+      end
+    end
+  end
+
+  // DATAPATH RESET
+  task automatic datapath_reset();
+    dp_reset_active = 1;
+    @(negedge clk);
+    dp_in_n = 0;
+    dp_reset_cycle = cycle;
+    foreach (ctx_owner[c]) begin
+      automatic burst_c b = ctx_owner[c];
+      if (b != null) begin
+        b.aborted_detected = b.state == B_FEEDING;
+        b.state = B_ABORTED;
+        ctx_owner[c] = null;
+        ctx_free_at[c] = cycle + 100;
+      end
+    end
+    // arm and reservation answers in flight still complete
+    repeat (20) @(negedge clk);
+    dp_in_n = 1;
+    repeat (100) @(negedge clk);
+    dp_reset_active = 0;
+  endtask
+
+  task automatic drain(int limit);
+    automatic int start = cycle;
+    stop_arming = 1;
+    ready_mode  = 2;
+    while (cycle - start < limit) begin
+      bit busy = 0;
+      foreach (ctx_owner[c]) if (ctx_owner[c] != null) busy = 1;
+      if (!busy && !tvalid && status.free_pages == 16'(NUM_PAGES)) break;
+      @(negedge clk);
+    end
+    repeat (50) @(negedge clk);
+  endtask
+
+  task automatic check_all_received();
+    foreach (bursts[i]) begin
+      burst_c b = bursts[i];
+      bit want = b.detect && b.state != B_MISSED && (b.state != B_ABORTED || b.aborted_detected);
+      if (b.state == B_ARMED) want = 0;
+      if (want && !b.received) fail($sformatf("burst %0d never left", b.id));
+      if (!want && b.received) fail($sformatf("burst %0d left without being detected", b.id));
+    end
+    if (status.free_pages != 16'(NUM_PAGES))
+      fail($sformatf("%0d pages free after the drain, expected %0d", status.free_pages, NUM_PAGES));
+    if (status.packets_sent != 32'(packets)) fail("packet counter");
+    if (status.bursts_dropped != 32'(dropped_packets)) fail("dropped counter");
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int phase_bursts;
+    foreach (ctx_free_at[c]) ctx_free_at[c] = 0;
+    // A falling edge at the start sets every reset flop before the first clock.
+    #1 rst_in_n = 0;
+    dp_in_n = 0;
+    if ($test$plusargs("small")) begin
+      total_bursts = 1200;
+      arm_percent  = 20;
+      ready_mode   = 1;
+    end
+    repeat (3) @(negedge clk);
+    if (tvalid) fail("stream valid in reset");
+    rst_in_n = 1;
+    dp_in_n  = 1;
+    while (!rst_n) @(negedge clk);
+    if (status.free_pages != 16'(NUM_PAGES)) fail("free pages after reset");
+
+    // traffic under backpressure
+    phase_bursts = total_bursts / 2;
+    while (next_id < phase_bursts) @(negedge clk);
+
+    // datapath reset in mid-traffic, with a packet on the wire
+    ready_mode = 0;
+    while (!(tvalid && !tuser)) @(negedge clk);
+    datapath_reset();
+    if (ready_mode == 0 && $test$plusargs("small")) ready_mode = 1;
+
+    while (next_id < total_bursts) @(negedge clk);
+    drain(200000);
+    check_all_received();
+
+    $display(
+        "%0d bursts, %0d packets, %0d dropped, %0d LLR beats; %0d reservations, %0d failed, %0d bound to succeed, %0d bound to fail",
+        bursts.size(), packets, dropped_packets, data_beats, resp_checked, resp_dropped_count,
+        resp_forced_ok, resp_forced_fail);
+    if (packets < total_bursts / 2) fail("too few packets");
+    if (data_beats < 1000) fail("too few LLR beats");
+    if ($test$plusargs("small") && (resp_dropped_count < 20 || resp_forced_fail < 5))
+      fail("reservation failures not exercised");
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #50000000;
+    $fatal(1, "watchdog");
+  end
+
+endmodule
