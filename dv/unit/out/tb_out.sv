@@ -114,104 +114,109 @@ module tb_out;
   int ready_mode = 0;  // 0 random, 1 long stalls, 2 always ready
   bit stop_arming = 0;
   bit dp_reset_active = 0;
+  bit manual = 0;  // directed phase drives the inputs itself
   int dp_reset_cycle = -1;
 
   // STIMULUS
   always @(negedge clk) begin
     cycle++;
-    arm_valid = 0;
-    outcome_valid = '0;
-    llr_valid = '0;
-    arm = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-    llr_group = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    if (manual) begin
+      tready = 1;
+    end else begin
+      arm_valid = 0;
+      outcome_valid = '0;
+      llr_valid = '0;
+      arm = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      llr_group = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
 
-    if (rst_n && dp_rst_n && !dp_reset_active) begin
-      // arm a burst on a free context
-      if (!stop_arming && next_id < total_bursts && $urandom_range(99) < arm_percent) begin
-        automatic int ctx = $urandom_range(NUM_CTX - 1);
-        if (ctx_owner[ctx] == null && cycle >= ctx_free_at[ctx]) begin
-          automatic burst_c b = new();
-          b.id = next_id++;
-          b.ctx = ctx;
-          b.entry.length = LEN_W'($urandom_range(LEN_MIN, max_length));
-          if ($urandom_range(9) == 0) b.entry.length = LEN_W'(LEN_MAX);
-          b.entry.tick = $urandom;
-          b.entry.bin = BIN_IDX_W'($urandom);
-          b.entry.rate = jh_rate_e'($urandom_range(3));
-          b.entry.modulation = MOD_QPSK;
-          b.entry.offset = $urandom;
-          b.need = (int'(b.entry.length) * 2 + 1023) / 1024;
-          b.nsym = int'(b.entry.length) - PREAMBLE_LEN;
-          if (b.entry.length == LEN_W'(LEN_MAX)) b.nsym = $urandom_range(64, 200);
-          b.detect = $urandom_range(99) >= miss_percent;
-          b.state = B_ARMED;
-          b.arm_cycle = cycle;
-          b.outcome_cycle = cycle + $urandom_range(3, 30);
-          for (int i = 0; i < 2 * b.nsym; i++) b.llr.push_back($urandom_range(62) - 31);
-          ctx_owner[ctx] = b;
-          by_key[b.id]   = b;
-          bursts.push_back(b);
-          arm_history.push_back(b);
-          arm_valid = 1;
-          arm.ctx   = CTX_W'(ctx);
-          arm.frame = FRAME_NUM_W'(b.id >> PLAN_IDX_W);
-          arm.index = PLAN_IDX_W'(b.id);
-          arm.entry = b.entry;
-        end
-      end
-
-      // outcomes, one per pipe
-      foreach (ctx_owner[c]) begin
-        automatic burst_c b = ctx_owner[c];
-        if (b != null && b.state == B_ARMED && cycle >= b.outcome_cycle && b.resp_seen
-            && !outcome_valid[c>>3]) begin
-          outcome_valid[c>>3] = 1;
-          outcome[c>>3].ctx = CTX_W'(c);
-          outcome[c>>3].detected = b.detect;
-          b.outcome_cycle = cycle;
-          if (b.detect) begin
-            b.state = B_FEEDING;
-            b.ready_cycle = cycle + $urandom_range(1, 8);
-          end else begin
-            b.state = B_MISSED;
-            ctx_owner[c] = null;
-            ctx_free_at[c] = cycle + 4;
+      if (rst_n && dp_rst_n && !dp_reset_active) begin
+        // arm a burst on a free context
+        if (!stop_arming && next_id < total_bursts && $urandom_range(99) < arm_percent) begin
+          automatic int ctx = $urandom_range(NUM_CTX - 1);
+          if (ctx_owner[ctx] == null && cycle >= ctx_free_at[ctx]) begin
+            automatic burst_c b = new();
+            b.id = next_id++;
+            b.ctx = ctx;
+            b.entry.length = LEN_W'($urandom_range(LEN_MIN, max_length));
+            if ($urandom_range(9) == 0) b.entry.length = LEN_W'(LEN_MAX);
+            b.entry.tick = $urandom;
+            b.entry.bin = BIN_IDX_W'($urandom);
+            b.entry.rate = jh_rate_e'($urandom_range(3));
+            b.entry.modulation = MOD_QPSK;
+            b.entry.offset = $urandom;
+            b.need = (int'(b.entry.length) * 2 + 1023) / 1024;
+            b.nsym = int'(b.entry.length) - PREAMBLE_LEN;
+            if (b.entry.length == LEN_W'(LEN_MAX)) b.nsym = $urandom_range(64, 200);
+            b.detect = $urandom_range(99) >= miss_percent;
+            b.state = B_ARMED;
+            b.arm_cycle = cycle;
+            b.outcome_cycle = cycle + $urandom_range(3, 30);
+            for (int i = 0; i < 2 * b.nsym; i++) b.llr.push_back($urandom_range(62) - 31);
+            ctx_owner[ctx] = b;
+            by_key[b.id]   = b;
+            bursts.push_back(b);
+            arm_history.push_back(b);
+            arm_valid = 1;
+            arm.ctx   = CTX_W'(ctx);
+            arm.frame = FRAME_NUM_W'(b.id >> PLAN_IDX_W);
+            arm.index = PLAN_IDX_W'(b.id);
+            arm.entry = b.entry;
           end
         end
-      end
 
-      // LLR groups, one per lane
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        automatic int start = $urandom_range(15);
-        for (int k = 0; k < 16 && !llr_valid[lane]; k++) begin
-          automatic int c = lane * 16 + (start + k) % 16;
+        // outcomes, one per pipe
+        foreach (ctx_owner[c]) begin
           automatic burst_c b = ctx_owner[c];
-          if (b != null && b.state == B_FEEDING && cycle >= b.ready_cycle) begin
-            llr_valid[lane] = 1;
-            llr_group[lane].ctx = CTX_W'(c);
-            llr_group[lane].first = b.next_sym == 0;
-            llr_group[lane].last = b.next_sym == b.nsym - 1;
-            llr_group[lane].count = 3'd2;
-            llr_group[lane].llr[0] = LLR_W'(b.llr[2*b.next_sym]);
-            llr_group[lane].llr[1] = LLR_W'(b.llr[2*b.next_sym+1]);
-            b.next_sym++;
-            b.ready_cycle = cycle + $urandom_range(0, 2);
-            if (b.next_sym == b.nsym) begin
-              b.state = B_DONE;
-              b.last_cycle = cycle;
+          if (b != null && b.state == B_ARMED && cycle >= b.outcome_cycle && b.resp_seen
+            && !outcome_valid[c>>3]) begin
+            outcome_valid[c>>3] = 1;
+            outcome[c>>3].ctx = CTX_W'(c);
+            outcome[c>>3].detected = b.detect;
+            b.outcome_cycle = cycle;
+            if (b.detect) begin
+              b.state = B_FEEDING;
+              b.ready_cycle = cycle + $urandom_range(1, 8);
+            end else begin
+              b.state = B_MISSED;
               ctx_owner[c] = null;
-              ctx_free_at[c] = cycle + $urandom_range(2, 40);
+              ctx_free_at[c] = cycle + 4;
+            end
+          end
+        end
+
+        // LLR groups, one per lane
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          automatic int start = $urandom_range(15);
+          for (int k = 0; k < 16 && !llr_valid[lane]; k++) begin
+            automatic int c = lane * 16 + (start + k) % 16;
+            automatic burst_c b = ctx_owner[c];
+            if (b != null && b.state == B_FEEDING && cycle >= b.ready_cycle) begin
+              llr_valid[lane] = 1;
+              llr_group[lane].ctx = CTX_W'(c);
+              llr_group[lane].first = b.next_sym == 0;
+              llr_group[lane].last = b.next_sym == b.nsym - 1;
+              llr_group[lane].count = 3'd2;
+              llr_group[lane].llr[0] = LLR_W'(b.llr[2*b.next_sym]);
+              llr_group[lane].llr[1] = LLR_W'(b.llr[2*b.next_sym+1]);
+              b.next_sym++;
+              b.ready_cycle = cycle + $urandom_range(0, 2);
+              if (b.next_sym == b.nsym) begin
+                b.state = B_DONE;
+                b.last_cycle = cycle;
+                ctx_owner[c] = null;
+                ctx_free_at[c] = cycle + $urandom_range(2, 40);
+              end
             end
           end
         end
       end
-    end
 
-    case (ready_mode)
-      0: tready = $urandom_range(99) < 70;
-      1: tready = ((cycle / 3000) % 2 == 1) && ($urandom_range(99) < 80);
-      default: tready = 1;
-    endcase
+      case (ready_mode)
+        0: tready = $urandom_range(99) < 70;
+        1: tready = ((cycle / 3000) % 2 == 1) && ($urandom_range(99) < 80);
+        default: tready = 1;
+      endcase
+    end
   end
 
   // RESERVATION RESPONSES
@@ -409,6 +414,106 @@ module tb_out;
     if (status.bursts_dropped != 32'(dropped_packets)) fail("dropped counter");
   endtask
 
+  // DIRECTED RELEASE TIMING
+  // A miss in cycle t returns its pages to an arm in cycle t + 2, which is
+  // the cycle the release and the reservation meet, and not to one in t + 1.
+  function automatic burst_c new_burst(int ctx, int length, bit detect);
+    burst_c b = new();
+    b.id = next_id++;
+    b.ctx = ctx;
+    b.entry = '0;
+    b.entry.length = LEN_W'(length);
+    b.entry.modulation = MOD_QPSK;
+    b.entry.tick = $urandom;
+    b.need = (length * 2 + 1023) / 1024;
+    b.nsym = length - PREAMBLE_LEN;
+    b.detect = detect;
+    b.state = B_ARMED;
+    b.arm_cycle = cycle;
+    by_key[b.id] = b;
+    bursts.push_back(b);
+    arm_history.push_back(b);
+    return b;
+  endfunction
+
+  task automatic drive_arm(burst_c b);
+    arm_valid = 1;
+    arm = '0;
+    arm.ctx = CTX_W'(b.ctx);
+    arm.frame = FRAME_NUM_W'(b.id >> PLAN_IDX_W);
+    arm.index = PLAN_IDX_W'(b.id);
+    arm.entry = b.entry;
+  endtask
+
+  task automatic drive_miss(burst_c b);
+    outcome_valid[b.ctx>>3] = 1;
+    outcome[b.ctx>>3].ctx = CTX_W'(b.ctx);
+    outcome[b.ctx>>3].detected = 0;
+    b.state = B_MISSED;
+    b.outcome_cycle = cycle;
+  endtask
+
+  // Inputs change just after the falling edge, once the cycle count has moved.
+  task automatic step();
+    @(negedge clk);
+    #1;
+  endtask
+
+  task automatic directed_release();
+    burst_c held[$];
+    burst_c late, early, extra;
+    manual = 1;
+    step();
+    for (int c = 0; c < NUM_PAGES; c++) begin
+      burst_c b = new_burst(c, 128, 0);
+      b.arm_cycle = cycle;
+      drive_arm(b);
+      held.push_back(b);
+      step();
+      arm_valid = 0;
+    end
+    repeat (4) step();
+    foreach (held[i]) if (held[i].resp_dropped) fail("directed reservation failed with room");
+    if (status.free_pages != 0) fail("directed phase did not fill the buffer");
+
+    // miss in cycle t, arms in t + 1 and t + 2
+    drive_miss(held[0]);
+    step();
+    outcome_valid = '0;
+    early = new_burst(NUM_PAGES, 128, 0);
+    early.arm_cycle = cycle;
+    drive_arm(early);
+    step();
+    late = new_burst(NUM_PAGES + 1, 128, 0);
+    late.arm_cycle = cycle;
+    drive_arm(late);
+    step();
+    arm_valid = 0;
+    repeat (4) step();
+    if (!early.resp_dropped) fail("an arm one cycle after a miss took the released pages");
+    if (late.resp_dropped) fail("an arm two cycles after a miss did not see the released pages");
+
+    // one more must fail, then everything is returned
+    extra = new_burst(NUM_PAGES + 2, 128, 0);
+    extra.arm_cycle = cycle;
+    drive_arm(extra);
+    step();
+    arm_valid = 0;
+    repeat (4) step();
+    if (!extra.resp_dropped) fail("reservation beyond the buffer succeeded");
+    held.push_back(late);
+    held.push_back(early);
+    held.push_back(extra);
+    for (int i = 1; i < held.size(); i++) begin
+      drive_miss(held[i]);
+      step();
+      outcome_valid = '0;
+    end
+    repeat (20) step();
+    if (status.free_pages != 16'(NUM_PAGES)) fail("pages not all returned after the misses");
+    manual = 0;
+  endtask
+
   // SEQUENCE
   initial begin
     int phase_bursts;
@@ -441,6 +546,7 @@ module tb_out;
     while (next_id < total_bursts) @(negedge clk);
     drain(200000);
     check_all_received();
+    if ($test$plusargs("small")) directed_release();
 
     $display(
         "%0d bursts, %0d packets, %0d dropped, %0d LLR beats; %0d reservations, %0d failed, %0d bound to succeed, %0d bound to fail",
