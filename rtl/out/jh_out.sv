@@ -326,6 +326,7 @@ module jh_out
   logic [CTX_W-1:0] sweep_ctx_q;
   logic [1:0] sweep_wait_q;
   logic sweep_hit;
+  logic [NUM_CTX-1:0] sweep_stale_q;  // held when the sweep began
   logic sweep_push_q;
   logic [CTX_W-1:0] sweep_push_ctx_q;
   logic [PAGE_W-1:0] sweep_push_head_q;
@@ -339,7 +340,10 @@ module jh_out
     end
   end
 
-  assign sweep_hit = (sweep_state_q == SWEEP_RUN) && ctx_active_q[sweep_ctx_q];
+  // Only bursts held when the sweep begins are closed, so a context armed
+  // after the datapath reset ends is left alone.
+  assign sweep_hit = (sweep_state_q == SWEEP_RUN) && ctx_active_q[sweep_ctx_q]
+      && sweep_stale_q[sweep_ctx_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,6 +389,16 @@ module jh_out
         end
         default: sweep_state_q <= SWEEP_IDLE;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_stale_q <= '0;
+    end else if (sweep_state_q == SWEEP_WAIT && sweep_wait_q == '0) begin
+      sweep_stale_q <= ctx_active_q;
+    end else if (arm_a_valid_q) begin
+      sweep_stale_q[arm_a_ctx_q] <= 1'b0;
     end
   end
 

@@ -115,6 +115,8 @@ module tb_out;
   bit stop_arming = 0;
   bit dp_reset_active = 0;
   bit manual = 0;  // directed phase drives the inputs itself
+  bit force_arm = 1;  // arm in the first cycle after a reset ends
+  int forced_arms = 0;
   int dp_reset_cycle = -1;
 
   // STIMULUS
@@ -129,39 +131,51 @@ module tb_out;
       arm = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
       llr_group = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
 
-      if (rst_n && dp_rst_n && !dp_reset_active) begin
+      if (rst_n && dp_rst_n && (!dp_reset_active || force_arm)) begin
         // arm a burst on a free context
-        if (!stop_arming && next_id < total_bursts && $urandom_range(99) < arm_percent) begin
+        if (!stop_arming && next_id < total_bursts && (force_arm || $urandom_range(
+                99
+            ) < arm_percent)) begin
           automatic int ctx = $urandom_range(NUM_CTX - 1);
-          if (ctx_owner[ctx] == null && cycle >= ctx_free_at[ctx]) begin
-            automatic burst_c b = new();
-            b.id = next_id++;
-            b.ctx = ctx;
-            b.entry.length = LEN_W'($urandom_range(LEN_MIN, max_length));
-            if ($urandom_range(9) == 0) b.entry.length = LEN_W'(LEN_MAX);
-            b.entry.tick = $urandom;
-            b.entry.bin = BIN_IDX_W'($urandom);
-            b.entry.rate = jh_rate_e'($urandom_range(3));
-            b.entry.modulation = MOD_QPSK;
-            b.entry.offset = $urandom;
-            b.need = (int'(b.entry.length) * 2 + 1023) / 1024;
-            b.nsym = int'(b.entry.length) - PREAMBLE_LEN;
-            if (b.entry.length == LEN_W'(LEN_MAX)) b.nsym = $urandom_range(64, 200);
-            b.detect = $urandom_range(99) >= miss_percent;
-            b.state = B_ARMED;
-            b.arm_cycle = cycle;
-            b.outcome_cycle = cycle + $urandom_range(3, 30);
-            for (int i = 0; i < 2 * b.nsym; i++) b.llr.push_back($urandom_range(62) - 31);
-            ctx_owner[ctx] = b;
-            by_key[b.id]   = b;
-            bursts.push_back(b);
-            arm_history.push_back(b);
-            arm_valid = 1;
-            arm.ctx   = CTX_W'(ctx);
-            arm.frame = FRAME_NUM_W'(b.id >> PLAN_IDX_W);
-            arm.index = PLAN_IDX_W'(b.id);
-            arm.entry = b.entry;
+          automatic int owned = 0;
+          foreach (ctx_owner[c]) if (ctx_owner[c] != null) owned++;
+          if (force_arm) begin
+            foreach (ctx_owner[c]) if (ctx_owner[c] == null && cycle >= ctx_free_at[c]) ctx = c;
+          end else if (owned >= 48) begin
+            ctx = -1;
           end
+          if (ctx >= 0)
+            if (ctx_owner[ctx] == null && cycle >= ctx_free_at[ctx]) begin
+              automatic burst_c b = new();
+              b.id = next_id++;
+              b.ctx = ctx;
+              b.entry.length = LEN_W'($urandom_range(LEN_MIN, max_length));
+              if ($urandom_range(9) == 0) b.entry.length = LEN_W'(LEN_MAX);
+              b.entry.tick = $urandom;
+              b.entry.bin = BIN_IDX_W'($urandom);
+              b.entry.rate = jh_rate_e'($urandom_range(3));
+              b.entry.modulation = MOD_QPSK;
+              b.entry.offset = $urandom;
+              b.need = (int'(b.entry.length) * 2 + 1023) / 1024;
+              b.nsym = int'(b.entry.length) - PREAMBLE_LEN;
+              if (b.entry.length == LEN_W'(LEN_MAX)) b.nsym = $urandom_range(64, 200);
+              b.detect = $urandom_range(99) >= miss_percent;
+              b.state = B_ARMED;
+              b.arm_cycle = cycle;
+              b.outcome_cycle = cycle + $urandom_range(3, 30);
+              for (int i = 0; i < 2 * b.nsym; i++) b.llr.push_back($urandom_range(62) - 31);
+              ctx_owner[ctx] = b;
+              by_key[b.id]   = b;
+              bursts.push_back(b);
+              arm_history.push_back(b);
+              arm_valid = 1;
+              if (force_arm) forced_arms++;
+              force_arm = 0;
+              arm.ctx   = CTX_W'(ctx);
+              arm.frame = FRAME_NUM_W'(b.id >> PLAN_IDX_W);
+              arm.index = PLAN_IDX_W'(b.id);
+              arm.entry = b.entry;
+            end
         end
 
         // outcomes, one per pipe
@@ -204,7 +218,7 @@ module tb_out;
                 b.state = B_DONE;
                 b.last_cycle = cycle;
                 ctx_owner[c] = null;
-                ctx_free_at[c] = cycle + $urandom_range(2, 40);
+                ctx_free_at[c] = cycle + $urandom_range(150, 300);
               end
             end
           end
@@ -319,7 +333,16 @@ module tb_out;
               fail($sformatf("burst %0d cut by the datapath reset sent as complete", b.id));
             if (rx_count != 2 * b.nsym)
               fail($sformatf(
-                   "burst %0d announces %0d LLRs, expected %0d", b.id, rx_count, 2 * b.nsym));
+                   "burst %0d ctx %0d armed %0d last %0d dp %0d state %0d announces %0d LLRs, expected %0d",
+                   b.id,
+                   b.ctx,
+                   b.arm_cycle,
+                   b.last_cycle,
+                   dp_reset_cycle,
+                   b.state,
+                   rx_count,
+                   2 * b.nsym
+                   ));
             // completion order, with slack for the lane queues
             if (b.last_cycle + 200 < last_completion)
               fail($sformatf("burst %0d left well after a later burst", b.id));
@@ -383,6 +406,8 @@ module tb_out;
     // arm and reservation answers in flight still complete
     repeat (20) @(negedge clk);
     dp_in_n = 1;
+    while (!dp_rst_n) @(negedge clk);
+    force_arm = 1;
     repeat (100) @(negedge clk);
     dp_reset_active = 0;
   endtask
@@ -553,6 +578,8 @@ module tb_out;
         bursts.size(), packets, dropped_packets, data_beats, resp_checked, resp_dropped_count,
         resp_forced_ok, resp_forced_fail);
     if (packets < total_bursts / 2) fail("too few packets");
+    if (forced_arms != 2)
+      fail($sformatf("%0d arms in the first cycle after a reset, expected 2", forced_arms));
     if (data_beats < 1000) fail("too few LLR beats");
     if ($test$plusargs("small") && (resp_dropped_count < 20 || resp_forced_fail < 5))
       fail("reservation failures not exercised");
