@@ -126,6 +126,34 @@ def main():
         stim.append("C")
         cycle += 1
 
+    # reset in the middle of a burst, then a burst from the first cycle after it
+    for _ in range(40):
+        stim.append("C")
+    stim.append("I")
+    lane_ctx = 21
+    stim.append(f"A {lane_ctx}")
+    stim.append(f"Q {lane_ctx} 3000 {(-3) & 63}")
+    stim.append("C")
+    for k in range(30):
+        stim.append(f"S {lane_ctx >> 3} {lane_ctx} {int(k == 0)} 0 {int(rng.integers(-600, 600))} "
+                    f"{int(rng.integers(-600, 600))}")
+        stim.append("C")
+    stim.append("R")
+    mant, exponent = ufloat(0.3)
+    stim.append(f"A {lane_ctx}")
+    stim.append(f"Q {lane_ctx} {mant} {exponent & 63}")
+    stim.append("C")
+    symbols = [(int(rng.integers(-700, 700)), int(rng.integers(-700, 700))) for _ in range(70)]
+    lane = lane_ctx >> 4
+    for k, (re, im) in enumerate(symbols):
+        last = int(k == len(symbols) - 1)
+        stim.append(f"S {lane_ctx >> 3} {lane_ctx} {int(k == 0)} {last} {re} {im}")
+        expected_llr[lane].append(
+            (lane_ctx, int(k == 0), last, llr_model(re, mant, exponent), llr_model(im, mant, exponent))
+        )
+        stim.append("C")
+    expected_esn0[lane].append((lane_ctx, esn0_model(symbols)))
+
     (outdir / "stim.txt").write_text("\n".join(stim) + "\n")
     with open(outdir / "llr.txt", "w") as out:
         for lane in range(4):

@@ -49,6 +49,8 @@ module tb_demap;
   esn0_t exp_esn0[NUM_LANES][$];
   int errors = 0, llr_checked = 0, llr_exact = 0, esn0_checked = 0, esn0_exact = 0;
   int llr_off_by_one = 0;
+  bit ignore_outputs = 0;  // outputs of a burst cut by the reset
+  int resets = 0;
 
   initial begin
     int fd, n, lane;
@@ -82,7 +84,7 @@ module tb_demap;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (out_valid[lane]) begin
+        if (out_valid[lane] && !ignore_outputs) begin
           llr_t want;
           int got0, got1;
           if (exp_llr[lane].size() == 0) begin
@@ -112,7 +114,7 @@ module tb_demap;
             end
           end
         end
-        if (end_valid[lane]) begin
+        if (end_valid[lane] && !ignore_outputs) begin
           esn0_t want;
           int got;
           if (exp_esn0[lane].size() == 0) begin
@@ -174,6 +176,23 @@ module tb_demap;
           symbol[pipe].data.re = SYM_W'(re);
           symbol[pipe].data.im = SYM_W'(im);
         end
+        "I": ignore_outputs = 1;
+        "R": begin
+          // Reset for four cycles; the next lines drive the first cycle after it.
+          @(negedge clk);
+          sym_valid = '0;
+          acq_valid = 1'b0;
+          arm_valid = 1'b0;
+          rst_n = 1'b0;
+          repeat (4) @(negedge clk);
+          if (out_valid != '0 || end_valid != '0) begin
+            errors++;
+            $error("outputs valid in reset");
+          end
+          rst_n = 1'b1;
+          ignore_outputs = 0;
+          resets++;
+        end
         "C": begin
           @(negedge clk);
           sym_valid = '0;
@@ -195,6 +214,10 @@ module tb_demap;
     end
     $display("%0d groups, %0d exact, %0d within one step; %0d Es/N0, %0d exact", llr_checked,
              llr_exact, llr_off_by_one, esn0_checked, esn0_exact);
+    if (resets != 1) begin
+      errors++;
+      $error("reset phase not run");
+    end
     if (llr_checked < 10000 || esn0_checked < 100) begin
       errors++;
       $error("too few results checked");
