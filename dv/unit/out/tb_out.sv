@@ -298,7 +298,8 @@ module tb_out;
   int last_completion = -1;
 
   always @(posedge clk) begin
-    if (!rst_n && tvalid) fail("stream valid in reset");
+    // The first edge in reset is what clears the flops, so checking starts after it.
+    if (!rst_n && tvalid && cycle > 0) fail("stream valid in reset");
     if (rst_n && tvalid && tready) begin
       if (tuser) begin
         automatic jh_descriptor_t d;
