@@ -101,7 +101,7 @@ module jh_out
   logic [FREE_W-1:0] release_q;
   logic [FREE_W-1:0] free_avail;
   logic reserve_ok;
-  logic [7:0] miss_sum_q;
+  logic [1:0][7:0] miss_half_q;  // misses of pipes 0 to 3 and 4 to 7
   logic [USED_W-1:0] done_return_q;
   logic [USED_W-1:0] sweep_return_q;
   logic reader_free_q;
@@ -116,8 +116,9 @@ module jh_out
       out_report_valid   <= 1'b0;
       out_report_reserve <= '0;
     end else begin
-      release_q <= (FREE_W'(miss_sum_q) + FREE_W'(done_return_q))
-          + (FREE_W'(sweep_return_q) + FREE_W'(reader_free_q));
+      // The freed page rides in as a carry, so this stays two adders deep.
+      release_q <= (FREE_W'(miss_half_q[0]) + FREE_W'(miss_half_q[1]))
+          + (FREE_W'(done_return_q) + FREE_W'(sweep_return_q) + FREE_W'(reader_free_q));
       free_q <= free_avail - ((arm_a_valid_q && reserve_ok) ? FREE_W'(arm_a_need_q) : '0);
       out_report_valid <= arm_a_valid_q;
       if (arm_a_valid_q) begin
@@ -142,16 +143,16 @@ module jh_out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       miss_pages_q <= '0;
-      miss_sum_q   <= '0;
+      miss_half_q  <= '0;
     end else begin
       for (int p = 0; p < NUM_PIPES; p++) begin
         miss_pages_q[p] <= (miss_now[p] && ctx_active_q[sob_all_outcome[p].ctx])
             ? ctx_reserved_q[sob_all_outcome[p].ctx] : '0;
       end
-      miss_sum_q <= ((8'(miss_pages_q[0]) + 8'(miss_pages_q[1]))
-                     + (8'(miss_pages_q[2]) + 8'(miss_pages_q[3])))
-          + ((8'(miss_pages_q[4]) + 8'(miss_pages_q[5]))
-             + (8'(miss_pages_q[6]) + 8'(miss_pages_q[7])));
+      miss_half_q[0] <= (8'(miss_pages_q[0]) + 8'(miss_pages_q[1]))
+          + (8'(miss_pages_q[2]) + 8'(miss_pages_q[3]));
+      miss_half_q[1] <= (8'(miss_pages_q[4]) + 8'(miss_pages_q[5]))
+          + (8'(miss_pages_q[6]) + 8'(miss_pages_q[7]));
     end
   end
 
