@@ -77,6 +77,7 @@ module tb_out;
     jh_entry_t entry;
     int need;
     int nsym;
+    int bits;
     bit detect;
     bstate_e state;
     int arm_cycle;
@@ -154,16 +155,19 @@ module tb_out;
               b.entry.tick = $urandom;
               b.entry.bin = BIN_IDX_W'($urandom);
               b.entry.rate = jh_rate_e'($urandom_range(3));
-              b.entry.modulation = MOD_QPSK;
+              // The packer and the reservation handle every modulation, so
+              // all three are sent although the demapper yields QPSK only.
+              b.bits = $urandom_range(2, 4);
+              b.entry.modulation = b.bits == 2 ? MOD_QPSK : (b.bits == 3 ? MOD_8PSK : MOD_16QAM);
               b.entry.offset = $urandom;
-              b.need = (int'(b.entry.length) * 2 + 1023) / 1024;
+              b.need = (int'(b.entry.length) * b.bits + 1023) / 1024;
               b.nsym = int'(b.entry.length) - PREAMBLE_LEN;
               if (b.entry.length == LEN_W'(LEN_MAX)) b.nsym = $urandom_range(64, 200);
               b.detect = $urandom_range(99) >= miss_percent;
               b.state = B_ARMED;
               b.arm_cycle = cycle;
               b.outcome_cycle = cycle + $urandom_range(3, 30);
-              for (int i = 0; i < 2 * b.nsym; i++) b.llr.push_back($urandom_range(62) - 31);
+              for (int i = 0; i < b.bits * b.nsym; i++) b.llr.push_back($urandom_range(62) - 31);
               ctx_owner[ctx] = b;
               by_key[b.id]   = b;
               bursts.push_back(b);
@@ -209,9 +213,9 @@ module tb_out;
               llr_group[lane].ctx = CTX_W'(c);
               llr_group[lane].first = b.next_sym == 0;
               llr_group[lane].last = b.next_sym == b.nsym - 1;
-              llr_group[lane].count = 3'd2;
-              llr_group[lane].llr[0] = LLR_W'(b.llr[2*b.next_sym]);
-              llr_group[lane].llr[1] = LLR_W'(b.llr[2*b.next_sym+1]);
+              llr_group[lane].count = 3'(b.bits);
+              for (int k = 0; k < b.bits; k++)
+              llr_group[lane].llr[k] = LLR_W'(b.llr[b.bits*b.next_sym+k]);
               b.next_sym++;
               b.ready_cycle = cycle + $urandom_range(0, 2);
               if (b.next_sym == b.nsym) begin
@@ -332,7 +336,7 @@ module tb_out;
               fail($sformatf("burst %0d sent though its reservation failed", b.id));
             if (b.state == B_ABORTED && b.last_cycle < 0)
               fail($sformatf("burst %0d cut by the datapath reset sent as complete", b.id));
-            if (rx_count != 2 * b.nsym)
+            if (rx_count != b.bits * b.nsym)
               fail($sformatf(
                    "burst %0d ctx %0d armed %0d last %0d dp %0d state %0d announces %0d LLRs, expected %0d",
                    b.id,
@@ -342,7 +346,7 @@ module tb_out;
                    dp_reset_cycle,
                    b.state,
                    rx_count,
-                   2 * b.nsym
+                   b.bits * b.nsym
                    ));
             // completion order, with slack for the lane queues
             if (b.last_cycle + 200 < last_completion)
@@ -450,6 +454,7 @@ module tb_out;
     b.entry = '0;
     b.entry.length = LEN_W'(length);
     b.entry.modulation = MOD_QPSK;
+    b.bits = 2;
     b.entry.tick = $urandom;
     b.need = (length * 2 + 1023) / 1024;
     b.nsym = length - PREAMBLE_LEN;
