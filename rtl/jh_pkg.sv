@@ -347,6 +347,7 @@ package jh_pkg;
   typedef struct packed {
     logic [FRAME_NUM_W-1:0] frame;
     logic [PLAN_IDX_W-1:0] index;
+    logic [PLAN_IDX_W-1:0] last_index;  // end of a frame-ended range, equal to index otherwise
     logic has_ctx;
     logic [CTX_W-1:0] ctx;
     jh_status_e status;  // rejects carry their code, armed entries STATUS_DETECTED
