@@ -1,0 +1,2 @@
+jh_plan_bank.sv
+jh_plan.sv
