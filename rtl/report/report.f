@@ -1,0 +1,3 @@
+jh_report_fifo.sv
+jh_report_order.sv
+jh_report.sv
