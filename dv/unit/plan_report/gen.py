@@ -1,0 +1,271 @@
+#!/usr/bin/env python3
+"""Stimulus and expected results for the plan-and-report testbench."""
+
+import os
+import sys
+from collections import defaultdict
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import model as m  # noqa: E402
+
+OP_STROBE, OP_WRITE, OP_COMMIT, OP_READ, OP_DP, OP_GUARD, OP_READY, OP_END = 1, 2, 3, 4, 5, 6, 7, 9
+TICK_MOD = m.TICK_MOD
+
+
+class Scenario:
+    def __init__(self, tick0=0, guard=64):
+        self.tick0 = tick0
+        self.guard = guard
+        self.events = defaultdict(list)
+        self.stalls = []  # (from, to) cycles with the record sink not ready
+
+    def at(self, cycle, *event):
+        self.events[cycle].append(event)
+
+    def write_plan(self, cycle, entries, first=0):
+        """Three window writes per entry, one per cycle; returns the next free cycle."""
+        for i, e in enumerate(entries):
+            n = first + i
+            self.at(cycle, 'W', n, 0, e.tick)
+            self.at(cycle + 1, 'W', n, 1, e.offset & 0xFFFFFFFF)
+            self.at(cycle + 2, 'W', n, 2, m.word2(e.length, e.rate, e.modulation, e.bin))
+            cycle += 3
+        return cycle
+
+
+def entry(tick, length=256, rate=3, modulation=0, bin_=0, offset=0):
+    return m.Entry(tick, offset, length, rate, modulation, bin_)
+
+
+# SCENARIOS
+
+def lockstep():
+    """64 lockstep closes, rejects of every kind, reuse after release and record overflow."""
+    s = Scenario()
+    s.at(0, 'W', 5, 0, 0x12345678)
+    s.at(1, 'R', 5, 0)
+    s.at(2, 'R', 5, 3)
+    plan = [entry(20000, bin_=i % 32, offset=i * 1000) for i in range(64)]
+    plan += [entry(20000), entry(20000)]  # no free context
+    plan += [entry(20000, modulation=1), entry(20000, length=100), entry(10)]  # invalid
+    plan += [entry(19000)]  # out of order, late
+    plan += [entry(21100)]  # no free context
+    plan += [entry(30000 + 4000 * k, rate=k % 4, length=128 + 64 * k) for k in range(8)]
+    plan += [entry(200000, rate=1, length=300)]  # long after the first releases
+    c = s.write_plan(10, plan)
+    s.at(c + 5, 'C', len(plan))
+    s.at(c + 6, 'R', 3, 2)
+    s.at(c + 7, 'W', 3, 0, 0)  # pending, refused
+    s.at(c + 8, 'C', 3)  # pending, refused
+    strobe1 = c + 100
+    s.at(strobe1, 'S')
+    s.at(strobe1 + 4000, 'S')  # early
+    strobe2 = strobe1 + 110000
+    s.at(strobe2, 'S')
+    s.at(strobe2 + 8191, 'S')  # early by one cycle
+    # frame 3: a bank of invalid entries whose rejects overflow a stalled sink
+    bad = [entry(40000 + k, modulation=1) for k in range(700)]
+    c = s.write_plan(strobe2 + 50, bad)
+    s.at(c + 1, 'C', len(bad))
+    strobe3 = strobe2 + 110000
+    s.at(strobe3, 'S')
+    s.stalls.append((strobe3 + 32100, strobe3 + 33300))
+    return s, strobe3 + 40000
+
+
+def drain():
+    """Swap with draining, commits next to strobes, write protection and early strobes."""
+    s = Scenario()
+    frame_ticks = 2 * 8200
+    plan_a = [entry(100), entry(frame_ticks + 64 - 2), entry(frame_ticks + 64),
+              entry(frame_ticks + 500), entry(frame_ticks + 1000)]
+    c = s.write_plan(0, plan_a)
+    strobe1 = c + 200
+    s.at(strobe1 - 1, 'C', len(plan_a))  # one cycle before the strobe
+    s.at(strobe1, 'S')
+    plan_b = [entry(200, bin_=3), entry(frame_ticks + 64 - 4, bin_=4), entry(5000, bin_=5),
+              entry(frame_ticks + 2000, bin_=6)]
+    c = s.write_plan(strobe1 + 10, plan_b)
+    strobe2 = strobe1 + 8200
+    s.at(strobe2, 'S')
+    s.at(strobe2, 'C', len(plan_b))  # in the strobe cycle: swapped at the next strobe
+    s.at(strobe2 + 3, 'W', 0, 0, 7)  # pending, refused
+    s.at(strobe2 + 4, 'R', 1, 2)
+    s.at(strobe2 + 40, 'S')  # early
+    strobe3 = strobe2 + 8200
+    s.at(strobe3, 'S')
+    # the old bank drains after this strobe and stays protected
+    s.at(strobe3 + 5, 'W', 0, 0, 9)
+    s.at(strobe3 + 6, 'R', 2, 0)
+    s.at(strobe3 + 7, 'C', 1)
+    plan_c = [entry(300, bin_=9), entry(900, bin_=10)]
+    c = s.write_plan(strobe3 + 8000, plan_c)
+    strobe4 = strobe3 + 8200
+    s.at(strobe4, 'S')
+    s.at(strobe4 + 1, 'C', len(plan_c))  # one cycle after: swapped at the next strobe
+    strobe5 = strobe4 + 8200
+    s.at(strobe5, 'S')
+    strobe6 = strobe5 + 9000
+    s.at(strobe6, 'S')
+    return s, strobe6 + 30000
+
+
+def dp_reset():
+    """Datapath reset in mid-traffic, across a strobe, and next to an arm."""
+    s = Scenario()
+    spacing = 20000
+    plan = [entry(2000 * k + 100, rate=k % 4, length=128 + 32 * k, bin_=k) for k in range(12)]
+    c = s.write_plan(0, plan)
+    s.at(c + 2, 'C', len(plan))
+    strobe1 = c + 50
+    s.at(strobe1, 'S')
+    # armed, active and not yet armed entries when the reset rises
+    hit = strobe1 + 8192 + 5000
+    s.at(hit, 'D', 1)
+    s.at(hit + 1, 'W', 0, 0, 0xCAFE)
+    s.at(hit + 2, 'R', 0, 0)
+    s.at(hit + 400, 'D', 0)
+    s.at(hit + 400, 'W', 0, 1, 0xBEEF)  # first cycle after the reset bit clears
+    s.at(hit + 402, 'W', 0, 2, m.word2(200, 1, 0, 3))  # first cycle the datapath runs
+    s.at(hit + 403, 'R', 0, 1)
+    s.at(hit + 404, 'R', 0, 2)
+    strobe2 = strobe1 + spacing
+    s.at(strobe2, 'S')
+    # held across a strobe: that frame is never walked
+    strobe3 = strobe2 + spacing
+    s.at(strobe3 - 20, 'D', 1)
+    s.at(strobe3, 'S')
+    s.at(strobe3 + 30, 'D', 0)
+    strobe4 = strobe3 + spacing
+    s.at(strobe4, 'S')
+    # the first arm of a frame is broadcast at this many cycles after its strobe
+    first_arm = (16384 + 100 - 64 - 1024) // 2 + 1
+    strobe5 = strobe4 + spacing
+    s.at(strobe5, 'S')
+    s.at(strobe5 + first_arm + 1, 'D', 1)  # rises one cycle after the arm
+    s.at(strobe5 + first_arm + 5, 'D', 0)
+    strobe6 = strobe5 + spacing
+    s.at(strobe6, 'S')
+    s.at(strobe6 + first_arm, 'D', 1)  # rises in the arm cycle
+    s.at(strobe6 + first_arm + 3, 'D', 0)
+    strobe7 = strobe6 + spacing
+    s.at(strobe7, 'S')
+    return s, strobe7 + 120000
+
+
+def wrap():
+    """Timebase started just below its wrap, with apertures spanning it."""
+    start = TICK_MOD - 2 * 12000
+    s = Scenario(tick0=start)
+    plan = [entry(1000 + 3000 * k, rate=k % 4, length=200 + 50 * k, bin_=k) for k in range(6)]
+    c = s.write_plan(0, plan)
+    s.at(c + 1, 'C', len(plan))
+    strobe1 = c + 10
+    s.at(strobe1, 'S')
+    strobe2 = strobe1 + 8192
+    s.at(strobe2, 'S')
+    strobe3 = strobe2 + 8192
+    s.at(strobe3, 'S')
+    return s, strobe3 + 100000
+
+
+SCENARIOS = {'lockstep': lockstep, 'drain': drain, 'reset': dp_reset, 'wrap': wrap}
+
+
+def run(name, outdir):
+    s, end = SCENARIOS[name]()
+    mdl = m.Model(tick0=s.tick0, guard=s.guard)
+    stim = []
+    win_expect = []
+    stim.append((0, OP_GUARD, s.guard, 0, 0, 0))
+    stim.append((0, OP_READY, 1, 0, 0, 0))
+    for a, b in s.stalls:
+        stim.append((a, OP_READY, 0, 0, 0, 0))
+        stim.append((b, OP_READY, 1, 0, 0, 0))
+    stall_windows = list(s.stalls)
+    reads = []
+    for cyc in range(end):
+        mdl.cycle = cyc
+        strobe = False
+        for ev in s.events.get(cyc, []):
+            kind = ev[0]
+            if kind == 'S':
+                strobe = True
+                stim.append((cyc, OP_STROBE, 0, 0, 0, 0))
+            elif kind == 'W':
+                err = mdl.write(ev[1], ev[2], ev[3])
+                stim.append((cyc, OP_WRITE, ev[1], ev[2], ev[3], 0))
+                win_expect.append((cyc + 2, int(err), 0))
+            elif kind == 'C':
+                err = mdl.commit(ev[1])
+                stim.append((cyc, OP_COMMIT, ev[1], 0, 0, 0))
+                win_expect.append((cyc + 2, int(err), 0))
+            elif kind == 'R':
+                stim.append((cyc, OP_READ, ev[1], ev[2], 0, 0))
+                reads.append((cyc, ev[1], ev[2]))
+            elif kind == 'D':
+                mdl.set_dp(bool(ev[1]))
+                stim.append((cyc, OP_DP, ev[1], 0, 0, 0))
+            elif kind == 'G':
+                mdl.guard_next = ev[1]
+                stim.append((cyc, OP_GUARD, ev[1], 0, 0, 0))
+        mdl.step(strobe)
+        # a read reaches the bank one cycle after the request
+        for r in [r for r in reads if r[0] == cyc]:
+            win_expect.append((cyc + 2, 0, mdl.read(r[1], r[2])))
+    if mdl.pending_records or mdl.range_queue:
+        raise SystemExit('scenario ends before every record has departed')
+    stim.append((end, OP_END, 0, 0, 0, 0))
+    stim.sort(key=lambda x: (x[0], x[1]))
+
+    with open(os.path.join(outdir, 'stim.txt'), 'w') as f:
+        for row in stim:
+            f.write('%d %d %x %x %x %x\n' % row)
+    with open(os.path.join(outdir, 'window.txt'), 'w') as f:
+        for row in sorted(win_expect):
+            f.write('%d %d %x\n' % row)
+    with open(os.path.join(outdir, 'arms.txt'), 'w') as f:
+        for cyc, ctx, frame, index, sched, open_, close in mdl.arms:
+            f.write('%d %d %d %d %x %x %x\n' % (cyc, ctx, frame & 0xFFFF, index,
+                                                 sched % TICK_MOD, open_ % TICK_MOD,
+                                                 close % TICK_MOD))
+    kept, lost = fifo_outcome(mdl.departures, stall_windows)
+    with open(os.path.join(outdir, 'records.txt'), 'w') as f:
+        for cyc, word, ctx, check in kept:
+            f.write('%d %032x %d %d\n' % (cyc, word, -1 if ctx is None else ctx, check))
+    with open(os.path.join(outdir, 'summary.txt'), 'w') as f:
+        f.write('%d %d %d\n' % (len(kept), lost, int(mdl.strobe_early)))
+    statuses = defaultdict(int)
+    for _, word, _ in mdl.departures:
+        statuses[(word >> 89) & 0xF] += 1
+    for cyc, word, _ in mdl.departures:
+        print('%8d frame %5d index %4d ctx %2d status %d' % (
+            cyc, (word >> 111) & 0xFFFF, (word >> 99) & 0xFFF, (word >> 93) & 0x3F,
+            (word >> 89) & 0xF))
+    print(name, 'records', len(mdl.departures), 'lost', lost, 'arms', len(mdl.arms),
+          'status counts', dict(statuses))
+
+
+def fifo_outcome(departures, stalls):
+    """The record FIFO holds RECORD_FIFO_DEPTH records while the sink is stalled."""
+    kept = []
+    lost = 0
+    for cyc, word, ctx in departures:
+        stalled = [w for w in stalls if w[0] <= cyc < w[1]]
+        after = [w for w in stalls if w[1] <= cyc < w[1] + 2 * m.RECORD_FIFO_DEPTH + 8]
+        if stalled:
+            a = stalled[0][0]
+            held = sum(1 for k in kept if k[0] >= a)
+            if held >= m.RECORD_FIFO_DEPTH:
+                lost += 1
+                continue
+            kept.append((cyc, word, ctx, 0))
+        elif after:
+            kept.append((cyc, word, ctx, 0))
+        else:
+            kept.append((cyc, word, ctx, 1))
+    return kept, lost
+
+
+if __name__ == '__main__':
+    run(sys.argv[1], sys.argv[2])

@@ -1,0 +1,302 @@
+"""Cycle model of the plan walk and the record schedule, written from the interface specification."""
+
+import heapq
+
+TICK_MOD = 1 << 48
+FRAME_LEAD = 16384
+ARM_LEAD = 1024
+ARM_MIN_LEAD = 64
+REPORT_LATENCY = 4096
+RELEASE_LATENCY = 2
+NUM_CTX = 64
+RECORD_FIFO_DEPTH = 512
+
+DETECTED, MISSED, INVALID, LATE, NO_CONTEXT, FRAME_ENDED, ABORTED = range(7)
+
+
+def duration_ticks(length, rate):
+    # ceil(N x 125 D / 3) with D = 8 / 2^rate
+    num = length * 1000
+    den = 3 * (1 << rate)
+    return -(-num // den)
+
+
+def word2(length, rate, modulation, bin_):
+    return (length & 0x1FFF) | (rate << 16) | (modulation << 20) | (bin_ << 24)
+
+
+def stub_measurements(frame, index):
+    """What the stub datapath reports for an armed entry; the testbench computes the same."""
+    h = (frame * 7919 + index * 104729) & 0xFFFFFFFF
+    detected = (h % 5) != 0
+    dropped = (h % 7) == 3
+    arrival = ((h >> 3) & 0x3FFF) - 0x2000
+    freq = ((h * 2654435761) & 0xFFFFFFFF)
+    if freq >= 1 << 31:
+        freq -= 1 << 32
+    power = ((h >> 5) & 0x7FF) - 0x400
+    esn0 = ((h >> 7) & 0x3FF) - 0x80
+    return detected, dropped, arrival, freq, power, esn0
+
+
+def record_word(frame, index, ctx, status, dropped=0, arrival=0, freq=0, power=0, esn0=0):
+    w = 0
+    w |= (frame & 0xFFFF) << 111
+    w |= (index & 0xFFF) << 99
+    w |= (ctx & 0x3F) << 93
+    w |= (status & 0xF) << 89
+    w |= (dropped & 1) << 88
+    w |= (arrival & 0xFFFFFF) << 64
+    w |= (freq & 0xFFFFFFFF) << 32
+    w |= (power & 0xFFFF) << 16
+    w |= esn0 & 0xFFFF
+    return w
+
+
+class Entry:
+    def __init__(self, tick=0, offset=0, length=0, rate=0, modulation=0, bin_=0):
+        self.tick = tick
+        self.offset = offset
+        self.length = length
+        self.rate = rate
+        self.modulation = modulation
+        self.bin = bin_
+
+
+class Walk:
+    def __init__(self, bank, frame, start, entries, blocked):
+        self.bank = bank
+        self.frame = frame
+        self.start = start  # F, unbounded ticks
+        self.entries = entries
+        self.idx = 0
+        self.blocked = blocked
+
+
+class Model:
+    """Steps one cycle at a time. Ticks are kept unbounded; the RTL sees them modulo 2^48."""
+
+    def __init__(self, tick0=0, guard=64):
+        self.tick0 = tick0
+        self.cycle = 0
+        self.guard = guard
+        self.guard_next = guard
+        self.shadow = [[Entry() for _ in range(4096)] for _ in range(2)]
+        self.bank_valid = [False, False]
+        self.bank_count = [0, 0]
+        self.bank_snapshot = [None, None]
+        self.active = 0
+        self.pending = False
+        self.frame = 0
+        self.last_strobe = None
+        self.strobe_early = False
+        self.cur = None
+        self.nxt = None
+        self.free_at = [0] * NUM_CTX
+        self.held = [False] * NUM_CTX
+        self.held_since = [0] * NUM_CTX
+        self.pending_records = []  # heap of (due_cycle, frame, index, seq, payload)
+        self.seq = 0
+        self.range_queue = []
+        self.departures = []  # (cycle, word, ctx)
+        self.arms = []  # (cycle of broadcast, ctx, frame, index, sched, open, close)
+        self.rises = []  # cycles at which the datapath reset rose
+        self.dp_bit = False
+        self.dp_low_until = 1  # dp_rst_n is low through this cycle
+        self.dp_low_from = 0
+        self.pending_commit = None
+
+    # TIME
+    def tick(self, cycle=None):
+        return self.tick0 + 2 * (self.cycle if cycle is None else cycle)
+
+    def due_cycle(self, due_tick):
+        return max(0, -(-(due_tick - self.tick0) // 2))
+
+    def dp_low(self):
+        return self.dp_low_from <= self.cycle <= self.dp_low_until
+
+    # HOST REQUESTS, applied in the cycle they are presented
+    def protected(self):
+        draining_shadow = self.cur is not None and self.cur.bank != self.active
+        return self.pending or draining_shadow
+
+    def write(self, entry, word, data):
+        if self.protected():
+            return True
+        e = self.shadow[1 - self.active][entry]
+        if word == 0:
+            e.tick = data
+        elif word == 1:
+            e.offset = data
+        elif word == 2:
+            e.length = data & 0x1FFF
+            e.rate = (data >> 16) & 3
+            e.modulation = (data >> 20) & 3
+            e.bin = (data >> 24) & 0x1F
+        return False
+
+    def read(self, entry, word):
+        bank = (1 - self.cur.bank) if self.cur is not None else (1 - self.active)
+        e = self.shadow[bank][entry]
+        return [e.tick, e.offset, word2(e.length, e.rate, e.modulation, e.bin), 0][word]
+
+    def commit(self, count):
+        if self.protected() or count > 4096:
+            return True
+        b = 1 - self.active
+        self.pending_commit = (b, count)
+        return False
+
+    def set_dp(self, value):
+        if value and not self.dp_bit:
+            self.rises.append(self.cycle)
+            self.dp_low_from = self.cycle
+            self.dp_low_until = 1 << 62
+        if not value and self.dp_bit:
+            self.dp_low_until = self.cycle + 1
+        self.dp_bit = value
+
+    # RECORDS
+    def add_record(self, due_tick, frame, index, payload):
+        heapq.heappush(self.pending_records,
+                       (self.due_cycle(due_tick), frame, index, self.seq, payload))
+        self.seq += 1
+
+    # WALK
+    def open_tick(self, walk, e):
+        return walk.start + e.tick - self.guard
+
+    def examine(self, walk, e):
+        t = self.tick()
+        open_ = self.open_tick(walk, e)
+        index = walk.idx
+        if (e.modulation != 0 or e.length < 128 or e.length > 4096 or e.tick < self.guard):
+            status = INVALID
+        elif open_ - t < ARM_MIN_LEAD:
+            status = LATE
+        else:
+            free = [c for c in range(NUM_CTX) if not self.held[c] and self.free_at[c] <= self.cycle]
+            status = DETECTED if free else NO_CONTEXT
+        if status != DETECTED:
+            self.add_record(t + ARM_LEAD + 2 * REPORT_LATENCY, walk.frame, index,
+                            ('reject', status))
+            return
+        ctx = free[0]
+        self.held[ctx] = True
+        self.held_since[ctx] = self.cycle
+        sched = walk.start + e.tick
+        close = sched + self.guard + duration_ticks(e.length, e.rate)
+        self.arms.append((self.cycle + 1, ctx, walk.frame, index, sched, open_, close))
+        self.add_record(close + 2 * REPORT_LATENCY, walk.frame, index, ('ctx', ctx, self.cycle))
+
+    def end_range(self, walk, first, due_tick):
+        for i in range(first, len(walk.entries)):
+            self.add_record(due_tick, walk.frame, i, ('ended',))
+
+    def step(self, strobe):
+        """One cycle: walk, strobe, departures. Host requests are applied before this call."""
+        t = self.tick()
+        dp_low = self.dp_low()
+        examined = False
+        drain_stop = False
+
+        # walk
+        cur = self.cur
+        if cur is not None:
+            if dp_low:
+                cur.blocked = True
+            remaining = cur.idx < len(cur.entries)
+            if self.nxt is not None:
+                if not remaining or cur.blocked:
+                    drain_stop = True
+                elif self.open_tick(cur, cur.entries[cur.idx]) >= self.nxt.start:
+                    drain_stop = True
+            if not drain_stop and remaining and not cur.blocked:
+                e = cur.entries[cur.idx]
+                if t >= self.open_tick(cur, e) - ARM_LEAD:
+                    self.examine(cur, e)
+                    cur.idx += 1
+                    examined = True
+        if self.nxt is not None and dp_low:
+            self.nxt.blocked = True
+
+        # strobe
+        accepted = False
+        if strobe:
+            if self.last_strobe is None or t - self.last_strobe >= FRAME_LEAD:
+                accepted = True
+            else:
+                self.strobe_early = True
+        if accepted:
+            self.last_strobe = t
+            self.frame += 1
+            bank = (1 - self.active) if self.pending else self.active
+            if self.pending:
+                self.active = 1 - self.active
+                self.pending = False
+            entries = list(self.bank_snapshot[bank]) if self.bank_valid[bank] else []
+            job = Walk(bank, self.frame, t + FRAME_LEAD, entries, dp_low)
+            remaining = cur is not None and cur.idx < len(cur.entries)
+            if self.nxt is not None:
+                if remaining:
+                    self.end_range(cur, cur.idx, self.nxt.start + 2 * REPORT_LATENCY)
+                self.end_range(self.nxt, 0, job.start + 2 * REPORT_LATENCY)
+                self.cur, self.nxt = job, None
+            elif remaining and (cur.blocked or dp_low):
+                self.end_range(cur, cur.idx, job.start + 2 * REPORT_LATENCY)
+                self.cur = job
+            elif remaining:
+                self.nxt = job
+            else:
+                self.cur = job
+        elif drain_stop:
+            self.end_range(cur, cur.idx, self.nxt.start + 2 * REPORT_LATENCY)
+            self.nxt.blocked = self.nxt.blocked or dp_low
+            self.cur, self.nxt = self.nxt, None
+
+        # commit takes effect at the end of the cycle, after the strobe's swap
+        pc = self.pending_commit
+        if pc is not None:
+            b, count = pc
+            self.bank_valid[b] = True
+            self.bank_count[b] = count
+            self.bank_snapshot[b] = [_copy(self.shadow[b][i]) for i in range(count)]
+            self.pending = True
+            self.pending_commit = None
+
+        # departure
+        if self.pending_records and self.pending_records[0][0] <= self.cycle:
+            due, frame, index, _, payload = heapq.heappop(self.pending_records)
+            self.depart(frame, index, payload)
+
+        self.guard = self.guard_next
+        self.cycle += 1
+
+    def depart(self, frame, index, payload):
+        d = self.cycle
+        if payload[0] == 'reject':
+            word = record_word(frame, index, 0, payload[1])
+            ctx = None
+        elif payload[0] == 'ended':
+            word = record_word(frame, index, 0, FRAME_ENDED)
+            ctx = None
+        else:
+            ctx, w = payload[1], payload[2]
+            aborted = any(w < a and d >= a + 2 for a in self.rises)
+            det, drop, arr, freq, pwr, esn0 = stub_measurements(frame & 0xFFFF, index)
+            if aborted:
+                word = record_word(frame, index, ctx, ABORTED)
+            elif det:
+                word = record_word(frame, index, ctx, DETECTED, int(drop), arr, freq, pwr, esn0)
+            else:
+                word = record_word(frame, index, ctx, MISSED)
+            self.held[ctx] = False
+            self.free_at[ctx] = d + RELEASE_LATENCY
+        self.departures.append((d, word, ctx))
+
+
+def _copy(e):
+    c = Entry()
+    c.__dict__.update(e.__dict__)
+    return c
