@@ -7,10 +7,14 @@ module jh_plan
     parameter int FRAME_LEAD_TICKS = FRAME_LEAD,
     parameter int ARM_LEAD_TICKS = ARM_LEAD,
     parameter int REPORT_LATENCY_CYCLES = REPORT_LATENCY,
+    parameter int ARM_MIN_LEAD_TICKS = ARM_MIN_LEAD,
+    parameter int DURATION_SHIFT = 0,  // shortens bursts for proofs at small sizes
     parameter logic [TICK_W-1:0] TICK_RESET = '0
 ) (
     input logic clk,
-    input logic rst_n,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,    // also sampled by the bound checker to disable its properties
+    // verilator lint_on SYNCASYNCNET
     input logic dp_rst_n,
 
     input logic         frame_plan_strobe,
@@ -44,11 +48,23 @@ module jh_plan
   localparam int REL_W = 36;  // tick relative to a frame start, signed
   localparam int RANGE_DEPTH = 4;
   localparam int RANGE_PTR_W = 2;
-  localparam logic [TICK_W-1:0] DUE_LEAD = TICK_W'(TICKS_PER_CYCLE * REPORT_LATENCY_CYCLES);
-  localparam logic [TICK_W-1:0] REJECT_LEAD = TICK_W'(ARM_LEAD_TICKS) + DUE_LEAD;
+  localparam logic [TICK_W-1:0] TICK_STEP = TICK_W'($unsigned(TICKS_PER_CYCLE));
+  localparam logic [TICK_W-1:0] DUE_LEAD = TICK_W'($unsigned(
+      TICKS_PER_CYCLE * REPORT_LATENCY_CYCLES
+  ));
+  localparam logic [TICK_W-1:0] FRAME_LEAD_T = TICK_W'($unsigned(FRAME_LEAD_TICKS));
+  localparam logic [TICK_W-1:0] REJECT_LEAD = TICK_W'($unsigned(ARM_LEAD_TICKS)) + DUE_LEAD;
   localparam logic signed [REL_W-1:0] REL_START = REL_W'(TICKS_PER_CYCLE - FRAME_LEAD_TICKS);
+  localparam logic signed [REL_W-1:0] REL_STEP = REL_W'(TICKS_PER_CYCLE);
   localparam logic signed [REL_W-1:0] REL_MAX = {2'b01, {(REL_W - 2) {1'b0}}};
-  localparam logic [Z_W-1:0] THIRD = Z_W'(23'h555556);  // ceil(2^24 / 3)
+  localparam logic [Z_W-1:0] THIRD = 23'h555556;  // ceil(2^24 / 3)
+  localparam logic [GUARD_W:0] ARM_LEAD_G = (GUARD_W + 1)'($unsigned(ARM_LEAD_TICKS));
+  localparam logic [GUARD_W:0] ARM_MIN_G = (GUARD_W + 1)'($unsigned(ARM_MIN_LEAD_TICKS));
+  localparam logic [IDX_W-1:0] ENTRIES_N = IDX_W'($unsigned(NUM_ENTRIES));
+  localparam logic [LEN_W-1:0] LEN_LOW = LEN_W'($unsigned(LEN_MIN));
+  localparam logic [LEN_W-1:0] LEN_HIGH = LEN_W'($unsigned(LEN_MAX));
+  localparam logic [Z_W-1:0] Z_THREE = Z_W'(3);
+  localparam logic [Z_W-1:0] Z_ONE = Z_W'(1);
 
   typedef struct packed {
     logic [BIN_IDX_W-1:0] bin;
@@ -78,7 +94,7 @@ module jh_plan
     if (!rst_n) begin
       tick_q <= TICK_RESET;
     end else begin
-      tick_q <= tick_q + TICK_W'(TICKS_PER_CYCLE);
+      tick_q <= tick_q + TICK_STEP;
     end
   end
 
@@ -134,8 +150,8 @@ module jh_plan
       guard_min_q <= '0;
     end else begin
       guard_q <= host_plan_cfg.guard;
-      guard_lead_q <= (GUARD_W + 1)'(host_plan_cfg.guard) + (GUARD_W + 1)'(ARM_LEAD_TICKS);
-      guard_min_q <= (GUARD_W + 1)'(host_plan_cfg.guard) + (GUARD_W + 1)'(ARM_MIN_LEAD);
+      guard_lead_q <= {1'b0, host_plan_cfg.guard} + ARM_LEAD_G;
+      guard_min_q <= {1'b0, host_plan_cfg.guard} + ARM_MIN_G;
     end
   end
 
@@ -183,13 +199,13 @@ module jh_plan
   assign win_protect = pending_q || (cur_valid_q && (cur_bank_q != active_q));
   assign win_count = host_plan_win_req.wdata[IDX_W-1:0];
   assign win_error = (win_write && win_protect) ||
-      (win_commit && (win_protect || (win_count > IDX_W'(NUM_ENTRIES))));
+      (win_commit && (win_protect || (win_count > ENTRIES_N)));
 
   // Duration numerator N x 1000 + 3 x 2^r - 1, divided by 3 in the next stage.
   assign win_length = host_plan_win_req.wdata[LEN_W-1:0];
   assign win_rate = host_plan_win_req.wdata[17:16];
   assign win_z = (Z_W'(win_length) << 10) - (Z_W'(win_length) << 4) - (Z_W'(win_length) << 3) +
-      (Z_W'(3) << win_rate) - Z_W'(1);
+      (Z_THREE << win_rate) - Z_ONE;
 
   logic                   win1_valid_q;
   logic                   win1_read_q;
@@ -239,7 +255,7 @@ module jh_plan
 
   assign host_bank = cur_valid_q ? !cur_bank_q : !active_q;
   assign win1_product = (2 * Z_W)'(win1_z_q) * (2 * Z_W)'(THIRD);
-  assign win1_duration = DUR_W'(win1_product[2*Z_W-1:24] >> win1_wdata_q[17:16]);
+  assign win1_duration = DUR_W'((win1_product[2*Z_W-1:24] >> DURATION_SHIFT) >> win1_wdata_q[17:16]);
 
   always_comb begin
     win1_fields.bin = win1_wdata_q[28:24];
@@ -297,9 +313,10 @@ module jh_plan
     logic [2:0] bank_write;
     logic [ADDR_W-1:0] bank_addr;
 
-    assign engine_owns[b] = cur_valid_q && (cur_bank_q == 1'(b));
-    assign host_access = win1_valid_q && (host_bank == 1'(b)) &&
-        (win1_read_q || win1_write_q || win1_commit_q);
+    assign engine_owns[b] = cur_valid_q && (cur_bank_q == 1'($unsigned(b)));
+    assign host_access = win1_valid_q && (host_bank == 1'($unsigned(
+        b
+    ))) && (win1_read_q || win1_write_q || win1_commit_q);
     assign bank_enable = engine_owns[b] || host_access;
     assign bank_write = (!engine_owns[b] && host_access) ? win1_write_word : 3'b000;
     assign bank_addr = engine_owns[b] ? engine_addr : (win1_commit_q ? '0 : win1_entry_q);
@@ -321,7 +338,7 @@ module jh_plan
     );
 
     assign bank_entry[b].tick   = bank_tick[b];
-    assign bank_entry[b].offset = bank_offset[b];
+    assign bank_entry[b].offset = $signed(bank_offset[b]);
     assign bank_entry[b].fields = bank_fields[b];
   end
 
@@ -337,7 +354,7 @@ module jh_plan
     if (win2_read_q) begin
       case (win2_word_q)
         2'd0: plan_host_win_rsp.rdata = win2_entry.tick;
-        2'd1: plan_host_win_rsp.rdata = win2_entry.offset;
+        2'd1: plan_host_win_rsp.rdata = $unsigned(win2_entry.offset);
         2'd2: begin
           plan_host_win_rsp.rdata[28:24] = win2_entry.fields.bin;
           plan_host_win_rsp.rdata[21:20] = win2_entry.fields.modulation;
@@ -361,7 +378,7 @@ module jh_plan
       first_valid_q <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
-        if (win1_commit_q && (host_bank == 1'(b))) begin
+        if (win1_commit_q && (host_bank == 1'($unsigned(b)))) begin
           first_valid_q[b] <= 1'b0;
         end else if (first_land[b]) begin
           first_valid_q[b] <= 1'b1;
@@ -407,17 +424,17 @@ module jh_plan
   logic [CTX_W-1:0] free_ctx;
   logic [IDX_W-1:0] idx_next;
 
-  assign head_tick = REL_W'(head.tick);
-  assign rel_open_lead = cur_rel_q + REL_W'(guard_lead_q);
-  assign rel_open_min = cur_rel_q + REL_W'(guard_min_q);
-  assign next_open_limit = nxt_delta_q + REL_W'(guard_q);
+  assign head_tick = $signed(REL_W'(head.tick));
+  assign rel_open_lead = cur_rel_q + $signed(REL_W'(guard_lead_q));
+  assign rel_open_min = cur_rel_q + $signed(REL_W'(guard_min_q));
+  assign next_open_limit = nxt_delta_q + $signed(REL_W'(guard_q));
 
   assign exhausted = cur_idx_q >= cur_count_q;
   assign head_ok = cur_valid_q && !exhausted && head_valid;
   assign due_now = rel_open_lead >= head_tick;
   assign late = rel_open_min > head_tick;
   assign invalid = (head.fields.modulation != MOD_QPSK) ||
-      (head.fields.length < LEN_W'(LEN_MIN)) || (head.fields.length > LEN_W'(LEN_MAX)) ||
+      (head.fields.length < LEN_LOW) || (head.fields.length > LEN_HIGH) ||
       (head.tick < PLAN_TICK_W'(guard_q));
   assign opens_past = nxt_valid_q && (head_tick >= next_open_limit);
   assign drain_stop = cur_valid_q && nxt_valid_q &&
@@ -434,7 +451,7 @@ module jh_plan
     free_ctx = '0;
     for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
       if (!held_q[c]) begin
-        free_ctx = CTX_W'(c);
+        free_ctx = CTX_W'($unsigned(c));
       end
     end
   end
@@ -454,9 +471,9 @@ module jh_plan
         release_ctx_q <= report_plan_release_ctx;
       end
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (arm_now && (free_ctx == CTX_W'(c))) begin
+        if (arm_now && (free_ctx == CTX_W'($unsigned(c)))) begin
           held_q[c] <= 1'b1;
-        end else if (release_valid_q && (release_ctx_q == CTX_W'(c))) begin
+        end else if (release_valid_q && (release_ctx_q == CTX_W'($unsigned(c)))) begin
           held_q[c] <= 1'b0;
         end
       end
@@ -547,11 +564,15 @@ module jh_plan
   logic [PLAN_IDX_W-1:0] cur_last;
   logic cur_remaining;
 
-  assign job_start = tick_q + TICK_W'(FRAME_LEAD_TICKS);
+  assign job_start = tick_q + FRAME_LEAD_T;
   assign job_bank = pending_q ? !active_q : active_q;
   assign job_count = bank_valid_q[job_bank] ? bank_count_q[job_bank] : '0;
   assign delta_full = job_start - cur_start_q;
-  assign job_delta = (delta_full >= TICK_W'(REL_MAX)) ? REL_MAX : REL_W'(delta_full);
+  assign job_delta = (delta_full >= TICK_W'($unsigned(
+      REL_MAX
+  ))) ? REL_MAX : $signed(
+      REL_W'(delta_full)
+  );
   assign cur_last = PLAN_IDX_W'(cur_count_q - 1'b1);
   assign cur_remaining = cur_valid_q && (idx_next < cur_count_q);
 
@@ -598,8 +619,8 @@ module jh_plan
       nxt_blocked_q <= 1'b0;
       nxt_delta_q <= '0;
     end else begin
-      cur_rel_q <= (cur_rel_q >= REL_MAX) ? cur_rel_q : cur_rel_q + REL_W'(TICKS_PER_CYCLE);
-      nxt_rel_q <= (nxt_rel_q >= REL_MAX) ? nxt_rel_q : nxt_rel_q + REL_W'(TICKS_PER_CYCLE);
+      cur_rel_q <= (cur_rel_q >= REL_MAX) ? cur_rel_q : cur_rel_q + REL_STEP;
+      nxt_rel_q <= (nxt_rel_q >= REL_MAX) ? nxt_rel_q : nxt_rel_q + REL_STEP;
       cur_blocked_q <= cur_blocked_q || !dp_rst_n;
       nxt_blocked_q <= nxt_blocked_q || !dp_rst_n;
       cur_idx_q <= idx_next;
@@ -628,7 +649,7 @@ module jh_plan
         cur_bank_q <= nxt_bank_q;
         cur_frame_q <= nxt_frame_q;
         cur_start_q <= nxt_start_q;
-        cur_rel_q <= nxt_rel_q + REL_W'(TICKS_PER_CYCLE);
+        cur_rel_q <= nxt_rel_q + REL_STEP;
         cur_count_q <= nxt_count_q;
         cur_idx_q <= '0;
         cur_blocked_q <= nxt_blocked_q || !dp_rst_n;
@@ -729,7 +750,7 @@ module jh_plan
     plan_host_status.frame = frame_q;
     plan_host_status.time_now = tick_q + host_plan_cfg.time_offset;
     plan_host_status.strobe_time = strobe_host_time_q;
-    plan_host_status.ctx_busy = NUM_CTX'(held_q);
+    plan_host_status.ctx_busy[NUM_CONTEXTS-1:0] = held_q;
   end
 
 endmodule

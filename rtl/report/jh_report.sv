@@ -7,7 +7,9 @@ module jh_report
     parameter int RECORD_DEPTH = RECORD_FIFO_DEPTH
 ) (
     input logic clk,
-    input logic rst_n,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,  // also sampled by the bound checker to disable its properties
+    // verilator lint_on SYNCASYNCNET
     input logic host_report_dp_reset,
 
     // SCHEDULE AND TIMEBASE
@@ -41,8 +43,8 @@ module jh_report
 
   // Departures are decided this many cycles before they show on the stream.
   localparam int DECIDE_LEAD = 2;
-  localparam int LOOK_TICKS = TICKS_PER_CYCLE * (DECIDE_LEAD + 1);
-  localparam logic [TICK_W-1:0] LOOK_LEAD = TICK_W'(LOOK_TICKS);
+  localparam logic [TICK_W-1:0] LOOK_LEAD = TICK_W'($unsigned(TICKS_PER_CYCLE * (DECIDE_LEAD + 1)));
+  localparam logic [2:0] RANGE_ONE = 3'd1;
   localparam int RANGE_DEPTH = 4;
   localparam int RANGE_PTR_W = 2;
   localparam int ORDER_DATA_W = FRAME_NUM_W + PLAN_IDX_W + CTX_W;
@@ -138,9 +140,7 @@ module jh_report
   reject_t reject_head;
   logic reject_valid;
   logic reject_pop;
-  // verilator lint_off UNUSEDSIGNAL
-  logic reject_accept;  // watched by the bound checker, the list is sized never to refuse
-  // verilator lint_on UNUSEDSIGNAL
+  logic reject_accept;  // sized never to refuse, but a refusal is counted as a lost record
 
   assign reject_push.due_tick = plan_report_sched.due_tick;
   assign reject_push.frame = plan_report_sched.frame;
@@ -190,7 +190,7 @@ module jh_report
       range_count_q <= range_count_q + (RANGE_PTR_W + 1)'(sched_range) -
           (RANGE_PTR_W + 1)'(range_pop);
       if (range_pop) begin
-        if (range_count_q > (RANGE_PTR_W + 1)'(1)) begin
+        if (range_count_q > RANGE_ONE) begin
           range_index_q <= range_q[range_rd_q+1'b1].first;
         end else if (sched_range) begin
           range_index_q <= plan_report_sched.index;
@@ -308,10 +308,10 @@ module jh_report
   logic [NUM_CONTEXTS-1:0] detected_q;
   logic [NUM_CONTEXTS-1:0] dropped_q;
   logic [NUM_CONTEXTS-1:0] aborted_q;
-  logic [NUM_CONTEXTS-1:0][ARRIVAL_W-1:0] arrival_q;
-  logic [NUM_CONTEXTS-1:0][DB_W-1:0] power_q;
-  logic [NUM_CONTEXTS-1:0][FREQ_W-1:0] freq_q;
-  logic [NUM_CONTEXTS-1:0][DB_W-1:0] esn0_q;
+  logic signed [ARRIVAL_W-1:0] arrival_q[NUM_CONTEXTS];
+  logic signed [DB_W-1:0] power_q[NUM_CONTEXTS];
+  logic signed [FREQ_W-1:0] freq_q[NUM_CONTEXTS];
+  logic signed [DB_W-1:0] esn0_q[NUM_CONTEXTS];
   logic dp_reset_q;
   logic dp_rise;
   logic dp_rise_q;
@@ -340,7 +340,7 @@ module jh_report
         if (dp_rise && held_q[c]) begin
           aborted_q[c] <= 1'b1;
         end
-        if (dep_valid_q && dep_has_ctx_q && (dep_ctx_q == CTX_W'(c))) begin
+        if (dep_valid_q && dep_has_ctx_q && (dep_ctx_q == CTX_W'($unsigned(c)))) begin
           held_q[c] <= 1'b0;
         end
       end
@@ -444,7 +444,7 @@ module jh_report
       if (dep_valid_q && dep_has_ctx_q) begin
         release_ctx_q <= dep_ctx_q;
       end
-      if (dep_valid_q && !record_accept) begin
+      if ((dep_valid_q && !record_accept) || (sched_reject && !reject_accept)) begin
         overflow_q <= 1'b1;
         if (lost_q != '1) begin
           lost_q <= lost_q + 1'b1;

@@ -33,7 +33,7 @@ module jh_report_fifo #(
   logic ram_read;
 
   assign pop_ok = pop && queue_valid_q[0];
-  assign full = count_q == (PTR_W + 1)'(DEPTH);
+  assign full = count_q == (PTR_W + 1)'($unsigned(DEPTH));
   assign push_accept = push_valid && (!full || pop_ok);
   assign kept = 2'(queue_valid_q[0]) + 2'(queue_valid_q[1]) - 2'(pop_ok);
 

@@ -36,30 +36,50 @@ module jh_report_order
     for (int i = 0; i < DEPTH; i++) begin
       logic [TICK_W-1:0] diff;
       diff = due_q[i] - insert_due;
-      stays[i] = (COUNT_W'(i) < count_q) && (diff[TICK_W-1] || (diff == '0));
+      stays[i] = (COUNT_W'($unsigned(i)) < count_q) && (diff[TICK_W-1] || (diff == '0));
     end
   end
 
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      int j;
-      j = i + int'(pop_ok);
-      due_next[i] = due_q[i];
-      data_next[i] = data_q[i];
+  // Slot k of the list after the insert, for k from 0 to DEPTH
+  logic [DEPTH:0][TICK_W-1:0] due_ins;
+  logic [DEPTH:0][DATA_W-1:0] data_ins;
+
+  for (genvar k = 0; k <= DEPTH; k++) begin : g_insert
+    logic take_new;
+    if (k == 0) begin : g_first
+      assign take_new = !stays[0];
+    end else begin : g_rest
+      assign take_new = !stays[k] && stays[k-1];
+    end
+    if (k == DEPTH) begin : g_end
+      assign due_ins[k]  = take_new ? insert_due : due_q[k-1];
+      assign data_ins[k] = take_new ? insert_data : data_q[k-1];
+    end else if (k == 0) begin : g_head
+      assign due_ins[k]  = take_new ? insert_due : due_q[k];
+      assign data_ins[k] = take_new ? insert_data : data_q[k];
+    end else begin : g_mid
+      assign due_ins[k]  = stays[k] ? due_q[k] : (take_new ? insert_due : due_q[k-1]);
+      assign data_ins[k] = stays[k] ? data_q[k] : (take_new ? insert_data : data_q[k-1]);
+    end
+  end
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_next
+    logic [TICK_W-1:0] due_shift;
+    logic [DATA_W-1:0] data_shift;
+    if (i == DEPTH - 1) begin : g_last
+      assign due_shift  = due_q[i];
+      assign data_shift = data_q[i];
+    end else begin : g_inner
+      assign due_shift  = due_q[i+1];
+      assign data_shift = data_q[i+1];
+    end
+    always_comb begin
       if (insert_valid) begin
-        if (stays[j]) begin
-          due_next[i]  = due_q[j];
-          data_next[i] = data_q[j];
-        end else if ((j == 0) || stays[j-1]) begin
-          due_next[i]  = insert_due;
-          data_next[i] = insert_data;
-        end else begin
-          due_next[i]  = due_q[j-1];
-          data_next[i] = data_q[j-1];
-        end
-      end else if (j < DEPTH) begin
-        due_next[i]  = due_q[j];
-        data_next[i] = data_q[j];
+        due_next[i]  = pop_ok ? due_ins[i+1] : due_ins[i];
+        data_next[i] = pop_ok ? data_ins[i+1] : data_ins[i];
+      end else begin
+        due_next[i]  = pop_ok ? due_shift : due_q[i];
+        data_next[i] = pop_ok ? data_shift : data_q[i];
       end
     end
   end

@@ -50,7 +50,12 @@ def lockstep():
     plan += [entry(20000, modulation=1), entry(20000, length=100), entry(10)]  # invalid
     plan += [entry(19000)]  # out of order, late
     plan += [entry(21100)]  # no free context
-    plan += [entry(30000 + 4000 * k, rate=k % 4, length=128 + 64 * k) for k in range(8)]
+    plan += [entry(30000 + 4000 * k, rate=k % 4, length=128 + 64 * k) for k in range(3)]
+    # examined one and two cycles after the first lockstep record departs
+    plan += [entry(40014, bin_=1), entry(40014, bin_=2)]
+    plan += [entry(30000 + 4000 * k, rate=k % 4, length=128 + 64 * k) for k in range(3, 8)]
+    # behind the walk: exactly ARM_MIN_LEAD before its open, then two ticks short of it
+    plan += [entry(100000), entry(100000 - 958), entry(100000 - 958)]
     plan += [entry(200000, rate=1, length=300)]  # long after the first releases
     c = s.write_plan(10, plan)
     s.at(c + 5, 'C', len(plan))

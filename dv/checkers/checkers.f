@@ -1,0 +1,2 @@
+jh_control_checker.sv
+jh_control_bind.sv

@@ -1,0 +1,2 @@
+// Binds the control checker to the unit-boundary signals of the hub top.
+bind jh_top jh_control_checker u_control_checker (.*);
