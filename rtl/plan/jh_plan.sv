@@ -87,6 +87,11 @@ module jh_plan
     logic [TICK_W-1:0] due_tick;
   } range_t;
 
+  // A record must reach the report a few cycles before its due cycle.
+  if (REPORT_LATENCY_CYCLES < 8) begin : g_latency_check
+    $error("REPORT_LATENCY_CYCLES below 8 leaves the report too little time");
+  end
+
   // TIMEBASE
   logic [TICK_W-1:0] tick_q;
 

@@ -159,13 +159,14 @@ def dp_reset():
 
 
 def wrap():
-    """Timebase started just below its wrap, with apertures spanning it."""
-    start = TICK_MOD - 2 * 12000
+    """Timebase started just below its wrap, apertures spanning it, and a strobe before any commit."""
+    start = TICK_MOD - 2 * 20000
     s = Scenario(tick0=start)
+    s.at(2, 'S')  # nothing committed: arms nothing
     plan = [entry(1000 + 3000 * k, rate=k % 4, length=200 + 50 * k, bin_=k) for k in range(6)]
-    c = s.write_plan(0, plan)
+    c = s.write_plan(10, plan)
     s.at(c + 1, 'C', len(plan))
-    strobe1 = c + 10
+    strobe1 = 2 + 8192
     s.at(strobe1, 'S')
     strobe2 = strobe1 + 8192
     s.at(strobe2, 'S')
