@@ -6,7 +6,7 @@ FORMAL_PROOFS := context_once atomic_swap record_order
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
-formal-%:
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(BUILD)/formal
 	@cd formal/$* && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$* $*.sby \
 		> $(abspath $(BUILD))/formal/$*.log 2>&1; rc=$$?; \

@@ -252,11 +252,16 @@ module jh_plan_report_formal
     end
   end
 
+  // reach an arm of a written entry in a frame whose bank differs from the previous frame's
+  logic [2:0] prev_slot;
+
+  assign prev_slot = arm_slot - 3'd1;
+
   always_comb begin
     if (rst_n) begin
       cover (arm_valid && frame_known_q[arm_slot] &&
              bank_written_q[frame_bank_q[arm_slot]][arm.index[0]] == 3'b111 &&
-             frame_bank_q[arm_slot]);
+             frame_known_q[prev_slot] && (frame_bank_q[prev_slot] != frame_bank_q[arm_slot]));
     end
   end
 `endif

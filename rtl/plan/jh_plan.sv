@@ -1,6 +1,7 @@
 // Tick timebase, frame strobe, double-buffered time plan and the arming walk.
 module jh_plan
   import jh_pkg::*;
+  import jh_plan_pkg::*;
 #(
     parameter int NUM_ENTRIES = PLAN_ENTRIES,
     parameter int NUM_CONTEXTS = NUM_CTX,
@@ -43,8 +44,6 @@ module jh_plan
 
   localparam int ADDR_W = $clog2(NUM_ENTRIES);
   localparam int IDX_W = PLAN_COUNT_W;
-  localparam int DUR_W = 21;  // ticks of the longest burst, 1,365,334
-  localparam int Z_W = 23;
   localparam int REL_W = 36;  // tick relative to a frame start, signed
   localparam int RANGE_DEPTH = 4;
   localparam int RANGE_PTR_W = 2;
@@ -57,28 +56,10 @@ module jh_plan
   localparam logic signed [REL_W-1:0] REL_START = REL_W'(TICKS_PER_CYCLE - FRAME_LEAD_TICKS);
   localparam logic signed [REL_W-1:0] REL_STEP = REL_W'(TICKS_PER_CYCLE);
   localparam logic signed [REL_W-1:0] REL_MAX = {2'b01, {(REL_W - 2) {1'b0}}};
-  localparam logic [Z_W-1:0] THIRD = 23'h555556;  // ceil(2^24 / 3)
   localparam logic [GUARD_W:0] ARM_LEAD_G = (GUARD_W + 1)'($unsigned(ARM_LEAD_TICKS));
   localparam logic [GUARD_W:0] ARM_MIN_G = (GUARD_W + 1)'($unsigned(ARM_MIN_LEAD_TICKS));
-  localparam logic [IDX_W-1:0] ENTRIES_N = IDX_W'($unsigned(NUM_ENTRIES));
   localparam logic [LEN_W-1:0] LEN_LOW = LEN_W'($unsigned(LEN_MIN));
   localparam logic [LEN_W-1:0] LEN_HIGH = LEN_W'($unsigned(LEN_MAX));
-  localparam logic [Z_W-1:0] Z_THREE = Z_W'(3);
-  localparam logic [Z_W-1:0] Z_ONE = Z_W'(1);
-
-  typedef struct packed {
-    logic [BIN_IDX_W-1:0] bin;
-    jh_mod_e modulation;
-    jh_rate_e rate;
-    logic [LEN_W-1:0] length;
-    logic [DUR_W-1:0] duration;  // ceil(N x 125 D / 3) ticks
-  } fields_t;
-
-  typedef struct packed {
-    logic [PLAN_TICK_W-1:0] tick;
-    logic signed [OFFSET_W-1:0] offset;
-    fields_t fields;
-  } walk_entry_t;
 
   typedef struct packed {
     logic [FRAME_NUM_W-1:0] frame;
@@ -165,8 +146,6 @@ module jh_plan
   logic [1:0][IDX_W-1:0] bank_count_q;
   logic active_q;
   logic pending_q;
-  logic [1:0] first_valid_q;
-  walk_entry_t [1:0] first_q;
 
   // WALK STATE
   logic cur_valid_q;
@@ -187,218 +166,41 @@ module jh_plan
   logic nxt_blocked_q;
   logic signed [REL_W-1:0] nxt_delta_q;  // F of the next walk minus F of this one
 
-  // WINDOW REQUEST
-  logic win_read;
-  logic win_write;
-  logic win_commit;
+  // PLAN STORE
+  logic host_bank;
   logic win_protect;
-  logic win_error;
-  logic [IDX_W-1:0] win_count;
-  logic [LEN_W-1:0] win_length;
-  logic [RATE_W-1:0] win_rate;
-  logic [Z_W-1:0] win_z;
-
-  assign win_read = host_plan_win_valid && !host_plan_win_req.commit && !host_plan_win_req.write;
-  assign win_write = host_plan_win_valid && !host_plan_win_req.commit && host_plan_win_req.write;
-  assign win_commit = host_plan_win_valid && host_plan_win_req.commit;
-  assign win_protect = pending_q || (cur_valid_q && (cur_bank_q != active_q));
-  assign win_count = host_plan_win_req.wdata[IDX_W-1:0];
-  assign win_error = (win_write && win_protect) ||
-      (win_commit && (win_protect || (win_count > ENTRIES_N)));
-
-  // Duration numerator N x 1000 + 3 x 2^r - 1, divided by 3 in the next stage.
-  assign win_length = host_plan_win_req.wdata[LEN_W-1:0];
-  assign win_rate = host_plan_win_req.wdata[17:16];
-  assign win_z = (Z_W'(win_length) << 10) - (Z_W'(win_length) << 4) - (Z_W'(win_length) << 3) +
-      (Z_THREE << win_rate) - Z_ONE;
-
-  logic                   win1_valid_q;
-  logic                   win1_read_q;
-  logic                   win1_write_q;
-  logic                   win1_commit_q;
-  logic                   win1_error_q;
-  logic [            1:0] win1_word_q;
-  logic [     ADDR_W-1:0] win1_entry_q;
-  logic [AXIL_DATA_W-1:0] win1_wdata_q;
-  logic [        Z_W-1:0] win1_z_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win1_valid_q  <= 1'b0;
-      win1_read_q   <= 1'b0;
-      win1_write_q  <= 1'b0;
-      win1_commit_q <= 1'b0;
-      win1_error_q  <= 1'b0;
-      win1_word_q   <= '0;
-      win1_entry_q  <= '0;
-      win1_wdata_q  <= '0;
-      win1_z_q      <= '0;
-    end else begin
-      win1_valid_q  <= host_plan_win_valid;
-      win1_read_q   <= win_read;
-      win1_write_q  <= win_write && !win_error;
-      win1_commit_q <= win_commit && !win_error;
-      win1_error_q  <= win_error;
-      if (host_plan_win_valid) begin
-        win1_word_q  <= host_plan_win_req.addr[1:0];
-        win1_entry_q <= host_plan_win_req.addr[ADDR_W+1:2];
-        win1_wdata_q <= host_plan_win_req.wdata;
-        win1_z_q     <= win_z;
-      end
-    end
-  end
-
-  // WINDOW ACCESS
-  // The host always reaches the bank the walk does not own, so the walk's reads never wait.
-  logic                  host_bank;
-  // verilator lint_off UNUSEDSIGNAL
-  logic    [(2*Z_W)-1:0] win1_product;  // low 24 bits are the fraction of Z / 3
-  // verilator lint_on UNUSEDSIGNAL
-  logic    [  DUR_W-1:0] win1_duration;
-  fields_t               win1_fields;
-  logic    [        2:0] win1_write_word;
-
-  assign host_bank = cur_valid_q ? !cur_bank_q : !active_q;
-  assign win1_product = (2 * Z_W)'(win1_z_q) * (2 * Z_W)'(THIRD);
-  assign win1_duration = DUR_W'((win1_product[2*Z_W-1:24] >> DURATION_SHIFT) >> win1_wdata_q[17:16]);
-
-  always_comb begin
-    win1_fields.bin = win1_wdata_q[28:24];
-    win1_fields.modulation = jh_mod_e'(win1_wdata_q[21:20]);
-    win1_fields.rate = jh_rate_e'(win1_wdata_q[17:16]);
-    win1_fields.length = win1_wdata_q[LEN_W-1:0];
-    win1_fields.duration = win1_duration;
-  end
-
-  always_comb begin
-    win1_write_word = '0;
-    if (win1_write_q && (win1_word_q != 2'd3)) begin
-      win1_write_word[win1_word_q] = 1'b1;
-    end
-  end
-
-  logic       win2_valid_q;
-  logic       win2_read_q;
-  logic       win2_commit_q;
-  logic       win2_error_q;
-  logic [1:0] win2_word_q;
-  logic       win2_bank_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win2_valid_q  <= 1'b0;
-      win2_read_q   <= 1'b0;
-      win2_commit_q <= 1'b0;
-      win2_error_q  <= 1'b0;
-      win2_word_q   <= '0;
-      win2_bank_q   <= 1'b0;
-    end else begin
-      win2_valid_q  <= win1_valid_q;
-      win2_read_q   <= win1_read_q;
-      win2_commit_q <= win1_commit_q;
-      win2_error_q  <= win1_error_q;
-      if (win1_valid_q) begin
-        win2_word_q <= win1_word_q;
-        win2_bank_q <= host_bank;
-      end
-    end
-  end
-
-  // BANKS
-  logic [1:0] engine_owns;
-  logic [ADDR_W-1:0] engine_addr;
-  logic [1:0][PLAN_TICK_W-1:0] bank_tick;
-  logic [1:0][OFFSET_W-1:0] bank_offset;
-  fields_t [1:0] bank_fields;
+  logic commit_accept;
+  logic [IDX_W-1:0] commit_count;
   walk_entry_t [1:0] bank_entry;
+  walk_entry_t [1:0] first_entry;
+  logic [1:0] first_ready;
+  logic [ADDR_W-1:0] engine_addr;
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic host_access;
-    logic bank_enable;
-    logic [2:0] bank_write;
-    logic [ADDR_W-1:0] bank_addr;
+  // The host always reaches the bank the walk does not own, so the walk's reads never wait.
+  assign host_bank   = cur_valid_q ? !cur_bank_q : !active_q;
+  assign win_protect = pending_q || (cur_valid_q && (cur_bank_q != active_q));
 
-    assign engine_owns[b] = cur_valid_q && (cur_bank_q == 1'($unsigned(b)));
-    assign host_access = win1_valid_q && (host_bank == 1'($unsigned(
-        b
-    ))) && (win1_read_q || win1_write_q || win1_commit_q);
-    assign bank_enable = engine_owns[b] || host_access;
-    assign bank_write = (!engine_owns[b] && host_access) ? win1_write_word : 3'b000;
-    assign bank_addr = engine_owns[b] ? engine_addr : (win1_commit_q ? '0 : win1_entry_q);
-
-    jh_plan_bank #(
-        .NUM_ENTRIES(NUM_ENTRIES),
-        .DUR_W      (DUR_W)
-    ) u_bank (
-        .clk         (clk),
-        .enable      (bank_enable),
-        .write_word  (bank_write),
-        .addr        (bank_addr),
-        .wdata_tick  (win1_wdata_q),
-        .wdata_offset(win1_wdata_q),
-        .wdata_fields(win1_fields),
-        .rdata_tick  (bank_tick[b]),
-        .rdata_offset(bank_offset[b]),
-        .rdata_fields(bank_fields[b])
-    );
-
-    assign bank_entry[b].tick   = bank_tick[b];
-    assign bank_entry[b].offset = $signed(bank_offset[b]);
-    assign bank_entry[b].fields = bank_fields[b];
-  end
-
-  // WINDOW RESPONSE
-  walk_entry_t win2_entry;
-
-  assign win2_entry = bank_entry[win2_bank_q];
-  assign plan_host_win_valid = win2_valid_q;
-
-  always_comb begin
-    plan_host_win_rsp = '0;
-    plan_host_win_rsp.error = win2_error_q;
-    if (win2_read_q) begin
-      case (win2_word_q)
-        2'd0: plan_host_win_rsp.rdata = win2_entry.tick;
-        2'd1: plan_host_win_rsp.rdata = $unsigned(win2_entry.offset);
-        2'd2: begin
-          plan_host_win_rsp.rdata[28:24] = win2_entry.fields.bin;
-          plan_host_win_rsp.rdata[21:20] = win2_entry.fields.modulation;
-          plan_host_win_rsp.rdata[17:16] = win2_entry.fields.rate;
-          plan_host_win_rsp.rdata[LEN_W-1:0] = win2_entry.fields.length;
-        end
-        default: plan_host_win_rsp.rdata = '0;
-      endcase
-    end
-  end
-
-  // FIRST ENTRY OF EACH BANK
-  // Entry 0 is read at commit, so a walk can examine it in its first cycle.
-  logic [1:0] first_land;
-
-  assign first_land[0] = win2_commit_q && !win2_bank_q;
-  assign first_land[1] = win2_commit_q && win2_bank_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_valid_q <= '0;
-    end else begin
-      for (int b = 0; b < 2; b++) begin
-        if (win1_commit_q && (host_bank == 1'($unsigned(b)))) begin
-          first_valid_q[b] <= 1'b0;
-        end else if (first_land[b]) begin
-          first_valid_q[b] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < 2; b++) begin
-      if (first_land[b]) begin
-        first_q[b] <= bank_entry[b];
-      end
-    end
-  end
+  jh_plan_store #(
+      .NUM_ENTRIES   (NUM_ENTRIES),
+      .DURATION_SHIFT(DURATION_SHIFT)
+  ) u_store (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .host_plan_win_valid(host_plan_win_valid),
+      .host_plan_win_req  (host_plan_win_req),
+      .plan_host_win_valid(plan_host_win_valid),
+      .plan_host_win_rsp  (plan_host_win_rsp),
+      .win_protect        (win_protect),
+      .host_bank          (host_bank),
+      .engine_valid       (cur_valid_q),
+      .engine_bank        (cur_bank_q),
+      .engine_addr        (engine_addr),
+      .commit_accept      (commit_accept),
+      .commit_count       (commit_count),
+      .bank_entry         (bank_entry),
+      .first_entry        (first_entry),
+      .first_ready        (first_ready)
+  );
 
   // HEAD OF THE WALK
   walk_entry_t head;
@@ -406,9 +208,8 @@ module jh_plan
   logic head_first;
 
   assign head_first = (cur_idx_q == '0);
-  assign head = !head_first ? bank_entry[cur_bank_q] :
-      (first_valid_q[cur_bank_q] ? first_q[cur_bank_q] : bank_entry[cur_bank_q]);
-  assign head_valid = !head_first || first_valid_q[cur_bank_q] || first_land[cur_bank_q];
+  assign head = head_first ? first_entry[cur_bank_q] : bank_entry[cur_bank_q];
+  assign head_valid = !head_first || first_ready[cur_bank_q];
 
   // EXAMINATION
   logic signed [REL_W-1:0] head_tick;
@@ -674,10 +475,10 @@ module jh_plan
       if (strobe_accept && pending_q) begin
         active_q  <= !active_q;
         pending_q <= 1'b0;
-      end else if (win_commit && !win_error) begin
+      end else if (commit_accept) begin
         pending_q <= 1'b1;
         bank_valid_q[!active_q] <= 1'b1;
-        bank_count_q[!active_q] <= win_count;
+        bank_count_q[!active_q] <= commit_count;
       end
     end
   end

@@ -88,4 +88,14 @@ module jh_plan_checker
 
 endmodule
 
-bind jh_plan jh_plan_checker #(.NUM_CONTEXTS(NUM_CONTEXTS)) u_plan_checker (.*);
+bind jh_plan jh_plan_checker #(
+    .NUM_CONTEXTS      (NUM_CONTEXTS),
+    .ARM_MIN_LEAD_TICKS(ARM_MIN_LEAD_TICKS)
+) u_plan_checker (
+    .win1_valid_q (u_store.win1_valid_q),
+    .win1_read_q  (u_store.win1_read_q),
+    .win1_write_q (u_store.win1_write_q),
+    .win1_commit_q(u_store.win1_commit_q),
+    .engine_owns  (u_store.engine_owns),
+    .*
+);

@@ -1,3 +1,5 @@
+jh_plan_pkg.sv
 jh_plan_bank.sv
+jh_plan_store.sv
 jh_plan.sv
 jh_plan_checker.sv

@@ -135,7 +135,8 @@ module jh_report
   );
 
   // REJECTED ENTRIES
-  // Rejects are due a fixed time after their examination, so arrival order is due order.
+  // Rejects are due A / 2 + L cycles after their examination, so arrival order is due order.
+  // The queue holds that many cycles of rejects plus the longest departure backlog.
   reject_t reject_push;
   reject_t reject_head;
   logic reject_valid;
