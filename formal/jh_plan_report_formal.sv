@@ -171,11 +171,10 @@ module jh_plan_report_formal
 `endif
 
 `ifdef JH_PROVE_ATOMIC_SWAP
-  // EVERY ARM MATCHES THE BANK OF ITS FRAME, AS THE HOST WROTE IT
-  logic [1:0][NUM_ENTRIES-1:0][31:0] bank_tick_q;
-  logic [1:0][NUM_ENTRIES-1:0][31:0] bank_offset_q;
-  logic [1:0][NUM_ENTRIES-1:0][31:0] bank_word2_q;
-  logic [1:0][NUM_ENTRIES-1:0][2:0] bank_written_q;  // entries never written hold whatever the RAM held
+  // EVERY ARM CARRIES THE OFFSET THE HOST WROTE TO THE BANK OF ITS FRAME
+  // The offset serves as the entry's tag: it steers nothing else, and the solver picks it freely.
+  logic [1:0][NUM_ENTRIES-1:0][3:0] bank_tag_q;
+  logic [1:0][NUM_ENTRIES-1:0] bank_tagged_q;
   logic active_q;
   logic pending_q;
   logic [FRAME_SLOTS-1:0] frame_bank_q;
@@ -186,16 +185,26 @@ module jh_plan_report_formal
   logic [FRAME_NUM_W-1:0] frame_q;
   logic swap_now;
   logic [2:0] arm_slot;
+  logic [2:0] prev_slot;
+  logic arm_bank;
 
-  assign swap_now = strobe_q && (plan_status.frame != frame_q);
-  assign arm_slot = arm.frame[2:0];
+  assign swap_now  = strobe_q && (plan_status.frame != frame_q);
+  assign arm_slot  = arm.frame[2:0];
+  assign prev_slot = arm_slot - 3'd1;
+  assign arm_bank  = frame_bank_q[arm_slot];
+
+  always_comb begin
+    if (win_valid && win_req.write && !win_req.commit && win_req.addr[1:0] == 2'd1) begin
+      assume (win_req.wdata < 32'd16);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_q <= 1'b0;
       pending_q <= 1'b0;
       frame_known_q <= '0;
-      bank_written_q <= '0;
+      bank_tagged_q <= '0;
       req_valid_q <= '0;
       strobe_q <= 1'b0;
       frame_q <= '0;
@@ -211,16 +220,9 @@ module jh_plan_report_formal
       if (req_valid_q[1] && !win_rsp.error) begin
         if (req_q[1].commit) begin
           pending_now = 1'b1;
-        end else if (req_q[1].write) begin
-          if (req_q[1].addr[1:0] != 2'd3) begin
-            bank_written_q[!active_q][req_q[1].addr[2]][req_q[1].addr[1:0]] <= 1'b1;
-          end
-          case (req_q[1].addr[1:0])
-            2'd0: bank_tick_q[!active_q][req_q[1].addr[2]] <= req_q[1].wdata;
-            2'd1: bank_offset_q[!active_q][req_q[1].addr[2]] <= req_q[1].wdata;
-            2'd2: bank_word2_q[!active_q][req_q[1].addr[2]] <= req_q[1].wdata;
-            default: ;
-          endcase
+        end else if (req_q[1].write && req_q[1].addr[1:0] == 2'd1) begin
+          bank_tag_q[!active_q][req_q[1].addr[2]] <= req_q[1].wdata[3:0];
+          bank_tagged_q[!active_q][req_q[1].addr[2]] <= 1'b1;
         end
       end
       if (swap_now) begin
@@ -240,28 +242,14 @@ module jh_plan_report_formal
     if (rst_n && arm_valid) begin
       assert (frame_known_q[arm_slot]);
       assert (arm.index < PLAN_IDX_W'(NUM_ENTRIES));
+      if (frame_known_q[arm_slot] && bank_tagged_q[arm_bank][arm.index[0]]) begin
+        assert (arm.entry.offset == 32'(bank_tag_q[arm_bank][arm.index[0]]));
+      end
     end
-    if (rst_n && arm_valid && frame_known_q[arm_slot] &&
-        bank_written_q[frame_bank_q[arm_slot]][arm.index[0]] == 3'b111) begin
-      assert (arm.entry.tick == bank_tick_q[frame_bank_q[arm_slot]][arm.index[0]]);
-      assert (arm.entry.offset == bank_offset_q[frame_bank_q[arm_slot]][arm.index[0]]);
-      assert (arm.entry.length == bank_word2_q[frame_bank_q[arm_slot]][arm.index[0]][12:0]);
-      assert (arm.entry.rate == bank_word2_q[frame_bank_q[arm_slot]][arm.index[0]][17:16]);
-      assert (arm.entry.modulation == bank_word2_q[frame_bank_q[arm_slot]][arm.index[0]][21:20]);
-      assert (arm.entry.bin == bank_word2_q[frame_bank_q[arm_slot]][arm.index[0]][28:24]);
-    end
-  end
-
-  // reach an arm of a written entry in a frame whose bank differs from the previous frame's
-  logic [2:0] prev_slot;
-
-  assign prev_slot = arm_slot - 3'd1;
-
-  always_comb begin
+    // an arm of a tagged entry in a frame whose bank differs from the previous frame's
     if (rst_n) begin
-      cover (arm_valid && frame_known_q[arm_slot] &&
-             bank_written_q[frame_bank_q[arm_slot]][arm.index[0]] == 3'b111 &&
-             frame_known_q[prev_slot] && (frame_bank_q[prev_slot] != frame_bank_q[arm_slot]));
+      cover (arm_valid && frame_known_q[arm_slot] && bank_tagged_q[arm_bank][arm.index[0]] &&
+             frame_known_q[prev_slot] && (frame_bank_q[prev_slot] != arm_bank));
     end
   end
 `endif

@@ -175,7 +175,59 @@ def wrap():
     return s, strobe3 + 100000
 
 
-SCENARIOS = {'lockstep': lockstep, 'drain': drain, 'reset': dp_reset, 'wrap': wrap}
+def random_mix(seed=1):
+    """Random plans, strobe spacing, commits, guard, datapath resets and sink stalls."""
+    import random
+    rng = random.Random(seed)
+    s = Scenario(guard=rng.choice([0, 64, 300]))
+    strobes = []
+    # fill both banks first, so every later commit covers written entries only
+    for k in range(2):
+        fill = [entry(rng.randint(0, 16000), rate=rng.randint(0, 3), length=rng.randint(128, 600),
+                      bin_=rng.randint(0, 31)) for _ in range(40)]
+        fill.sort(key=lambda e: e.tick)
+        start = 5 if k == 0 else strobes[-1] + 8000
+        c = s.write_plan(start, fill)
+        s.at(c + 1, 'C', len(fill))
+        strobes.append(max(c + 10, strobes[-1] + 8192) if strobes else c + 10)
+        s.at(strobes[-1], 'S')
+    cycle = strobes[-1] + 8000
+    for frame in range(6):
+        n = rng.randint(0, 40)
+        spacing = rng.choice([8192, 8192 + rng.randint(1, 4000)])
+        ticks = sorted(rng.randint(0, 2 * spacing) for _ in range(n))
+        plan = []
+        for t in ticks:
+            if rng.random() < 0.1:
+                t = max(0, t - rng.randint(0, 3000))  # out of order
+            e = entry(t, rate=rng.randint(0, 3), length=rng.randint(128, 600),
+                      bin_=rng.randint(0, 31), offset=rng.getrandbits(32))
+            r = rng.random()
+            if r < 0.03:
+                e.modulation = rng.choice([1, 2, 3])
+            elif r < 0.06:
+                e.length = rng.choice([0, 127, 4097])
+            plan.append(e)
+        c = s.write_plan(cycle, plan)
+        strobe = max(c + 10, (strobes[-1] + spacing) if strobes else c + 10)
+        s.at(strobe + rng.choice([-50, -1, 0, 1]), 'C', len(plan))
+        s.at(strobe, 'S')
+        if rng.random() < 0.3:
+            s.at(strobe + rng.randint(1, 8000), 'S')  # early
+        strobes.append(strobe)
+        cycle = strobe + rng.randint(20, 2000)
+    for _ in range(2):
+        a = rng.randint(strobes[2], strobes[-1])
+        s.at(a, 'D', 1)
+        s.at(a + rng.randint(10, 3000), 'D', 0)
+    for _ in range(3):
+        a = rng.randint(strobes[1], strobes[-1] + 20000)
+        s.stalls.append((a, a + rng.randint(50, 400)))
+    return s, strobes[-1] + 420000
+
+
+SCENARIOS = {'lockstep': lockstep, 'drain': drain, 'reset': dp_reset, 'wrap': wrap,
+             'random1': lambda: random_mix(1), 'random2': lambda: random_mix(2)}
 
 
 def run(name, outdir):

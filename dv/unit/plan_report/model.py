@@ -61,6 +61,7 @@ class Entry:
         self.rate = rate
         self.modulation = modulation
         self.bin = bin_
+        self.written = set()
 
 
 class Walk:
@@ -125,6 +126,7 @@ class Model:
         if self.protected():
             return True
         e = self.shadow[1 - self.active][entry]
+        e.written.add(word)
         if word == 0:
             e.tick = data
         elif word == 1:
@@ -168,6 +170,8 @@ class Model:
         return walk.start + e.tick - self.guard
 
     def examine(self, walk, e):
+        if not {0, 1, 2} <= e.written:
+            raise SystemExit('the walk reaches entry %d, which the host never wrote' % walk.idx)
         t = self.tick()
         open_ = self.open_tick(walk, e)
         index = walk.idx
@@ -299,4 +303,5 @@ class Model:
 def _copy(e):
     c = Entry()
     c.__dict__.update(e.__dict__)
+    c.written = set(e.written)
     return c

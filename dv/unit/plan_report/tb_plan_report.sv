@@ -227,12 +227,14 @@ module tb_plan_report
   event_t demap_q[$];
 
   // DRIVE AND CHECK
+  bit trace;
   int records_seen;
   int records_expected;
   int lost_expected;
   int early_expected;
 
   initial begin
+    trace = $test$plusargs("trace");
     if (!$value$plusargs("outdir=%s", outdir)) begin
       outdir = ".";
     end
@@ -408,6 +410,13 @@ module tb_plan_report
     logic [TICK_W-1:0] exp_open;
     logic [TICK_W-1:0] exp_close;
     event_t ev;
+    if (sched_valid && trace) begin
+      $display("%8d sched frame %0d index %0d to %0d ctx %0d status %0d due %h", cycle, sched.frame,
+               sched.index, sched.last_index, sched.ctx, sched.status, sched.due_tick);
+    end
+    if (arm_valid && trace) begin
+      $display("%8d arm frame %0d index %0d ctx %0d", cycle, arm.frame, arm.index, arm.ctx);
+    end
     if (arm_valid) begin
       if ($fscanf(
               arm_fd,
@@ -478,6 +487,10 @@ module tb_plan_report
     end
     if (rec_tvalid && rec_tready) begin
       records_seen++;
+      if (trace) begin
+        $display("%8d record frame %0d index %0d ctx %0d status %0d", cycle, rec_tdata[126:111],
+                 rec_tdata[110:99], rec_tdata[98:93], rec_tdata[92:89]);
+      end
       if ($fscanf(rec_fd, "%d %h %d %d\n", exp_cycle, exp_word, exp_ctx, exp_check) != 4) begin
         fail($sformatf("unexpected record %h", rec_tdata));
       end else begin
