@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Stimulus and expected results for the plan-and-report testbench."""
 
 import os
 import sys

@@ -1,5 +1,3 @@
-"""Cycle model of the plan walk and the record schedule, written from the interface specification."""
-
 import heapq
 
 TICK_MOD = 1 << 48
