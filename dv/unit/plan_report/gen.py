@@ -225,8 +225,26 @@ def random_mix(seed=1):
     return s, strobes[-1] + 420000
 
 
+def overload():
+    """A full bank on one tick: a drain still running at the next strobe, and long record backlogs."""
+    s = Scenario()
+    plan = [entry(16000, bin_=i % 32) for i in range(4096)]
+    c = s.write_plan(0, plan)
+    s.at(c + 1, 'C', len(plan))
+    strobe1 = c + 10
+    s.at(strobe1, 'S')
+    strobe2 = strobe1 + 8192
+    s.at(strobe2, 'S')
+    strobe3 = strobe2 + 8192
+    s.at(strobe3, 'S')
+    strobe4 = strobe3 + 30000
+    s.at(strobe4, 'S')
+    return s, strobe4 + 40000
+
+
 SCENARIOS = {'lockstep': lockstep, 'drain': drain, 'reset': dp_reset, 'wrap': wrap,
-             'random1': lambda: random_mix(1), 'random2': lambda: random_mix(2)}
+             'random1': lambda: random_mix(1), 'random2': lambda: random_mix(2),
+             'overload': overload}
 
 
 def run(name, outdir):

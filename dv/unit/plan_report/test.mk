@@ -4,3 +4,4 @@ $(eval $(call sim_test,plan_report_reset,tb_plan_report,dv/unit/plan_report/tb.f
 $(eval $(call sim_test,plan_report_wrap,tb_plan_report_wrap,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py wrap))
 $(eval $(call sim_test,plan_report_random1,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py random1))
 $(eval $(call sim_test,plan_report_random2,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py random2))
+$(eval $(call sim_test,plan_report_overload,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py overload))
