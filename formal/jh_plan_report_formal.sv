@@ -45,6 +45,15 @@ module jh_plan_report_formal
   always_comb begin
     assume (rst_n == !init_q);
     assume (guard < GUARD_W'(4));
+`ifdef JH_PROVE_ATOMIC_SWAP
+    // the swap proof needs the smaller request space to finish
+    if (win_valid) begin
+      assume (win_req.addr[PLAN_WIN_ADDR_W-1:3] == '0);
+    end
+    if (win_valid && win_req.commit) begin
+      assume (win_req.wdata < 32'd4);
+    end
+`endif
     if (win_valid && win_req.write && !win_req.commit && win_req.addr[1:0] == 2'd0) begin
       assume (win_req.wdata < 32'd16);
     end

@@ -62,6 +62,7 @@ module jh_control_checker
   logic packet_tkeep_q;
   logic arm_wrong_bank_q;
   logic arm_out_of_order_q;
+  logic frame_incomplete_q;
 
   // RECORD BOOKKEEPING
   logic [TICK_W-1:0] due_of[int unsigned];
@@ -282,6 +283,10 @@ module jh_control_checker
   bit active;
   bit pending;
   bit frame_bank[int unsigned];
+  int bank_count[2];
+  bit bank_valid[2];
+  int frame_entries[int unsigned];  // entries of each frame's bank
+  int frame_announced[int unsigned];  // entries announced to the report so far
   int unsigned last_arm_key;
   bit have_arm;
   jh_plan_win_req_t req_pipe[2];
@@ -294,6 +299,11 @@ module jh_control_checker
       active  = 1'b0;
       pending = 1'b0;
       frame_bank.delete();
+      bank_valid = '{1'b0, 1'b0};
+      bank_count = '{0, 0};
+      frame_entries.delete();
+      frame_announced.delete();
+      frame_incomplete_q <= 1'b0;
       have_arm = 1'b0;
       req_valid_pipe <= '0;
       strobe_q <= 1'b0;
@@ -309,12 +319,15 @@ module jh_control_checker
       frame_q <= plan_host_status.frame;
       arm_wrong_bank_q <= 1'b0;
       arm_out_of_order_q <= 1'b0;
+      frame_incomplete_q <= 1'b0;
 
       // accepted requests, then a strobe accepted in the previous cycle
       req = req_pipe[1];
       if (req_valid_pipe[1] && plan_host_win_valid && !plan_host_win_rsp.error) begin
         if (req.commit) begin
           pending = 1'b1;
+          bank_valid[!active] = 1'b1;
+          bank_count[!active] = int'(req.wdata[PLAN_COUNT_W-1:0]);
         end else if (req.write) begin
           case (req.addr[1:0])
             2'd0: bank_tick[!active][req.addr[13:2]] = req.wdata;
@@ -330,6 +343,24 @@ module jh_control_checker
           pending = 1'b0;
         end
         frame_bank[32'(plan_host_status.frame)] = active;
+        frame_entries[32'(plan_host_status.frame)] = bank_valid[active] ? bank_count[active] : 0;
+        frame_announced[32'(plan_host_status.frame)] = 0;
+        // Every entry of a frame is announced before the third frame after it starts.
+        begin
+          int unsigned old_frame;
+          old_frame = 32'(FRAME_NUM_W'(plan_host_status.frame - 3));
+          if (frame_entries.exists(old_frame)) begin
+            if (frame_announced[old_frame] != frame_entries[old_frame]) begin
+              frame_incomplete_q <= 1'b1;
+            end
+            frame_entries.delete(old_frame);
+            frame_announced.delete(old_frame);
+          end
+        end
+      end
+      if (plan_report_sched_valid && frame_announced.exists(32'(plan_report_sched.frame))) begin
+        frame_announced[32'(plan_report_sched.frame)] +=
+            int'(plan_report_sched.last_index) - int'(plan_report_sched.index) + 1;
       end
 
       if (plan_all_arm_valid) begin
@@ -391,6 +422,10 @@ module jh_control_checker
       m_axis_rec_tdata
   ))
   else $error("record beat changed before it was taken");
+
+  p_frame_complete :
+  assert property (!frame_incomplete_q)
+  else $error("entries of a frame never announced to the report");
 
   // no context ever holds two bursts
   p_arm_free :
