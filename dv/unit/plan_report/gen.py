@@ -242,9 +242,27 @@ def overload():
     return s, strobe4 + 40000
 
 
+def first_entry():
+    """Entries due in the first cycle of a walk, with the commit one cycle before the strobe."""
+    s = Scenario(guard=16000)
+    plan = [entry(10), entry(20), entry(16000 + 100, rate=2), entry(16000 + 200, rate=3)]
+    c = s.write_plan(0, plan)
+    strobe1 = c + 20
+    s.at(strobe1 - 1, 'C', len(plan))
+    s.at(strobe1, 'S')
+    plan_b = [entry(30), entry(16000 + 300, rate=1)]
+    c = s.write_plan(strobe1 + 8000, plan_b)
+    strobe2 = strobe1 + 8192
+    s.at(strobe2 - 1, 'C', len(plan_b))
+    s.at(strobe2, 'S')
+    strobe3 = strobe2 + 8192
+    s.at(strobe3, 'S')
+    return s, strobe3 + 60000
+
+
 SCENARIOS = {'lockstep': lockstep, 'drain': drain, 'reset': dp_reset, 'wrap': wrap,
              'random1': lambda: random_mix(1), 'random2': lambda: random_mix(2),
-             'overload': overload}
+             'overload': overload, 'first': first_entry}
 
 
 def run(name, outdir):

@@ -5,3 +5,4 @@ $(eval $(call sim_test,plan_report_wrap,tb_plan_report_wrap,dv/unit/plan_report/
 $(eval $(call sim_test,plan_report_random1,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py random1))
 $(eval $(call sim_test,plan_report_random2,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py random2))
 $(eval $(call sim_test,plan_report_overload,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py overload))
+$(eval $(call sim_test,plan_report_first,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py first))
