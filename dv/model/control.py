@@ -1,0 +1,315 @@
+"""Cycle-exact control model of the plan walk, contexts, records and packets."""
+
+from dataclasses import dataclass, field
+
+# SPECIFICATION CONSTANTS
+FRAME_LEAD = 16384
+ARM_LEAD = 1024
+ARM_MIN_LEAD = 64
+REPORT_LATENCY = 4096
+RELEASE_LATENCY = 2
+NUM_CTX = 64
+PLAN_ENTRIES = 4096
+LEN_MIN = 128
+LEN_MAX = 4096
+OUT_PAGES = 1024
+OUT_PAGE_LLRS = 64 * 16
+PREAMBLE_LEN = 64
+
+DETECTED, MISSED, INVALID, LATE, NO_CONTEXT, FRAME_ENDED, ABORTED = range(7)
+STATUS_NAMES = ["detected", "missed", "invalid", "late", "no free context", "frame ended", "aborted"]
+
+PLAN_WINDOW = 0x10000
+REG_GUARD = 0x0030
+REG_PLAN_COMMIT = 0x0034
+REG_CTRL = 0x0004
+
+
+def bits_per_symbol(modulation):
+    return {0: 2, 1: 3, 2: 4}.get(modulation, 0)
+
+
+def symbol_ticks(rate):
+    """Symbol period in ticks, 125 D / 3 with D = 8 / 2^rate."""
+    return 1000.0 / (3 << rate)
+
+
+def burst_ticks_ceil(length, rate):
+    return -(-(length * 1000) // (3 << rate))
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+@dataclass
+class Entry:
+    tick: int = 0
+    offset: int = 0
+    length: int = 0
+    rate: int = 0
+    modulation: int = 0
+    bin: int = 0
+    reserved: int = 0
+
+    @staticmethod
+    def from_words(words):
+        w2 = words[2]
+        offset = words[1] - (1 << 32) if words[1] & 0x80000000 else words[1]
+        return Entry(tick=words[0], offset=offset, length=w2 & 0x1FFF, rate=(w2 >> 16) & 3,
+                     modulation=(w2 >> 20) & 3, bin=(w2 >> 24) & 0x1F, reserved=words[3])
+
+    def words(self):
+        w2 = (self.length & 0x1FFF) | (self.rate << 16) | (self.modulation << 20) | (self.bin << 24)
+        return [self.tick & 0xFFFFFFFF, self.offset & 0xFFFFFFFF, w2, self.reserved & 0xFFFFFFFF]
+
+
+@dataclass
+class Record:
+    frame: int
+    index: int
+    status: int
+    due_cycle: int
+    ctx: int = 0
+    dropped: int = 0
+    entry: Entry = None
+    frame_start: int = 0  # F in ticks
+    open_tick: int = 0
+    close_tick: int = 0
+    walk_cycle: int = 0
+    departure: int = None
+    measurement: dict = field(default_factory=dict)
+
+    def key(self):
+        return (self.due_cycle, self.frame, self.index)
+
+
+class ControlModel:
+    """Replays host actions and strobes cycle by cycle in the specification's terms.
+
+    Time is counted in case cycles; the tick of a cycle is taken as twice the
+    cycle, because only differences of ticks are observable.  The detector
+    callback decides, for an armed entry, whether the burst is detected and
+    returns its measurements.
+    """
+
+    def __init__(self, detector=None):
+        self.detector = detector or (lambda record: None)
+        self.banks = [[Entry() for _ in range(PLAN_ENTRIES)] for _ in range(2)]
+        self.bank_count = [0, 0]
+        self.bank_valid = [False, False]
+        self.shadow = 0
+        self.pending = None  # (bank, commit cycle)
+        self.active = None
+        self.guard = 64
+        self.frame = 0
+        self.last_strobe = None
+        self.strobe_early = False
+        self.records = []
+        self.ctx_record = [None] * NUM_CTX
+        self.walk = None  # current walk state
+        self.pending_walks = []
+        self.slverr = []
+
+    # TIME
+    @staticmethod
+    def tick(cycle):
+        return 2 * cycle
+
+    @staticmethod
+    def first_cycle_at(tick):
+        return ceil_div(tick, 2)
+
+    # HOST ACTIONS
+    def _protected(self):
+        if self.pending is not None and self.pending[0] == self.shadow:
+            return True
+        return self.walk is not None and self.walk["draining"] and self.walk["bank"] == self.shadow
+
+    def write(self, cycle, addr, data):
+        if addr >= PLAN_WINDOW:
+            if self._protected():
+                self.slverr.append((cycle, addr))
+                return
+            offset = (addr - PLAN_WINDOW) >> 2
+            entry, word = offset >> 2, offset & 3
+            words = self.banks[self.shadow][entry].words()
+            words[word] = data & 0xFFFFFFFF
+            self.banks[self.shadow][entry] = Entry.from_words(words)
+        elif addr == REG_GUARD:
+            self.guard = data & 0x3FFF
+        elif addr == REG_CTRL:
+            if data & 1:
+                raise NotImplementedError("datapath reset is not modelled")
+        elif addr == REG_PLAN_COMMIT:
+            count = data & 0x1FFF
+            if self._protected() or count > PLAN_ENTRIES:
+                self.slverr.append((cycle, addr))
+                return
+            self.bank_count[self.shadow] = count
+            self.pending = (self.shadow, cycle)
+
+    def strobe(self, cycle):
+        """Frame strobe; the walk before this cycle must already have been run."""
+        s = self.tick(cycle)
+        if self.last_strobe is not None and s - self.last_strobe < FRAME_LEAD:
+            self.strobe_early = True
+            return
+        self.last_strobe = s
+        self.frame += 1
+        frame_start = s + FRAME_LEAD
+
+        # a commit in the strobe cycle waits for the next strobe
+        bank = self.active
+        if self.pending is not None and self.pending[1] < cycle:
+            bank = self.pending[0]
+            self.bank_valid[bank] = True
+            self.pending = None
+            if self.active is None:
+                self.shadow = 1 - bank
+            elif self.active != bank:
+                self.shadow = self.active
+        self.active = bank
+
+        new_walk = None
+        if bank is not None and self.bank_valid[bank]:
+            new_walk = {"bank": bank, "frame": self.frame, "F": frame_start, "next": 0,
+                        "start": cycle + 1, "last_w": None, "draining": False}
+        old = self.walk
+        if old is not None and old["next"] < self.bank_count[old["bank"]]:
+            old["draining"] = True
+            old["end_F"] = frame_start
+            old["end_cycle"] = cycle
+            self.pending_walks = [new_walk] if new_walk else []
+        else:
+            self.walk = new_walk
+            self.pending_walks = []
+
+    # WALK
+    def entry_ticks(self, walk, entry):
+        open_tick = walk["F"] + entry.tick - self.guard
+        close_tick = walk["F"] + entry.tick + self.guard + burst_ticks_ceil(entry.length, entry.rate)
+        return open_tick, close_tick
+
+    def run_walk(self, until_cycle=None):
+        """Examine every entry whose walk cycle is before until_cycle."""
+        while self.walk is not None:
+            walk = self.walk
+            count = self.bank_count[walk["bank"]]
+            earliest = walk["start"] if walk["last_w"] is None else walk["last_w"] + 1
+            if walk["next"] >= count:
+                if walk["draining"]:
+                    self._finish_drain(earliest - 1)
+                    continue
+                return
+            entry = self.banks[walk["bank"]][walk["next"]]
+            open_tick, close_tick = self.entry_ticks(walk, entry)
+            if walk["draining"] and open_tick >= walk["end_F"]:
+                stop = max(earliest, walk["end_cycle"] + 1)
+                if until_cycle is not None and stop >= until_cycle:
+                    return
+                self._finish_drain(stop)
+                continue
+            w = max(earliest, self.first_cycle_at(open_tick - ARM_LEAD))
+            if until_cycle is not None and w >= until_cycle:
+                return
+            self._examine(walk, walk["next"], entry, w, open_tick, close_tick)
+            walk["last_w"] = w
+            walk["next"] += 1
+
+    def _finish_drain(self, stop_cycle):
+        """The old bank stops draining in stop_cycle; the next walk begins a cycle later."""
+        walk = self.walk
+        bank = walk["bank"]
+        for index in range(walk["next"], self.bank_count[bank]):
+            due_tick = walk["end_F"] + 2 * REPORT_LATENCY
+            self.records.append(Record(frame=walk["frame"], index=index, status=FRAME_ENDED,
+                                       due_cycle=self.first_cycle_at(due_tick),
+                                       entry=self.banks[bank][index], frame_start=walk["F"],
+                                       walk_cycle=stop_cycle))
+        nxt = self.pending_walks[0] if self.pending_walks else None
+        if nxt is not None:
+            nxt["start"] = stop_cycle + 1
+        self.walk = nxt
+        self.pending_walks = []
+
+    def _valid(self, walk, entry):
+        if entry.modulation != 0:
+            return False
+        if entry.length < LEN_MIN or entry.length > LEN_MAX:
+            return False
+        if entry.bin > 31:
+            return False
+        if entry.tick < self.guard:
+            return False
+        return True
+
+    def departures(self):
+        ordered = sorted(self.records, key=Record.key)
+        last = None
+        for record in ordered:
+            record.departure = record.due_cycle if last is None else max(record.due_cycle, last + 1)
+            last = record.departure
+        return ordered
+
+    def _free_context(self, w):
+        self.departures()
+        for ctx in range(NUM_CTX):
+            record = self.ctx_record[ctx]
+            if record is None or record.departure + RELEASE_LATENCY <= w:
+                return ctx
+        return None
+
+    def _examine(self, walk, index, entry, w, open_tick, close_tick):
+        record = Record(frame=walk["frame"], index=index, status=None, due_cycle=None, entry=entry,
+                        frame_start=walk["F"], open_tick=open_tick, close_tick=close_tick,
+                        walk_cycle=w)
+        t_w = self.tick(w)
+        ctx = None
+        if not self._valid(walk, entry):
+            record.status = INVALID
+        elif open_tick - t_w < ARM_MIN_LEAD:
+            record.status = LATE
+        else:
+            ctx = self._free_context(w)
+            if ctx is None:
+                record.status = NO_CONTEXT
+        if ctx is None:
+            empty = max(open_tick, t_w + ARM_LEAD)
+            record.due_cycle = self.first_cycle_at(empty + 2 * REPORT_LATENCY)
+        else:
+            record.ctx = ctx
+            record.due_cycle = self.first_cycle_at(close_tick + 2 * REPORT_LATENCY)
+            measurement = self.detector(record)
+            if measurement is None:
+                record.status = MISSED
+            else:
+                record.status = DETECTED
+                record.measurement = measurement
+            self.ctx_record[ctx] = record
+        self.records.append(record)
+
+    # PACKETS
+    def packets(self):
+        """Detected bursts in order of burst end; every QPSK reservation fits."""
+        detected = [r for r in self.records if r.status == DETECTED]
+        pages_in_flight = sum(ceil_div(r.entry.length * bits_per_symbol(r.entry.modulation), OUT_PAGE_LLRS)
+                              for r in detected)
+        assert all(ceil_div(r.entry.length * 2, OUT_PAGE_LLRS) <= 8 for r in detected)
+        assert NUM_CTX * 8 <= OUT_PAGES or pages_in_flight <= OUT_PAGES
+        detected.sort(key=lambda r: (r.measurement["end_tick"], r.frame, r.index))
+        return detected
+
+
+def run(actions, detector=None, end_cycle=None):
+    """Replay host.txt actions; returns the model with its records ordered by departure."""
+    model = ControlModel(detector)
+    for action in sorted(actions, key=lambda a: a[0]):
+        cycle, kind = action[0], action[1]
+        model.run_walk(cycle)
+        if kind == "write":
+            model.write(cycle, action[2], action[3])
+        elif kind == "strobe":
+            model.strobe(cycle)
+    model.run_walk(end_cycle)
+    return model

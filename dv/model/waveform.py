@@ -1,0 +1,145 @@
+"""Wideband burst synthesis at the tick rate, before the amplifier."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# SIGNAL CONSTANTS
+F_TICK = 2e9 / 3  # ticks per second
+F_BIN = F_TICK / 16
+ROLLOFF = 0.2
+PULSE_SPAN = 12  # symbols each side of the centre
+PREAMBLE_DEFAULT = 0xF63035966FCBD51F
+FULL_SCALE = 2048.0
+ADC_MAX = 2047
+ADC_MIN = -2048
+
+
+def symbol_ticks(rate):
+    return 1000.0 / (3 << rate)
+
+
+def symbol_rate(rate):
+    return 2e6 * (1 << rate)
+
+
+def rrc(t, alpha=ROLLOFF):
+    """Root raised cosine of unit energy per symbol, t in symbols."""
+    t = np.asarray(t, dtype=float)
+    out = np.empty_like(t)
+    near_zero = np.abs(t) < 1e-9
+    edge = np.abs(np.abs(4 * alpha * t) - 1.0) < 1e-9
+    regular = ~(near_zero | edge)
+    tr = t[regular]
+    out[regular] = (np.sin(np.pi * tr * (1 - alpha)) + 4 * alpha * tr * np.cos(np.pi * tr * (1 + alpha))) / (
+        np.pi * tr * (1 - (4 * alpha * tr) ** 2))
+    out[near_zero] = 1 - alpha + 4 * alpha / np.pi
+    out[edge] = alpha / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * alpha))
+                                      + (1 - 2 / np.pi) * np.cos(np.pi / (4 * alpha)))
+    return out
+
+
+def raised_cosine(t, alpha=ROLLOFF):
+    t = np.asarray(t, dtype=float)
+    denominator = 1 - (2 * alpha * t) ** 2
+    safe = np.abs(denominator) > 1e-9
+    out = np.where(safe, np.sinc(t) * np.cos(np.pi * alpha * t) / np.where(safe, denominator, 1.0),
+                   np.pi / 4 * np.sinc(1 / (2 * alpha)))
+    return out
+
+
+def preamble_symbols(preamble=PREAMBLE_DEFAULT):
+    bits = np.array([(preamble >> k) & 1 for k in range(64)])
+    return (1 - 2 * bits) * (1 + 1j) / np.sqrt(2)
+
+
+def qpsk_symbols(bits):
+    """Gray QPSK, bit 0 on the in-phase sign, bit 1 on the quadrature sign."""
+    bits = np.asarray(bits).reshape(-1, 2)
+    return ((1 - 2 * bits[:, 0]) + 1j * (1 - 2 * bits[:, 1])) / np.sqrt(2)
+
+
+@dataclass
+class Burst:
+    """One transmitted burst; ticks and frequencies on the case timebase."""
+    bin: int
+    offset: int  # planned offset word, f_bin / 2^32
+    rate: int
+    length: int  # symbols, preamble included
+    arrival: float  # tick of the centre of preamble symbol 0
+    amplitude: float  # RMS symbol amplitude in ADC steps
+    freq_error: float = 0.0  # Hz, actual minus planned carrier
+    phase: float = 0.0
+    bits: np.ndarray = None
+    preamble: int = PREAMBLE_DEFAULT
+    tags: dict = field(default_factory=dict)
+
+    def planned_frequency(self):
+        centre = self.bin if self.bin < 16 else self.bin - 32
+        return centre * F_TICK / 32 + self.offset * F_BIN / 2.0 ** 32
+
+    def carrier(self):
+        return self.planned_frequency() + self.freq_error
+
+    def symbols(self):
+        return np.concatenate([preamble_symbols(self.preamble), qpsk_symbols(self.bits)])
+
+    def end_tick(self):
+        return self.arrival + (self.length - 1) * symbol_ticks(self.rate)
+
+
+def add_burst(signal, burst):
+    """Add the burst to a complex tick-rate signal whose index 0 is tick 0."""
+    period = symbol_ticks(burst.rate)
+    symbols = burst.symbols()
+    first = max(0, int(np.floor(burst.arrival - PULSE_SPAN * period)))
+    last = min(len(signal), int(np.ceil(burst.end_tick() + PULSE_SPAN * period)) + 1)
+    if last <= first:
+        return
+    ticks = np.arange(first, last, dtype=float)
+    position = (ticks - burst.arrival) / period
+    nearest = np.round(position).astype(int)
+    wave = np.zeros(len(ticks), dtype=complex)
+    for shift in range(-PULSE_SPAN, PULSE_SPAN + 1):
+        k = nearest + shift
+        valid = (k >= 0) & (k < len(symbols))
+        wave[valid] += symbols[k[valid]] * rrc(position[valid] - k[valid])
+    carrier = np.exp(1j * (2 * np.pi * burst.carrier() / F_TICK * ticks + burst.phase))
+    signal[first:last] += burst.amplitude * wave * carrier
+
+
+def synthesize(cycles, bursts, noise_rms, rng):
+    """Tick-rate amplifier input in ADC steps, before rounding."""
+    signal = np.zeros(2 * cycles, dtype=complex)
+    if noise_rms > 0:
+        signal += noise_rms / np.sqrt(2) * (rng.standard_normal(2 * cycles) + 1j * rng.standard_normal(2 * cycles))
+    for burst in bursts:
+        add_burst(signal, burst)
+    return signal
+
+
+def quantize(signal):
+    """12-bit rounding and clipping of both rails; returns the complex samples and the clip count."""
+    re = np.clip(np.round(signal.real), ADC_MIN, ADC_MAX)
+    im = np.clip(np.round(signal.imag), ADC_MIN, ADC_MAX)
+    clipped = int(np.sum((np.abs(np.round(signal.real)) > ADC_MAX) | (np.abs(np.round(signal.imag)) > ADC_MAX)))
+    return re + 1j * im, clipped
+
+
+def adc_lines(samples):
+    """adc.hex lines, {s1.im, s1.re, s0.im, s0.re} in 12-bit two's complement each."""
+    re = samples.real.astype(np.int64) & 0xFFF
+    im = samples.imag.astype(np.int64) & 0xFFF
+    words = (im[1::2] << 36) | (re[1::2] << 24) | (im[0::2] << 12) | re[0::2]
+    return ["%012x" % int(word) for word in words]
+
+
+def esn0_db(burst, noise_rms):
+    """Es/N0 at the matched filter from the amplitude and the white noise, ADC rounding included."""
+    noise_power = noise_rms ** 2 + 2.0 / 12
+    return 10 * np.log10(burst.amplitude ** 2 * symbol_ticks(burst.rate) / noise_power)
+
+
+def amplitude_for_esn0(esn0, rate, noise_rms):
+    noise_power = noise_rms ** 2 + 2.0 / 12
+    return np.sqrt(10 ** (esn0 / 10) * noise_power / symbol_ticks(rate))

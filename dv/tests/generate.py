@@ -1,0 +1,372 @@
+#!/usr/bin/env python3
+"""Write the top-level test cases from the reference model.
+
+Without arguments every committed case is written to dv/tests/cases/<case>/.
+With --case NAME --out DIR the files of one case are written into DIR.
+"""
+
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+import bounds  # noqa: E402
+import control  # noqa: E402
+import waveform  # noqa: E402
+from control import Entry  # noqa: E402
+from waveform import Burst  # noqa: E402
+
+# HOST ADDRESSES
+REG_ID = 0x0000
+REG_FRAME = 0x0018
+REG_GUARD = 0x0030
+REG_PLAN_COMMIT = 0x0034
+REG_REC_SENT = 0x00C0
+REG_OUT_PACKETS = 0x00C8
+REG_OUT_DROPPED = 0x00CC
+REG_OUT_FREE_PAGES = 0x00D0
+REG_CTX_BUSY_LO = 0x00E0
+REG_CTX_BUSY_HI = 0x00E4
+ID_VALUE = 0x4A480001
+
+AXI_SPACING = 8  # nominal cycles between queued host actions
+COMMIT_MARGIN = 512  # cycles between the last host write and the strobe that uses it
+TAIL_CYCLES = 256
+
+# TOLERANCE POLICY
+SIGMAS = 4.0
+ARRIVAL_ALLOWANCE = 1 / 32  # symbols
+FREQ_ALLOWANCE = 2e-4  # cycles per symbol
+POWER_ALLOWANCE = 0.5  # dB
+ESN0_ALLOWANCE = 0.5  # dB
+
+
+class Case:
+    def __init__(self, name, seed, guard=512, noise_rms=150.0, sink="always"):
+        self.name = name
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.guard = guard
+        self.noise_rms = noise_rms
+        self.sink = sink
+        self.actions = []
+        self.cursor = 16
+        self.strobes = []
+        self.bursts = {}
+        self.expect_rejects = []
+
+    # HOST ACTIONS
+    def write(self, addr, data, cycle=None):
+        cycle = max(self.cursor, cycle or 0)
+        self.actions.append((cycle, "write", addr, data & 0xFFFFFFFF))
+        self.cursor = cycle + AXI_SPACING
+        return cycle
+
+    def read(self, addr, data, cycle=None):
+        cycle = max(self.cursor, cycle or 0)
+        self.actions.append((cycle, "expect_read", addr, data & 0xFFFFFFFF))
+        self.cursor = cycle + AXI_SPACING
+        return cycle
+
+    def load_plan(self, entries, cycle=None):
+        if cycle is not None:
+            self.cursor = max(self.cursor, cycle)
+        for index, entry in enumerate(entries):
+            for word, value in enumerate(entry.words()):
+                self.write(control.PLAN_WINDOW + 16 * index + 4 * word, value)
+        self.write(REG_PLAN_COMMIT, len(entries))
+
+    def strobe(self, cycle=None):
+        if cycle is None:
+            cycle = self.cursor + COMMIT_MARGIN
+        assert cycle >= self.cursor + COMMIT_MARGIN - AXI_SPACING, "strobe too close to the host writes"
+        self.actions.append((cycle, "strobe"))
+        self.strobes.append(cycle)
+        return cycle
+
+    def frame_start(self, frame):
+        return 2 * self.strobes[frame - 1] + control.FRAME_LEAD
+
+    # BURSTS
+    def burst(self, frame, index, entry, esn0=15.0, timing=0.0, freq=0.0, amplitude=None):
+        """A QPSK burst for plan entry index of frame; timing in symbols, freq in symbol rates."""
+        period = waveform.symbol_ticks(entry.rate)
+        if amplitude is None:
+            amplitude = waveform.amplitude_for_esn0(esn0, entry.rate, self.noise_rms)
+        bits = self.rng.integers(0, 2, 2 * (entry.length - control.PREAMBLE_LEN))
+        burst = Burst(bin=entry.bin, offset=entry.offset, rate=entry.rate, length=entry.length,
+                      arrival=self.frame_start(frame) + entry.tick + timing * period,
+                      amplitude=amplitude, freq_error=freq * waveform.symbol_rate(entry.rate),
+                      phase=self.rng.uniform(0, 2 * np.pi), bits=bits)
+        self.bursts[(frame, index)] = burst
+        return burst
+
+    # EXPECTED OUTCOME
+    def detector(self, record):
+        burst = self.bursts.get((record.frame, record.index))
+        if burst is None:
+            return None
+        scheduled = record.frame_start + record.entry.tick
+        if abs(burst.arrival - scheduled) > self.guard:
+            return None
+        period = waveform.symbol_ticks(burst.rate)
+        return {
+            "arrival": round((burst.arrival - scheduled) / period * 256),
+            "freq_error": round(burst.freq_error / waveform.F_TICK * 2 ** 32),
+            "power": round(16 * 20 * math.log10(burst.amplitude / waveform.FULL_SCALE)),
+            "esn0": round(16 * waveform.esn0_db(burst, self.noise_rms)),
+            "end_tick": burst.end_tick(),
+            "burst": burst,
+        }
+
+    def tolerances(self, detected):
+        arrival = freq = power = esn0 = 0
+        for record in detected:
+            burst = record.measurement["burst"]
+            ratio = 10 ** (waveform.esn0_db(burst, self.noise_rms) / 10)
+            n = control.PREAMBLE_LEN
+            arrival = max(arrival, 256 * (SIGMAS * math.sqrt(bounds.crb_timing(ratio, n)) + ARRIVAL_ALLOWANCE))
+            cycles = SIGMAS * math.sqrt(bounds.crb_frequency(ratio, n)) + FREQ_ALLOWANCE
+            freq = max(freq, bounds.frequency_units(cycles, burst.rate))
+            power = max(power, 16 * (SIGMAS * math.sqrt(bounds.crb_amplitude_db(ratio, n)) + POWER_ALLOWANCE))
+            spread = bounds.esn0_estimate_db_std(ratio, burst.length - n)
+            esn0 = max(esn0, 16 * (SIGMAS * spread + ESN0_ALLOWANCE))
+        return [math.ceil(v) for v in (arrival, freq, power, esn0)]
+
+    def finish(self, out_dir):
+        model = control.run(self.actions, self.detector)
+        records = model.departures()
+        assert not model.slverr, "host writes refused: %s" % model.slverr
+        packets = model.packets()
+        last = max(r.departure for r in records) if records else max(self.strobes)
+
+        # closing reads once every record has left
+        self.cursor = max(self.cursor, last + 64)
+        self.read(REG_REC_SENT, len(records))
+        self.read(REG_OUT_PACKETS, len(packets))
+        self.read(REG_OUT_DROPPED, 0)
+        self.read(REG_OUT_FREE_PAGES, control.OUT_PAGES)
+        self.read(REG_CTX_BUSY_LO, 0)
+        self.read(REG_CTX_BUSY_HI, 0)
+        self.read(REG_FRAME, model.frame)
+        cycles = self.cursor + TAIL_CYCLES
+
+        # stimulus
+        signal = waveform.synthesize(cycles, list(self.bursts.values()), self.noise_rms, self.rng)
+        samples, clipped = waveform.quantize(signal)
+        assert clipped == 0, "%s: %d samples clip" % (self.name, clipped)
+
+        os.makedirs(out_dir, exist_ok=True)
+        tolerance = self.tolerances(packets)
+        with open(os.path.join(out_dir, "case.txt"), "w") as f:
+            f.write("cycles = %d\nsink = %s\nseed = %d\n" % (cycles, self.sink, self.seed))
+            f.write("arrival_tol = %d\nfreq_tol = %d\npower_tol = %d\nesn0_tol = %d\n" % tuple(tolerance))
+            f.write("llr_check = hard\n")
+        with open(os.path.join(out_dir, "adc.hex"), "w") as f:
+            f.write("\n".join(waveform.adc_lines(samples)) + "\n")
+        with open(os.path.join(out_dir, "host.txt"), "w") as f:
+            for action in sorted(self.actions, key=lambda a: a[0]):
+                if action[1] == "strobe":
+                    f.write("%d strobe\n" % action[0])
+                else:
+                    f.write("%d %s %x %x\n" % action)
+        with open(os.path.join(out_dir, "records.txt"), "w") as f:
+            for r in records:
+                m = r.measurement if r.status == control.DETECTED else {}
+                f.write("%d %d %d %d %d %d %d %d %d\n" % (
+                    r.departure, r.frame, r.index, r.status, r.dropped, m.get("arrival", 0),
+                    m.get("freq_error", 0), m.get("power", 0), m.get("esn0", 0)))
+        with open(os.path.join(out_dir, "packets.txt"), "w") as f:
+            for r in packets:
+                bits = r.measurement["burst"].bits
+                count = len(bits)
+                value = int("".join(str(int(b)) for b in bits[::-1]), 2)
+                f.write("%d %d %d %d %0*x\n" % (r.frame, r.index, count, 0, (count + 3) // 4, value))
+        return model, samples
+
+
+# CASES
+def entry(tick, rate, length, bin, offset=0, modulation=0):
+    return Entry(tick=tick, offset=offset, length=length, rate=rate, modulation=modulation, bin=bin)
+
+
+def offset_word(hz):
+    return int(round(hz / waveform.F_BIN * 2 ** 32))
+
+
+def case_rate(rate):
+    """One QPSK burst at one rate, with an empty aperture after it."""
+    lengths = {0: 128, 1: 160, 2: 256, 3: 512}
+    bins = {0: 3, 1: 7, 2: 20, 3: 29}
+    case = Case("rate%d" % rate, seed=100 + rate)
+    case.write(REG_GUARD, case.guard)
+    period = waveform.symbol_ticks(rate)
+    first = entry(2000, rate, lengths[rate], bins[rate], offset_word(1.1e6 * (rate - 1.5)))
+    second_tick = 2000 + int(lengths[rate] * period) + 4 * case.guard
+    second = entry(second_tick, rate, 128, (bins[rate] + 9) % 32, offset_word(-0.7e6))
+    case.load_plan([first, second])
+    case.read(REG_ID, ID_VALUE)
+    case.strobe()
+    case.burst(1, 0, first, esn0=15.0, timing=0.3, freq=0.02)
+    return case
+
+
+def case_multibin():
+    """Carriers in several bins and several carriers of one bin at once."""
+    case = Case("multibin", seed=200)
+    case.write(REG_GUARD, case.guard)
+    rate_spacing = lambda rate: 1.3 * waveform.symbol_rate(rate)
+    layout = [
+        (3, 1, 0.0), (1, 9, -1.5), (3, 12, 0.0), (2, 6, -0.5), (1, 9, 0.5),
+        (3, 17, 0.0), (2, 6, 0.5), (1, 9, -0.5), (3, 31, 0.0), (1, 9, 1.5),
+    ]
+    entries = []
+    for k, (rate, bin, position) in enumerate(layout):
+        tick = 1000 + 1000 * k
+        end = 30000 + 6400 * k
+        length = int((end - tick) / waveform.symbol_ticks(rate))
+        entries.append(entry(tick, rate, length, bin, offset_word(position * rate_spacing(rate))))
+    case.load_plan(entries)
+    case.strobe()
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, esn0=15.0, timing=0.25 * ((k % 5) - 2) / 2, freq=0.01 * ((k % 3) - 1))
+    return case
+
+
+def case_swap():
+    """A plan swap at a strobe while a burst of the old frame spans the frame boundary."""
+    case = Case("swap", seed=300)
+    case.write(REG_GUARD, case.guard)
+    old = [
+        entry(2000, 3, 256, 4, offset_word(0.3e6)),
+        entry(30000, 2, 400, 22, offset_word(-1.0e6)),
+        entry(40000, 3, 128, 5),
+        entry(50000, 3, 128, 6),
+    ]
+    case.load_plan(old)
+    first = case.strobe()
+    new = [
+        entry(3000, 3, 300, 13, offset_word(2.0e6)),
+        entry(20000, 3, 128, 14),
+    ]
+    case.load_plan(new, cycle=first + 16)
+    case.strobe(first + 16384)
+    case.burst(1, 0, old[0], timing=-0.2, freq=0.015)
+    case.burst(1, 1, old[1], timing=0.4, freq=-0.01)
+    case.burst(2, 0, new[0], timing=0.1, freq=0.0)
+    return case
+
+
+def case_rejects():
+    """Invalid entries, the late boundary and out-of-order ticks, with precedence."""
+    case = Case("rejects", seed=400, guard=256)
+    case.write(REG_GUARD, case.guard)
+    guard = case.guard
+    strobe = case.cursor + (4 * 12 + 1) * AXI_SPACING + COMMIT_MARGIN
+    frame_start = 2 * strobe + control.FRAME_LEAD
+
+    # entry 0 is armed; 1 to 3 follow one cycle apart on the late boundary
+    tick_a = 4000
+    walk_a = -(-(frame_start + tick_a - guard - control.ARM_LEAD) // 2)
+    open_b = 2 * (walk_a + 1) + control.ARM_MIN_LEAD
+    open_c = 2 * (walk_a + 2) + control.ARM_MIN_LEAD - 1
+    open_d = 2 * (walk_a + 3) + 10
+    to_tick = lambda open_tick: open_tick - frame_start + guard
+    entries = [
+        entry(tick_a, 3, 128, 2),
+        entry(to_tick(open_b), 3, 128, 3),
+        entry(to_tick(open_c), 3, 128, 4),
+        entry(to_tick(open_d), 3, 128, 5, modulation=1),
+        entry(6000, 3, 127, 6),
+        entry(6000, 3, 4097, 7),
+        entry(6000, 3, 128, 8, modulation=2),
+        entry(6000, 3, 128, 9, modulation=3),
+        entry(guard - 2, 3, 128, 10),
+        entry(guard, 3, 128, 11),
+        entry(3000, 3, 128, 12),
+        entry(9000, 1, 200, 13, offset_word(0.5e6)),
+    ]
+    case.load_plan(entries)
+    case.strobe(strobe)
+    case.burst(1, 11, entries[11], timing=-0.3, freq=0.03)
+    return case
+
+
+def case_nofree():
+    """64 held contexts, then the release-latency boundary."""
+    case = Case("nofree", seed=500, guard=64)
+    case.write(REG_GUARD, case.guard)
+    guard = case.guard
+    count = control.NUM_CTX + 3
+    strobe = case.cursor + (4 * count + 1) * AXI_SPACING + COMMIT_MARGIN
+    frame_start = 2 * strobe + control.FRAME_LEAD
+    length = 128
+    entries = [entry(2000 + 2 * k, 3, length, k % 32) for k in range(control.NUM_CTX)]
+    entries[37].length = 300
+
+    # due and departure of context 0, which nothing shares
+    close0 = frame_start + 2000 + guard + control.burst_ticks_ceil(length, 3)
+    departure0 = -(-(close0 + 2 * control.REPORT_LATENCY) // 2)
+    to_tick = lambda walk: 2 * walk + control.ARM_LEAD - frame_start + guard
+    entries.append(entry(to_tick(departure0 + 1), 3, length, 0))
+    entries.append(entry(to_tick(departure0 + 2), 3, length, 1))
+    entries.append(entry(to_tick(departure0 + 3), 3, length, 2))
+    case.load_plan(entries)
+    case.strobe(strobe)
+    for k in (0, 37):
+        case.burst(1, k, entries[k], timing=0.2, freq=0.01)
+    case.burst(1, control.NUM_CTX + 1, entries[-2], timing=-0.2, freq=-0.01)
+    return case
+
+
+CASES = {
+    "rate0": lambda: case_rate(0),
+    "rate1": lambda: case_rate(1),
+    "rate2": lambda: case_rate(2),
+    "rate3": lambda: case_rate(3),
+    "multibin": case_multibin,
+    "swap": case_swap,
+    "rejects": case_rejects,
+    "nofree": case_nofree,
+}
+
+# Cases over about 500 kB of samples are written at test time into the build folder.
+GENERATED = ["rate0", "multibin"]
+
+
+def summary(name, model):
+    counts = {}
+    for r in model.records:
+        status = control.STATUS_NAMES[r.status]
+        counts[status] = counts.get(status, 0) + 1
+    print("%-10s %s" % (name, ", ".join("%s %d" % item for item in sorted(counts.items()))))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", choices=sorted(CASES))
+    parser.add_argument("--out")
+    parser.add_argument("--list-generated", action="store_true")
+    args = parser.parse_args()
+    if args.list_generated:
+        print(" ".join(GENERATED))
+        return
+    if args.case:
+        if not args.out:
+            parser.error("--case needs --out")
+        model, _ = CASES[args.case]().finish(args.out)
+        summary(args.case, model)
+        return
+    root = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases")
+    for name in CASES:
+        if name not in GENERATED:
+            model, _ = CASES[name]().finish(os.path.join(root, name))
+            summary(name, model)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,1 @@
+dv/unit/model/jh_model_check_tb.sv
