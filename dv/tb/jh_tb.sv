@@ -1,0 +1,441 @@
+// Top-level testbench of the hub build, driven by one case folder.
+module jh_tb;
+  import jh_pkg::*;
+  import jh_tb_pkg::*;
+
+  localparam int RESET_CYCLES = 16;
+  localparam int SETTLE_CYCLES = 8;  // from reset release to case cycle 0
+  localparam longint CASE_ORIGIN = RESET_CYCLES + SETTLE_CYCLES;
+  localparam int AXIL_TIMEOUT = 4096;  // cycles one host action may take
+  localparam int GAIN_LINE = 64;
+  localparam int GAIN_WORDS = 1 << GAIN_W;
+  localparam int ADC_MAX = (1 << (ADC_W - 1)) - 1;
+  localparam logic [AXIL_ADDR_W-1:0] ID_ADDR = 'h0000;
+  localparam logic [AXIL_ADDR_W-1:0] AMP_LATENCY_ADDR = 'h004C;
+  localparam logic [AXIL_DATA_W-1:0] ID_VALUE = 32'h4A48_0001;
+  localparam int AMP_LATENCY_RESET = 4;
+
+  // CLOCK AND PORTS
+  logic clk = 1'b0;
+  always #1.5ns clk = !clk;
+
+  // Reset is asserted with an edge before the first clock so that every asynchronous reset acts
+  initial #0.5ns rst_n = 1'b0;
+
+  logic rst_n = 1'b1;
+  jh_adc_pair_t adc_pair;
+  logic frame_strobe = 1'b0;
+  logic [GAIN_W-1:0] amp_gain;
+
+  logic s_axil_awvalid = 1'b0;
+  logic s_axil_awready;
+  logic [AXIL_ADDR_W-1:0] s_axil_awaddr = '0;
+  logic [2:0] s_axil_awprot = '0;
+  logic s_axil_wvalid = 1'b0;
+  logic s_axil_wready;
+  logic [AXIL_DATA_W-1:0] s_axil_wdata = '0;
+  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb = '0;
+  logic s_axil_bvalid;
+  logic s_axil_bready = 1'b0;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid = 1'b0;
+  logic s_axil_arready;
+  logic [AXIL_ADDR_W-1:0] s_axil_araddr = '0;
+  logic [2:0] s_axil_arprot = '0;
+  logic s_axil_rvalid;
+  logic s_axil_rready = 1'b0;
+  logic [AXIL_DATA_W-1:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic irq;
+
+  logic m_axis_llr_tvalid;
+  logic m_axis_llr_tready = 1'b0;
+  logic [AXIS_W-1:0] m_axis_llr_tdata;
+  logic [AXIS_KEEP_W-1:0] m_axis_llr_tkeep;
+  logic m_axis_llr_tlast;
+  logic m_axis_llr_tuser;
+
+  logic m_axis_rec_tvalid;
+  logic m_axis_rec_tready = 1'b0;
+  logic [AXIS_W-1:0] m_axis_rec_tdata;
+  logic m_axis_rec_tlast;
+
+  // DEVICE UNDER TEST
+  jh_top u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .adc_pair         (adc_pair),
+      .frame_strobe     (frame_strobe),
+      .amp_gain         (amp_gain),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awprot    (s_axil_awprot),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arprot    (s_axil_arprot),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .irq              (irq),
+      .m_axis_llr_tvalid(m_axis_llr_tvalid),
+      .m_axis_llr_tready(m_axis_llr_tready),
+      .m_axis_llr_tdata (m_axis_llr_tdata),
+      .m_axis_llr_tkeep (m_axis_llr_tkeep),
+      .m_axis_llr_tlast (m_axis_llr_tlast),
+      .m_axis_llr_tuser (m_axis_llr_tuser),
+      .m_axis_rec_tvalid(m_axis_rec_tvalid),
+      .m_axis_rec_tready(m_axis_rec_tready),
+      .m_axis_rec_tdata (m_axis_rec_tdata),
+      .m_axis_rec_tlast (m_axis_rec_tlast)
+  );
+
+  // PROTOCOL CHECKERS
+  jh_tb_axil_checker u_axil_checker (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
+  );
+
+  jh_tb_axis_checker #(
+      .NAME   ("soft-bit stream"),
+      .PACKETS(1'b1)
+  ) u_llr_checker (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_llr_tvalid),
+      .tready(m_axis_llr_tready),
+      .tdata (m_axis_llr_tdata),
+      .tkeep (m_axis_llr_tkeep),
+      .tlast (m_axis_llr_tlast),
+      .tuser (m_axis_llr_tuser)
+  );
+
+  jh_tb_axis_checker #(
+      .NAME   ("record stream"),
+      .PACKETS(1'b0)
+  ) u_rec_checker (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_rec_tvalid),
+      .tready(m_axis_rec_tready),
+      .tdata (m_axis_rec_tdata),
+      .tkeep ('1),
+      .tlast (m_axis_rec_tlast),
+      .tuser (1'b0)
+  );
+
+  // AMPLIFIER MODEL
+  // The case samples are at the amplifier input; the gain word of AMP_LATENCY cycles ago scales them.
+  logic [ADC_W*4-1:0] adc_input_q = '0;
+  logic [GAIN_W-1:0] gain_line_q[GAIN_LINE];
+  logic [5:0] amp_latency_q = AMP_LATENCY_RESET;
+  logic [GAIN_W-1:0] gain_applied;
+  real gain_factor[GAIN_WORDS];
+
+  initial begin
+    for (int g = 0; g < GAIN_WORDS; g++) gain_factor[g] = 10.0 ** ((real'(g) - 512.0) / 320.0);
+    foreach (gain_line_q[i]) gain_line_q[i] = GAIN_W'(GAIN_UNITY);
+  end
+
+  function automatic logic [ADC_W-1:0] amplify(logic [ADC_W-1:0] sample, real factor);
+    real scaled = real'($signed(sample)) * factor;
+    longint rounded = (scaled >= 0.0) ? longint'($floor(
+        scaled + 0.5
+    )) : -longint'($floor(
+        -scaled + 0.5
+    ));
+    if (rounded > ADC_MAX) rounded = ADC_MAX;
+    if (rounded < -ADC_MAX - 1) rounded = -ADC_MAX - 1;
+    return ADC_W'(rounded);
+  endfunction
+
+  always_comb begin
+    gain_applied = (amp_latency_q == 0) ? amp_gain : gain_line_q[amp_latency_q-1];
+    if ($isunknown(gain_applied)) gain_applied = GAIN_W'(GAIN_UNITY);
+    for (int i = 0; i < 4; i++)
+    adc_pair[ADC_W*i+:ADC_W] = amplify(adc_input_q[ADC_W*i+:ADC_W], gain_factor[gain_applied]);
+  end
+
+  // TESTBENCH STATE
+  jh_tb_case settings;
+  jh_tb_scoreboard scoreboard;
+  jh_tb_random axil_random;
+  jh_tb_sink llr_sink;
+  jh_tb_sink rec_sink;
+  host_action_t axil_actions[$];
+  host_action_t strobes[$];
+  int adc_fd = 0;
+  longint adc_lines = 0;
+  bit ready_to_run = 1'b0;
+  longint tb_cycle = -1;  // cycle now being driven, counted from the first clock edge
+
+  // Host master state
+  bit axil_busy = 1'b0;
+  host_action_t axil_now;
+  longint axil_start = 0;
+  longint aw_cycle = 0;
+  longint w_cycle = 0;
+  bit aw_done = 1'b0;
+  bit w_done = 1'b0;
+  bit addr_done = 1'b0;
+  int host_done_line = 0;  // last host.txt line whose action has completed
+
+  // Loads the case and queues the host actions
+  function automatic bit setup();
+    string folder;
+    host_action_t actions[$];
+    host_action_t startup_read;
+    bit ok;
+
+    if (!$value$plusargs("case=%s", folder)) begin
+      tb_fail("no +case=<folder> given");
+      return 1'b0;
+    end
+    settings = new(folder);
+    ok = settings.load();
+    scoreboard = new(settings);
+    ok &= scoreboard.load();
+    ok &= load_host(folder, actions);
+    adc_fd = $fopen({folder, "/adc.hex"}, "r");
+    if (adc_fd == 0) begin
+      tb_fail({"cannot open ", folder, "/adc.hex"});
+      ok = 1'b0;
+    end
+    if (!ok) return 1'b0;
+
+    // The first read is presented as the reset releases and must wait out the release
+    startup_read.cycle = -SETTLE_CYCLES;
+    startup_read.kind = HOST_READ;
+    startup_read.addr = ID_ADDR;
+    startup_read.data = ID_VALUE;
+    startup_read.resp_given = 1'b1;
+    startup_read.resp = 2'b00;
+    startup_read.line = 0;
+    axil_actions.push_back(startup_read);
+    foreach (actions[i]) begin
+      if (actions[i].kind == HOST_STROBE) strobes.push_back(actions[i]);
+      else axil_actions.push_back(actions[i]);
+    end
+
+    axil_random = new(settings.seed * 3 + 1);
+    llr_sink = new(settings.sink, settings.seed * 5 + 2);
+    rec_sink = new(settings.rec_sink, settings.seed * 7 + 3);
+    $display("case %s: %0d cycles, %0d host actions, %0d strobes, seed %0d", folder,
+             settings.cycles, axil_actions.size() - 1, strobes.size(), settings.seed);
+    return 1'b1;
+  endfunction
+
+  initial begin
+    if (setup()) begin
+      ready_to_run = 1'b1;
+    end else begin
+      $display("TEST FAILED: the case could not be loaded");
+      $finish;
+    end
+  end
+
+  // HOST MASTER
+  function automatic void host_sample(longint now);
+    if (!axil_busy) return;
+    if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+    if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+    if (s_axil_arvalid && s_axil_arready) addr_done = 1'b1;
+
+    if (axil_now.kind == HOST_WRITE && s_axil_bvalid && s_axil_bready) begin
+      if (!(aw_done && w_done))
+        tb_fail($sformatf("host.txt line %0d: write response before address and data", axil_now.line
+                ));
+      if (axil_now.resp_given && s_axil_bresp != axil_now.resp)
+        tb_fail($sformatf(
+                "host.txt line %0d: write 0x%05h answered %0d, expected %0d",
+                axil_now.line,
+                axil_now.addr,
+                s_axil_bresp,
+                axil_now.resp
+                ));
+      if (axil_now.addr == AMP_LATENCY_ADDR && s_axil_bresp == 2'b00)
+        amp_latency_q = axil_now.data[5:0];
+      axil_busy = 1'b0;
+      host_done_line = axil_now.line;
+    end
+    if (axil_now.kind == HOST_READ && s_axil_rvalid && s_axil_rready) begin
+      if (s_axil_rdata !== axil_now.data)
+        tb_fail($sformatf(
+                "host.txt line %0d: read 0x%05h returned 0x%08h, expected 0x%08h",
+                axil_now.line,
+                axil_now.addr,
+                s_axil_rdata,
+                axil_now.data
+                ));
+      if (axil_now.resp_given && s_axil_rresp != axil_now.resp)
+        tb_fail($sformatf(
+                "host.txt line %0d: read 0x%05h answered %0d, expected %0d",
+                axil_now.line,
+                axil_now.addr,
+                s_axil_rresp,
+                axil_now.resp
+                ));
+      axil_busy = 1'b0;
+      host_done_line = axil_now.line;
+    end
+    if (axil_busy && now - axil_start > AXIL_TIMEOUT) begin
+      tb_fail($sformatf(
+              "host.txt line %0d: no response after %0d cycles", axil_now.line, AXIL_TIMEOUT));
+      axil_busy = 1'b0;
+    end
+  endfunction
+
+  // Drives the host port for case cycle now
+  function automatic void host_drive(longint now);
+    if (!axil_busy && axil_actions.size() != 0 && axil_actions[0].cycle <= now) begin
+      axil_now = axil_actions.pop_front();
+      axil_busy = 1'b1;
+      axil_start = now;
+      aw_done = 1'b0;
+      w_done = 1'b0;
+      addr_done = 1'b0;
+      aw_cycle = now;
+      w_cycle = now;
+      if (axil_random.chance(50)) aw_cycle += axil_random.range(0, 2);
+      else w_cycle += axil_random.range(0, 2);
+    end
+
+    if (axil_busy && axil_now.kind == HOST_WRITE) begin
+      s_axil_awvalid <= !aw_done && now >= aw_cycle;
+      s_axil_awaddr  <= axil_now.addr;
+      s_axil_wvalid  <= !w_done && now >= w_cycle;
+      s_axil_wdata   <= axil_now.data;
+      s_axil_wstrb   <= '1;
+      s_axil_bready  <= aw_done && w_done && axil_random.chance(70);
+    end else begin
+      s_axil_awvalid <= 1'b0;
+      s_axil_wvalid  <= 1'b0;
+      s_axil_bready  <= 1'b0;
+    end
+
+    if (axil_busy && axil_now.kind == HOST_READ) begin
+      s_axil_arvalid <= !addr_done;
+      s_axil_araddr  <= axil_now.addr;
+      s_axil_rready  <= addr_done && axil_random.chance(70);
+    end else begin
+      s_axil_arvalid <= 1'b0;
+      s_axil_rready  <= 1'b0;
+    end
+  endfunction
+
+  // STROBES
+  function automatic void strobe_drive(longint now);
+    bit pulse = 1'b0;
+    while (strobes.size() != 0 && strobes[0].cycle <= now) begin
+      host_action_t strobe = strobes.pop_front();
+      if (strobe.cycle < now)
+        tb_fail($sformatf(
+                "host.txt line %0d: strobe cycle %0d already passed", strobe.line, strobe.cycle));
+      // Everything listed before the strobe must have reached the block by then
+      if (axil_busy || (axil_actions.size() != 0 && axil_actions[0].line < strobe.line))
+        tb_fail($sformatf(
+                "host.txt line %0d: host actions before the strobe in cycle %0d are not done (last done line %0d)",
+                strobe.line,
+                now,
+                host_done_line
+                ));
+      pulse = 1'b1;
+    end
+    frame_strobe <= pulse;
+  endfunction
+
+  // ADC SAMPLES
+  function automatic void adc_drive(longint now);
+    logic [ADC_W*4-1:0] value = '0;
+    if (now >= 0 && adc_fd != 0) begin
+      if ($fscanf(adc_fd, "%h\n", value) == 1) begin
+        adc_lines++;
+      end else begin
+        $fclose(adc_fd);
+        adc_fd = 0;
+        value  = '0;
+        $display("adc.hex ends after %0d cycles, zero input from case cycle %0d", adc_lines, now);
+      end
+    end
+    adc_input_q <= value;
+  endfunction
+
+  // CYCLE LOOP
+  // Outputs of the cycle that just ended are sampled first, then the inputs of the next are driven.
+  always @(posedge clk) begin
+    longint ended;
+    longint now;
+    ended = tb_cycle - CASE_ORIGIN;
+    tb_cycle++;
+    now = tb_cycle - CASE_ORIGIN;
+
+    if (ready_to_run) begin
+      // Sample
+      for (int i = GAIN_LINE - 1; i > 0; i--) gain_line_q[i] <= gain_line_q[i-1];
+      gain_line_q[0] <= amp_gain;
+      if (rst_n) begin
+        if (m_axis_rec_tvalid && m_axis_rec_tready) scoreboard.record_beat(ended, m_axis_rec_tdata);
+        if (m_axis_llr_tvalid && m_axis_llr_tready)
+          scoreboard.llr_beat(ended, m_axis_llr_tdata, m_axis_llr_tkeep, m_axis_llr_tlast,
+                              m_axis_llr_tuser);
+        host_sample(ended);
+      end
+
+      // End of the case
+      if (now == settings.cycles) finish_case();
+
+      // Drive
+      rst_n <= tb_cycle >= RESET_CYCLES;
+      host_drive(now);
+      strobe_drive(now);
+      adc_drive(now);
+      m_axis_llr_tready <= llr_sink.next();
+      m_axis_rec_tready <= rec_sink.next();
+    end
+  end
+
+  // RESULT
+  task automatic finish_case();
+    if (axil_busy || axil_actions.size() != 0)
+      tb_fail($sformatf("%0d host actions not done at the end", axil_actions.size() + axil_busy));
+    if (strobes.size() != 0) tb_fail($sformatf("%0d strobes not issued", strobes.size()));
+    scoreboard.finish(settings.cycles);
+    if (tb_errors == 0 && scoreboard.records_checked > 0) begin
+      $display("TEST PASSED: %0d records, %0d packets", scoreboard.records_checked,
+               scoreboard.packets_checked);
+    end else begin
+      $display("TEST FAILED: %0d errors, %0d records checked", tb_errors,
+               scoreboard.records_checked);
+    end
+    $finish;
+  endtask
+
+endmodule

@@ -1,0 +1,4 @@
+dv/tb/jh_tb_pkg.sv
+dv/tb/jh_tb_axil_checker.sv
+dv/tb/jh_tb_axis_checker.sv
+dv/tb/jh_tb.sv

@@ -1,0 +1,41 @@
+# TOP-LEVEL TESTBENCH
+# The top is compiled once into $(BUILD)/tb and every case folder runs on that binary.
+TB_DIR := $(BUILD)/tb
+TB_BIN := $(TB_DIR)/obj/Vjh_tb
+TB_STAMP := $(TB_DIR)/build.status
+TB_CHECKERS_F := $(wildcard dv/checkers/checkers.f)
+TB_SOURCES := $(shell find rtl dv/tb dv/checkers -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
+TB_CASES := $(sort $(notdir $(patsubst %/case.txt,%,$(wildcard dv/tests/cases/*/case.txt))))
+TB_RUN_FLAGS := $(SIM_RUN_FLAGS) +verilator+error+limit+200
+TB_TIMEOUT ?= 600
+
+# Cases too large to commit are written into the build folder by the case generator.
+# A failing list names a case that the generator refuses, so the failure shows in the summary.
+TB_CASE_GENERATOR ?= $(PYTHON) dv/tests/generate.py
+TB_GENERATED_CASES ?= $(if $(wildcard dv/tests/generate.py),$(shell $(TB_CASE_GENERATOR) --list-generated 2>/dev/null || echo case_list_failed))
+
+$(TB_STAMP): $(TB_SOURCES)
+	@mkdir -p $(TB_DIR)
+	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(HUB_F) $(addprefix -f ,$(TB_CHECKERS_F)) -f dv/tb/tb.f \
+		--timescale 1ns/1ps --top-module jh_tb -Mdir $(TB_DIR)/obj > $(TB_DIR)/build.log 2>&1; \
+		then echo ok > $@; else echo fail > $@; echo "testbench build failed, see $(TB_DIR)/build.log"; fi
+
+.PHONY: tb-build
+tb-build: $(TB_STAMP)
+	@[ "$$(cat $(TB_STAMP))" = ok ]
+
+# $(1) case name, $(2) case folder, $(3) generator command or empty
+define tb_case
+TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1): $(TB_STAMP)
+	@mkdir -p $(BUILD)/test/$(1)
+	@if [ -n "$(3)" ]; then $(3) > $(BUILD)/test/$(1)/gen.log 2>&1 || { echo "FAIL $(1) (generator)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; }; fi; \
+	if [ "$$$$(cat $(TB_STAMP))" != ok ]; then echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; fi; \
+	cd $(BUILD)/test/$(1) && timeout $(TB_TIMEOUT) $(CURDIR)/$(TB_BIN) $(TB_RUN_FLAGS) +case=$(2) > sim.log 2>&1; \
+		rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q '%Error\|%Fatal\|Assertion failed' sim.log; \
+		then echo "PASS $(1)"; echo pass > result; else echo "FAIL $(1) (rc $$$$rc, see $(BUILD)/test/$(1)/sim.log)"; echo fail > result; fi
+endef
+
+$(foreach c,$(TB_CASES),$(eval $(call tb_case,$(c),$(CURDIR)/dv/tests/cases/$(c),)))
+$(foreach c,$(TB_GENERATED_CASES),$(eval $(call tb_case,$(c),$(abspath $(BUILD))/cases/$(c),$(TB_CASE_GENERATOR) --case $(c) --out $(abspath $(BUILD))/cases/$(c))))
