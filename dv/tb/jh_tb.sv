@@ -152,6 +152,36 @@ module jh_tb;
       .tuser (1'b0)
   );
 
+  // COVER POINTS
+  jh_tb_cover u_cover (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .frame_strobe(frame_strobe),
+      .amp_gain    (amp_gain),
+      .irq         (irq),
+      .awvalid     (s_axil_awvalid),
+      .awready     (s_axil_awready),
+      .wvalid      (s_axil_wvalid),
+      .wready      (s_axil_wready),
+      .bvalid      (s_axil_bvalid),
+      .bready      (s_axil_bready),
+      .bresp       (s_axil_bresp),
+      .arvalid     (s_axil_arvalid),
+      .arready     (s_axil_arready),
+      .rvalid      (s_axil_rvalid),
+      .rready      (s_axil_rready),
+      .rresp       (s_axil_rresp),
+      .llr_tvalid  (m_axis_llr_tvalid),
+      .llr_tready  (m_axis_llr_tready),
+      .llr_tdata   (m_axis_llr_tdata),
+      .llr_tkeep   (m_axis_llr_tkeep),
+      .llr_tlast   (m_axis_llr_tlast),
+      .llr_tuser   (m_axis_llr_tuser),
+      .rec_tvalid  (m_axis_rec_tvalid),
+      .rec_tready  (m_axis_rec_tready),
+      .rec_tdata   (m_axis_rec_tdata)
+  );
+
   // AMPLIFIER MODEL
   // The case samples are at the amplifier input; the gain word of AMP_LATENCY cycles ago scales them.
   logic [ADC_W*4-1:0] adc_input_q = '0;
@@ -428,6 +458,7 @@ module jh_tb;
       tb_fail($sformatf("%0d host actions not done at the end", axil_actions.size() + axil_busy));
     if (strobes.size() != 0) tb_fail($sformatf("%0d strobes not issued", strobes.size()));
     scoreboard.finish(settings.cycles);
+    u_cover.report();
     if (tb_errors == 0 && scoreboard.records_checked > 0) begin
       $display("TEST PASSED: %0d records, %0d packets", scoreboard.records_checked,
                scoreboard.packets_checked);
