@@ -253,6 +253,7 @@ module jh_tb;
     ok = settings.load();
     scoreboard = new(settings);
     ok &= scoreboard.load();
+    scoreboard.open_outputs("records_out.txt", "packets_out.txt");
     ok &= load_host(folder, actions);
     adc_fd = $fopen({folder, "/adc.hex"}, "r");
     if (adc_fd == 0) begin

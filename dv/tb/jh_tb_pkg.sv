@@ -472,9 +472,20 @@ package jh_tb_pkg;
     int beats = 0;
     longint packet_start = 0;
 
+    // Received records and packets, for the measurement scripts
+    int records_fd = 0;
+    int packets_fd = 0;
+
     function new(jh_tb_case settings_in);
       settings = settings_in;
       check_departure = settings.rec_sink == SINK_ALWAYS;
+    endfunction
+
+    function void open_outputs(string records_file, string packets_file);
+      records_fd = $fopen(records_file, "w");
+      packets_fd = $fopen(packets_file, "w");
+      if (records_fd == 0 || packets_fd == 0)
+        tb_fail("cannot write the received records and packets");
     endfunction
 
     function bit load();
@@ -575,6 +586,20 @@ package jh_tb_pkg;
       if (got.reserved != 0) tb_fail($sformatf("cycle %0d: record reserved bit set", now));
 
       measured = '{got.arrival, got.freq_error, got.power, got.esn0};
+      if (records_fd != 0)
+        $fdisplay(
+            records_fd,
+            "%0d %0d %0d %0d %0d %0d %0d %0d %0d",
+            now,
+            int'(got.frame),
+            int'(got.index),
+            int'(got.status),
+            int'(got.dropped),
+            measured[0],
+            measured[1],
+            measured[2],
+            measured[3]
+        );
       tolerance = '{settings.arrival_tol, settings.freq_tol, settings.power_tol, settings.esn0_tol};
       if (got.status == STATUS_DETECTED) begin
         record_ctx[key(got.frame, got.index)] = got.ctx;
@@ -673,6 +698,14 @@ package jh_tb_pkg;
                 descriptor.modulation
                 ));
 
+      if (packets_fd != 0) begin
+        $fwrite(packets_fd, "%0d %0d %0d %0d ", descriptor.frame, descriptor.index,
+                descriptor.llr_count, descriptor.dropped);
+        foreach (llrs[i])
+        $fwrite(packets_fd, "%0d%s", $signed(llrs[i]), (i == llrs.size() - 1) ? "" : ",");
+        $fwrite(packets_fd, "%s\n", llrs.size() == 0 ? "-" : "");
+      end
+
       packet_ctx[key(descriptor.frame, descriptor.index)] = descriptor.ctx;
       cross_check_ctx(descriptor.frame, descriptor.index);
 
@@ -763,6 +796,8 @@ package jh_tb_pkg;
                 packets[packet_next].frame,
                 packets[packet_next].index
                 ));
+      if (records_fd != 0) $fclose(records_fd);
+      if (packets_fd != 0) $fclose(packets_fd);
       $display("scoreboard: %0d records and %0d packets checked, %0d hard-decision errors",
                records_checked, packets_checked, bit_errors);
     endfunction
