@@ -243,6 +243,7 @@ module jh_tb;
     string folder;
     host_action_t actions[$];
     host_action_t startup_read;
+    string sink_text;
     bit ok;
 
     if (!$value$plusargs("case=%s", folder)) begin
@@ -251,6 +252,14 @@ module jh_tb;
     end
     settings = new(folder);
     ok = settings.load();
+
+    // Backpressure variants override the sinks of the case
+    if ($value$plusargs("sink=%s", sink_text)) begin
+      if (!parse_sink(sink_text, settings.sink)) tb_fail({"unknown +sink=", sink_text});
+    end
+    if ($value$plusargs("rec_sink=%s", sink_text)) begin
+      if (!parse_sink(sink_text, settings.rec_sink)) tb_fail({"unknown +rec_sink=", sink_text});
+    end
     scoreboard = new(settings);
     ok &= scoreboard.load();
     scoreboard.open_outputs("records_out.txt", "packets_out.txt");

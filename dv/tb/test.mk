@@ -1,6 +1,9 @@
 # TOP-LEVEL TESTBENCH
 # The top is compiled once into $(BUILD)/tb and every case folder runs on that binary.
-TB_DIR := $(BUILD)/tb
+# TB_COVERAGE=1 builds a separate binary that writes coverage.dat into each run folder.
+TB_COVERAGE ?=
+TB_DIR := $(BUILD)/tb$(if $(TB_COVERAGE),_coverage)
+TB_COVERAGE_FLAGS := $(if $(TB_COVERAGE),--coverage-line --coverage-user)
 TB_BIN := $(TB_DIR)/obj/Vjh_tb
 TB_STAMP := $(TB_DIR)/build.status
 TB_CHECKERS_F := $(wildcard dv/checkers/checkers.f)
@@ -16,7 +19,7 @@ TB_GENERATED_CASES ?= $(if $(wildcard dv/tests/generate.py),$(shell $(TB_CASE_GE
 
 $(TB_STAMP): $(TB_SOURCES)
 	@mkdir -p $(TB_DIR)
-	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(HUB_F) $(addprefix -f ,$(TB_CHECKERS_F)) -f dv/tb/tb.f \
+	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(HUB_F) $(addprefix -f ,$(TB_CHECKERS_F)) -f dv/tb/tb.f $(TB_COVERAGE_FLAGS) \
 		--timescale 1ns/1ps --top-module jh_tb -Mdir $(TB_DIR)/obj > $(TB_DIR)/build.log 2>&1; \
 		then echo ok > $@; else echo fail > $@; echo "testbench build failed, see $(TB_DIR)/build.log"; fi
 
@@ -24,7 +27,7 @@ $(TB_STAMP): $(TB_SOURCES)
 tb-build: $(TB_STAMP)
 	@[ "$$(cat $(TB_STAMP))" = ok ]
 
-# $(1) case name, $(2) case folder, $(3) generator command or empty
+# $(1) case name, $(2) case folder, $(3) generator command or empty, $(4) extra run arguments
 define tb_case
 TESTS += $(1)
 .PHONY: test-$(1)
@@ -32,10 +35,18 @@ test-$(1): $(TB_STAMP)
 	@mkdir -p $(BUILD)/test/$(1)
 	@if [ -n "$(3)" ]; then $(3) > $(BUILD)/test/$(1)/gen.log 2>&1 || { echo "FAIL $(1) (generator)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; }; fi; \
 	if [ "$$$$(cat $(TB_STAMP))" != ok ]; then echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; fi; \
-	cd $(BUILD)/test/$(1) && timeout $(TB_TIMEOUT) $(CURDIR)/$(TB_BIN) $(TB_RUN_FLAGS) +case=$(2) > sim.log 2>&1; \
+	cd $(BUILD)/test/$(1) && timeout $(TB_TIMEOUT) $(CURDIR)/$(TB_BIN) $(TB_RUN_FLAGS) +case=$(2) $(4) > sim.log 2>&1; \
 		rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q '%Error\|%Fatal\|Assertion failed' sim.log; \
 		then echo "PASS $(1)"; echo pass > result; else echo "FAIL $(1) (rc $$$$rc, see $(BUILD)/test/$(1)/sim.log)"; echo fail > result; fi
 endef
 
 $(foreach c,$(TB_CASES),$(eval $(call tb_case,$(c),$(CURDIR)/dv/tests/cases/$(c),)))
 $(foreach c,$(TB_GENERATED_CASES),$(eval $(call tb_case,$(c),$(abspath $(BUILD))/cases/$(c),$(TB_CASE_GENERATOR) --case $(c) --out $(abspath $(BUILD))/cases/$(c))))
+
+# Backpressure variants rerun committed cases with other sink patterns.
+# The record sink stays always ready where departures must stay exact.
+TB_LLR_RANDOM_CASES := $(filter swap nofree multibin,$(TB_CASES) $(TB_GENERATED_CASES))
+TB_REC_RANDOM_CASES := $(filter rejects,$(TB_CASES))
+$(foreach c,$(filter $(TB_CASES),$(TB_LLR_RANDOM_CASES)),$(eval $(call tb_case,$(c)_llr_random,$(CURDIR)/dv/tests/cases/$(c),,+sink=random +rec_sink=always)))
+$(foreach c,$(filter $(TB_GENERATED_CASES),$(TB_LLR_RANDOM_CASES)),$(eval $(call tb_case,$(c)_llr_random,$(abspath $(BUILD))/cases/$(c)_llr_random,$(TB_CASE_GENERATOR) --case $(c) --out $(abspath $(BUILD))/cases/$(c)_llr_random,+sink=random +rec_sink=always)))
+$(foreach c,$(TB_REC_RANDOM_CASES),$(eval $(call tb_case,$(c)_rec_random,$(CURDIR)/dv/tests/cases/$(c),,+rec_sink=random)))

@@ -1,0 +1,392 @@
+Verification plan
+=================
+
+The hub build is verified at its ports against one transaction-level
+reference model. The model and every expected value are written from the
+interface specification, never from the RTL. A case is a folder of plain
+text files made by the case generator from the model: the ADC samples at
+the amplifier input, the host actions, the records the block must send and
+the packets it must send. The top-level testbench runs the real top on a
+case and compares what comes out, cycle by cycle where the specification
+fixes the timing, and within stated tolerances where it gives a measurement.
+
+The parts are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Contents
+   * - ``dv/model``
+     - Floating-point signal model (burst synthesis, receiver chain,
+       Cramer-Rao bounds) and the cycle-exact control model (walk, contexts,
+       record schedule, packets).
+   * - ``dv/tests``
+     - The case generator and the committed cases. Large cases are written
+       at test time into the build folder.
+   * - ``dv/tb``
+     - The top-level testbench, its protocol checkers, cover points and make
+       include.
+   * - ``dv/checkers``
+     - Bound assertion modules on the control logic. The testbench compiles
+       them in through ``dv/checkers/checkers.f`` when that list exists.
+   * - ``dv/unit``
+     - Unit testbenches of the channelizer and of plan with report, and the
+       model's own checks.
+
+Top-level testbench
+-------------------
+
+The testbench (``jh_tb``) drives every input of ``jh_top`` and watches every
+output. It is written in plain SystemVerilog classes and tasks, runs in
+Verilator with ``--timing --assert`` and keeps to the standard language so
+that the other simulator runs it unchanged. All random choices come from one
+private generator seeded by the case, so a case gives the same handshakes in
+either simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Component
+     - Behaviour
+   * - Reset
+     - ``rst_n`` is asserted with an edge before the first clock, held for 16
+       cycles and released at a clock edge. Case cycle 0 is the ninth cycle
+       after the release.
+   * - ADC driver
+     - Reads one line of ``adc.hex`` per case cycle and applies the
+       amplifier model. Past the end of the file the input is zero.
+   * - Amplifier model
+     - The gain word seen on ``amp_gain`` ``AMP_LATENCY`` cycles earlier
+       scales the case samples by ``10^((g - 512) / 320)``, then each rail
+       is rounded to the nearest integer (halves away from zero) and clipped
+       to 12 bits. The latency follows every accepted write to
+       ``AMP_LATENCY`` and is 4 after reset.
+   * - Frame strobe
+     - A one-cycle pulse in exactly the case cycle of each ``strobe``
+       action.
+   * - Host master
+     - One AXI4-Lite transfer at a time in file order, each started in its
+       cycle or in the cycle after the previous response if that is later.
+       Address and data of a write are offset from each other by 0 to 2
+       cycles in random order, and ``bready`` and ``rready`` are high on 70%
+       of cycles.
+   * - Stream sinks
+     - ``tready`` of each stream follows one of three patterns: always high,
+       random (50%), or long stalls (high for 1 to 400 cycles, low for 200 to
+       3,000).
+   * - Scoreboard
+     - Compares records and packets with the case files and writes what it
+       received into ``records_out.txt`` and ``packets_out.txt`` in the run
+       folder, where the measurement scripts read them.
+   * - Watchdogs
+     - A host transfer without a response for 4,096 cycles fails. The run
+       ends after the case's ``cycles``, and anything still expected then
+       fails.
+
+The run prints ``TEST PASSED`` only when no check failed and at least one
+record was compared. Every mismatch is reported with ``$error``.
+
+Case files
+^^^^^^^^^^
+
+Case cycle 0 is the first cycle after reset. Everything the block shows is
+relative to the strobe cycles of the case, because the constant of the
+block's own timebase cannot be observed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - File
+     - Contents
+   * - ``case.txt``
+     - ``key = value`` lines: ``cycles`` (case cycles to run), ``sink``
+       (``always``, ``random`` or ``stalls``, for both streams),
+       ``rec_sink`` (optional, overrides ``sink`` on the record stream),
+       ``seed``, the tolerances ``arrival_tol`` (1/256 symbol), ``freq_tol``
+       (``f_tick / 2^32``), ``power_tol`` and ``esn0_tol`` (1/16 dB), and
+       ``llr_check`` (``hard`` or ``none``). A missing key fails the run.
+   * - ``adc.hex``
+     - One line per case cycle from cycle 0, 12 hex digits
+       ``{s1.im, s1.re, s0.im, s0.re}``, at the amplifier input.
+   * - ``host.txt``
+     - One action per line in order: ``<cycle> write <addr> <data>``,
+       ``<cycle> strobe`` or ``<cycle> expect_read <addr> <data>``, with
+       address and data in hex. A write or read may end with ``okay`` or
+       ``slverr``, which is then checked.
+   * - ``records.txt``
+     - Expected records in departure order: ``<departure cycle> <frame>
+       <index> <status> <dropped> <arrival> <freq_error> <power> <esn0>``
+       in decimal. A measurement of ``x`` is not compared.
+   * - ``packets.txt``
+     - Expected packets in order: ``<frame> <index> <llr_count> <dropped>
+       <bits>``, where ``bits`` is a hex number whose bit ``i`` is the
+       transmitted bit of LLR ``i``, or ``-``.
+
+What is checked
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 20 34
+
+   * - Check
+     - Where
+     - Expected value from
+   * - Record order, frame, index, status and dropped flag, exactly
+     - scoreboard
+     - control model
+   * - Record departure cycle, exactly, when the record sink is always ready
+     - scoreboard
+     - control model
+   * - Arrival, frequency error, power and Es/N0 of a detected burst, within
+       the case tolerances
+     - scoreboard
+     - burst parameters of the synthesizer
+   * - Zero measurements in every record that is not detected, and context
+       zero in a rejected record
+     - scoreboard
+     - specification
+   * - The context of a record equals that of its descriptor
+     - scoreboard
+     - specification
+   * - Packet order, frame, index, ``llr_count`` and dropped flag, exactly
+     - scoreboard
+     - control model
+   * - ``llr_count`` equals ``(length - 64) x 2`` for QPSK, or zero when
+       dropped, and the packet holds exactly that many LLRs in
+       ``ceil(llr_count / 16)`` beats
+     - scoreboard
+     - specification
+   * - Every LLR byte is a sign-extended 6-bit value within plus and minus
+       31, and reserved bits of records and descriptors are zero
+     - scoreboard
+     - specification
+   * - Hard decisions (LLR below zero is a one) equal the transmitted bits,
+       with no error allowed, when ``llr_check`` is ``hard``
+     - scoreboard
+     - transmitted bits
+   * - Register reads
+     - host master
+     - ``expect_read`` actions
+   * - ``ID`` read presented in the first cycle after the reset release, not
+       accepted during the two release cycles, and answered OKAY
+     - host master and AXI4-Lite checker, in every run
+     - specification
+   * - Every host action listed before a strobe has completed by the strobe
+     - testbench
+     - case order
+   * - AXI4-Lite: valid and payload held until ready, responses only for
+       accepted requests, OKAY or SLVERR only, no acceptance in reset
+     - ``jh_tb_axil_checker``
+     - AXI4-Lite rules
+   * - AXI4-Stream: beat held until ready, no ``tvalid`` in reset,
+       ``tlast`` on every record, packets start with a descriptor,
+       ``tkeep`` full before the last beat and contiguous from byte 0 on it
+     - ``jh_tb_axis_checker``
+     - AXI4-Stream rules and the specification
+   * - One record per entry in order, one burst per context, whole or
+       dropped soft bits, atomic swap
+     - bound checkers of ``dv/checkers``
+     - control properties of the requirements
+
+Cover points
+^^^^^^^^^^^^
+
+Every run prints the count of each port-level cover point at its end
+(``jh_tb_cover``). The regression must hit every point in at least one case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Case meant to hit it
+   * - a record of each of the seven statuses
+     - rate cases (detected, missed), ``rejects`` (invalid, late),
+       ``nofree`` (no free context), ``swap`` (frame ended), ``dpreset``
+       (aborted, planned)
+   * - a record with the dropped flag, a descriptor-only packet
+     - ``dpreset`` (planned); no QPSK reservation can fail
+   * - records in consecutive cycles
+     - ``swap``, ``rejects``
+   * - a record held by backpressure
+     - ``rejects_rec_random``
+   * - a last beat with partial and with full ``tkeep``, packets back to
+       back
+     - rate cases and ``multibin``
+   * - a packet stalled inside
+     - the ``_llr_random`` variants
+   * - a write and a read answered SLVERR
+     - ``host_errors`` (planned)
+   * - write address before data, and data before address
+     - every case with writes
+   * - frame strobe, ``irq`` asserted, a change of the gain word
+     - every case (strobe); ``host_errors`` and ``agc_step`` (planned)
+
+The table says which case is meant to hit a point. Whether it does is read
+from the counts that the regression prints, not assumed.
+
+Backpressure variants
+^^^^^^^^^^^^^^^^^^^^^
+
+The make include reruns some cases with other sink patterns, given to the
+testbench as ``+sink=`` and ``+rec_sink=``. ``swap``, ``nofree`` and
+``multibin`` run again as ``<case>_llr_random`` with the soft-bit sink
+random and the record sink always ready, so every departure cycle is still
+compared exactly under soft-bit backpressure. ``rejects`` runs again as
+``rejects_rec_random`` with the record sink random, where order and
+contents are compared and departures are not. Long stalls are not used on
+the committed cases, because their closing counter reads assume that every
+packet has left.
+
+Measuring the targets
+---------------------
+
+Each target of the requirements is measured by a case family whose result
+is computed from ``records_out.txt`` and ``packets_out.txt`` by a short
+script next to the generator. None of these is in the regression yet.
+
+Detection
+  4,000 QPSK bursts with fixed seeds at Eb/N0 2 dB (Es/N0 5.01 dB), with
+  carrier offsets spread uniformly over plus and minus 10% of the symbol
+  rate and arrivals spread over the guard, over all four rates. The bursts
+  are split into shards of about 500 so that each run stays within its time
+  budget. The target is at least 3,980 detected records. The false-detection
+  run uses 4,000 apertures with noise alone at the same level, and the
+  target is at most 3 detected records. The record status is the only
+  outcome used, so the shards run with ``llr_check = none`` and ``x`` for
+  all measurements.
+
+Time and frequency accuracy
+  500 bursts per rate at Es/N0 10 dB. For every detected burst the script
+  takes the error of the reported arrival and frequency against the
+  synthesized values, and the error of the floating-point model's
+  estimator on the same samples. The RMS of the block must be at most 1.25
+  times that of the model. The model's own RMS must be at most twice the
+  square root of the bound it computes (``dv/model/bounds.py``), which the
+  model checks without the RTL.
+
+Exact report latency
+  One plan run five times: empty apertures, half of the entries with bursts,
+  all entries with bursts, the same with soft-bit stalls, and with a mix of
+  detections and misses. The record sink is always ready, and every
+  departure cycle must equal the control model's, with zero difference in
+  every run. A further case closes 64 apertures in one cycle.
+
+Throughput
+  All 32 bins carry back-to-back 16 Msym/s bursts for two frames, once at
+  the shortest length the capacity rule allows and once at 4,096 symbols.
+  No record may be other than detected, no packet dropped, and every hard
+  decision correct at Es/N0 20 dB. MER is compared with the model at 20 dB
+  through the record's Es/N0, which is measured over the data symbols, and
+  must be within 0.2 dB.
+
+Plan cases
+----------
+
+The cases below come from the requirements' corner cases and from two
+reviews of the plan. "Run" means the case is in ``make test`` today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - Case
+     - What it exercises
+     - State
+   * - One burst per rate (``rate0`` to ``rate3``)
+     - Detection, measurements and hard decisions at 2 to 16 Msym/s, and a
+       missed empty aperture
+     - run
+   * - Overlapping carriers (``multibin``)
+     - Ten bursts in five bins at three rates, with carriers 1.3 symbol
+       rates apart in one bin
+     - run
+   * - Plan swap while a burst spans the frame boundary (``swap``)
+     - The old bank drains for the spanning burst, frame-ended entries past
+       the new frame start, the new bank's entries in frame 2
+     - run
+   * - Rejects and the late boundary (``rejects``)
+     - Every invalid field, 64 ticks left armed and 63 late, precedence of
+       invalid over late, entries out of tick order. This is also the case of
+       an entry reached just before its open tick.
+     - run
+   * - All contexts held (``nofree``)
+     - No free context, and reuse exactly ``RELEASE_LATENCY`` cycles after a
+       departure
+     - run
+   * - Burst at an aperture edge (``edge``)
+     - Arrivals at ``T - G`` and ``T + G`` (detected), and half a symbol
+       outside each edge (missed), at every rate
+     - planned
+   * - Burst just outside the aperture (``edge_shoulder``)
+     - Arrivals one to four half-symbol steps outside each edge, where the
+       shoulder of the peak lies on the last eligible step and must not be
+       accepted
+     - planned
+   * - Zero-guard back-to-back bursts on one carrier (``back_to_back``)
+     - ``G`` = 0, each burst starting on the previous one's last symbol
+       period, two contexts at every seam
+     - planned
+   * - Hop next to a stronger carrier (``strong_neighbour``)
+     - A burst hopping into a carrier slot next to a carrier 20 dB stronger,
+       in the same bin and in the adjacent bin
+     - planned
+   * - Full offset at minimum Eb/N0 (``offset_min_ebn0``)
+     - Bursts at plus and minus 10% offset at Eb/N0 2 dB, status and
+       measurements only
+     - planned
+   * - Matched filter ahead of frequency correction (``offset_isi``)
+     - Bursts with a 10% frequency error at Es/N0 10 and 20 dB. Select
+       filters at the planned frequency, so the residual offset passes the
+       matched filter and adds ISI; the Es/N0 and hard decisions are checked
+       against the model's chain with the same order
+     - planned
+   * - Soft-bit buffer under 32 bins of back-to-back 16QAM (``buffer_16qam``)
+     - Reservations of 64 bursts of 4,096 16QAM symbols with the soft-bit
+       sink stalled. 16QAM is invalid in this release, so the QPSK form of
+       the case runs first, and no QPSK reservation can fail.
+     - planned
+   * - Entries opening near the end of a frame (``frame_end``)
+     - Entries whose open tick is one tick before, at and after the next
+       frame start, with the strobe on time and with a commit one cycle
+       before and after the strobe
+     - planned
+   * - Loading the host time in traffic (``host_time``)
+     - ``TIME_LO`` and ``TIME_HI`` written while bursts are in flight. The
+       records must equal those of the same case without the writes.
+     - planned
+   * - Datapath reset in traffic (``dpreset``)
+     - ``DATAPATH_RESET`` set with bursts active and a packet on the wire:
+       aborted records at their due cycles, descriptor-only packets with the
+       dropped flag, frame-ended entries, arming again after the next strobe
+     - planned
+   * - Register and plan-window errors (``host_errors``)
+     - Unmapped addresses, writes to the pending bank, a second commit, a
+       count over 4,096, ``IRQ_STATUS`` write-one-to-clear and ``irq``
+     - planned
+
+Reset tests
+^^^^^^^^^^^
+
+Every run checks that a read presented in the first cycle after ``rst_n``
+rises is held off for the two release cycles and then answered. A datapath
+reset in traffic is the ``dpreset`` case above. A hardware reset in the
+middle of traffic needs a reset action in ``host.txt``, which the case
+format does not have yet, so it is planned together with that action.
+
+Running
+-------
+
+``make test`` compiles the top with the testbench once into
+``build/tb`` and runs every case folder of ``dv/tests/cases`` and every
+case that the generator lists for test time. A case writes
+``build/test/<case>/sim.log`` and ``result``. One case runs alone with
+``make test-<case>``. Each case is kept well under two minutes of wall time.
+With ``TB_COVERAGE=1`` the top is built with line, branch and user coverage
+into ``build/tb_coverage``, and each run writes ``coverage.dat`` into its
+folder.
