@@ -19,10 +19,11 @@ module jh_tb;
   logic clk = 1'b0;
   always #1.5ns clk = !clk;
 
+  logic rst_n = 1'b1;
+
   // Reset is asserted with an edge before the first clock so that every asynchronous reset acts
   initial #0.5ns rst_n = 1'b0;
 
-  logic rst_n = 1'b1;
   jh_adc_pair_t adc_pair;
   logic frame_strobe = 1'b0;
   logic [GAIN_W-1:0] amp_gain;

@@ -150,7 +150,9 @@ module jh_tb_cover
   function automatic void report();
     int unsigned covered = 0;
     foreach (hits[i]) begin
-      $display("cover %-28s %0d", NAMES[i], hits[i]);
+      string name = NAMES[i];
+      while (name.len() < 28) name = {name, " "};
+      $display("cover %s %0d", name, hits[i]);
       if (hits[i] != 0) covered++;
     end
     $display("cover points hit: %0d of %0d", covered, COVER_COUNT);

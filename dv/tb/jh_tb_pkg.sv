@@ -88,7 +88,7 @@ package jh_tb_pkg;
     int last = text.len() - 1;
     while (first <= last && (text[first] == " " || text[first] == "\t")) first++;
     while (last >= first && (text[last] == " " || text[last] == "\t" || text[last] == "\n" ||
-                             text[last] == "\r"))
+                             text[last] == 8'h0d))
     last--;
     return (last < first) ? "" : text.substr(first, last);
   endfunction
@@ -103,7 +103,7 @@ package jh_tb_pkg;
     string field = "";
     fields = {};
     for (int i = 0; i < text.len(); i++) begin
-      if (text[i] == " " || text[i] == "\t" || text[i] == "\n" || text[i] == "\r") begin
+      if (text[i] == " " || text[i] == "\t" || text[i] == "\n" || text[i] == 8'h0d) begin
         if (field.len() != 0) fields.push_back(field);
         field = "";
       end else begin
