@@ -116,7 +116,8 @@ block's own timebase cannot be observed.
      - One action per line in order: ``<cycle> write <addr> <data>``,
        ``<cycle> strobe`` or ``<cycle> expect_read <addr> <data>``, with
        address and data in hex. A write or read may end with ``okay`` or
-       ``slverr``, which is then checked.
+       ``slverr``, which is then checked. ``<cycle> reset <cycles>`` asserts
+       ``rst_n`` for that many cycles.
    * - ``records.txt``
      - Expected records in departure order: ``<departure cycle> <frame>
        <index> <status> <dropped> <arrival> <freq_error> <power> <esn0>``
@@ -374,10 +375,15 @@ Reset tests
 ^^^^^^^^^^^
 
 Every run checks that a read presented in the first cycle after ``rst_n``
-rises is held off for the two release cycles and then answered. A datapath
-reset in traffic is the ``dpreset`` case above. A hardware reset in the
-middle of traffic needs a reset action in ``host.txt``, which the case
-format does not have yet, so it is planned together with that action.
+rises is held off for the two release cycles and then answered. The same
+read follows every ``reset`` action of a case. Such a reset is asserted
+0.7 ns after a clock edge and released on an edge. The host transfer in
+flight is abandoned, the amplifier latency returns to 4, and a soft-bit
+packet cut by the reset is not compared, so the case lists only packets that
+complete. The stream and host checkers restart from the reset. A datapath
+reset in traffic is the ``dpreset`` case above, and a hardware reset in
+traffic (``hwreset``) is planned. The control model does not cover either
+reset yet.
 
 Running
 -------

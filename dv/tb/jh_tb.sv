@@ -223,6 +223,9 @@ module jh_tb;
   jh_tb_sink rec_sink;
   host_action_t axil_actions[$];
   host_action_t strobes[$];
+  host_action_t resets[$];
+  longint reset_release = RESET_CYCLES;  // first testbench cycle with rst_n high again
+  event reset_assert;
   int adc_fd = 0;
   longint adc_lines = 0;
   bit ready_to_run = 1'b0;
@@ -243,7 +246,6 @@ module jh_tb;
   function automatic bit setup();
     string folder;
     host_action_t actions[$];
-    host_action_t startup_read;
     string sink_text;
     bit ok;
 
@@ -273,16 +275,10 @@ module jh_tb;
     if (!ok) return 1'b0;
 
     // The first read is presented as the reset releases and must wait out the release
-    startup_read.cycle = -SETTLE_CYCLES;
-    startup_read.kind = HOST_READ;
-    startup_read.addr = ID_ADDR;
-    startup_read.data = ID_VALUE;
-    startup_read.resp_given = 1'b1;
-    startup_read.resp = 2'b00;
-    startup_read.line = 0;
-    axil_actions.push_back(startup_read);
+    axil_actions.push_back(id_read(-SETTLE_CYCLES));
     foreach (actions[i]) begin
       if (actions[i].kind == HOST_STROBE) strobes.push_back(actions[i]);
+      else if (actions[i].kind == HOST_RESET) resets.push_back(actions[i]);
       else axil_actions.push_back(actions[i]);
     end
 
@@ -392,6 +388,50 @@ module jh_tb;
     end
   endfunction
 
+  function automatic void host_idle();
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    s_axil_bready  <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    s_axil_rready  <= 1'b0;
+  endfunction
+
+  // HARDWARE RESET IN A CASE
+  // The reset is asserted away from the clock edge and released on one, as the block expects.
+  always @(reset_assert) begin
+    #0.7ns;
+    rst_n = 1'b0;
+  end
+
+  function automatic host_action_t id_read(longint cycle);
+    host_action_t read;
+    read.cycle = cycle;
+    read.kind = HOST_READ;
+    read.addr = ID_ADDR;
+    read.data = ID_VALUE;
+    read.resp_given = 1'b1;
+    read.resp = 2'b00;
+    read.line = 0;
+    return read;
+  endfunction
+
+  function automatic void reset_drive(longint now);
+    host_action_t reset;
+    if (resets.size() == 0 || resets[0].cycle > now) return;
+    reset = resets.pop_front();
+    if (reset.cycle < now)
+      tb_fail($sformatf("host.txt line %0d: reset cycle %0d already passed", reset.line, reset.cycle
+              ));
+    ->reset_assert;
+    reset_release = tb_cycle + reset.data;
+    if (axil_busy)
+      $display("cycle %0d: host action of line %0d abandoned by the reset", now, axil_now.line);
+    axil_busy = 1'b0;
+    axil_actions.push_front(id_read(reset_release - CASE_ORIGIN));
+    amp_latency_q = AMP_LATENCY_RESET;
+    scoreboard.hard_reset(now);
+  endfunction
+
   // STROBES
   function automatic void strobe_drive(longint now);
     bit pulse = 1'b0;
@@ -454,8 +494,13 @@ module jh_tb;
       if (now == settings.cycles) finish_case();
 
       // Drive
-      rst_n <= tb_cycle >= RESET_CYCLES;
-      host_drive(now);
+      reset_drive(now);
+      if (tb_cycle >= reset_release) begin
+        rst_n <= 1'b1;
+        host_drive(now);
+      end else begin
+        host_idle();
+      end
       strobe_drive(now);
       adc_drive(now);
       m_axis_llr_tready <= llr_sink.next();
@@ -468,6 +513,7 @@ module jh_tb;
     if (axil_busy || axil_actions.size() != 0)
       tb_fail($sformatf("%0d host actions not done at the end", axil_actions.size() + axil_busy));
     if (strobes.size() != 0) tb_fail($sformatf("%0d strobes not issued", strobes.size()));
+    if (resets.size() != 0) tb_fail($sformatf("%0d resets not issued", resets.size()));
     scoreboard.finish(settings.cycles);
     u_cover.report();
     if (tb_errors == 0 && scoreboard.records_checked > 0) begin

@@ -242,7 +242,8 @@ package jh_tb_pkg;
   typedef enum {
     HOST_WRITE,
     HOST_STROBE,
-    HOST_READ
+    HOST_READ,
+    HOST_RESET
   } host_kind_e;
 
   typedef struct {
@@ -285,6 +286,11 @@ package jh_tb_pkg;
       good = fields.size() >= 2 && to_decimal(fields[0], action.cycle);
       if (good && fields[1] == "strobe" && fields.size() == 2) begin
         action.kind = HOST_STROBE;
+      end else if (good && fields[1] == "reset" && fields.size() == 3) begin
+        longint length;
+        action.kind = HOST_RESET;
+        good &= to_decimal(fields[2], length) && length > 0;
+        action.data = AXIL_DATA_W'(length);
       end else if (good && (fields[1] == "write" || fields[1] == "expect_read") &&
                    fields.size() inside {4, 5}) begin
         action.kind = (fields[1] == "write") ? HOST_WRITE : HOST_READ;
@@ -770,6 +776,18 @@ package jh_tb_pkg;
                   first_error
                   ));
       end
+    endfunction
+
+    // A packet cut by a hardware reset is not compared
+    function void hard_reset(longint now);
+      if (in_packet)
+        $display(
+            "cycle %0d: packet frame %0d index %0d cut by the reset",
+            now,
+            descriptor.frame,
+            descriptor.index
+        );
+      in_packet = 1'b0;
     endfunction
 
     // End of the run
