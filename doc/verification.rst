@@ -177,6 +177,11 @@ What is checked
        accepted during the two release cycles, and answered OKAY
      - host master and AXI4-Lite checker, in every run
      - specification
+   * - ``irq`` low while ``IRQ_ENABLE`` is zero, and ``amp_gain`` equal to
+       ``GAIN_MANUAL`` while the AGC is off, from 16 cycles after the last
+       write to either
+     - testbench
+     - specification
    * - Every host action listed before a strobe has completed by the strobe
      - testbench
      - case order

@@ -14,6 +14,11 @@ module jh_tb;
   localparam logic [AXIL_ADDR_W-1:0] AMP_LATENCY_ADDR = 'h004C;
   localparam logic [AXIL_DATA_W-1:0] ID_VALUE = 32'h4A48_0001;
   localparam int AMP_LATENCY_RESET = 4;
+  localparam logic [AXIL_ADDR_W-1:0] CTRL_ADDR = 'h0004;
+  localparam logic [AXIL_ADDR_W-1:0] IRQ_ENABLE_ADDR = 'h0014;
+  localparam logic [AXIL_ADDR_W-1:0] GAIN_MANUAL_ADDR = 'h0040;
+  localparam int AGC_ENABLE_BIT = 1;
+  localparam int SETTLE_AFTER_WRITE = 16;  // cycles a register write may take to reach a port
 
   // CLOCK AND PORTS
   logic clk = 1'b0;
@@ -318,8 +323,7 @@ module jh_tb;
                 s_axil_bresp,
                 axil_now.resp
                 ));
-      if (axil_now.addr == AMP_LATENCY_ADDR && s_axil_bresp == 2'b00)
-        amp_latency_q = axil_now.data[5:0];
+      if (s_axil_bresp == 2'b00) register_written(now, axil_now.addr, axil_now.data);
       axil_busy = 1'b0;
       host_done_line = axil_now.line;
     end
@@ -347,6 +351,52 @@ module jh_tb;
       tb_fail($sformatf(
               "host.txt line %0d: no response after %0d cycles", axil_now.line, AXIL_TIMEOUT));
       axil_busy = 1'b0;
+    end
+  endfunction
+
+  // Register copies behind the port checks
+  logic [AXIL_DATA_W-1:0] ctrl_copy = '0;
+  logic [AXIL_DATA_W-1:0] irq_enable_copy = '0;
+  logic [GAIN_W-1:0] gain_manual_copy = GAIN_W'(GAIN_UNITY);
+  longint last_port_write = 0;
+  bit irq_reported = 1'b0;  // each port check reports its first failure only
+  bit gain_reported = 1'b0;
+
+  function automatic void register_written(longint now, logic [AXIL_ADDR_W-1:0] addr,
+                                           logic [AXIL_DATA_W-1:0] data);
+    case (addr)
+      AMP_LATENCY_ADDR: amp_latency_q = data[5:0];
+      CTRL_ADDR: ctrl_copy = data;
+      IRQ_ENABLE_ADDR: irq_enable_copy = data;
+      GAIN_MANUAL_ADDR: gain_manual_copy = data[GAIN_W-1:0];
+      default: return;
+    endcase
+    last_port_write = now;
+  endfunction
+
+  function automatic void registers_reset();
+    amp_latency_q = AMP_LATENCY_RESET;
+    ctrl_copy = '0;
+    irq_enable_copy = '0;
+    gain_manual_copy = GAIN_W'(GAIN_UNITY);
+  endfunction
+
+  // With every interrupt disabled irq stays low, and with the AGC off the gain word is GAIN_MANUAL
+  function automatic void port_check(longint now);
+    if (now - last_port_write <= SETTLE_AFTER_WRITE || tb_cycle < reset_release + SETTLE_AFTER_WRITE)
+      return;
+    if (irq_enable_copy == 0 && irq !== 1'b0 && !irq_reported) begin
+      irq_reported = 1'b1;
+      tb_fail($sformatf("cycle %0d: irq is %b with IRQ_ENABLE zero", now, irq));
+    end
+    if (!ctrl_copy[AGC_ENABLE_BIT] && amp_gain !== gain_manual_copy && !gain_reported) begin
+      gain_reported = 1'b1;
+      tb_fail($sformatf(
+              "cycle %0d: amp_gain %0d with the AGC off and GAIN_MANUAL %0d",
+              now,
+              amp_gain,
+              gain_manual_copy
+              ));
     end
   endfunction
 
@@ -428,7 +478,8 @@ module jh_tb;
       $display("cycle %0d: host action of line %0d abandoned by the reset", now, axil_now.line);
     axil_busy = 1'b0;
     axil_actions.push_front(id_read(reset_release - CASE_ORIGIN));
-    amp_latency_q = AMP_LATENCY_RESET;
+    registers_reset();
+    last_port_write = now;
     scoreboard.hard_reset(now);
   endfunction
 
@@ -488,6 +539,7 @@ module jh_tb;
           scoreboard.llr_beat(ended, m_axis_llr_tdata, m_axis_llr_tkeep, m_axis_llr_tlast,
                               m_axis_llr_tuser);
         host_sample(ended);
+        port_check(ended);
       end
 
       // End of the case
