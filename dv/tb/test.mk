@@ -6,7 +6,10 @@ TB_DIR := $(BUILD)/tb$(if $(TB_COVERAGE),_coverage)
 TB_COVERAGE_FLAGS := $(if $(TB_COVERAGE),--coverage-line --coverage-user)
 TB_BIN := $(TB_DIR)/obj/Vjh_tb
 TB_STAMP := $(TB_DIR)/build.status
+# Control checkers come from their own list if it exists, otherwise the testbench binds them.
 TB_CHECKERS_F := $(wildcard dv/checkers/checkers.f)
+TB_CONTROL_CHECKER := $(wildcard dv/checkers/jh_control_checker.sv)
+TB_CHECKER_ARGS := $(if $(TB_CHECKERS_F),-f $(TB_CHECKERS_F),$(if $(TB_CONTROL_CHECKER),$(TB_CONTROL_CHECKER) dv/tb/jh_tb_bind.sv))
 TB_SOURCES := $(shell find rtl dv/tb dv/checkers -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 TB_CASES := $(sort $(notdir $(patsubst %/case.txt,%,$(wildcard dv/tests/cases/*/case.txt))))
 TB_RUN_FLAGS := $(SIM_RUN_FLAGS) +verilator+error+limit+200
@@ -17,10 +20,17 @@ TB_TIMEOUT ?= 600
 TB_CASE_GENERATOR ?= $(PYTHON) dv/tests/generate.py
 TB_GENERATED_CASES ?= $(if $(wildcard dv/tests/generate.py),$(shell $(TB_CASE_GENERATOR) --list-generated 2>/dev/null || echo case_list_failed))
 
-$(TB_STAMP): $(TB_SOURCES)
+TB_BUILD_CMD := $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(HUB_F) $(TB_CHECKER_ARGS) -f dv/tb/tb.f \
+	$(TB_COVERAGE_FLAGS) --timescale 1ns/1ps --top-module jh_tb -Mdir $(TB_DIR)/obj
+
+# The command is kept in a file so that a change of file list or flags rebuilds the binary.
+.PHONY: tb-build-cmd
+$(TB_DIR)/build.cmd: tb-build-cmd
 	@mkdir -p $(TB_DIR)
-	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(HUB_F) $(addprefix -f ,$(TB_CHECKERS_F)) -f dv/tb/tb.f $(TB_COVERAGE_FLAGS) \
-		--timescale 1ns/1ps --top-module jh_tb -Mdir $(TB_DIR)/obj > $(TB_DIR)/build.log 2>&1; \
+	@echo '$(TB_BUILD_CMD)' | cmp -s - $@ || echo '$(TB_BUILD_CMD)' > $@
+
+$(TB_STAMP): $(TB_SOURCES) $(TB_DIR)/build.cmd
+	@if $(TB_BUILD_CMD) > $(TB_DIR)/build.log 2>&1; \
 		then echo ok > $@; else echo fail > $@; echo "testbench build failed, see $(TB_DIR)/build.log"; fi
 
 .PHONY: tb-build
