@@ -29,11 +29,12 @@ The parts are:
      - The top-level testbench, its protocol checkers, cover points and make
        include.
    * - ``dv/checkers``
-     - Bound assertion modules on the control logic. The testbench compiles
-       them in through ``dv/checkers/checkers.f`` when that list exists.
+     - Assertion modules on the control logic. The testbench compiles them in
+       through ``dv/checkers/checkers.f`` when that list exists. Otherwise it
+       binds ``jh_control_checker`` into ``jh_top`` itself
+       (``dv/tb/jh_tb_bind.sv``), on the top's signals of the same names.
    * - ``dv/unit``
-     - Unit testbenches of the channelizer and of plan with report, and the
-       model's own checks.
+     - Unit testbenches of the hardest units and the model's own checks.
 
 Top-level testbench
 -------------------
@@ -41,9 +42,9 @@ Top-level testbench
 The testbench (``jh_tb``) drives every input of ``jh_top`` and watches every
 output. It is written in plain SystemVerilog classes and tasks, runs in
 Verilator with ``--timing --assert`` and keeps to the standard language so
-that the other simulator runs it unchanged. All random choices come from one
-private generator seeded by the case, so a case gives the same handshakes in
-either simulator.
+that the other simulator runs it unchanged. All random choices come from
+private generators seeded by the case, so a case gives the same handshakes
+in either simulator.
 
 .. list-table::
    :header-rows: 1
@@ -53,8 +54,8 @@ either simulator.
      - Behaviour
    * - Reset
      - ``rst_n`` is asserted with an edge before the first clock, held for 16
-       cycles and released at a clock edge. Case cycle 0 is the ninth cycle
-       after the release.
+       cycles and released at a clock edge. Case cycle 0 follows the 8
+       cycles after the release.
    * - ADC driver
      - Reads one line of ``adc.hex`` per case cycle and applies the
        amplifier model. Past the end of the file the input is zero.
