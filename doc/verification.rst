@@ -377,6 +377,59 @@ reviews of the plan. "Run" means the case is in ``make test`` today.
        count over 4,096, ``IRQ_STATUS`` write-one-to-clear and ``irq``
      - planned
 
+Further planned cases:
+
+* ``lockstep``: 32 entries at ``T = G`` in every frame, so all apertures
+  open on the frame's first tick and must come from the new bank.
+* ``latency_loads``: the exact-latency family above, including 64 apertures
+  closing in one cycle.
+* ``level_step``: bursts 20 dB and 30 dB above the noise, and a weak burst
+  right after a strong one on the same carrier, with the AGC on.
+* ``rec_overflow``: more than 512 records held by a stalled record sink,
+  checking ``REC_OVERFLOW``, ``REC_LOST`` and that the records which leave
+  are in order.
+* ``capacity``: back-to-back carriers at the shortest length the capacity
+  rule allows and one symbol shorter, where the documented no-free-context
+  records appear.
+
+Review findings
+^^^^^^^^^^^^^^^
+
+The faults found in the review of the plan map onto top-level cases as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Finding
+     - Top-level case
+   * - Entries at ``T = G`` armed before the frame is known
+     - ``lockstep``, ``frame_end`` (planned)
+   * - Rejected entries out of due order
+     - ``rejects``, ``nofree`` (run)
+   * - Records of lockstep apertures leaving late
+     - ``latency_loads`` (planned)
+   * - A late burst accepted past its aperture
+     - ``edge``, ``edge_shoulder`` (planned)
+   * - Datapath reset cutting a packet and losing records
+     - ``dpreset``, ``hwreset`` (planned)
+   * - Tick comparisons across the 48-bit wrap
+     - not reachable from the ports, because the timebase starts at zero
+       and wraps after 4.9 days
+   * - Detection loss at large offsets
+     - detection runs (planned)
+   * - Contexts held across seams
+     - ``capacity``, throughput runs (planned)
+   * - Soft-bit buffer too small
+     - throughput run at 4,096 symbols (planned)
+   * - Mixed scales in the search window
+     - ``level_step`` (planned)
+   * - Loop capacity
+     - throughput runs (planned)
+   * - Half-band loop depth at 2 and 4 Msym/s
+     - ``rate0``, ``rate1`` (run, function only)
+
 Reset tests
 ^^^^^^^^^^^
 
