@@ -189,7 +189,7 @@ module jh_tb;
   );
 
   // AMPLIFIER MODEL
-  // The case samples are at the amplifier input; the gain word of AMP_LATENCY cycles ago scales them.
+  // Case samples are at the amplifier input, scaled by the gain word of AMP_LATENCY cycles ago
   logic [ADC_W*4-1:0] adc_input_q = '0;
   logic [GAIN_W-1:0] gain_line_q[GAIN_LINE];
   logic [5:0] amp_latency_q = AMP_LATENCY_RESET;
@@ -203,11 +203,9 @@ module jh_tb;
 
   function automatic logic [ADC_W-1:0] amplify(logic [ADC_W-1:0] sample, real factor);
     real scaled = real'($signed(sample)) * factor;
-    longint rounded = (scaled >= 0.0) ? longint'($floor(
-        scaled + 0.5
-    )) : -longint'($floor(
-        -scaled + 0.5
-    ));
+    longint rounded;
+    if (scaled >= 0.0) rounded = longint'($floor(scaled + 0.5));
+    else rounded = -longint'($floor(0.5 - scaled));
     if (rounded > ADC_MAX) rounded = ADC_MAX;
     if (rounded < -ADC_MAX - 1) rounded = -ADC_MAX - 1;
     return ADC_W'(rounded);
