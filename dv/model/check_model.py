@@ -13,9 +13,16 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import bounds  # noqa: E402
 import control  # noqa: E402
+import receiver  # noqa: E402
 import waveform  # noqa: E402
 from control import Entry  # noqa: E402
+
+TESTS_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests")
+sys.path.insert(0, TESTS_DIR)
+
+import generate  # noqa: E402
 
 RESULTS = []
 
@@ -187,18 +194,128 @@ def check_waveform():
     check("matched filter recovers symbols", error < 0.02, error)
 
 
+# SIGNAL MODEL
+def check_metric_scale():
+    rng = np.random.default_rng(11)
+    rate = 3
+    period = waveform.symbol_ticks(rate)
+    burst = waveform.Burst(bin=2, offset=0, rate=rate, length=128, arrival=3000.0, amplitude=200.0,
+                           bits=rng.integers(0, 2, 128))
+    signal = waveform.synthesize(6000, [burst], 0.0, rng)
+    y = receiver.select(signal, burst.planned_frequency(), burst.arrival, period, 2 * 64)
+    value, cell = receiver.metric(y, 0, waveform.preamble_symbols())
+    check("noiseless on-time metric near 1", 0.9 < value < 1.15 and cell == 0, (value, cell))
+    y = receiver.select(signal, burst.planned_frequency(), burst.arrival + period / 2, period, 2 * 64)
+    value, _ = receiver.metric(y, 0, waveform.preamble_symbols())
+    check("half-symbol-off metric lower", value < 0.7, value)
+
+
+def estimator_errors(esn0_db, trials, rate, length, seed):
+    """Open-loop estimates of random bursts over plus and minus half a symbol and 10% offset."""
+    rng = np.random.default_rng(seed)
+    period = waveform.symbol_ticks(rate)
+    guard, frame_start, noise = 256, 4000, 100.0
+    amplitude = waveform.amplitude_for_esn0(esn0_db, rate, noise)
+    errors, missed = [], 0
+    for _ in range(trials):
+        timing = rng.uniform(-0.5, 0.5)
+        freq = rng.uniform(-0.1, 0.1)
+        entry = Entry(tick=2000, rate=rate, length=length, bin=3)
+        burst = waveform.Burst(bin=3, offset=0, rate=rate, length=length,
+                               arrival=frame_start + 2000 + timing * period, amplitude=amplitude,
+                               freq_error=freq * waveform.symbol_rate(rate), phase=rng.uniform(0, 2 * np.pi),
+                               bits=rng.integers(0, 2, 2 * (length - 64)))
+        cycles = int(burst.end_tick() + 30 * period) // 2
+        samples, _ = waveform.quantize(waveform.synthesize(cycles, [burst], noise, rng))
+        result = receiver.demodulate(samples, entry, frame_start, guard, loops=False)
+        if result is None:
+            missed += 1
+            continue
+        errors.append(((result["arrival_tick"] - burst.arrival) / period, result["freq_cycles"] - freq))
+    return np.array(errors), missed
+
+
+def check_bounds():
+    esn0 = 10.0
+    errors, missed = estimator_errors(esn0, 120, 3, 128, 21)
+    ratio = 10 ** (esn0 / 10)
+    timing_rms = np.sqrt(np.mean(errors[:, 0] ** 2))
+    freq_rms = np.sqrt(np.mean(errors[:, 1] ** 2))
+    timing_bound = np.sqrt(bounds.crb_timing(ratio, 64))
+    freq_bound = np.sqrt(bounds.crb_frequency(ratio, 64))
+    check("no miss at Es/N0 10 dB", missed == 0, missed)
+    check("arrival RMS within 2x the bound at Es/N0 10 dB", timing_rms <= 2 * timing_bound,
+          "%.4f against %.4f symbol" % (timing_rms, timing_bound))
+    check("frequency RMS within 2x the bound at Es/N0 10 dB", freq_rms <= 2 * freq_bound,
+          "%.2e against %.2e cycles per symbol" % (freq_rms, freq_bound))
+    print("arrival RMS %.2f, frequency RMS %.2f times the bound" % (timing_rms / timing_bound,
+                                                                     freq_rms / freq_bound))
+
+
+def read_case(folder):
+    settings = {}
+    for line in open(os.path.join(folder, "case.txt")):
+        key, value = [part.strip() for part in line.split("=")]
+        settings[key] = value
+    records = [line.split() for line in open(os.path.join(folder, "records.txt"))]
+    packets = [line.split() for line in open(os.path.join(folder, "packets.txt"))]
+    return settings, records, packets
+
+
+def check_case(name, outdir):
+    """Regenerates a case, compares it with the committed copy, and runs the signal model on it."""
+    folder = os.path.join(outdir, "cases", name)
+    case = generate.CASES[name]()
+    model, samples = case.finish(folder)
+    committed = os.path.join(TESTS_DIR, "cases", name)
+    if name not in generate.GENERATED:
+        same = all(open(os.path.join(folder, f)).read() == open(os.path.join(committed, f)).read()
+                   for f in ("case.txt", "host.txt", "records.txt", "packets.txt", "adc.hex"))
+        check("%s: committed files up to date" % name, same)
+    settings, records, packets = read_case(folder)
+    tolerance = {key: int(settings[key + "_tol"]) for key in ("arrival", "freq", "power", "esn0")}
+    expected = {(int(r[1]), int(r[2])): r for r in records}
+    bits = {(int(p[0]), int(p[1])): p[4] for p in packets}
+    outcomes = []
+    for record in model.records:
+        if record.status not in (control.DETECTED, control.MISSED):
+            continue
+        result = receiver.demodulate(samples, record.entry, record.frame_start, case.guard)
+        key = (record.frame, record.index)
+        detected = result is not None
+        outcomes.append(detected == (record.status == control.DETECTED))
+        check("%s %s: detection" % (name, key), detected == (record.status == control.DETECTED))
+        if not detected or record.status != control.DETECTED:
+            continue
+        line = expected[key]
+        measured = {"arrival": result["arrival"], "freq": result["freq_error"], "power": result["power"],
+                    "esn0": result["esn0"]}
+        wanted = {"arrival": int(line[5]), "freq": int(line[6]), "power": int(line[7]), "esn0": int(line[8])}
+        for field in measured:
+            error = measured[field] - wanted[field]
+            check("%s %s: %s within tolerance" % (name, key, field), abs(error) <= tolerance[field],
+                  "%.1f against %d, tolerance %d" % (measured[field], wanted[field], tolerance[field]))
+        count = len(result["llr"])
+        value = int(bits[key], 16)
+        hard = [(value >> i) & 1 for i in range(count)]
+        errors = int(np.sum((result["llr"] < 0).astype(int) != np.array(hard)))
+        check("%s %s: hard decisions" % (name, key), errors == 0, "%d bit errors" % errors)
+
+
 def main():
     if len(sys.argv) < 2:
         print(__doc__)
         return 2
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
-    for step in (check_walk_and_due, check_rejects, check_contexts, check_record_order, check_swap,
-                 check_early_strobe, check_waveform):
+    steps = [check_walk_and_due, check_rejects, check_contexts, check_record_order, check_swap,
+             check_early_strobe, check_waveform, check_metric_scale, check_bounds]
+    steps += [lambda name=name: check_case(name, outdir) for name in generate.CASES]
+    for step in steps:
         try:
             step()
         except Exception:
-            check(step.__name__, False, traceback.format_exc(limit=3))
+            check(getattr(step, "__name__", "case"), False, traceback.format_exc(limit=3).replace("\n", " | "))
     failures = [r for r in RESULTS if not r[1]]
     with open(os.path.join(outdir, "model_check.result"), "w") as f:
         f.write("checks %d failures %d\n" % (len(RESULTS), len(failures)))

@@ -305,7 +305,9 @@ def case_nofree():
     strobe = case.cursor + (4 * count + 1) * AXI_SPACING + COMMIT_MARGIN
     frame_start = 2 * strobe + control.FRAME_LEAD
     length = 128
-    entries = [entry(2000 + 2 * k, 3, length, k % 32) for k in range(control.NUM_CTX)]
+    entries = [entry(2000 + 2 * k, 3, length, k % 30) for k in range(control.NUM_CTX)]
+    entries[0].bin = 30
+    entries[37].bin = 31
     entries[37].length = 300
 
     # due and departure of context 0, which nothing shares

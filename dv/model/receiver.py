@@ -1,0 +1,327 @@
+"""Floating-point signal model of one context, from ADC samples to LLRs and measurements."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+import waveform
+from waveform import F_TICK, FULL_SCALE, PREAMBLE_DEFAULT, preamble_symbols, raised_cosine, rrc
+
+PREAMBLE_LEN = 64
+SEGMENTS = 8
+SEGMENT_LEN = 8
+HYPOTHESES = (-1, 0, 1)  # segment twiddles in Rs / 16
+CELL_OFFSETS = np.arange(-8, 8)  # cross-segment cells of one hypothesis, Rs / 128
+MATCHED_SPAN = 10  # symbols each side
+LLR_MAX = 31
+
+# The specification gives loop gains as shifts without the scale of the detector outputs.
+# The carrier shifts act on the phase error in radians. The timing shifts act on the Gardner
+# output normalized to symbols, with these extra shifts, because the register values read
+# literally let Gardner self-noise at roll-off 0.2 walk the timing by a tenth of a symbol.
+TIMING_KP_EXTRA = 3
+TIMING_KI_EXTRA = 6
+
+
+@dataclass
+class Settings:
+    preamble: int = PREAMBLE_DEFAULT
+    threshold_low: float = 0x1800 / 32768
+    threshold_high: float = 0x2000 / 32768
+    search_steps: int = 8
+    gain_ref: int = 512
+    carrier_kp: tuple = (4, 5, 6)
+    carrier_ki: tuple = (9, 11, 13)
+    timing_kp: tuple = (5, 6, 7)
+    timing_ki: tuple = (11, 12, 13)
+    stage_symbols: tuple = (32, 128)
+
+
+# SELECT
+FRACTION_STEPS = 256  # matched-filter delay resolution per tick
+_PULSE_TABLES = {}
+
+
+def pulse_table(period):
+    """Matched-filter taps for every delay in steps of 1/256 tick."""
+    if period not in _PULSE_TABLES:
+        width = int(np.ceil(MATCHED_SPAN * period))
+        taps = np.arange(-width, width + 1)
+        fraction = np.arange(FRACTION_STEPS + 1) / FRACTION_STEPS
+        table = rrc((fraction[:, None] - taps[None, :]) / period) / period
+        _PULSE_TABLES[period] = (taps, table)
+    return _PULSE_TABLES[period]
+
+
+def select(samples, frequency, first_tick, period, count, spacing=None):
+    """Matched-filter outputs at first_tick + n period / 2 after removing the carrier.
+
+    samples is the complex tick-rate input indexed by tick, frequency in Hz.
+    The filter is the root raised cosine of unity DC gain.
+    """
+    spacing = period / 2 if spacing is None else spacing
+    taps, table = pulse_table(period)
+    centre = first_tick + np.arange(count) * spacing
+    base = np.floor(centre).astype(np.int64)
+    phase = np.round((centre - base) * FRACTION_STEPS).astype(np.int64)
+
+    # mix the span once
+    low = max(0, int(base[0] + taps[0]))
+    high = min(len(samples), int(base[-1] + taps[-1]) + 1)
+    ticks = np.arange(low, high)
+    baseband = np.zeros(high - low + 2 * len(taps) + 2, dtype=complex)
+    offset = len(taps)
+    baseband[offset:offset + len(ticks)] = samples[low:high] * np.exp(-2j * np.pi * frequency / F_TICK * ticks)
+
+    out = np.zeros(count, dtype=complex)
+    for start in range(0, count, 256):
+        n = np.arange(start, min(count, start + 256))
+        index = base[n, None] + taps[None, :] - low + offset
+        index = np.clip(index, 0, len(baseband) - 1)
+        out[n] = np.sum(baseband[index] * table[phase[n]], axis=1)
+    return out
+
+
+class Grid:
+    """Matched-filter outputs on a fine grid, read between points by cubic interpolation."""
+
+    POINTS_PER_SYMBOL = 16
+
+    def __init__(self, samples, frequency, first_tick, period, symbols):
+        self.first = first_tick
+        self.spacing = period / self.POINTS_PER_SYMBOL
+        count = int(np.ceil(symbols * self.POINTS_PER_SYMBOL)) + 4
+        self.values = select(samples, frequency, first_tick, period, count, self.spacing)
+
+    def __call__(self, tick):
+        position = (tick - self.first) / self.spacing
+        base = int(np.floor(position))
+        if base < 1 or base + 2 >= len(self.values):
+            return 0j
+        t = position - base
+        p0, p1, p2, p3 = self.values[base - 1:base + 3]
+        return p1 + 0.5 * t * (p2 - p0 + t * (2 * p0 - 5 * p1 + 4 * p2 - p3 + t * (3 * (p1 - p2) + p3 - p0)))
+
+
+# START OF BURST
+def cell_sums(window_on, preamble):
+    """The 48 cells of the coherent preamble sum, formed from segment sums and DFTs.
+
+    Each of the three hypotheses twiddles the segments by h Rs / 16 and takes the 16
+    cross-segment cells nearest to it, so the cells of neighbouring hypotheses overlap.
+    Returns the sums and the frequency of each cell in Rs / 128.
+    """
+    z = window_on * np.conj(preamble)
+    segments = z.reshape(SEGMENTS, SEGMENT_LEN)
+    inner = np.arange(SEGMENT_LEN)
+    outer = np.arange(SEGMENTS)
+    sums = []
+    cells = []
+    for hypothesis in HYPOTHESES:
+        partial = segments @ np.exp(-2j * np.pi * 8 * hypothesis / 128 * inner)
+        for offset in CELL_OFFSETS:
+            cell = 8 * hypothesis + offset
+            sums.append(np.sum(partial * np.exp(-2j * np.pi * cell / 128 * SEGMENT_LEN * outer)))
+            cells.append(cell)
+    return np.array(sums), np.array(cells)
+
+
+def metric(y, step, preamble):
+    window = y[step:step + 2 * PREAMBLE_LEN]
+    sums, cells = cell_sums(window[0::2], preamble)
+    best = int(np.argmax(np.abs(sums)))
+    energy = np.sum(np.abs(window) ** 2)
+    value = np.abs(sums[best]) ** 2 / (32 * energy) if energy > 0 else 0.0
+    return value, cells[best]
+
+
+def search(y, eligible_last, settings):
+    """Hybrid max and double-threshold decision over steps 0 to eligible_last + 1.
+
+    Returns (step, metric, cell) or None for a miss.
+    """
+    preamble = preamble_symbols(settings.preamble)
+    last_step = min(eligible_last + 1, len(y) - 2 * PREAMBLE_LEN)
+    metrics = [metric(y, step, preamble) for step in range(0, last_step + 1)]
+    step = 0
+    while step <= eligible_last:
+        if metrics[step][0] > settings.threshold_low:
+            end = min(step + settings.search_steps, len(metrics))
+            best = max(range(step, end), key=lambda s: metrics[s][0])
+            if best <= eligible_last and metrics[best][0] > settings.threshold_high:
+                return best, metrics[best][0], metrics[best][1]
+            step = end
+        else:
+            step += 1
+    return None
+
+
+# ACQUISITION
+_TIMING_TABLES = {}
+
+
+def timing_table(preamble_word):
+    """Ratio of the mid-symbol to the on-time sum against the timing offset, noiseless."""
+    if preamble_word in _TIMING_TABLES:
+        return _TIMING_TABLES[preamble_word]
+    preamble = preamble_symbols(preamble_word)
+    offsets = np.linspace(-0.75, 0.75, 601)
+    k = np.arange(PREAMBLE_LEN)
+    weights = np.conj(preamble[:-1] - preamble[1:]) / 2
+    lag_on = k[None, :, None] - k[None, None, :] - offsets[:, None, None]
+    on = np.einsum("tkj,j->tk", raised_cosine(lag_on), preamble)
+    lag_mid = k[None, :-1, None] + 0.5 - k[None, None, :] - offsets[:, None, None]
+    mid = np.einsum("tkj,j->tk", raised_cosine(lag_mid), preamble)
+    on_sums = np.real(on @ np.conj(preamble))
+    ratios = np.real(mid @ weights) / on_sums
+    _TIMING_TABLES[preamble_word] = (np.array(ratios), offsets, np.array(on_sums))
+    return _TIMING_TABLES[preamble_word]
+
+
+def kay_weights(count):
+    j = np.arange(count - 1)
+    w = 1.5 * count / (count ** 2 - 1) * (1 - ((j - (count / 2 - 1)) / (count / 2)) ** 2)
+    return w
+
+
+def acquire(y, step, cell, settings):
+    """The 1997 open-loop estimates from the on-time and mid-symbol sums of the winning step."""
+    preamble = preamble_symbols(settings.preamble)
+    on = y[step:step + 2 * PREAMBLE_LEN:2]
+    mid = y[step + 1:step + 2 * PREAMBLE_LEN - 1:2]
+    z = on * np.conj(preamble)
+    k = np.arange(PREAMBLE_LEN)
+
+    # frequency: coarse cell, then the weighted phase steps of the segment sums
+    coarse = cell / 128
+    segments = (z * np.exp(-2j * np.pi * coarse * k)).reshape(SEGMENTS, SEGMENT_LEN).sum(axis=1)
+    steps = segments[1:] * np.conj(segments[:-1])
+    fine = np.sum(kay_weights(SEGMENTS) * np.angle(steps)) / (2 * np.pi * SEGMENT_LEN)
+    freq = coarse + fine
+
+    # phase and amplitude of symbol 0
+    total = np.sum(z * np.exp(-2j * np.pi * freq * k))
+    phase = np.angle(total)
+    derotate = np.exp(-1j * (phase + 2 * np.pi * freq * k))
+    on_sum = np.real(np.sum(z * derotate))
+
+    # fractional timing from the mid-symbol sum over the preamble transitions
+    weights = np.conj(preamble[:-1] - preamble[1:]) / 2
+    mid_sum = np.real(np.sum(mid * weights * np.exp(-1j * (phase + 2 * np.pi * freq * (k[:-1] + 0.5)))))
+    ratios, offsets, on_sums = timing_table(settings.preamble)
+    order = np.argsort(ratios)
+    tau = float(np.interp(mid_sum / on_sum, ratios[order], offsets[order])) if on_sum > 0 else 0.0
+    amplitude = on_sum / float(np.interp(tau, offsets, on_sums))
+
+    residual = z * derotate - on_sum / PREAMBLE_LEN
+    noise = np.mean(np.abs(residual) ** 2) / amplitude ** 2 if amplitude > 0 else np.inf
+    return {"tau": tau, "phase": phase, "freq": freq, "amplitude": amplitude, "noise": noise}
+
+
+# LOOPS AND DEMAPPER
+def gardner_slope():
+    """Slope of the Gardner detector's mean output at zero timing error, unit symbol power."""
+    m = np.arange(-80, 81)
+    curve = lambda t: np.sum((raised_cosine(m - 1 + t) - raised_cosine(m + t)) * raised_cosine(m - 0.5 + t))
+    return (curve(0.005) - curve(-0.005)) / 0.01
+
+
+GARDNER_SLOPE = gardner_slope()
+
+
+def stage(symbol, settings):
+    if symbol >= settings.stage_symbols[1]:
+        return 2
+    if symbol >= settings.stage_symbols[0]:
+        return 1
+    return 0
+
+
+def track(grid, start_tick, period, acq, data_symbols, settings):
+    """Carrier and timing loops over the data symbols; returns unit-power symbols and the
+    carrier integrator in cycles per symbol."""
+    phase = acq["phase"] + 2 * np.pi * acq["freq"] * PREAMBLE_LEN
+    rate = 2 * np.pi * acq["freq"]
+    integrator = 0.0
+    timing = 0.0
+    timing_integrator = 0.0
+    scale = 1.0 / acq["amplitude"]
+    out = np.zeros(data_symbols, dtype=complex)
+    previous = None
+    for n in range(data_symbols):
+        k = PREAMBLE_LEN + n
+        tick = start_tick + (k + timing) * period
+        mid = grid(tick - 0.5 * period) * scale
+        on = grid(tick) * scale
+        rotation = np.exp(-1j * phase)
+        mid = mid * np.exp(-1j * (phase - 0.5 * (rate + integrator)))
+        on = on * rotation
+        out[n] = on
+        decision = (np.sign(on.real) + 1j * np.sign(on.imag)) / np.sqrt(2)
+        error = np.imag(on * np.conj(decision))
+        index = stage(n, settings)
+        integrator += error * 2.0 ** -settings.carrier_ki[index]
+        phase += rate + integrator + error * 2.0 ** -settings.carrier_kp[index]
+        if previous is not None:
+            late = np.real((previous - on) * np.conj(mid)) / GARDNER_SLOPE
+            timing_integrator -= late * 2.0 ** -(settings.timing_ki[index] + TIMING_KI_EXTRA)
+            timing += timing_integrator - late * 2.0 ** -(settings.timing_kp[index] + TIMING_KP_EXTRA)
+        previous = on
+    return out, integrator / (2 * np.pi)
+
+
+def demap(symbols, noise):
+    """Max-log QPSK LLRs in steps of 0.5, bit 0 in phase and bit 1 in quadrature."""
+    scale = 2 * np.sqrt(2) / noise
+    llr = np.empty(2 * len(symbols))
+    llr[0::2] = scale * symbols.real
+    llr[1::2] = scale * symbols.imag
+    return np.clip(np.round(2 * llr), -LLR_MAX, LLR_MAX).astype(int)
+
+
+def esn0_estimate(symbols):
+    decisions = (np.sign(symbols.real) + 1j * np.sign(symbols.imag)) / np.sqrt(2)
+    signal = np.mean(symbols * np.conj(decisions))
+    noise = np.mean(np.abs(symbols - signal * decisions) ** 2)
+    return np.abs(signal) ** 2 / noise
+
+
+# ONE CONTEXT
+def demodulate(samples, entry, frame_start, guard, settings=None, loops=True):
+    """Runs one armed plan entry; returns None for a miss or the measurements."""
+    settings = settings or Settings()
+    period = waveform.symbol_ticks(entry.rate)
+    scheduled = frame_start + entry.tick
+    open_tick = scheduled - guard
+    planned = waveform.Burst(bin=entry.bin, offset=entry.offset, rate=entry.rate, length=entry.length,
+                             arrival=0, amplitude=0).planned_frequency()
+    eligible_last = int(np.floor(4 * guard / period + 1e-9))
+    count = eligible_last + 2 + 2 * PREAMBLE_LEN
+    y = select(samples, planned, open_tick, period, count)
+    found = search(y, eligible_last, settings)
+    if found is None:
+        return None
+    step, value, cell = found
+    acq = acquire(y, step, cell, settings)
+    arrival_tick = open_tick + (step / 2 + acq["tau"]) * period
+    result = {
+        "step": step,
+        "metric": value,
+        "cell": cell,
+        "arrival_tick": arrival_tick,
+        "arrival": (arrival_tick - scheduled) / period * 256,
+        "freq_cycles": acq["freq"],
+        "power": 16 * 20 * np.log10(acq["amplitude"] / FULL_SCALE) - (settings.gain_ref - 512),
+        "acq": acq,
+    }
+    result["freq_error"] = acq["freq"] * waveform.symbol_rate(entry.rate) / F_TICK * 2 ** 32
+    if loops:
+        data_symbols = entry.length - PREAMBLE_LEN
+        grid = Grid(samples, planned, arrival_tick + (PREAMBLE_LEN - 2) * period, period, data_symbols + 4)
+        symbols, integrator = track(grid, arrival_tick, period, acq, data_symbols, settings)
+        result["freq_cycles"] = acq["freq"] + integrator
+        result["freq_error"] = result["freq_cycles"] * waveform.symbol_rate(entry.rate) / F_TICK * 2 ** 32
+        result["llr"] = demap(symbols, acq["noise"])
+        result["esn0"] = 16 * 10 * np.log10(esn0_estimate(symbols))
+        result["symbols"] = symbols
+    return result
