@@ -299,7 +299,11 @@ def check_case(name, outdir):
         value = int(bits[key], 16)
         hard = [(value >> i) & 1 for i in range(count)]
         errors = int(np.sum((result["llr"] < 0).astype(int) != np.array(hard)))
-        check("%s %s: hard decisions" % (name, key), errors == 0, "%d bit errors" % errors)
+        if settings["llr_check"] == "hard":
+            check("%s %s: hard decisions" % (name, key), errors == 0, "%d bit errors" % errors)
+        else:
+            check("%s %s: bit error rate under 0.1" % (name, key), errors < 0.1 * count,
+                  "%d bit errors in %d" % (errors, count))
 
 
 def main():

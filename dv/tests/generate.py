@@ -57,7 +57,7 @@ class Case:
         self.cursor = 16
         self.strobes = []
         self.bursts = {}
-        self.expect_rejects = []
+        self.llr_check = "hard"
 
     # HOST ACTIONS
     def write(self, addr, data, cycle=None):
@@ -165,7 +165,7 @@ class Case:
         with open(os.path.join(out_dir, "case.txt"), "w") as f:
             f.write("cycles = %d\nsink = %s\nseed = %d\n" % (cycles, self.sink, self.seed))
             f.write("arrival_tol = %d\nfreq_tol = %d\npower_tol = %d\nesn0_tol = %d\n" % tuple(tolerance))
-            f.write("llr_check = hard\n")
+            f.write("llr_check = %s\n" % self.llr_check)
         with open(os.path.join(out_dir, "adc.hex"), "w") as f:
             f.write("\n".join(waveform.adc_lines(samples)) + "\n")
         with open(os.path.join(out_dir, "host.txt"), "w") as f:
@@ -325,6 +325,92 @@ def case_nofree():
     return case
 
 
+def case_edges():
+    """Bursts a quarter symbol inside each aperture edge, and a symbol and a half outside."""
+    case = Case("edges", seed=600, guard=256)
+    case.write(REG_GUARD, case.guard)
+    rate = 2
+    period = waveform.symbol_ticks(rate)
+    timings = [(-case.guard + period / 4) / period, (case.guard - period / 4) / period,
+               (case.guard + 1.5 * period) / period, (-case.guard - 1.5 * period) / period]
+    entries = [entry(2000 + 14000 * k, rate, 128, 8 + 5 * k, offset_word(0.4e6 * (k - 1.5)))
+               for k in range(len(timings))]
+    case.load_plan(entries)
+    case.strobe()
+    for k, timing in enumerate(timings):
+        case.burst(1, k, entries[k], timing=timing, freq=0.01)
+    return case
+
+
+def case_back_to_back():
+    """Three bursts on one carrier with no gap between them."""
+    case = Case("back_to_back", seed=700, guard=128)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    period = waveform.symbol_ticks(rate)
+    lengths = [300, 200, 400]
+    entries = []
+    tick = 2000
+    for length in lengths:
+        entries.append(entry(tick, rate, length, 11, offset_word(-0.8e6)))
+        tick += int(round(length * period))
+    case.load_plan(entries)
+    case.strobe()
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, timing=0.1 * (k - 1), freq=0.005 * (k - 1))
+    return case
+
+
+def case_strong_neighbour():
+    """A burst next to a carrier 20 dB stronger in the same bin."""
+    case = Case("strong_neighbour", seed=800, noise_rms=60.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 2
+    spacing = 1.3 * waveform.symbol_rate(rate)
+    strong = entry(2000, rate, 600, 21, offset_word(-spacing / 2))
+    weak = entry(3000, rate, 256, 21, offset_word(spacing / 2))
+    case.load_plan([strong, weak])
+    case.strobe()
+    case.burst(1, 0, strong, esn0=35.0, timing=0.2, freq=0.01)
+    case.burst(1, 1, weak, esn0=15.0, timing=-0.2, freq=-0.01)
+    return case
+
+
+def case_low_snr():
+    """The full 10% offset on both sides at Eb/N0 2 dB."""
+    case = Case("low_snr", seed=900)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    entries = [entry(2000, rate, 512, 4), entry(12000, rate, 512, 27, offset_word(1.0e6))]
+    case.load_plan(entries)
+    case.strobe()
+    case.burst(1, 0, entries[0], esn0=2.0 + 10 * math.log10(2), timing=0.2, freq=0.1)
+    case.burst(1, 1, entries[1], esn0=2.0 + 10 * math.log10(2), timing=-0.3, freq=-0.1)
+    case.llr_check = "none"
+    return case
+
+
+def case_lockstep():
+    """32 entries opening on the first tick of the frame, one per bin, twelve with bursts."""
+    case = Case("lockstep", seed=1000, guard=64, noise_rms=100.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    bursts = {2 * j: 128 + 150 * j for j in range(12)}
+    entries = [entry(case.guard, rate, bursts.get(k, 128), k) for k in range(32)]
+    case.load_plan(entries)
+    case.strobe()
+    for k in bursts:
+        case.burst(1, k, entries[k], timing=0.05 * ((k % 5) - 2), freq=0.01 * ((k % 3) - 1))
+    return case
+
+
+def case_rate3_sink():
+    """The 16 Msym/s case with a soft-bit sink that stalls at random."""
+    case = case_rate(3)
+    case.sink = "random"
+    return case
+
+
 CASES = {
     "rate0": lambda: case_rate(0),
     "rate1": lambda: case_rate(1),
@@ -334,10 +420,16 @@ CASES = {
     "swap": case_swap,
     "rejects": case_rejects,
     "nofree": case_nofree,
+    "edges": case_edges,
+    "back_to_back": case_back_to_back,
+    "strong_neighbour": case_strong_neighbour,
+    "low_snr": case_low_snr,
+    "lockstep": case_lockstep,
+    "rate3_sink": case_rate3_sink,
 }
 
 # Cases over about 500 kB of samples are written at test time into the build folder.
-GENERATED = ["rate0", "multibin"]
+GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_neighbour"]
 
 
 def summary(name, model):
