@@ -14,6 +14,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import bounds  # noqa: E402
+import channelizer  # noqa: E402
 import control  # noqa: E402
 import receiver  # noqa: E402
 import waveform  # noqa: E402
@@ -210,6 +211,38 @@ def check_metric_scale():
     check("half-symbol-off metric lower", value < 0.7, value)
 
 
+def check_channelizer():
+    passband = channelizer.frequency_response(np.linspace(0, 11.2e6, 64))
+    stopband = channelizer.frequency_response(np.linspace(waveform.F_TICK / 32 + 10e6, waveform.F_TICK / 2, 2048))
+    ripple = np.max(np.abs(20 * np.log10(np.abs(passband))))
+    check("prototype passband within 0.1 dB", ripple < 0.1, ripple)
+    check("prototype stopband at least 60 dB", np.max(20 * np.log10(np.abs(stopband))) < -60)
+
+    # a tone keeps its phase from frame to frame
+    offset = 3.1e6
+    bin = 29
+    ticks = np.arange(20000)
+    tone = 100 * np.exp(2j * np.pi * (channelizer.bin_centre(bin) + offset) / waveform.F_TICK * ticks)
+    values, stands_for = channelizer.channelize(tone, bin)
+    values, stands_for = values[64:], stands_for[64:]
+    expected = 100 * np.exp(2j * np.pi * offset / waveform.F_TICK * stands_for)
+    error = np.max(np.abs(values - expected)) / 100
+    check("bin sample phase and delay", error < 1e-3, error)
+
+    # both select paths agree on a burst
+    rng = np.random.default_rng(13)
+    rate = 2
+    period = waveform.symbol_ticks(rate)
+    burst = waveform.Burst(bin=bin, offset=int(offset / waveform.F_BIN * 2 ** 32), rate=rate, length=128,
+                           arrival=3000.0, amplitude=300.0, freq_error=1e5, bits=rng.integers(0, 2, 128))
+    samples = waveform.synthesize(10000, [burst], 0.0, rng)
+    frequency = burst.planned_frequency()
+    wide = receiver.Source(samples, frequency)(burst.arrival, period, 200)
+    chan = receiver.Source(samples, frequency, "channel")(burst.arrival, period, 200)
+    difference = 20 * np.log10(np.max(np.abs(wide - chan)) / 300)
+    check("channelized select matches wideband select", difference < -40, difference)
+
+
 def estimator_errors(esn0_db, trials, rate, length, seed):
     """Open-loop estimates of random bursts over plus and minus half a symbol and 10% offset."""
     rng = np.random.default_rng(seed)
@@ -280,7 +313,7 @@ def check_case(name, outdir):
     for record in model.records:
         if record.status not in (control.DETECTED, control.MISSED):
             continue
-        result = receiver.demodulate(samples, record.entry, record.frame_start, case.guard)
+        result = receiver.demodulate(samples, record.entry, record.frame_start, case.guard, path="channel")
         key = (record.frame, record.index)
         detected = result is not None
         outcomes.append(detected == (record.status == control.DETECTED))
@@ -313,7 +346,7 @@ def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
     steps = [check_walk_and_due, check_rejects, check_contexts, check_record_order, check_swap,
-             check_early_strobe, check_waveform, check_metric_scale, check_bounds]
+             check_early_strobe, check_waveform, check_metric_scale, check_channelizer, check_bounds]
     steps += [lambda name=name: check_case(name, outdir) for name in generate.CASES]
     for step in steps:
         try:

@@ -4,6 +4,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+import channelizer
 import waveform
 from waveform import F_TICK, FULL_SCALE, PREAMBLE_DEFAULT, preamble_symbols, raised_cosine, rrc
 
@@ -82,16 +83,50 @@ def select(samples, frequency, first_tick, period, count, spacing=None):
     return out
 
 
+def select_bins(bin_samples, bin_ticks, offset, first_tick, period, count, spacing=None):
+    """The same matched filter run on channelizer output, offset in Hz from the bin centre."""
+    spacing = period / 2 if spacing is None else spacing
+    centre = first_tick + np.arange(count) * spacing
+    step = channelizer.DECIMATION
+    width = int(np.ceil(MATCHED_SPAN * period / step)) + 1
+    derotated = bin_samples * np.exp(-2j * np.pi * offset / F_TICK * bin_ticks)
+    nearest = np.round((centre - bin_ticks[0]) / step).astype(np.int64)
+    taps = np.arange(-width, width + 1)
+    index = nearest[:, None] + taps[None, :]
+    valid = (index >= 0) & (index < len(bin_samples))
+    index = np.clip(index, 0, len(bin_samples) - 1)
+    weight = rrc((centre[:, None] - bin_ticks[index]) / period) * step / period
+    return np.sum(np.where(valid, derotated[index] * weight, 0), axis=1)
+
+
+class Source:
+    """Matched-filter outputs of one carrier, from the wideband samples or through the channelizer."""
+
+    def __init__(self, samples, frequency, path="wideband"):
+        self.samples = samples
+        self.frequency = frequency
+        self.path = path
+        if path == "channel":
+            self.bin = int(np.round(frequency / (F_TICK / channelizer.NUM_BINS))) % channelizer.NUM_BINS
+            self.offset = frequency - channelizer.bin_centre(self.bin)
+            self.bin_samples, self.bin_ticks = channelizer.channelize(samples, self.bin)
+
+    def __call__(self, first_tick, period, count, spacing=None):
+        if self.path == "channel":
+            return select_bins(self.bin_samples, self.bin_ticks, self.offset, first_tick, period, count, spacing)
+        return select(self.samples, self.frequency, first_tick, period, count, spacing)
+
+
 class Grid:
     """Matched-filter outputs on a fine grid, read between points by cubic interpolation."""
 
     POINTS_PER_SYMBOL = 16
 
-    def __init__(self, samples, frequency, first_tick, period, symbols):
+    def __init__(self, source, first_tick, period, symbols):
         self.first = first_tick
         self.spacing = period / self.POINTS_PER_SYMBOL
         count = int(np.ceil(symbols * self.POINTS_PER_SYMBOL)) + 4
-        self.values = select(samples, frequency, first_tick, period, count, self.spacing)
+        self.values = source(first_tick, period, count, self.spacing)
 
     def __call__(self, tick):
         position = (tick - self.first) / self.spacing
@@ -287,8 +322,11 @@ def esn0_estimate(symbols):
 
 
 # ONE CONTEXT
-def demodulate(samples, entry, frame_start, guard, settings=None, loops=True):
-    """Runs one armed plan entry; returns None for a miss or the measurements."""
+def demodulate(samples, entry, frame_start, guard, settings=None, loops=True, path="wideband"):
+    """Runs one armed plan entry; returns None for a miss or the measurements.
+
+    path "wideband" filters the ADC samples directly; "channel" goes through the channelizer.
+    """
     settings = settings or Settings()
     period = waveform.symbol_ticks(entry.rate)
     scheduled = frame_start + entry.tick
@@ -297,7 +335,8 @@ def demodulate(samples, entry, frame_start, guard, settings=None, loops=True):
                              arrival=0, amplitude=0).planned_frequency()
     eligible_last = int(np.floor(4 * guard / period + 1e-9))
     count = eligible_last + 2 + 2 * PREAMBLE_LEN
-    y = select(samples, planned, open_tick, period, count)
+    source = Source(samples, planned, path)
+    y = source(open_tick, period, count)
     found = search(y, eligible_last, settings)
     if found is None:
         return None
@@ -317,7 +356,7 @@ def demodulate(samples, entry, frame_start, guard, settings=None, loops=True):
     result["freq_error"] = acq["freq"] * waveform.symbol_rate(entry.rate) / F_TICK * 2 ** 32
     if loops:
         data_symbols = entry.length - PREAMBLE_LEN
-        grid = Grid(samples, planned, arrival_tick + (PREAMBLE_LEN - 2) * period, period, data_symbols + 4)
+        grid = Grid(source, arrival_tick + (PREAMBLE_LEN - 2) * period, period, data_symbols + 4)
         symbols, integrator = track(grid, arrival_tick, period, acq, data_symbols, settings)
         result["freq_cycles"] = acq["freq"] + integrator
         result["freq_error"] = result["freq_cycles"] * waveform.symbol_rate(entry.rate) / F_TICK * 2 ** 32
