@@ -172,6 +172,31 @@ def check_early_strobe():
     check("strobe FRAME_LEAD later accepted", model.frame == 2 and not model.strobe_early)
 
 
+def check_datapath_reset():
+    guard = 64
+    first, second = 100, 100 + 16384
+    frame_start = 2 * first + control.FRAME_LEAD
+    entries = [Entry(tick=1000, length=128, rate=3), Entry(tick=9000, length=128, rate=3),
+               Entry(tick=12000, length=128, rate=3)]
+    walk1 = (frame_start + 9000 - guard - control.ARM_LEAD) // 2
+    extra = [(walk1 + 10, "write", control.REG_CTRL, 1), (walk1 + 3000, "write", control.REG_CTRL, 0)]
+    model = control.run(plan_actions(entries, [first, second], guard, extra=extra))
+    records = by_index(model)
+    status = [records[(1, k)].status for k in range(3)] + [records[(2, k)].status for k in range(3)]
+    expected = [control.MISSED, control.ABORTED, control.FRAME_ENDED] + [control.MISSED] * 3
+    check("datapath reset aborts and ends the frame", status == expected, status)
+    frame2 = 2 * second + control.FRAME_LEAD
+    check("frame ended after a datapath reset is due at the next frame",
+          records[(1, 2)].due_cycle == (frame2 + 2 * control.REPORT_LATENCY) // 2)
+
+    # still set at the next strobe: that frame is not armed either
+    extra = [(walk1 + 10, "write", control.REG_CTRL, 1)]
+    model = control.run(plan_actions(entries, [first, second], guard, extra=extra) + [(second + 16384, "strobe")])
+    records = by_index(model)
+    check("no arming while the datapath reset is set",
+          [records[(2, k)].status for k in range(3)] == [control.FRAME_ENDED] * 3)
+
+
 # WAVEFORM
 def check_waveform():
     rng = np.random.default_rng(7)
@@ -346,7 +371,7 @@ def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
     steps = [check_walk_and_due, check_rejects, check_contexts, check_record_order, check_swap,
-             check_early_strobe, check_waveform, check_metric_scale, check_channelizer, check_bounds]
+             check_early_strobe, check_datapath_reset, check_waveform, check_metric_scale, check_channelizer, check_bounds]
     steps += [lambda name=name: check_case(name, outdir) for name in generate.CASES]
     for step in steps:
         try:

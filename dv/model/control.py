@@ -110,6 +110,7 @@ class ControlModel:
         self.walk = None  # current walk state
         self.pending_walks = []
         self.slverr = []
+        self.datapath_reset = False
 
     # TIME
     @staticmethod
@@ -139,8 +140,9 @@ class ControlModel:
         elif addr == REG_GUARD:
             self.guard = data & 0x3FFF
         elif addr == REG_CTRL:
-            if data & 1:
-                raise NotImplementedError("datapath reset is not modelled")
+            if data & 1 and not self.datapath_reset:
+                self._abort(cycle)
+            self.datapath_reset = bool(data & 1)
         elif addr == REG_PLAN_COMMIT:
             count = data & 0x1FFF
             if self._protected() or count > PLAN_ENTRIES:
@@ -148,6 +150,23 @@ class ControlModel:
                 return
             self.bank_count[self.shadow] = count
             self.pending = (self.shadow, cycle)
+
+    def _abort(self, cycle):
+        """Datapath reset: entries whose aperture has not closed are aborted and the walk stops."""
+        for record in self.records:
+            if record.status in (DETECTED, MISSED) and record.close_tick > self.tick(cycle):
+                record.status = ABORTED
+                record.measurement = {}
+        for walk in [self.walk] + self.pending_walks:
+            if walk is not None:
+                walk["stopped"] = True
+
+    def _end_stopped(self, walk, frame_start, cycle):
+        for index in range(walk["next"], self.bank_count[walk["bank"]]):
+            self.records.append(Record(frame=walk["frame"], index=index, status=FRAME_ENDED,
+                                       due_cycle=self.first_cycle_at(frame_start + 2 * REPORT_LATENCY),
+                                       entry=self.banks[walk["bank"]][index], frame_start=walk["F"],
+                                       walk_cycle=cycle))
 
     def strobe(self, cycle):
         """Frame strobe; the walk before this cycle must already have been run."""
@@ -176,6 +195,15 @@ class ControlModel:
             new_walk = {"bank": bank, "frame": self.frame, "F": frame_start, "next": 0,
                         "start": cycle + 1, "last_w": None, "draining": False}
         old = self.walk
+        if old is not None and old.get("stopped"):
+            for walk in [old] + self.pending_walks:
+                if walk is not None:
+                    self._end_stopped(walk, frame_start, cycle)
+            old = None
+            self.walk = None
+            self.pending_walks = []
+        if new_walk is not None and self.datapath_reset:
+            new_walk["stopped"] = True
         if old is not None and old["next"] < self.bank_count[old["bank"]]:
             old["draining"] = True
             old["end_F"] = frame_start
@@ -195,6 +223,8 @@ class ControlModel:
         """Examine every entry whose walk cycle is before until_cycle."""
         while self.walk is not None:
             walk = self.walk
+            if walk.get("stopped"):
+                return
             count = self.bank_count[walk["bank"]]
             earliest = walk["start"] if walk["last_w"] is None else walk["last_w"] + 1
             if walk["next"] >= count:

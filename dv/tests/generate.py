@@ -22,6 +22,7 @@ from waveform import Burst  # noqa: E402
 
 # HOST ADDRESSES
 REG_ID = 0x0000
+REG_CTRL = 0x0004
 REG_FRAME = 0x0018
 REG_GUARD = 0x0030
 REG_PLAN_COMMIT = 0x0034
@@ -411,6 +412,36 @@ def case_rate3_sink():
     return case
 
 
+def case_datapath_reset():
+    """The datapath reset between an armed entry's arming and its aperture, then the next frame."""
+    case = Case("datapath_reset", seed=1100, guard=128)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    strobe = case.cursor + (4 * 3 + 1) * AXI_SPACING + COMMIT_MARGIN
+    frame_start = 2 * strobe + control.FRAME_LEAD
+
+    # entry 1 is armed 512 cycles before it opens; the reset falls 100 cycles after arming
+    armed_tick = 2 * (strobe + control.FRAME_LEAD // 2 + 9000)
+    tick1 = armed_tick + control.ARM_LEAD + case.guard - frame_start
+    entries = [
+        entry(2000, rate, 128, 3, offset_word(0.5e6)),
+        entry(tick1, rate, 200, 9),
+        entry(tick1 + 2400, rate, 128, 15),
+    ]
+    case.load_plan(entries)
+    case.strobe(strobe)
+    assert_cycle = armed_tick // 2 + 100
+    case.write(REG_CTRL, 1, cycle=assert_cycle)
+    case.write(REG_CTRL, 0, cycle=assert_cycle + 2000)
+    second = case.strobe(strobe + 3 * control.FRAME_LEAD // 2)
+    case.burst(1, 0, entries[0], timing=0.2, freq=0.01)
+    case.burst(1, 1, entries[1], timing=-0.1, freq=0.0)
+    case.burst(2, 0, entries[0], timing=-0.2, freq=-0.01)
+    case.burst(2, 2, entries[2], timing=0.1, freq=0.01)
+    assert second > assert_cycle + 2000
+    return case
+
+
 CASES = {
     "rate0": lambda: case_rate(0),
     "rate1": lambda: case_rate(1),
@@ -426,10 +457,11 @@ CASES = {
     "low_snr": case_low_snr,
     "lockstep": case_lockstep,
     "rate3_sink": case_rate3_sink,
+    "datapath_reset": case_datapath_reset,
 }
 
 # Cases over about 500 kB of samples are written at test time into the build folder.
-GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_neighbour"]
+GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_neighbour", "datapath_reset"]
 
 
 def summary(name, model):
