@@ -158,6 +158,12 @@ What is checked
    * - Packet order, frame, index, ``llr_count`` and dropped flag, exactly
      - scoreboard
      - control model
+   * - Descriptor ``tick``, ``length``, ``rate``, ``modulation`` and ``bin``
+       equal the plan entry of its frame and index
+     - scoreboard, from its own copy of both banks as written, swapped at
+       each accepted strobe; a frame whose commit came within 4 cycles of
+       its strobe is not compared
+     - host actions
    * - ``llr_count`` equals ``(length - 64) x 2`` for QPSK, or zero when
        dropped, and the packet holds exactly that many LLRs in
        ``ceil(llr_count / 16)`` beats

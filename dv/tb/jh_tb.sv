@@ -321,7 +321,10 @@ module jh_tb;
                 s_axil_bresp,
                 axil_now.resp
                 ));
-      if (s_axil_bresp == 2'b00) register_written(now, axil_now.addr, axil_now.data);
+      if (s_axil_bresp == 2'b00) begin
+        register_written(now, axil_now.addr, axil_now.data);
+        scoreboard.plan.write(now, axil_now.addr, axil_now.data);
+      end
       axil_busy = 1'b0;
       host_done_line = axil_now.line;
     end
@@ -478,6 +481,7 @@ module jh_tb;
     axil_actions.push_front(id_read(reset_release - CASE_ORIGIN));
     registers_reset();
     last_port_write = now;
+    scoreboard.plan.reset();
     scoreboard.hard_reset(now);
   endfunction
 
@@ -499,6 +503,7 @@ module jh_tb;
                 ));
       pulse = 1'b1;
     end
+    if (pulse) scoreboard.plan.strobe(now);
     frame_strobe <= pulse;
   endfunction
 

@@ -457,9 +457,95 @@ package jh_tb_pkg;
     return ok;
   endfunction
 
+  // PLAN COPY
+  // The testbench keeps both banks as written through the host port, so every descriptor can be
+  // checked against the entry of its frame. A frame whose bank is in doubt is not checked.
+  localparam int PLAN_WINDOW_BASE = 'h10000;
+  localparam int PLAN_COMMIT_ADDR = 'h0034;
+  localparam int STROBE_SPACING_CYCLES = FRAME_LEAD / TICKS_PER_CYCLE;
+  localparam int COMMIT_MARGIN_CYCLES = 4;  // a commit this close to a strobe may go either way
+
+  typedef logic [AXIL_DATA_W-1:0] entry_words_t[4];
+
+  class jh_tb_plan_copy;
+    entry_words_t banks[2][int];  // entry index to words, written entries only
+    bit written[2][int];
+    int shadow = 0;
+    int active = -1;
+    bit pending = 1'b0;
+    int pending_count = 0;
+    int active_count = 0;
+    longint commit_cycle = -1000000;
+    longint last_strobe = 0;
+    bit strobe_seen = 1'b0;
+    int frame = 0;
+    entry_words_t frames[int][int];  // frame to entry index to words
+    bit frame_known[int];
+
+    function void reset();
+      foreach (banks[b]) begin
+        banks[b].delete();
+        written[b].delete();
+      end
+      shadow = 0;
+      active = -1;
+      pending = 1'b0;
+      strobe_seen = 1'b0;
+      frame = 0;
+    endfunction
+
+    // A write that the block answered OKAY
+    function void write(longint now, logic [AXIL_ADDR_W-1:0] addr, logic [AXIL_DATA_W-1:0] data);
+      if (addr >= PLAN_WINDOW_BASE) begin
+        int entry = (addr - PLAN_WINDOW_BASE) >> 4;
+        int word = addr[3:2];
+        if (!written[shadow].exists(entry)) begin
+          banks[shadow][entry]   = '{default: 'x};
+          written[shadow][entry] = 1'b1;
+        end
+        banks[shadow][entry][word] = data;
+      end else if (addr == PLAN_COMMIT_ADDR) begin
+        pending = 1'b1;
+        pending_count = data[PLAN_COUNT_W-1:0];
+        commit_cycle = now;
+      end
+    endfunction
+
+    function void strobe(longint now);
+      bit doubt;
+      if (strobe_seen && now - last_strobe < STROBE_SPACING_CYCLES) return;
+      strobe_seen = 1'b1;
+      last_strobe = now;
+      frame++;
+      doubt = now - commit_cycle <= COMMIT_MARGIN_CYCLES && now - commit_cycle >= -COMMIT_MARGIN_CYCLES;
+      if (pending && !doubt) begin
+        int old_active = active;
+        active = shadow;
+        active_count = pending_count;
+        shadow = (old_active < 0) ? 1 - active : old_active;
+        pending = 1'b0;
+      end
+      frame_known[frame] = !doubt && active >= 0;
+      frames[frame].delete();
+      if (active >= 0) begin
+        entry_words_t bank[int] = banks[active];
+        foreach (bank[entry]) if (entry < active_count) frames[frame][entry] = bank[entry];
+      end
+    endfunction
+
+    function bit lookup(int frame_number, int index, output entry_words_t words);
+      if (!frame_known.exists(frame_number) || !frame_known[frame_number]) return 1'b0;
+      if (!frames[frame_number].exists(index)) return 1'b0;
+      words = frames[frame_number][index];
+      return !$isunknown(words[0]) && !$isunknown(words[2]);
+    endfunction
+  endclass
+
   // SCOREBOARD
   class jh_tb_scoreboard;
     jh_tb_case settings;
+    jh_tb_plan_copy plan = new();
+    int descriptors_matched = 0;
     record_exp_t records[$];
     packet_exp_t packets[$];
     int record_next = 0;
@@ -672,6 +758,29 @@ package jh_tb_pkg;
       end
     endfunction
 
+    // Descriptor fields against the plan entry of its frame
+    function void check_descriptor(longint now);
+      entry_words_t words;
+      if (!plan.lookup(descriptor.frame, descriptor.index, words)) return;
+      descriptors_matched++;
+      if (descriptor.tick != words[0] || descriptor.length != words[2][12:0] ||
+          descriptor.rate != words[2][17:16] || descriptor.modulation != words[2][21:20] ||
+          descriptor.bin != words[2][28:24])
+        tb_fail($sformatf(
+                "cycle %0d: descriptor frame %0d index %0d has tick %0d length %0d rate %0d modulation %0d bin %0d, plan entry words 0x%08h 0x%08h",
+                now,
+                descriptor.frame,
+                descriptor.index,
+                descriptor.tick,
+                descriptor.length,
+                descriptor.rate,
+                descriptor.modulation,
+                descriptor.bin,
+                words[0],
+                words[2]
+                ));
+    endfunction
+
     function void packet_end(longint now);
       packet_exp_t expected;
       int expected_beats;
@@ -712,6 +821,7 @@ package jh_tb_pkg;
         $fwrite(packets_fd, "%s\n", llrs.size() == 0 ? "-" : "");
       end
 
+      check_descriptor(now);
       packet_ctx[key(descriptor.frame, descriptor.index)] = descriptor.ctx;
       cross_check_ctx(descriptor.frame, descriptor.index);
 
@@ -816,6 +926,7 @@ package jh_tb_pkg;
                 ));
       if (records_fd != 0) $fclose(records_fd);
       if (packets_fd != 0) $fclose(packets_fd);
+      $display("scoreboard: %0d descriptors compared with their plan entries", descriptors_matched);
       $display("scoreboard: %0d records and %0d packets checked, %0d hard-decision errors",
                records_checked, packets_checked, bit_errors);
     endfunction
