@@ -259,9 +259,10 @@ packet has left.
 Measuring the targets
 ---------------------
 
-Each target of the requirements is measured by a case family whose result
-is computed from ``records_out.txt`` and ``packets_out.txt`` by a short
-script next to the generator. None of these is in the regression yet.
+Each target of the requirements will be measured by a family of cases,
+with the result computed from ``records_out.txt`` and ``packets_out.txt``
+of its runs. None of these families or their scripts exists yet, and none
+is in the regression.
 
 Detection
   4,000 QPSK bursts with fixed seeds at Eb/N0 2 dB (Es/N0 5.01 dB), with
