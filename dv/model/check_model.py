@@ -324,24 +324,22 @@ def check_case(name, outdir):
     """Regenerates a case, compares it with the committed copy, and runs the signal model on it."""
     folder = os.path.join(outdir, "cases", name)
     case = generate.CASES[name]()
-    model, samples = case.finish(folder)
+    model, samples, estimates = case.finish(folder)
     committed = os.path.join(TESTS_DIR, "cases", name)
     if name not in generate.GENERATED:
         same = all(open(os.path.join(folder, f)).read() == open(os.path.join(committed, f)).read()
-                   for f in ("case.txt", "host.txt", "records.txt", "packets.txt", "adc.hex"))
+                   for f in ("case.txt", "host.txt", "records.txt", "packets.txt", "adc.hex", "model.txt"))
         check("%s: committed files up to date" % name, same)
     settings, records, packets = read_case(folder)
     tolerance = {key: int(settings[key + "_tol"]) for key in ("arrival", "freq", "power", "esn0")}
     expected = {(int(r[1]), int(r[2])): r for r in records}
     bits = {(int(p[0]), int(p[1])): p[4] for p in packets}
-    outcomes = []
     for record in model.records:
         if record.status not in (control.DETECTED, control.MISSED):
             continue
-        result = receiver.demodulate(samples, record.entry, record.frame_start, case.guard, path="channel")
+        result = estimates[(record.frame, record.index)]
         key = (record.frame, record.index)
         detected = result is not None
-        outcomes.append(detected == (record.status == control.DETECTED))
         check("%s %s: detection" % (name, key), detected == (record.status == control.DETECTED))
         if not detected or record.status != control.DETECTED:
             continue

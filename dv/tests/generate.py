@@ -16,6 +16,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import bounds  # noqa: E402
 import control  # noqa: E402
+import receiver  # noqa: E402
 import waveform  # noqa: E402
 from control import Entry  # noqa: E402
 from waveform import Burst  # noqa: E402
@@ -59,6 +60,7 @@ class Case:
         self.strobes = []
         self.bursts = {}
         self.llr_check = "hard"
+        self.packet_order = "end"
 
     # HOST ACTIONS
     def write(self, addr, data, cycle=None):
@@ -167,6 +169,8 @@ class Case:
             f.write("cycles = %d\nsink = %s\nseed = %d\n" % (cycles, self.sink, self.seed))
             f.write("arrival_tol = %d\nfreq_tol = %d\npower_tol = %d\nesn0_tol = %d\n" % tuple(tolerance))
             f.write("llr_check = %s\n" % self.llr_check)
+            if self.packet_order != "end":
+                f.write("packet_order = %s\n" % self.packet_order)
         with open(os.path.join(out_dir, "adc.hex"), "w") as f:
             f.write("\n".join(waveform.adc_lines(samples)) + "\n")
         with open(os.path.join(out_dir, "host.txt"), "w") as f:
@@ -187,7 +191,22 @@ class Case:
                 count = len(bits)
                 value = int("".join(str(int(b)) for b in bits[::-1]), 2)
                 f.write("%d %d %d %d %0*x\n" % (r.frame, r.index, count, 0, (count + 3) // 4, value))
-        return model, samples
+
+        # signal model estimates of every armed entry, through the channelizer
+        estimates = {}
+        with open(os.path.join(out_dir, "model.txt"), "w") as f:
+            for r in records:
+                if r.status not in (control.DETECTED, control.MISSED):
+                    continue
+                result = receiver.demodulate(samples, r.entry, r.frame_start, self.guard, path="channel")
+                estimates[(r.frame, r.index)] = result
+                if result is None:
+                    f.write("%d %d %d\n" % (r.frame, r.index, control.MISSED))
+                else:
+                    f.write("%d %d %d %.1f %.0f %.1f %.1f\n" % (
+                        r.frame, r.index, control.DETECTED, result["arrival"], result["freq_error"],
+                        result["power"], result["esn0"]))
+        return model, samples, estimates
 
 
 # CASES
@@ -442,6 +461,26 @@ def case_datapath_reset():
     return case
 
 
+def case_throughput():
+    """All 32 bins carry back-to-back 16 Msym/s bursts at the shortest length that fits."""
+    case = Case("throughput", seed=1200, guard=64, noise_rms=55.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    period = waveform.symbol_ticks(rate)
+    length = 240
+    duration = int(round(length * period))
+    entries = []
+    for round_index in range(3):
+        for bin in range(32):
+            entries.append(entry(case.guard + 64 * bin + round_index * duration, rate, length, bin))
+    case.load_plan(entries)
+    case.strobe()
+    for index, e in enumerate(entries):
+        case.burst(1, index, e, esn0=20.0, timing=0.1 * ((index % 5) - 2), freq=0.004 * ((index % 7) - 3))
+    case.packet_order = "free"
+    return case
+
+
 CASES = {
     "rate0": lambda: case_rate(0),
     "rate1": lambda: case_rate(1),
@@ -458,10 +497,12 @@ CASES = {
     "lockstep": case_lockstep,
     "rate3_sink": case_rate3_sink,
     "datapath_reset": case_datapath_reset,
+    "throughput": case_throughput,
 }
 
 # Cases over about 500 kB of samples are written at test time into the build folder.
-GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_neighbour", "datapath_reset"]
+GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_neighbour", "datapath_reset",
+             "throughput"]
 
 
 def summary(name, model):
@@ -484,13 +525,13 @@ def main():
     if args.case:
         if not args.out:
             parser.error("--case needs --out")
-        model, _ = CASES[args.case]().finish(args.out)
+        model, _, _ = CASES[args.case]().finish(args.out)
         summary(args.case, model)
         return
     root = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases")
     for name in CASES:
         if name not in GENERATED:
-            model, _ = CASES[name]().finish(os.path.join(root, name))
+            model, _, _ = CASES[name]().finish(os.path.join(root, name))
             summary(name, model)
 
 
