@@ -81,7 +81,7 @@ in either simulator.
    * - Scoreboard
      - Compares records and packets with the case files and writes what it
        received into ``records_out.txt`` and ``packets_out.txt`` in the run
-       folder, where the measurement scripts read them.
+       folder for the measurement scripts.
    * - Watchdogs
      - A host transfer without a response for 4,096 cycles fails. The run
        ends after the case's ``cycles``, and anything still expected then
@@ -93,9 +93,9 @@ record was compared. Every mismatch is reported with ``$error``.
 Case files
 ^^^^^^^^^^
 
-Case cycle 0 is the first cycle after reset. Everything the block shows is
-relative to the strobe cycles of the case, because the constant of the
-block's own timebase cannot be observed.
+Cycles in the case files are case cycles, counted as in the reset row
+above. Everything the block shows is relative to the strobe cycles of the
+case, because the constant of the block's own timebase cannot be observed.
 
 .. list-table::
    :header-rows: 1
