@@ -102,6 +102,8 @@ def select_bins(bin_samples, bin_ticks, offset, first_tick, period, count, spaci
 class Source:
     """Matched-filter outputs of one carrier, from the wideband samples or through the channelizer."""
 
+    _bins = {}  # channelized bins of the last sample array
+
     def __init__(self, samples, frequency, path="wideband"):
         self.samples = samples
         self.frequency = frequency
@@ -109,7 +111,11 @@ class Source:
         if path == "channel":
             self.bin = int(np.round(frequency / (F_TICK / channelizer.NUM_BINS))) % channelizer.NUM_BINS
             self.offset = frequency - channelizer.bin_centre(self.bin)
-            self.bin_samples, self.bin_ticks = channelizer.channelize(samples, self.bin)
+            if Source._bins.get("samples") is not samples:
+                Source._bins = {"samples": samples}
+            if self.bin not in Source._bins:
+                Source._bins[self.bin] = channelizer.channelize(samples, self.bin)
+            self.bin_samples, self.bin_ticks = Source._bins[self.bin]
 
     def __call__(self, first_tick, period, count, spacing=None):
         if self.path == "channel":

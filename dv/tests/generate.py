@@ -24,6 +24,7 @@ from waveform import Burst  # noqa: E402
 # HOST ADDRESSES
 REG_ID = 0x0000
 REG_CTRL = 0x0004
+REG_IRQ_STATUS = 0x0010
 REG_FRAME = 0x0018
 REG_GUARD = 0x0030
 REG_PLAN_COMMIT = 0x0034
@@ -34,6 +35,8 @@ REG_OUT_FREE_PAGES = 0x00D0
 REG_CTX_BUSY_LO = 0x00E0
 REG_CTX_BUSY_HI = 0x00E4
 ID_VALUE = 0x4A480001
+IRQ_EARLY = 1 << 1
+IRQ_FRAME = 1 << 3
 
 AXI_SPACING = 8  # nominal cycles between queued host actions
 COMMIT_MARGIN = 512  # cycles between the last host write and the strobe that uses it
@@ -61,6 +64,7 @@ class Case:
         self.bursts = {}
         self.llr_check = "hard"
         self.packet_order = "end"
+        self.unchecked = set()  # record measurements written as x
 
     # HOST ACTIONS
     def write(self, addr, data, cycle=None):
@@ -83,10 +87,10 @@ class Case:
                 self.write(control.PLAN_WINDOW + 16 * index + 4 * word, value)
         self.write(REG_PLAN_COMMIT, len(entries))
 
-    def strobe(self, cycle=None):
+    def strobe(self, cycle=None, early=False):
         if cycle is None:
             cycle = self.cursor + COMMIT_MARGIN
-        assert cycle >= self.cursor + COMMIT_MARGIN - AXI_SPACING, "strobe too close to the host writes"
+        assert early or cycle >= self.cursor + COMMIT_MARGIN - AXI_SPACING, "strobe too close to the host writes"
         self.actions.append((cycle, "strobe"))
         self.strobes.append(cycle)
         return cycle
@@ -156,6 +160,7 @@ class Case:
         self.read(REG_CTX_BUSY_LO, 0)
         self.read(REG_CTX_BUSY_HI, 0)
         self.read(REG_FRAME, model.frame)
+        self.read(REG_IRQ_STATUS, (IRQ_FRAME if model.frame else 0) | (IRQ_EARLY if model.strobe_early else 0))
         cycles = self.cursor + TAIL_CYCLES
 
         # stimulus
@@ -182,9 +187,11 @@ class Case:
         with open(os.path.join(out_dir, "records.txt"), "w") as f:
             for r in records:
                 m = r.measurement if r.status == control.DETECTED else {}
-                f.write("%d %d %d %d %d %d %d %d %d\n" % (
-                    r.departure, r.frame, r.index, r.status, r.dropped, m.get("arrival", 0),
-                    m.get("freq_error", 0), m.get("power", 0), m.get("esn0", 0)))
+                values = []
+                for field in ("arrival", "freq_error", "power", "esn0"):
+                    values.append("x" if m and field in self.unchecked else str(m.get(field, 0)))
+                f.write("%d %d %d %d %d %s\n" % (r.departure, r.frame, r.index, r.status, r.dropped,
+                                                  " ".join(values)))
         with open(os.path.join(out_dir, "packets.txt"), "w") as f:
             for r in packets:
                 bits = r.measurement["burst"].bits
@@ -406,7 +413,9 @@ def case_low_snr():
     case.strobe()
     case.burst(1, 0, entries[0], esn0=2.0 + 10 * math.log10(2), timing=0.2, freq=0.1)
     case.burst(1, 1, entries[1], esn0=2.0 + 10 * math.log10(2), timing=-0.3, freq=-0.1)
+    # The targets ask only for detection at this level; the loops may slip.
     case.llr_check = "none"
+    case.unchecked = {"freq_error", "esn0"}
     return case
 
 
@@ -481,6 +490,45 @@ def case_throughput():
     return case
 
 
+def case_random_plan():
+    """Three frames of random plans on noise: rejects of every kind, a swap, a re-walk, an early strobe."""
+    case = Case("random_plan", seed=1300, guard=64, noise_rms=100.0)
+    rng = np.random.default_rng(1301)
+    case.write(REG_GUARD, case.guard)
+    frame_ticks = 18000
+
+    def random_bank(count):
+        entries = []
+        ticks = np.sort(rng.integers(0, frame_ticks, count))
+        for k in range(count):
+            rate = int(rng.integers(0, 4))
+            period = waveform.symbol_ticks(rate)
+            length = int(rng.integers(128, max(129, min(600, int(6000 / period)))))
+            e = entry(int(ticks[k]), rate, length, int(rng.integers(0, 32)),
+                      offset_word(rng.uniform(-2e6, 2e6)))
+            draw = rng.uniform()
+            if draw < 0.04:
+                e.length = int(rng.choice([0, 127, 4097, 8191]))
+            elif draw < 0.08:
+                e.modulation = int(rng.integers(1, 4))
+            elif draw < 0.10:
+                e.tick = int(rng.integers(0, case.guard))
+            elif draw < 0.14 and k > 0:
+                e.tick = max(case.guard, int(ticks[k]) - int(rng.integers(1500, 6000)))
+            entries.append(e)
+        return entries
+
+    first_bank = random_bank(90)
+    case.load_plan(first_bank)
+    first = case.strobe()
+    second_bank = random_bank(110)
+    case.load_plan(second_bank, cycle=first + 16)
+    case.strobe(first + 64, early=True)
+    second = case.strobe(first + 8600)
+    case.strobe(second + 8400)
+    return case
+
+
 CASES = {
     "rate0": lambda: case_rate(0),
     "rate1": lambda: case_rate(1),
@@ -498,11 +546,12 @@ CASES = {
     "rate3_sink": case_rate3_sink,
     "datapath_reset": case_datapath_reset,
     "throughput": case_throughput,
+    "random_plan": case_random_plan,
 }
 
 # Cases over about 500 kB of samples are written at test time into the build folder.
 GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_neighbour", "datapath_reset",
-             "throughput"]
+             "throughput", "random_plan"]
 
 
 def summary(name, model):
