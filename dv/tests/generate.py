@@ -470,9 +470,13 @@ def case_datapath_reset():
     return case
 
 
-def case_throughput():
-    """All 32 bins carry back-to-back 16 Msym/s bursts at the shortest length that fits."""
-    case = Case("throughput", seed=1200, guard=64, noise_rms=55.0)
+def case_throughput(name="throughput", load=1.0, esn0=20.0, spread=False, seed=1200):
+    """All 32 bins carry back-to-back 16 Msym/s bursts at the shortest length that fits.
+
+    load is the share of entries given a burst; the plan and so the record departures do not
+    change with it. spread draws each burst's timing and frequency error at random.
+    """
+    case = Case(name, seed=seed, guard=64, noise_rms=55.0)
     case.write(REG_GUARD, case.guard)
     rate = 3
     period = waveform.symbol_ticks(rate)
@@ -484,9 +488,18 @@ def case_throughput():
             entries.append(entry(case.guard + 64 * bin + round_index * duration, rate, length, bin))
     case.load_plan(entries)
     case.strobe()
+    chosen = np.random.default_rng(seed + 1)
     for index, e in enumerate(entries):
-        case.burst(1, index, e, esn0=20.0, timing=0.1 * ((index % 5) - 2), freq=0.004 * ((index % 7) - 3))
+        if chosen.uniform() >= load:
+            continue
+        if spread:
+            case.burst(1, index, e, esn0=esn0, timing=case.rng.uniform(-0.5, 0.5),
+                       freq=case.rng.uniform(-0.05, 0.05))
+        else:
+            case.burst(1, index, e, esn0=esn0, timing=0.1 * ((index % 5) - 2), freq=0.004 * ((index % 7) - 3))
     case.packet_order = "free"
+    if esn0 < 15:
+        case.llr_check = "none"
     return case
 
 
@@ -546,12 +559,15 @@ CASES = {
     "rate3_sink": case_rate3_sink,
     "datapath_reset": case_datapath_reset,
     "throughput": case_throughput,
+    "throughput_half": lambda: case_throughput("throughput_half", load=0.5),
+    "throughput_empty": lambda: case_throughput("throughput_empty", load=0.0),
+    "accuracy": lambda: case_throughput("accuracy", esn0=10.0, spread=True, seed=1400),
     "random_plan": case_random_plan,
 }
 
 # Cases over about 500 kB of samples are written at test time into the build folder.
 GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_neighbour", "datapath_reset",
-             "throughput", "random_plan"]
+             "throughput", "random_plan", "throughput_half", "throughput_empty", "accuracy"]
 
 
 def summary(name, model):
