@@ -259,10 +259,12 @@ packet has left.
 Measuring the targets
 ---------------------
 
-Each target of the requirements will be measured by a family of cases,
-with the result computed from ``records_out.txt`` and ``packets_out.txt``
-of its runs. None of these families or their scripts exists yet, and none
-is in the regression.
+Each target of the requirements will be measured by a family of cases.
+``dv/tb/summarize.py`` pairs the received records of the runs with the
+expected ones and gives the detection count, the false detections in empty
+apertures and the RMS error of each measurement against the synthesized
+value. The case families do not exist yet, none is in the regression, and
+the comparison with the model's own estimates is still to be written.
 
 Detection
   4,000 QPSK bursts with fixed seeds at Eb/N0 2 dB (Es/N0 5.01 dB), with
