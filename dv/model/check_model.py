@@ -197,6 +197,118 @@ def check_datapath_reset():
           [records[(2, k)].status for k in range(3)] == [control.FRAME_ENDED] * 3)
 
 
+def cycle_by_cycle(actions, detector, end_cycle):
+    """A second, cycle-stepped rendering of the walk and the record port, without datapath reset.
+
+    Returns {(frame, index): (status, departure)}.
+    """
+    banks = [dict(), dict()]
+    count = [0, 0]
+    valid = [False, False]
+    shadow, active, pending = 0, None, None
+    guard, frame, last_strobe = 64, 0, None
+    walk, queued = None, None
+    waiting, departed, held = [], {}, {}
+    by_cycle = {}
+    for action in actions:
+        by_cycle.setdefault(action[0], []).append(action)
+
+    def entry_of(bank, index):
+        words = [banks[bank].get(4 * index + word, 0) for word in range(4)]
+        return Entry.from_words(words)
+
+    for cycle in range(end_cycle):
+        tick = 2 * cycle
+        for action in by_cycle.get(cycle, []):
+            if action[1] == "write" and action[2] >= control.PLAN_WINDOW:
+                banks[shadow][(action[2] - control.PLAN_WINDOW) >> 2] = action[3]
+            elif action[1] == "write" and action[2] == control.REG_GUARD:
+                guard = action[3] & 0x3FFF
+            elif action[1] == "write" and action[2] == control.REG_PLAN_COMMIT:
+                count[shadow] = action[3]
+                pending = (shadow, cycle)
+        for action in by_cycle.get(cycle, []):
+            if action[1] != "strobe" or (last_strobe is not None and tick - last_strobe < control.FRAME_LEAD):
+                continue
+            last_strobe, frame = tick, frame + 1
+            bank = active
+            if pending is not None and pending[1] < cycle:
+                bank, pending = pending[0], None
+                valid[bank] = True
+                shadow = 1 - bank
+            active = bank
+            fresh = None if bank is None else {"bank": bank, "frame": frame, "F": tick + control.FRAME_LEAD,
+                                               "next": 0, "start": cycle + 1}
+            if walk is not None and walk["next"] < count[walk["bank"]]:
+                walk["end_F"], walk["end_cycle"], queued = tick + control.FRAME_LEAD, cycle, fresh
+            else:
+                walk = fresh
+
+        # one examination or drain stop per cycle
+        if walk is not None and cycle >= walk["start"] and walk["next"] < count[walk["bank"]]:
+            entry = entry_of(walk["bank"], walk["next"])
+            open_tick = walk["F"] + entry.tick - guard
+            close_tick = walk["F"] + entry.tick + guard + control.burst_ticks_ceil(entry.length, entry.rate)
+            if "end_F" in walk and open_tick >= walk["end_F"] and cycle > walk["end_cycle"]:
+                for index in range(walk["next"], count[walk["bank"]]):
+                    waiting.append(((walk["end_F"] + 2 * control.REPORT_LATENCY + 1) // 2, walk["frame"], index,
+                                    control.FRAME_ENDED, None))
+                walk = queued
+                if walk is not None:
+                    walk["start"] = cycle + 1
+            elif tick >= open_tick - control.ARM_LEAD:
+                index = walk["next"]
+                record = control.Record(frame=walk["frame"], index=index, status=None, due_cycle=None,
+                                        entry=entry, frame_start=walk["F"])
+                entry_valid = (entry.modulation == 0 and control.LEN_MIN <= entry.length <= control.LEN_MAX
+                               and entry.tick >= guard)
+                free = [ctx for ctx in range(control.NUM_CTX)
+                        if ctx not in held or (held[ctx] in departed and departed[held[ctx]] + 2 <= cycle)]
+                if not entry_valid:
+                    status = control.INVALID
+                elif open_tick - tick < control.ARM_MIN_LEAD:
+                    status = control.LATE
+                elif not free:
+                    status = control.NO_CONTEXT
+                else:
+                    status = control.DETECTED if detector(record) is not None else control.MISSED
+                if status in (control.DETECTED, control.MISSED):
+                    held[free[0]] = (walk["frame"], index)
+                    due = (close_tick + 2 * control.REPORT_LATENCY + 1) // 2
+                else:
+                    due = (max(open_tick, tick + control.ARM_LEAD) + 2 * control.REPORT_LATENCY + 1) // 2
+                waiting.append((due, walk["frame"], index, status, None))
+                walk["next"] += 1
+                if walk["next"] >= count[walk["bank"]] and "end_F" in walk:
+                    walk = queued
+                    if walk is not None:
+                        walk["start"] = cycle + 1
+
+        # record port
+        ready = [item for item in waiting if item[0] <= cycle]
+        if ready:
+            item = min(ready)
+            waiting.remove(item)
+            departed[(item[1], item[2])] = cycle
+            departed[("status", item[1], item[2])] = item[3]
+    return {(key[0], key[1]): (departed[("status",) + key], departed[key])
+            for key in departed if key[0] != "status"}
+
+
+def check_cycle_rendering():
+    for name in ("rejects", "nofree", "swap", "random_plan", "lockstep"):
+        case = generate.CASES[name]()
+        model = control.run(case.actions, case.detector)
+        events = {(r.frame, r.index): (r.status, r.departure) for r in model.departures()}
+        end = max(d for _, d in events.values()) + 16
+        stepped = cycle_by_cycle(case.actions, case.detector, end)
+        mismatches = [key for key in events if stepped.get(key) != events[key]]
+        check("%s: cycle-stepped walk and record port agree" % name,
+              not mismatches and len(stepped) == len(events),
+              "%d records, %d stepped, first mismatches %s" % (
+                  len(events), len(stepped), [(k, events[k], stepped.get(k)) for k in mismatches[:3]]))
+
+
 # WAVEFORM
 def check_waveform():
     rng = np.random.default_rng(7)
@@ -370,7 +482,7 @@ def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
     steps = [check_walk_and_due, check_rejects, check_contexts, check_record_order, check_swap,
-             check_early_strobe, check_datapath_reset, check_waveform, check_metric_scale, check_channelizer, check_bounds]
+             check_early_strobe, check_datapath_reset, check_cycle_rendering, check_waveform, check_metric_scale, check_channelizer, check_bounds]
     steps += [lambda name=name: check_case(name, outdir) for name in generate.CASES]
     for step in steps:
         try:
