@@ -1,5 +1,3 @@
-"""Cramer-Rao bounds of the data-aided estimators over known symbols."""
-
 import numpy as np
 
 from waveform import ROLLOFF, F_TICK, symbol_rate

@@ -1,5 +1,3 @@
-"""Floating-point model of the 32-bin channelizer, bin by bin."""
-
 import numpy as np
 from scipy import signal as sps
 

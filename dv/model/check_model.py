@@ -1,9 +1,4 @@
 #!/usr/bin/env python3
-"""Checks of the reference model against hand-worked cases and the bounds.
-
-Usage: check_model.py OUTDIR [--quick]
-Writes OUTDIR/model_check.result and exits non-zero on any failure.
-"""
 
 import os
 import sys
@@ -477,7 +472,7 @@ def check_case(name, outdir):
 
 def main():
     if len(sys.argv) < 2:
-        print(__doc__)
+        print("usage: check_model.py OUTDIR", file=sys.stderr)
         return 2
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)

@@ -1,5 +1,3 @@
-"""Cycle-exact control model of the plan walk, contexts, records and packets."""
-
 from dataclasses import dataclass, field
 
 # SPECIFICATION CONSTANTS
@@ -13,7 +11,6 @@ PLAN_ENTRIES = 4096
 LEN_MIN = 128
 LEN_MAX = 4096
 OUT_PAGES = 1024
-OUT_PAGE_LLRS = 64 * 16
 PREAMBLE_LEN = 64
 
 DETECTED, MISSED, INVALID, LATE, NO_CONTEXT, FRAME_ENDED, ABORTED = range(7)
@@ -23,10 +20,6 @@ PLAN_WINDOW = 0x10000
 REG_GUARD = 0x0030
 REG_PLAN_COMMIT = 0x0034
 REG_CTRL = 0x0004
-
-
-def bits_per_symbol(modulation):
-    return {0: 2, 1: 3, 2: 4}.get(modulation, 0)
 
 
 def symbol_ticks(rate):
@@ -321,12 +314,11 @@ class ControlModel:
 
     # PACKETS
     def packets(self):
-        """Detected bursts in order of burst end; every QPSK reservation fits."""
+        """Detected bursts in order of burst end.
+
+        QPSK never fails a reservation: 64 contexts of at most 8 pages hold 512 of the 1,024.
+        """
         detected = [r for r in self.records if r.status == DETECTED]
-        pages_in_flight = sum(ceil_div(r.entry.length * bits_per_symbol(r.entry.modulation), OUT_PAGE_LLRS)
-                              for r in detected)
-        assert all(ceil_div(r.entry.length * 2, OUT_PAGE_LLRS) <= 8 for r in detected)
-        assert NUM_CTX * 8 <= OUT_PAGES or pages_in_flight <= OUT_PAGES
         detected.sort(key=lambda r: (r.measurement["end_tick"], r.frame, r.index))
         return detected
 

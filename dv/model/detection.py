@@ -1,8 +1,4 @@
 #!/usr/bin/env python3
-"""Detection and false-detection rates of the signal model on fixed-seed bursts.
-
-Usage: detection.py [--bursts N] [--ebn0 DB] [--rate R] [--seed S]
-"""
 
 import argparse
 import os

@@ -1,5 +1,3 @@
-"""Floating-point signal model of one context, from ADC samples to LLRs and measurements."""
-
 from dataclasses import dataclass
 
 import numpy as np

@@ -1,5 +1,3 @@
-"""Wideband burst synthesis at the tick rate, before the amplifier."""
-
 from dataclasses import dataclass, field
 
 import numpy as np

@@ -1,9 +1,4 @@
 #!/usr/bin/env python3
-"""Write the top-level test cases from the reference model.
-
-Without arguments every committed case is written to dv/tests/cases/<case>/.
-With --case NAME --out DIR the files of one case are written into DIR.
-"""
 
 import argparse
 import math
@@ -579,7 +574,8 @@ def summary(name, model):
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description="Without arguments every committed case is written to "
+                                     "dv/tests/cases/; --case NAME --out DIR writes one case into DIR.")
     parser.add_argument("--case", choices=sorted(CASES))
     parser.add_argument("--out")
     parser.add_argument("--list-generated", action="store_true")
