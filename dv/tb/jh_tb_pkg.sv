@@ -142,6 +142,7 @@ package jh_tb_pkg;
     longint power_tol;
     longint esn0_tol;
     bit llr_hard;
+    bit packet_order_free = 1'b0;  // packets matched by frame and index
 
     function new(string folder_in);
       folder = folder_in;
@@ -216,6 +217,14 @@ package jh_tb_pkg;
             else if (value == "none") llr_hard = 1'b0;
             else begin
               tb_fail({"case.txt: unknown llr_check ", value});
+              ok = 1'b0;
+            end
+          end
+          "packet_order": begin
+            if (value == "free") packet_order_free = 1'b1;
+            else if (value == "fixed") packet_order_free = 1'b0;
+            else begin
+              tb_fail({"case.txt: unknown packet_order ", value});
               ok = 1'b0;
             end
           end
@@ -758,6 +767,28 @@ package jh_tb_pkg;
       end
     endfunction
 
+    // The expected packet for the descriptor now received, in list order or by frame and index
+    bit packet_taken[int];
+
+    function bit next_expected_packet(output packet_exp_t expected);
+      if (!settings.packet_order_free) begin
+        if (packet_next >= packets.size()) return 1'b0;
+        expected = packets[packet_next++];
+        return 1'b1;
+      end
+      foreach (packets[i]) begin
+        if (!packet_taken.exists(
+                i
+            ) && packets[i].frame == descriptor.frame && packets[i].index == descriptor.index) begin
+          packet_taken[i] = 1'b1;
+          packet_next++;
+          expected = packets[i];
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     // Descriptor fields against the plan entry of its frame
     function void check_descriptor(longint now);
       entry_words_t words;
@@ -825,7 +856,7 @@ package jh_tb_pkg;
       packet_ctx[key(descriptor.frame, descriptor.index)] = descriptor.ctx;
       cross_check_ctx(descriptor.frame, descriptor.index);
 
-      if (packet_next >= packets.size()) begin
+      if (!next_expected_packet(expected)) begin
         tb_fail($sformatf(
                 "cycle %0d: unexpected packet frame %0d index %0d",
                 now,
@@ -834,7 +865,6 @@ package jh_tb_pkg;
                 ));
         return;
       end
-      expected = packets[packet_next++];
       packets_checked++;
       if (descriptor.frame != expected.frame || descriptor.index != expected.index)
         tb_fail($sformatf(
@@ -917,13 +947,21 @@ package jh_tb_pkg;
                 records[record_next].index,
                 records[record_next].departure
                 ));
-      if (packet_next < packets.size())
+      if (packet_next < packets.size()) begin
+        int first = packet_next;
+        if (settings.packet_order_free)
+          foreach (packets[i])
+          if (!packet_taken.exists(i)) begin
+            first = i;
+            break;
+          end
         tb_fail($sformatf(
                 "%0d packets never arrived, first frame %0d index %0d",
                 packets.size() - packet_next,
-                packets[packet_next].frame,
-                packets[packet_next].index
+                packets[first].frame,
+                packets[first].index
                 ));
+      end
       if (records_fd != 0) $fclose(records_fd);
       if (packets_fd != 0) $fclose(packets_fd);
       $display("scoreboard: %0d descriptors compared with their plan entries", descriptors_matched);
