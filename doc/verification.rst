@@ -110,6 +110,8 @@ case, because the constant of the block's own timebase cannot be observed.
        ``seed``, the tolerances ``arrival_tol`` (1/256 symbol), ``freq_tol``
        (``f_tick / 2^32``), ``power_tol`` and ``esn0_tol`` (1/16 dB), and
        ``llr_check`` (``hard`` or ``none``). A missing key fails the run.
+       ``packet_order = free`` (optional) matches packets by frame and index
+       instead of list order.
    * - ``adc.hex``
      - One line per case cycle from cycle 0, 12 hex digits
        ``{s1.im, s1.re, s0.im, s0.re}``, at the amplifier input.
@@ -220,10 +222,10 @@ Every run prints the count of each port-level cover point at its end
      - Case meant to hit it
    * - a record of each of the seven statuses
      - rate cases (detected, missed), ``rejects`` (invalid, late),
-       ``nofree`` (no free context), ``swap`` (frame ended), ``dpreset``
-       (aborted, planned)
+       ``nofree`` (no free context), ``swap`` (frame ended),
+       ``datapath_reset`` (aborted)
    * - a record with the dropped flag, a descriptor-only packet
-     - ``dpreset`` (planned); no QPSK reservation can fail
+     - ``dpreset_packet`` (planned); no QPSK reservation can fail
    * - records in consecutive cycles
      - ``swap``, ``rejects``
    * - a record held by backpressure
@@ -232,7 +234,7 @@ Every run prints the count of each port-level cover point at its end
        back
      - rate cases and ``multibin``
    * - a packet stalled inside
-     - the ``_llr_random`` variants
+     - ``rate3_sink`` and the ``_llr_random`` variants
    * - a write and a read answered SLVERR
      - ``host_errors`` (planned)
    * - write address before data, and data before address
@@ -247,8 +249,8 @@ Backpressure variants
 ^^^^^^^^^^^^^^^^^^^^^
 
 The make include reruns some cases with other sink patterns, given to the
-testbench as ``+sink=`` and ``+rec_sink=``. ``swap``, ``nofree`` and
-``multibin`` run again as ``<case>_llr_random`` with the soft-bit sink
+testbench as ``+sink=`` and ``+rec_sink=``. ``swap`` and ``nofree`` run
+again as ``<case>_llr_random`` with the soft-bit sink
 random and the record sink always ready, so every departure cycle is still
 compared exactly under soft-bit backpressure. ``rejects`` runs again as
 ``rejects_rec_random`` with the record sink random, where order and
@@ -305,7 +307,8 @@ Plan cases
 ----------
 
 The cases below come from the requirements' corner cases and from two
-reviews of the plan. "Run" means the case is in ``make test`` today.
+reviews of the plan. "In test" means the case folder exists and runs in
+``make test``. It says nothing about whether the real top passes it.
 
 .. list-table::
    :header-rows: 1
@@ -317,45 +320,70 @@ reviews of the plan. "Run" means the case is in ``make test`` today.
    * - One burst per rate (``rate0`` to ``rate3``)
      - Detection, measurements and hard decisions at 2 to 16 Msym/s, and a
        missed empty aperture
-     - run
+     - in test
    * - Overlapping carriers (``multibin``)
      - Ten bursts in five bins at three rates, with carriers 1.3 symbol
        rates apart in one bin
-     - run
+     - in test
+   * - Burst at an aperture edge (``edges``)
+     - Arrivals a quarter symbol inside each edge (detected) and a symbol
+       and a half outside (missed)
+     - in test
+   * - Burst just outside the aperture (``edge_shoulder``)
+     - Arrivals one to four half-symbol steps outside each edge, where the
+       shoulder of the peak lies on the last eligible step and must not be
+       accepted, at every rate
+     - planned
+   * - Zero-guard back-to-back bursts on one carrier (``back_to_back``)
+     - Three bursts with no gap, so each aperture holds the tail or head of
+       its neighbour and two contexts are held at every seam
+     - in test
+   * - Hop next to a stronger carrier (``strong_neighbour``)
+     - A burst next to a carrier of the same bin 20 dB stronger; the
+       adjacent-bin form is planned
+     - in test
    * - Plan swap while a burst spans the frame boundary (``swap``)
      - The old bank drains for the spanning burst, frame-ended entries past
        the new frame start, the new bank's entries in frame 2
-     - run
+     - in test
+   * - Full offset at minimum Eb/N0 (``low_snr``)
+     - Bursts at plus and minus 10% offset at Eb/N0 2 dB, status, arrival
+       and power only
+     - in test
    * - Rejects and the late boundary (``rejects``)
      - Every invalid field, 64 ticks left armed and 63 late, precedence of
        invalid over late, entries out of tick order. This is also the case of
        an entry reached just before its open tick.
-     - run
+     - in test
    * - All contexts held (``nofree``)
      - No free context, and reuse exactly ``RELEASE_LATENCY`` cycles after a
        departure
-     - run
-   * - Burst at an aperture edge (``edge``)
-     - Arrivals at ``T - G`` and ``T + G`` (detected), and half a symbol
-       outside each edge (missed), at every rate
-     - planned
-   * - Burst just outside the aperture (``edge_shoulder``)
-     - Arrivals one to four half-symbol steps outside each edge, where the
-       shoulder of the peak lies on the last eligible step and must not be
-       accepted
-     - planned
-   * - Zero-guard back-to-back bursts on one carrier (``back_to_back``)
-     - ``G`` = 0, each burst starting on the previous one's last symbol
-       period, two contexts at every seam
-     - planned
-   * - Hop next to a stronger carrier (``strong_neighbour``)
-     - A burst hopping into a carrier slot next to a carrier 20 dB stronger,
-       in the same bin and in the adjacent bin
-     - planned
-   * - Full offset at minimum Eb/N0 (``offset_min_ebn0``)
-     - Bursts at plus and minus 10% offset at Eb/N0 2 dB, status and
-       measurements only
-     - planned
+     - in test
+   * - Apertures on the frame's first tick (``lockstep``)
+     - 32 entries at ``T = G`` that must come from the new bank, and 20
+       records sharing a due cycle
+     - in test
+   * - Soft-bit backpressure (``rate3_sink`` and the ``_llr_random``
+       variants)
+     - Record departures unmoved by a stalling soft-bit sink
+     - in test
+   * - Throughput and load (``throughput``, ``throughput_half``,
+       ``throughput_empty``)
+     - 32 bins of back-to-back 16 Msym/s bursts at Es/N0 20 dB, and the same
+       plan at half and no load with identical departures
+     - in test
+   * - Accuracy (``accuracy``)
+     - The throughput plan at Es/N0 10 dB with random timing and frequency
+       errors, and the model's own results in ``model.txt``
+     - in test
+   * - Random plans (``random_plan``)
+     - Three frames of random plans on noise: every reject, a drain, a
+       re-walk and an early strobe
+     - in test
+   * - Datapath reset in traffic (``datapath_reset``)
+     - Aborted and frame-ended records, and arming again after the next
+       strobe
+     - in test
    * - Matched filter ahead of frequency correction (``offset_isi``)
      - Bursts with a 10% frequency error at Es/N0 10 and 20 dB. Select
        filters at the planned frequency, so the residual offset passes the
@@ -364,22 +392,23 @@ reviews of the plan. "Run" means the case is in ``make test`` today.
      - planned
    * - Soft-bit buffer under 32 bins of back-to-back 16QAM (``buffer_16qam``)
      - Reservations of 64 bursts of 4,096 16QAM symbols with the soft-bit
-       sink stalled. 16QAM is invalid in this release, so the QPSK form of
-       the case runs first, and no QPSK reservation can fail.
+       sink stalled. 16QAM is invalid in this release, and no QPSK
+       reservation can fail, so only the QPSK form can run now.
      - planned
    * - Entries opening near the end of a frame (``frame_end``)
      - Entries whose open tick is one tick before, at and after the next
-       frame start, with the strobe on time and with a commit one cycle
-       before and after the strobe
+       frame start, with a commit one cycle before and after the strobe
      - planned
    * - Loading the host time in traffic (``host_time``)
      - ``TIME_LO`` and ``TIME_HI`` written while bursts are in flight. The
        records must equal those of the same case without the writes.
      - planned
-   * - Datapath reset in traffic (``dpreset``)
-     - ``DATAPATH_RESET`` set with bursts active and a packet on the wire:
-       aborted records at their due cycles, descriptor-only packets with the
-       dropped flag, frame-ended entries, arming again after the next strobe
+   * - Datapath reset with a packet on the wire (``dpreset_packet``)
+     - Descriptor-only packets with the dropped flag for bursts being
+       written, and the packet on the wire completed
+     - planned
+   * - Hardware reset in traffic (``hwreset``)
+     - A ``reset`` action with bursts active and both streams busy
      - planned
    * - Register and plan-window errors (``host_errors``)
      - Unmapped addresses, writes to the pending bank, a second commit, a
@@ -388,18 +417,14 @@ reviews of the plan. "Run" means the case is in ``make test`` today.
 
 Further planned cases:
 
-* ``lockstep``: 32 entries at ``T = G`` in every frame, so all apertures
-  open on the frame's first tick and must come from the new bank.
-* ``latency_loads``: the exact-latency family above, including 64 apertures
-  closing in one cycle.
 * ``level_step``: bursts 20 dB and 30 dB above the noise, and a weak burst
   right after a strong one on the same carrier, with the AGC on.
 * ``rec_overflow``: more than 512 records held by a stalled record sink,
   checking ``REC_OVERFLOW``, ``REC_LOST`` and that the records which leave
   are in order.
-* ``capacity``: back-to-back carriers at the shortest length the capacity
-  rule allows and one symbol shorter, where the documented no-free-context
-  records appear.
+* ``capacity``: back-to-back carriers one symbol shorter than the capacity
+  rule allows, where the documented no-free-context records appear.
+* ``closes_64``: 64 apertures closing in one cycle.
 
 Review findings
 ^^^^^^^^^^^^^^^
@@ -414,30 +439,32 @@ follows.
    * - Finding
      - Top-level case
    * - Entries at ``T = G`` armed before the frame is known
-     - ``lockstep``, ``frame_end`` (planned)
+     - ``lockstep`` (in test), ``frame_end`` (planned)
    * - Rejected entries out of due order
-     - ``rejects``, ``nofree`` (run)
+     - ``rejects``, ``nofree``, ``random_plan`` (in test)
    * - Records of lockstep apertures leaving late
-     - ``latency_loads`` (planned)
+     - ``lockstep``, the throughput load family (in test), ``closes_64``
+       (planned)
    * - A late burst accepted past its aperture
-     - ``edge``, ``edge_shoulder`` (planned)
+     - ``edges`` (in test), ``edge_shoulder`` (planned)
    * - Datapath reset cutting a packet and losing records
-     - ``dpreset``, ``hwreset`` (planned)
+     - ``datapath_reset`` (in test), ``dpreset_packet``, ``hwreset``
+       (planned)
    * - Tick comparisons across the 48-bit wrap
      - not reachable from the ports, because the timebase starts at zero
        and wraps after 4.9 days
    * - Detection loss at large offsets
-     - detection runs (planned)
+     - ``low_snr`` (in test), detection runs (planned)
    * - Contexts held across seams
-     - ``capacity``, throughput runs (planned)
+     - ``back_to_back``, ``throughput`` (in test), ``capacity`` (planned)
    * - Soft-bit buffer too small
      - throughput run at 4,096 symbols (planned)
    * - Mixed scales in the search window
-     - ``level_step`` (planned)
+     - ``strong_neighbour`` (in test), ``level_step`` (planned)
    * - Loop capacity
-     - throughput runs (planned)
+     - ``throughput`` (in test)
    * - Half-band loop depth at 2 and 4 Msym/s
-     - ``rate0``, ``rate1`` (run, function only)
+     - ``rate0``, ``rate1`` (in test, function only)
 
 Reset tests
 ^^^^^^^^^^^
@@ -449,9 +476,9 @@ read follows every ``reset`` action of a case. Such a reset is asserted
 flight is abandoned, the amplifier latency returns to 4, and a soft-bit
 packet cut by the reset is not compared, so the case lists only packets that
 complete. The stream and host checkers restart from the reset. A datapath
-reset in traffic is the ``dpreset`` case above, and a hardware reset in
-traffic (``hwreset``) is planned. The control model does not cover either
-reset yet.
+reset in traffic is the ``datapath_reset`` case above. A hardware reset in
+traffic (``hwreset``) is planned, because the control model does not cover
+it yet.
 
 Running
 -------

@@ -55,7 +55,7 @@ $(foreach c,$(TB_GENERATED_CASES),$(eval $(call tb_case,$(c),$(abspath $(BUILD))
 
 # Backpressure variants rerun committed cases with other sink patterns.
 # The record sink stays always ready where departures must stay exact.
-TB_LLR_RANDOM_CASES := $(filter swap nofree multibin,$(TB_CASES) $(TB_GENERATED_CASES))
+TB_LLR_RANDOM_CASES := $(filter swap nofree,$(TB_CASES) $(TB_GENERATED_CASES))
 TB_REC_RANDOM_CASES := $(filter rejects,$(TB_CASES))
 $(foreach c,$(filter $(TB_CASES),$(TB_LLR_RANDOM_CASES)),$(eval $(call tb_case,$(c)_llr_random,$(CURDIR)/dv/tests/cases/$(c),,+sink=random +rec_sink=always)))
 $(foreach c,$(filter $(TB_GENERATED_CASES),$(TB_LLR_RANDOM_CASES)),$(eval $(call tb_case,$(c)_llr_random,$(abspath $(BUILD))/cases/$(c)_llr_random,$(TB_CASE_GENERATOR) --case $(c) --out $(abspath $(BUILD))/cases/$(c)_llr_random,+sink=random +rec_sink=always)))
