@@ -265,8 +265,10 @@ Each target of the requirements will be measured by a family of cases.
 ``dv/tb/summarize.py`` pairs the received records of the runs with the
 expected ones and gives the detection count, the false detections in empty
 apertures and the RMS error of each measurement against the synthesized
-value. The case families do not exist yet, none is in the regression, and
-the comparison with the model's own estimates is still to be written.
+value. Where the case has ``model.txt`` it also gives the ratio of the
+block's RMS error to the model's over the bursts that both detected. Of the
+families below only ``accuracy`` and the throughput cases exist, and no
+target is judged in the regression yet.
 
 Detection
   4,000 QPSK bursts with fixed seeds at Eb/N0 2 dB (Es/N0 5.01 dB), with

@@ -3,8 +3,13 @@
 
 Usage: summarize.py RUN_FOLDER CASE_FOLDER [RUN_FOLDER CASE_FOLDER ...]
 A run folder holds the testbench's records_out.txt and a case folder its
-records.txt. Records are paired by frame and plan index.
+records.txt, and model.txt where the case has one. Records are paired by
+frame and plan index. Where the model also detected a burst, the block's
+and the model's errors against the synthesized values are compared on the
+same bursts.
 """
+
+import os
 
 import math
 import sys
@@ -30,15 +35,33 @@ def read_records(path):
     return records
 
 
+def read_model(path):
+    results = {}
+    if not os.path.exists(path):
+        return results
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 7 and int(fields[2]) == DETECTED:
+                results[(int(fields[0]), int(fields[1]))] = [float(text) for text in fields[3:]]
+    return results
+
+
+def rms(values):
+    return math.sqrt(sum(values) / len(values)) if values else float("nan")
+
+
 def main(arguments):
     if len(arguments) < 2 or len(arguments) % 2:
         print(__doc__)
         return 2
     planned = detected = empty = false_detections = missing = 0
     squares = {name: [] for name in FIELDS}
+    paired = {name: ([], []) for name in FIELDS}  # block and model squares on common bursts
     for run, case in zip(arguments[0::2], arguments[1::2]):
         expected = read_records(f"{case}/records.txt")
         received = read_records(f"{run}/records_out.txt")
+        model = read_model(f"{case}/model.txt")
         for key, (status, values) in expected.items():
             if key not in received:
                 missing += 1
@@ -49,9 +72,13 @@ def main(arguments):
                 if got_status != DETECTED:
                     continue
                 detected += 1
-                for name, want, got in zip(FIELDS, values, got_values):
-                    if want is not None:
-                        squares[name].append((got - want) ** 2)
+                for position, (name, want, got) in enumerate(zip(FIELDS, values, got_values)):
+                    if want is None:
+                        continue
+                    squares[name].append((got - want) ** 2)
+                    if key in model:
+                        paired[name][0].append((got - want) ** 2)
+                        paired[name][1].append((model[key][position] - want) ** 2)
             elif status == MISSED:
                 empty += 1
                 false_detections += got_status == DETECTED
@@ -61,8 +88,12 @@ def main(arguments):
     print(f"empty apertures {empty} false detections {false_detections}")
     for name in FIELDS:
         if squares[name]:
-            rms = math.sqrt(sum(squares[name]) / len(squares[name]))
-            print(f"{name} rms error {rms:.2f} over {len(squares[name])} bursts")
+            print(f"{name} rms error {rms(squares[name]):.2f} over {len(squares[name])} bursts")
+        block, model = paired[name]
+        if block:
+            ratio = rms(block) / rms(model) if rms(model) > 0 else float("inf")
+            print(f"{name} block {rms(block):.2f} model {rms(model):.2f} ratio {ratio:.3f}"
+                  f" over {len(block)} bursts both detected")
     if missing:
         print(f"{missing} expected records missing from the runs")
         return 1
