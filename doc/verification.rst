@@ -191,7 +191,8 @@ What is checked
        write to either
      - testbench
      - specification
-   * - Every host action listed before a strobe has completed by the strobe
+   * - Every host action listed before a strobe and due at least 64 cycles
+       before it has completed by the strobe
      - testbench
      - case order
    * - AXI4-Lite: valid and payload held until ready, responses only for

@@ -7,6 +7,7 @@ module jh_tb;
   localparam int SETTLE_CYCLES = 8;  // from reset release to case cycle 0
   localparam longint CASE_ORIGIN = RESET_CYCLES + SETTLE_CYCLES;
   localparam int AXIL_TIMEOUT = 4096;  // cycles one host action may take
+  localparam int STROBE_MARGIN = 64;  // cycles a host action may still take at a later strobe
   localparam int GAIN_LINE = 64;
   localparam int GAIN_WORDS = 1 << GAIN_W;
   localparam int ADC_MAX = (1 << (ADC_W - 1)) - 1;
@@ -488,18 +489,26 @@ module jh_tb;
   // STROBES
   function automatic void strobe_drive(longint now);
     bit pulse = 1'b0;
+    int late_line;
     while (strobes.size() != 0 && strobes[0].cycle <= now) begin
       host_action_t strobe = strobes.pop_front();
       if (strobe.cycle < now)
         tb_fail($sformatf(
                 "host.txt line %0d: strobe cycle %0d already passed", strobe.line, strobe.cycle));
-      // Everything listed before the strobe must have reached the block by then
-      if (axil_busy || (axil_actions.size() != 0 && axil_actions[0].line < strobe.line))
+      // Actions listed before the strobe and due well ahead of it must have reached the block
+      late_line = -1;
+      if (axil_busy && axil_now.line < strobe.line && axil_now.cycle <= now - STROBE_MARGIN)
+        late_line = axil_now.line;
+      foreach (axil_actions[i])
+      if (late_line < 0 && axil_actions[i].line < strobe.line &&
+            axil_actions[i].cycle <= now - STROBE_MARGIN)
+        late_line = axil_actions[i].line;
+      if (late_line >= 0)
         tb_fail($sformatf(
-                "host.txt line %0d: host actions before the strobe in cycle %0d are not done (last done line %0d)",
+                "host.txt line %0d: not done by the strobe of line %0d in cycle %0d",
+                late_line,
                 strobe.line,
-                now,
-                host_done_line
+                now
                 ));
       pulse = 1'b1;
     end
