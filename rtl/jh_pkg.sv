@@ -32,7 +32,6 @@ package jh_pkg;
   localparam int BIN_IDX_W = 5;
   localparam int BINS_PER_CYCLE = 4;
   localparam int BIN_FRAME_CYCLES = 8;
-  localparam int BIN_FRAME_TICKS = 16;
   localparam int BIN_W = 18;
   localparam int BIN_FRAME_W = TICK_W - 4;  // tick[47:4] of the newest input sample
 
@@ -51,11 +50,12 @@ package jh_pkg;
   localparam int SEL_W = 16;  // select output, full precision
   localparam int SEL_EXP_W = 4;
   localparam int SAMPLE_IDX_W = 16;  // samples since aperture open, two per symbol
+  localparam int SEL_FLUSH = 8;  // samples fed past the aperture close
   localparam int PREAMBLE_LEN = 64;
   localparam int SOB_MANT_W = 8;
   localparam int ACQ_SUM_W = 24;  // sums in select output units
   localparam int ENERGY_W = 40;
-  localparam int CELL_W = 6;  // coarse frequency cell, -24 to 23, Rs/128 each
+  localparam int CELL_W = 6;  // coarse frequency cell, -16 to 15, Rs/128 each
   localparam logic [PREAMBLE_LEN-1:0] PREAMBLE_DEFAULT = 64'hF630_3596_6FCB_D51F;
 
   // HOLD BUFFER
@@ -397,19 +397,5 @@ package jh_pkg;
     logic [31:0] packets_sent;
     logic [31:0] bursts_dropped;
   } jh_out_status_t;
-
-  // HELPERS
-  function automatic int unsigned bits_per_symbol(jh_mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 2;
-      MOD_8PSK: return 3;
-      MOD_16QAM: return 4;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic logic [1:0] pipe_lane(logic [PIPE_W-1:0] pipe);
-    return pipe[PIPE_W-1:1];
-  endfunction
 
 endpackage
