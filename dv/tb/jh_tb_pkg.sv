@@ -82,6 +82,15 @@ package jh_tb_pkg;
     return 1'b1;
   endfunction
 
+  function automatic int bits_of(jh_mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 2;
+      MOD_8PSK: return 3;
+      MOD_16QAM: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
   // TEXT HELPERS
   function automatic string strip(string text);
     int first = 0;
@@ -815,7 +824,7 @@ package jh_tb_pkg;
     function void packet_end(longint now);
       packet_exp_t expected;
       int expected_beats;
-      int per_symbol = bits_per_symbol(descriptor.modulation);
+      int per_symbol = bits_of(descriptor.modulation);
 
       if (descriptor.reserved != 0)
         tb_fail($sformatf("cycle %0d: descriptor reserved bits 0x%06h", now, descriptor.reserved));
