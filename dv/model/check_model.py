@@ -1,0 +1,498 @@
+#!/usr/bin/env python3
+
+import os
+import sys
+import traceback
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import bounds  # noqa: E402
+import channelizer  # noqa: E402
+import control  # noqa: E402
+import receiver  # noqa: E402
+import waveform  # noqa: E402
+from control import Entry  # noqa: E402
+
+TESTS_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests")
+sys.path.insert(0, TESTS_DIR)
+
+import generate  # noqa: E402
+
+RESULTS = []
+
+
+def check(name, condition, detail=""):
+    RESULTS.append((name, bool(condition), detail))
+
+
+def plan_actions(entries, strobes, guard=64, commit_cycle=10, extra=()):
+    actions = [(0, "write", control.REG_GUARD, guard)]
+    for index, entry in enumerate(entries):
+        for word, value in enumerate(entry.words()):
+            actions.append((1, "write", control.PLAN_WINDOW + 16 * index + 4 * word, value))
+    actions.append((commit_cycle, "write", control.REG_PLAN_COMMIT, len(entries)))
+    actions += [(cycle, "strobe") for cycle in strobes]
+    actions += list(extra)
+    return actions
+
+
+def by_index(model):
+    return {(r.frame, r.index): r for r in model.departures()}
+
+
+# CONTROL MODEL
+def check_walk_and_due():
+    strobe = 100
+    frame_start = 2 * strobe + control.FRAME_LEAD
+    guard = 64
+    entries = [Entry(tick=5000, length=128, rate=3), Entry(tick=5001, length=200, rate=0)]
+    model = control.run(plan_actions(entries, [strobe], guard), lambda r: {"end_tick": 0})
+    records = by_index(model)
+
+    # entry 0 examined when the timebase first reads open - A
+    open0 = frame_start + 5000 - guard
+    walk0 = (open0 - control.ARM_LEAD + 1) // 2
+    check("walk cycle of entry 0", records[(1, 0)].walk_cycle == walk0, records[(1, 0)].walk_cycle)
+    close0 = frame_start + 5000 + guard + 5334  # ceil(128 x 125 / 3)
+    check("due cycle of a detected entry", records[(1, 0)].due_cycle == (close0 + 8192 + 1) // 2,
+          records[(1, 0)].due_cycle)
+    # odd open tick rounds the walk cycle up; it is also the next cycle
+    check("walk cycle of entry 1", records[(1, 1)].walk_cycle == walk0 + 1, records[(1, 1)].walk_cycle)
+    close1 = frame_start + 5001 + guard + 66667  # ceil(200 x 1000 / 3)
+    check("due cycle rounds up", records[(1, 1)].due_cycle == (close1 + 8192 + 1) // 2)
+    check("frame number starts at 1", model.frame == 1)
+
+
+def check_rejects():
+    strobe = 100
+    frame_start = 2 * strobe + control.FRAME_LEAD
+    guard = 100
+    entries = [Entry(tick=3000, length=128, rate=3)]
+    open0 = frame_start + 3000 - guard
+    walk0 = -(-(open0 - control.ARM_LEAD) // 2)
+    # one cycle later, 64 and 63 ticks before open
+    entries.append(Entry(tick=2 * (walk0 + 1) + 64 - frame_start + guard, length=128, rate=3))
+    entries.append(Entry(tick=2 * (walk0 + 2) + 63 - frame_start + guard, length=128, rate=3))
+    entries.append(Entry(tick=2 * (walk0 + 3) + 10 - frame_start + guard, length=128, rate=3, modulation=2))
+    entries.append(Entry(tick=guard - 1, length=128, rate=3))
+    entries.append(Entry(tick=9000, length=4097, rate=3))
+    entries.append(Entry(tick=9000, length=4096, rate=3))
+    model = control.run(plan_actions(entries, [strobe], guard))
+    records = by_index(model)
+    status = [records[(1, k)].status for k in range(len(entries))]
+    expected = [control.MISSED, control.MISSED, control.LATE, control.INVALID, control.INVALID,
+                control.INVALID, control.MISSED]
+    check("reject precedence and late boundary", status == expected, status)
+
+    # an empty aperture at the later of open and walk tick plus A
+    late = records[(1, 2)]
+    due = (2 * late.walk_cycle + control.ARM_LEAD + 2 * control.REPORT_LATENCY + 1) // 2
+    check("late record due from its walk tick", late.due_cycle == due, (late.due_cycle, due))
+    check("reject carries context zero", late.ctx == 0)
+
+
+def check_contexts():
+    strobe = 100
+    frame_start = 2 * strobe + control.FRAME_LEAD
+    guard = 64
+    entries = [Entry(tick=2000 + 2 * k, length=128, rate=3) for k in range(control.NUM_CTX)]
+    close0 = frame_start + 2000 + guard + 5334
+    departure0 = (close0 + 2 * control.REPORT_LATENCY + 1) // 2
+    to_tick = lambda walk: 2 * walk + control.ARM_LEAD - frame_start + guard
+    for walk in (departure0 + 1, departure0 + 2, departure0 + 3, departure0 + 4):
+        entries.append(Entry(tick=to_tick(walk), length=128, rate=3))
+    model = control.run(plan_actions(entries, [strobe], guard))
+    records = by_index(model)
+    ctx = [records[(1, k)].ctx for k in range(control.NUM_CTX)]
+    check("lowest free contexts in order", ctx == list(range(control.NUM_CTX)))
+    check("first departure", records[(1, 0)].departure == departure0, records[(1, 0)].departure)
+    tail = [(records[(1, k)].status, records[(1, k)].ctx) for k in range(64, 68)]
+    expected = [(control.NO_CONTEXT, 0), (control.MISSED, 0), (control.MISSED, 1), (control.MISSED, 2)]
+    check("release latency of two cycles", tail == expected, tail)
+
+
+def check_record_order():
+    strobe = 100
+    guard = 0
+    # three apertures closing on one tick leave on consecutive cycles in plan order
+    entries = [Entry(tick=4000 + 2 * (2 - k) * 0, length=128, rate=3, bin=k) for k in range(3)]
+    model = control.run(plan_actions(entries, [strobe], guard))
+    ordered = model.departures()
+    check("equal due cycles leave in index order",
+          [r.index for r in ordered] == [0, 1, 2] and
+          [r.departure - ordered[0].departure for r in ordered] == [0, 1, 2])
+    check("equal due cycles share the due", len({r.due_cycle for r in ordered}) == 1)
+
+
+def check_swap():
+    guard = 64
+    bank0 = [Entry(tick=1000, length=128, rate=3), Entry(tick=40000, length=128, rate=3)]
+    bank1 = [Entry(tick=3000, length=128, rate=3, bin=9)]
+    first, second = 100, 100 + 16384
+    actions = plan_actions(bank0, [first, second], guard)
+    for word, value in enumerate(bank1[0].words()):
+        actions.append((first + 10, "write", control.PLAN_WINDOW + 4 * word, value))
+    actions.append((second - 1, "write", control.REG_PLAN_COMMIT, 1))
+    model = control.run(actions)
+    records = by_index(model)
+    check("swap at the next strobe", (2, 0) in records and records[(2, 0)].entry.bin == 9)
+    ended = records.get((1, 1))
+    frame2 = 2 * second + control.FRAME_LEAD
+    check("frame ended record", ended is not None and ended.status == control.FRAME_ENDED and
+          ended.due_cycle == (frame2 + 2 * control.REPORT_LATENCY) // 2)
+
+    # a commit in the strobe cycle waits for the following strobe
+    actions = plan_actions(bank0, [first, second], guard)
+    for word, value in enumerate(bank1[0].words()):
+        actions.append((first + 10, "write", control.PLAN_WINDOW + 4 * word, value))
+    actions.append((second, "write", control.REG_PLAN_COMMIT, 1))
+    model = control.run(actions)
+    records = by_index(model)
+    check("commit in the strobe cycle is not swapped", records[(2, 0)].entry.bin == 0)
+
+    # a second commit while pending is refused
+    actions = plan_actions(bank0, [first], guard) + [(20, "write", control.REG_PLAN_COMMIT, 1)]
+    model = control.run(actions)
+    check("commit while pending refused", len(model.slverr) == 1)
+
+
+def check_early_strobe():
+    guard = 64
+    entries = [Entry(tick=1000, length=128, rate=3)]
+    model = control.run(plan_actions(entries, [100, 100 + 8191], guard))
+    check("early strobe ignored", model.frame == 1 and model.strobe_early)
+    model = control.run(plan_actions(entries, [100, 100 + 8192], guard))
+    check("strobe FRAME_LEAD later accepted", model.frame == 2 and not model.strobe_early)
+
+
+def check_datapath_reset():
+    guard = 64
+    first, second = 100, 100 + 16384
+    frame_start = 2 * first + control.FRAME_LEAD
+    entries = [Entry(tick=1000, length=128, rate=3), Entry(tick=9000, length=128, rate=3),
+               Entry(tick=12000, length=128, rate=3)]
+    walk1 = (frame_start + 9000 - guard - control.ARM_LEAD) // 2
+    extra = [(walk1 + 10, "write", control.REG_CTRL, 1), (walk1 + 3000, "write", control.REG_CTRL, 0)]
+    model = control.run(plan_actions(entries, [first, second], guard, extra=extra))
+    records = by_index(model)
+    status = [records[(1, k)].status for k in range(3)] + [records[(2, k)].status for k in range(3)]
+    expected = [control.MISSED, control.ABORTED, control.FRAME_ENDED] + [control.MISSED] * 3
+    check("datapath reset aborts and ends the frame", status == expected, status)
+    frame2 = 2 * second + control.FRAME_LEAD
+    check("frame ended after a datapath reset is due at the next frame",
+          records[(1, 2)].due_cycle == (frame2 + 2 * control.REPORT_LATENCY) // 2)
+
+    # still set at the next strobe: that frame is not armed either
+    extra = [(walk1 + 10, "write", control.REG_CTRL, 1)]
+    model = control.run(plan_actions(entries, [first, second], guard, extra=extra) + [(second + 16384, "strobe")])
+    records = by_index(model)
+    check("no arming while the datapath reset is set",
+          [records[(2, k)].status for k in range(3)] == [control.FRAME_ENDED] * 3)
+
+
+def cycle_by_cycle(actions, detector, end_cycle):
+    """A second, cycle-stepped rendering of the walk and the record port, without datapath reset.
+
+    Returns {(frame, index): (status, departure)}.
+    """
+    banks = [dict(), dict()]
+    count = [0, 0]
+    valid = [False, False]
+    shadow, active, pending = 0, None, None
+    guard, frame, last_strobe = 64, 0, None
+    walk, queued = None, None
+    waiting, departed, held = [], {}, {}
+    by_cycle = {}
+    for action in actions:
+        by_cycle.setdefault(action[0], []).append(action)
+
+    def entry_of(bank, index):
+        words = [banks[bank].get(4 * index + word, 0) for word in range(4)]
+        return Entry.from_words(words)
+
+    for cycle in range(end_cycle):
+        tick = 2 * cycle
+        for action in by_cycle.get(cycle, []):
+            if action[1] == "write" and action[2] >= control.PLAN_WINDOW:
+                banks[shadow][(action[2] - control.PLAN_WINDOW) >> 2] = action[3]
+            elif action[1] == "write" and action[2] == control.REG_GUARD:
+                guard = action[3] & 0x3FFF
+            elif action[1] == "write" and action[2] == control.REG_PLAN_COMMIT:
+                count[shadow] = action[3]
+                pending = (shadow, cycle)
+        for action in by_cycle.get(cycle, []):
+            if action[1] != "strobe" or (last_strobe is not None and tick - last_strobe < control.FRAME_LEAD):
+                continue
+            last_strobe, frame = tick, frame + 1
+            bank = active
+            if pending is not None and pending[1] < cycle:
+                bank, pending = pending[0], None
+                valid[bank] = True
+                shadow = 1 - bank
+            active = bank
+            fresh = None if bank is None else {"bank": bank, "frame": frame, "F": tick + control.FRAME_LEAD,
+                                               "next": 0, "start": cycle + 1}
+            if walk is not None and walk["next"] < count[walk["bank"]]:
+                walk["end_F"], walk["end_cycle"], queued = tick + control.FRAME_LEAD, cycle, fresh
+            else:
+                walk = fresh
+
+        # one examination or drain stop per cycle
+        if walk is not None and cycle >= walk["start"] and walk["next"] < count[walk["bank"]]:
+            entry = entry_of(walk["bank"], walk["next"])
+            open_tick = walk["F"] + entry.tick - guard
+            close_tick = walk["F"] + entry.tick + guard + control.burst_ticks_ceil(entry.length, entry.rate)
+            if "end_F" in walk and open_tick >= walk["end_F"] and cycle > walk["end_cycle"]:
+                for index in range(walk["next"], count[walk["bank"]]):
+                    waiting.append(((walk["end_F"] + 2 * control.REPORT_LATENCY + 1) // 2, walk["frame"], index,
+                                    control.FRAME_ENDED, None))
+                walk = queued
+                if walk is not None:
+                    walk["start"] = cycle + 1
+            elif tick >= open_tick - control.ARM_LEAD:
+                index = walk["next"]
+                record = control.Record(frame=walk["frame"], index=index, status=None, due_cycle=None,
+                                        entry=entry, frame_start=walk["F"])
+                entry_valid = (entry.modulation == 0 and control.LEN_MIN <= entry.length <= control.LEN_MAX
+                               and entry.tick >= guard)
+                free = [ctx for ctx in range(control.NUM_CTX)
+                        if ctx not in held or (held[ctx] in departed and departed[held[ctx]] + 2 <= cycle)]
+                if not entry_valid:
+                    status = control.INVALID
+                elif open_tick - tick < control.ARM_MIN_LEAD:
+                    status = control.LATE
+                elif not free:
+                    status = control.NO_CONTEXT
+                else:
+                    status = control.DETECTED if detector(record) is not None else control.MISSED
+                if status in (control.DETECTED, control.MISSED):
+                    held[free[0]] = (walk["frame"], index)
+                    due = (close_tick + 2 * control.REPORT_LATENCY + 1) // 2
+                else:
+                    due = (max(open_tick, tick + control.ARM_LEAD) + 2 * control.REPORT_LATENCY + 1) // 2
+                waiting.append((due, walk["frame"], index, status, None))
+                walk["next"] += 1
+                if walk["next"] >= count[walk["bank"]] and "end_F" in walk:
+                    walk = queued
+                    if walk is not None:
+                        walk["start"] = cycle + 1
+
+        # record port
+        ready = [item for item in waiting if item[0] <= cycle]
+        if ready:
+            item = min(ready)
+            waiting.remove(item)
+            departed[(item[1], item[2])] = cycle
+            departed[("status", item[1], item[2])] = item[3]
+    return {(key[0], key[1]): (departed[("status",) + key], departed[key])
+            for key in departed if key[0] != "status"}
+
+
+def check_cycle_rendering():
+    for name in ("rejects", "nofree", "swap", "random_plan", "lockstep"):
+        case = generate.CASES[name]()
+        model = control.run(case.actions, case.detector)
+        events = {(r.frame, r.index): (r.status, r.departure) for r in model.departures()}
+        end = max(d for _, d in events.values()) + 16
+        stepped = cycle_by_cycle(case.actions, case.detector, end)
+        mismatches = [key for key in events if stepped.get(key) != events[key]]
+        check("%s: cycle-stepped walk and record port agree" % name,
+              not mismatches and len(stepped) == len(events),
+              "%d records, %d stepped, first mismatches %s" % (
+                  len(events), len(stepped), [(k, events[k], stepped.get(k)) for k in mismatches[:3]]))
+
+
+# WAVEFORM
+def check_waveform():
+    rng = np.random.default_rng(7)
+    rate = 3
+    burst = waveform.Burst(bin=0, offset=0, rate=rate, length=2000, arrival=1000.25, amplitude=100.0,
+                           bits=rng.integers(0, 2, 2 * 1936))
+    signal = waveform.synthesize(60000, [burst], 0.0, rng)
+    period = waveform.symbol_ticks(rate)
+    inner = signal[int(burst.arrival + 100 * period):int(burst.end_tick() - 100 * period)]
+    power_db = 10 * np.log10(np.mean(np.abs(inner) ** 2) / 100.0 ** 2)
+    check("burst mean power equals amplitude squared", abs(power_db) < 0.1, power_db)
+
+    # matched filter at the symbol centres gives amplitude times the symbol
+    ticks = np.arange(len(signal))
+    centres = burst.arrival + period * np.arange(64, 80)
+    values = []
+    for centre in centres:
+        window = (ticks > centre - 12 * period) & (ticks < centre + 12 * period)
+        values.append(np.sum(signal[window] * waveform.rrc((centre - ticks[window]) / period)) / period)
+    error = np.max(np.abs(np.array(values) / 100.0 - burst.symbols()[64:80]))
+    check("matched filter recovers symbols", error < 0.02, error)
+
+
+# SIGNAL MODEL
+def check_metric_scale():
+    rng = np.random.default_rng(11)
+    rate = 3
+    period = waveform.symbol_ticks(rate)
+    burst = waveform.Burst(bin=2, offset=0, rate=rate, length=128, arrival=3000.0, amplitude=200.0,
+                           bits=rng.integers(0, 2, 128))
+    signal = waveform.synthesize(6000, [burst], 0.0, rng)
+    y = receiver.select(signal, burst.planned_frequency(), burst.arrival, period, 2 * 64)
+    value, cell = receiver.metric(y, 0, waveform.preamble_symbols())
+    check("noiseless on-time metric near 1", 0.9 < value < 1.15 and cell == 0, (value, cell))
+    y = receiver.select(signal, burst.planned_frequency(), burst.arrival + period / 2, period, 2 * 64)
+    value, _ = receiver.metric(y, 0, waveform.preamble_symbols())
+    check("half-symbol-off metric lower", value < 0.7, value)
+
+
+def check_channelizer():
+    passband = channelizer.frequency_response(np.linspace(0, 11.2e6, 64))
+    stopband = channelizer.frequency_response(np.linspace(waveform.F_TICK / 32 + 10e6, waveform.F_TICK / 2, 2048))
+    ripple = np.max(np.abs(20 * np.log10(np.abs(passband))))
+    check("prototype passband within 0.1 dB", ripple < 0.1, ripple)
+    check("prototype stopband at least 60 dB", np.max(20 * np.log10(np.abs(stopband))) < -60)
+
+    # a tone keeps its phase from frame to frame
+    offset = 3.1e6
+    bin = 29
+    ticks = np.arange(20000)
+    tone = 100 * np.exp(2j * np.pi * (channelizer.bin_centre(bin) + offset) / waveform.F_TICK * ticks)
+    values, stands_for = channelizer.channelize(tone, bin)
+    values, stands_for = values[64:], stands_for[64:]
+    expected = 100 * np.exp(2j * np.pi * offset / waveform.F_TICK * stands_for)
+    error = np.max(np.abs(values - expected)) / 100
+    check("bin sample phase and delay", error < 1e-3, error)
+
+    # both select paths agree on a burst
+    rng = np.random.default_rng(13)
+    rate = 2
+    period = waveform.symbol_ticks(rate)
+    burst = waveform.Burst(bin=bin, offset=int(offset / waveform.F_BIN * 2 ** 32), rate=rate, length=128,
+                           arrival=3000.0, amplitude=300.0, freq_error=1e5, bits=rng.integers(0, 2, 128))
+    samples = waveform.synthesize(10000, [burst], 0.0, rng)
+    frequency = burst.planned_frequency()
+    wide = receiver.Source(samples, frequency)(burst.arrival, period, 200)
+    chan = receiver.Source(samples, frequency, "channel")(burst.arrival, period, 200)
+    difference = 20 * np.log10(np.max(np.abs(wide - chan)) / 300)
+    check("channelized select matches wideband select", difference < -40, difference)
+
+
+def estimator_errors(esn0_db, trials, rate, length, seed):
+    """Open-loop estimates of random bursts over plus and minus half a symbol and 10% offset."""
+    rng = np.random.default_rng(seed)
+    period = waveform.symbol_ticks(rate)
+    guard, frame_start, noise = 256, 4000, 100.0
+    amplitude = waveform.amplitude_for_esn0(esn0_db, rate, noise)
+    errors, missed = [], 0
+    for _ in range(trials):
+        timing = rng.uniform(-0.5, 0.5)
+        freq = rng.uniform(-0.1, 0.1)
+        entry = Entry(tick=2000, rate=rate, length=length, bin=3)
+        burst = waveform.Burst(bin=3, offset=0, rate=rate, length=length,
+                               arrival=frame_start + 2000 + timing * period, amplitude=amplitude,
+                               freq_error=freq * waveform.symbol_rate(rate), phase=rng.uniform(0, 2 * np.pi),
+                               bits=rng.integers(0, 2, 2 * (length - 64)))
+        cycles = int(burst.end_tick() + 30 * period) // 2
+        samples, _ = waveform.quantize(waveform.synthesize(cycles, [burst], noise, rng))
+        result = receiver.demodulate(samples, entry, frame_start, guard, loops=False)
+        if result is None:
+            missed += 1
+            continue
+        errors.append(((result["arrival_tick"] - burst.arrival) / period, result["freq_cycles"] - freq))
+    return np.array(errors), missed
+
+
+def check_bounds():
+    esn0 = 10.0
+    errors, missed = estimator_errors(esn0, 120, 3, 128, 21)
+    ratio = 10 ** (esn0 / 10)
+    timing_rms = np.sqrt(np.mean(errors[:, 0] ** 2))
+    freq_rms = np.sqrt(np.mean(errors[:, 1] ** 2))
+    timing_bound = np.sqrt(bounds.crb_timing(ratio, 64))
+    freq_bound = np.sqrt(bounds.crb_frequency(ratio, 64))
+    check("no miss at Es/N0 10 dB", missed == 0, missed)
+    check("arrival RMS within 2x the bound at Es/N0 10 dB", timing_rms <= 2 * timing_bound,
+          "%.4f against %.4f symbol" % (timing_rms, timing_bound))
+    check("frequency RMS within 2x the bound at Es/N0 10 dB", freq_rms <= 2 * freq_bound,
+          "%.2e against %.2e cycles per symbol" % (freq_rms, freq_bound))
+    print("arrival RMS %.2f, frequency RMS %.2f times the bound" % (timing_rms / timing_bound,
+                                                                     freq_rms / freq_bound))
+
+
+def read_case(folder):
+    settings = {}
+    for line in open(os.path.join(folder, "case.txt")):
+        key, value = [part.strip() for part in line.split("=")]
+        settings[key] = value
+    records = [line.split() for line in open(os.path.join(folder, "records.txt"))]
+    packets = [line.split() for line in open(os.path.join(folder, "packets.txt"))]
+    return settings, records, packets
+
+
+def check_case(name, outdir):
+    """Regenerates a case, compares it with the committed copy, and runs the signal model on it."""
+    folder = os.path.join(outdir, "cases", name)
+    case = generate.CASES[name]()
+    model, samples, estimates = case.finish(folder)
+    committed = os.path.join(TESTS_DIR, "cases", name)
+    if name not in generate.GENERATED:
+        same = all(open(os.path.join(folder, f)).read() == open(os.path.join(committed, f)).read()
+                   for f in ("case.txt", "host.txt", "records.txt", "packets.txt", "adc.hex", "model.txt"))
+        check("%s: committed files up to date" % name, same)
+    settings, records, packets = read_case(folder)
+    tolerance = {key: int(settings[key + "_tol"]) for key in ("arrival", "freq", "power", "esn0")}
+    expected = {(int(r[1]), int(r[2])): r for r in records}
+    bits = {(int(p[0]), int(p[1])): p[4] for p in packets}
+    for record in model.records:
+        if record.status not in (control.DETECTED, control.MISSED):
+            continue
+        result = estimates[(record.frame, record.index)]
+        key = (record.frame, record.index)
+        detected = result is not None
+        check("%s %s: detection" % (name, key), detected == (record.status == control.DETECTED))
+        if not detected or record.status != control.DETECTED:
+            continue
+        line = expected[key]
+        measured = {"arrival": result["arrival"], "freq": result["freq_error"], "power": result["power"],
+                    "esn0": result["esn0"]}
+        wanted = {"arrival": line[5], "freq": line[6], "power": line[7], "esn0": line[8]}
+        for field in measured:
+            if wanted[field] == "x":
+                continue
+            error = measured[field] - int(wanted[field])
+            check("%s %s: %s within tolerance" % (name, key, field), abs(error) <= tolerance[field],
+                  "%.1f against %s, tolerance %d" % (measured[field], wanted[field], tolerance[field]))
+        count = len(result["llr"])
+        value = int(bits[key], 16)
+        hard = [(value >> i) & 1 for i in range(count)]
+        errors = int(np.sum((result["llr"] < 0).astype(int) != np.array(hard)))
+        if settings["llr_check"] == "hard":
+            check("%s %s: hard decisions" % (name, key), errors == 0, "%d bit errors" % errors)
+        else:
+            print("%s %s: %d bit errors in %d, not checked" % (name, key, errors, count))
+
+
+def main():
+    if len(sys.argv) < 2:
+        print("usage: check_model.py OUTDIR", file=sys.stderr)
+        return 2
+    outdir = sys.argv[1]
+    os.makedirs(outdir, exist_ok=True)
+    steps = [check_walk_and_due, check_rejects, check_contexts, check_record_order, check_swap,
+             check_early_strobe, check_datapath_reset, check_cycle_rendering, check_waveform, check_metric_scale, check_channelizer, check_bounds]
+    steps += [lambda name=name: check_case(name, outdir) for name in generate.CASES]
+    for step in steps:
+        try:
+            step()
+        except Exception:
+            check(getattr(step, "__name__", "case"), False, traceback.format_exc(limit=3).replace("\n", " | "))
+    failures = [r for r in RESULTS if not r[1]]
+    with open(os.path.join(outdir, "model_check.result"), "w") as f:
+        f.write("checks %d failures %d\n" % (len(RESULTS), len(failures)))
+        for name, passed, detail in RESULTS:
+            f.write("%s %s %s\n" % ("PASS" if passed else "FAIL", name, detail if not passed else ""))
+    for name, passed, detail in RESULTS:
+        print("%s %s %s" % ("PASS" if passed else "FAIL", name, "" if passed else detail))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

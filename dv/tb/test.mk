@@ -1,0 +1,62 @@
+# TOP-LEVEL TESTBENCH
+# The top is compiled once into $(BUILD)/tb and every case folder runs on that binary.
+# TB_COVERAGE=1 builds a separate binary that writes coverage.dat into each run folder.
+TB_COVERAGE ?=
+TB_DIR := $(BUILD)/tb$(if $(TB_COVERAGE),_coverage)
+TB_COVERAGE_FLAGS := $(if $(TB_COVERAGE),--coverage-line --coverage-user)
+TB_BIN := $(TB_DIR)/obj/Vjh_tb
+TB_STAMP := $(TB_DIR)/build.status
+# Control checkers come from their own list if it exists, otherwise the testbench binds them.
+TB_CHECKERS_F := $(wildcard dv/checkers/checkers.f)
+TB_CONTROL_CHECKER := $(wildcard dv/checkers/jh_control_checker.sv)
+TB_CHECKER_ARGS := $(if $(TB_CHECKERS_F),-f $(TB_CHECKERS_F),$(if $(TB_CONTROL_CHECKER),$(TB_CONTROL_CHECKER) dv/tb/jh_tb_bind.sv))
+TB_SOURCES := $(shell find rtl dv/tb dv/checkers -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
+TB_CASES := $(sort $(notdir $(patsubst %/case.txt,%,$(wildcard dv/tests/cases/*/case.txt))))
+TB_RUN_FLAGS := $(SIM_RUN_FLAGS) +verilator+error+limit+200
+TB_TIMEOUT ?= 600
+
+# Cases too large to commit are written into the build folder by the case generator.
+# A failing list names a case that the generator refuses, so the failure shows in the summary.
+TB_CASE_GENERATOR ?= $(PYTHON) dv/tests/generate.py
+TB_GENERATED_CASES ?= $(if $(wildcard dv/tests/generate.py),$(shell $(TB_CASE_GENERATOR) --list-generated 2>/dev/null || echo case_list_failed))
+
+TB_BUILD_CMD := $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(HUB_F) $(TB_CHECKER_ARGS) -f dv/tb/tb.f \
+	$(TB_COVERAGE_FLAGS) --timescale 1ns/1ps --top-module jh_tb -Mdir $(TB_DIR)/obj
+
+# The command is kept in a file so that a change of file list or flags rebuilds the binary.
+.PHONY: tb-build-cmd
+$(TB_DIR)/build.cmd: tb-build-cmd
+	@mkdir -p $(TB_DIR)
+	@echo '$(TB_BUILD_CMD)' | cmp -s - $@ || echo '$(TB_BUILD_CMD)' > $@
+
+$(TB_STAMP): $(TB_SOURCES) $(TB_DIR)/build.cmd
+	@if $(TB_BUILD_CMD) > $(TB_DIR)/build.log 2>&1; \
+		then echo ok > $@; else echo fail > $@; echo "testbench build failed, see $(TB_DIR)/build.log"; fi
+
+.PHONY: tb-build
+tb-build: $(TB_STAMP)
+	@[ "$$(cat $(TB_STAMP))" = ok ]
+
+# $(1) case name, $(2) case folder, $(3) generator command or empty, $(4) extra run arguments
+define tb_case
+TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1): $(TB_STAMP)
+	@mkdir -p $(BUILD)/test/$(1)
+	@if [ -n "$(3)" ]; then $(3) > $(BUILD)/test/$(1)/gen.log 2>&1 || { echo "FAIL $(1) (generator)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; }; fi; \
+	if [ "$$$$(cat $(TB_STAMP))" != ok ]; then echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; fi; \
+	cd $(BUILD)/test/$(1) && timeout $(TB_TIMEOUT) $(CURDIR)/$(TB_BIN) $(TB_RUN_FLAGS) +case=$(2) $(4) > sim.log 2>&1; \
+		rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q '%Error\|%Fatal\|Assertion failed' sim.log; \
+		then echo "PASS $(1)"; echo pass > result; else echo "FAIL $(1) (rc $$$$rc, see $(BUILD)/test/$(1)/sim.log)"; echo fail > result; fi
+endef
+
+$(foreach c,$(TB_CASES),$(eval $(call tb_case,$(c),$(CURDIR)/dv/tests/cases/$(c),)))
+$(foreach c,$(TB_GENERATED_CASES),$(eval $(call tb_case,$(c),$(abspath $(BUILD))/cases/$(c),$(TB_CASE_GENERATOR) --case $(c) --out $(abspath $(BUILD))/cases/$(c))))
+
+# Backpressure variants rerun committed cases with other sink patterns.
+# The record sink stays always ready where departures must stay exact.
+TB_LLR_RANDOM_CASES := $(filter swap nofree,$(TB_CASES) $(TB_GENERATED_CASES))
+TB_REC_RANDOM_CASES := $(filter rejects,$(TB_CASES))
+$(foreach c,$(filter $(TB_CASES),$(TB_LLR_RANDOM_CASES)),$(eval $(call tb_case,$(c)_llr_random,$(CURDIR)/dv/tests/cases/$(c),,+sink=random +rec_sink=always)))
+$(foreach c,$(filter $(TB_GENERATED_CASES),$(TB_LLR_RANDOM_CASES)),$(eval $(call tb_case,$(c)_llr_random,$(abspath $(BUILD))/cases/$(c)_llr_random,$(TB_CASE_GENERATOR) --case $(c) --out $(abspath $(BUILD))/cases/$(c)_llr_random,+sink=random +rec_sink=always)))
+$(foreach c,$(TB_REC_RANDOM_CASES),$(eval $(call tb_case,$(c)_rec_random,$(CURDIR)/dv/tests/cases/$(c),,+rec_sink=random)))
