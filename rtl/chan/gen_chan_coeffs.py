@@ -73,10 +73,7 @@ def main():
         "  // PROTOTYPE, TAP 0 FIRST",
         f"  localparam logic signed [COEF_W-1:0] PROTO[{TAPS}] = '{{",
     ]
-    for start in range(0, TAPS, 8):
-        chunk = ", ".join(literal(int(v), COEF_W) for v in taps[start : start + 8])
-        tail = "," if start + 8 < TAPS else ""
-        lines.append(f"      {chunk}{tail}")
+    lines.append(",\n".join(f"      {literal(int(v), COEF_W)}" for v in taps))
     lines.append("  };")
     lines.append("")
     lines.append("  // TWIDDLES W32^(LANE x K0), LANE 0 FIRST")
@@ -84,7 +81,12 @@ def main():
         lines.append(f"  localparam logic signed [TWIDDLE_W-1:0] {name}[4][8] = '{{")
         rows = []
         for row in twiddles():
-            rows.append("      '{" + ", ".join(literal(v[part], TWIDDLE_W) for v in row) + "}")
+            flat = "      '{" + ", ".join(literal(v[part], TWIDDLE_W) for v in row) + "}"
+            if len(flat) <= 100:
+                rows.append(flat)
+            else:
+                values = ",\n".join(f"          {literal(v[part], TWIDDLE_W)}" for v in row)
+                rows.append("      '{\n" + values + "\n      }")
         lines.append(",\n".join(rows))
         lines.append("  };")
     lines.append("")

@@ -4,7 +4,10 @@ module jh_chan
   import jh_chan_coeffs_pkg::*;
 (
     input logic clk,
+    // The bound checker also samples the reset, in its disable conditions.
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
     input logic           front_chan_valid,
     input jh_front_pair_t front_chan_pair,
@@ -18,11 +21,13 @@ module jh_chan
   localparam int STEP_W = $clog2(STEPS);
   localparam int FILL_PAIRS = NUM_BINS * TAPS_PER_BRANCH / TICKS_PER_CYCLE;
   localparam int FILL_W = $clog2(FILL_PAIRS + 1);
+  localparam logic [FILL_W-1:0] FILL_FULL = FILL_W'(FILL_PAIRS);
   localparam int PRODUCT_W = FRONT_W + COEF_W;
   localparam int ACC_W = PRODUCT_W + 4;
   localparam int BRANCH_FRAC = 4;  // fraction bits kept below the input LSB
   localparam int BRANCH_W = 20;
   localparam int FFT8_W = BRANCH_W + 3;
+  localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(STEPS - 1);
 
   typedef struct packed {
     logic valid;
@@ -62,14 +67,17 @@ module jh_chan
 
   always_comb begin
     for (int r = 0; r < NUM_BINS; r++) begin
-      line_shift[r] = in_valid_q && (in_pair_q.tick[BIN_IDX_W-1:1] == 4'(r / 2));
+      line_shift[r] = in_valid_q && (in_pair_q.tick[BIN_IDX_W-1:1] == $unsigned(4'(r / 2)));
     end
   end
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_BINS; r++) begin
       if (line_shift[r]) begin
-        line_q[r] <= {line_q[r][TAPS_PER_BRANCH-2:0], (r % 2 == 1) ? in_pair_q.s1 : in_pair_q.s0};
+        for (int tap = TAPS_PER_BRANCH - 1; tap > 0; tap--) begin
+          line_q[r][tap] <= line_q[r][tap-1];
+        end
+        line_q[r][0] <= (r % 2 == 1) ? in_pair_q.s1 : in_pair_q.s0;
       end
     end
   end
@@ -82,7 +90,7 @@ module jh_chan
   logic run_q;
   read_ctrl_t read_ctrl;
 
-  assign fill_done = (fill_q == FILL_W'(FILL_PAIRS));
+  assign fill_done = (fill_q == FILL_FULL);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,10 +103,10 @@ module jh_chan
   end
 
   always_comb begin
-    read_ctrl.step = in_pair_q.tick[BIN_IDX_W-2:1];
+    read_ctrl.step   = in_pair_q.tick[BIN_IDX_W-2:1];
     read_ctrl.parity = !in_pair_q.tick[BIN_IDX_W-1];
-    read_ctrl.frame = in_pair_q.tick[TICK_W-1:4] - 1'b1;
-    read_ctrl.valid = in_valid_q && ((read_ctrl.step == '0) ? fill_done : run_q);
+    read_ctrl.frame  = in_pair_q.tick[TICK_W-1:4] - 1'b1;
+    read_ctrl.valid  = in_valid_q && ((read_ctrl.step == '0) ? fill_done : run_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,13 +152,13 @@ module jh_chan
     logic [BIN_IDX_W-1:0] phase;
 
     assign branch = {read_time, 2'(lane)};
-    assign phase = read_ctrl.parity ? (5'd31 - branch) : (5'd15 - branch);
+    assign phase  = read_ctrl.parity ? (5'd31 - branch) : (5'd15 - branch);
 
     always_ff @(posedge clk) begin
       if (read_ctrl.valid) begin
         select_taps_q[lane] <= line_q[branch];
         for (int tap = 0; tap < TAPS_PER_BRANCH; tap++) begin
-          select_coefs_q[lane][tap] <= PROTO[{4'(tap), phase}];
+          select_coefs_q[lane][tap] <= $unsigned(PROTO[{4'(tap), phase}]);
         end
       end
     end
@@ -172,15 +180,15 @@ module jh_chan
         .BRANCH_W (BRANCH_W),
         .PRODUCT_W(PRODUCT_W)
     ) u_branch (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .select_valid      (select_valid_q),
-        .select_last       (select_ctrl_q.step == STEP_W'(STEPS - 1)),
-        .select_time       (select_time_q),
-        .select_taps       (select_taps_q[lane]),
-        .select_coefs      (select_coefs_q[lane]),
-        .branch_fft_sums   (branch_sums[lane]),
-        .branch_fft_done   (branch_done[lane])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .select_valid   (select_valid_q),
+        .select_last    (select_ctrl_q.step == LAST_STEP),
+        .select_time    (select_time_q),
+        .select_taps    (select_taps_q[lane]),
+        .select_coefs   (select_coefs_q[lane]),
+        .branch_fft_sums(branch_sums[lane]),
+        .branch_fft_done(branch_done[lane])
     );
 
     jh_chan_fft8 #(
@@ -203,7 +211,7 @@ module jh_chan
   logic [BIN_FRAME_W-1:0] block_frame_q;
 
   always_ff @(posedge clk) begin
-    if (select_valid_q && (select_ctrl_q.step == STEP_W'(STEPS - 1))) begin
+    if (select_valid_q && (select_ctrl_q.step == LAST_STEP)) begin
       last_read_frame_q <= select_ctrl_q.frame;
     end
   end
@@ -226,15 +234,15 @@ module jh_chan
       .IN_W(FFT8_W),
       .FRAC(BRANCH_FRAC)
   ) u_combine (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .fft8_valid         (&fft8_done),
-      .fft8_frame         (branch_frame),
-      .fft8_out           (fft8_out),
-      .combine_valid      (combine_valid),
-      .combine_index      (combine_index),
-      .combine_frame      (combine_frame),
-      .combine_bins       (combine_bins)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fft8_valid   (&fft8_done),
+      .fft8_frame   (branch_frame),
+      .fft8_out     (fft8_out),
+      .combine_valid(combine_valid),
+      .combine_index(combine_index),
+      .combine_frame(combine_frame),
+      .combine_bins (combine_bins)
   );
 
   jh_chan_reorder u_reorder (

@@ -12,10 +12,10 @@ module jh_chan_branch
     input logic clk,
     input logic rst_n,
 
-    input logic                                select_valid,
-    input logic                                select_last,
-    input logic           [               2:0] select_time,
-    input jh_front_cplx_t [          TAPS-1:0] select_taps,
+    input logic                                  select_valid,
+    input logic                                  select_last,
+    input logic           [     2:0]             select_time,
+    input jh_front_cplx_t [TAPS-1:0]             select_taps,
     input logic           [TAPS-1:0][COEF_W-1:0] select_coefs,
 
     output logic [BIN_FRAME_CYCLES-1:0][1:0][BRANCH_W-1:0] branch_fft_sums,
@@ -66,8 +66,8 @@ module jh_chan_branch
   // ADDER TREE, TWO LEVELS PER STAGE
   logic signed [GROUP_W-1:0] group_re_q[GROUPS];
   logic signed [GROUP_W-1:0] group_im_q[GROUPS];
-  logic signed [ACC_W-1:0] acc_re_q;
-  logic signed [ACC_W-1:0] acc_im_q;
+  logic signed [  ACC_W-1:0] acc_re_q;
+  logic signed [  ACC_W-1:0] acc_im_q;
 
   always_ff @(posedge clk) begin
     if (product_ctrl_q.valid) begin
@@ -102,8 +102,8 @@ module jh_chan_branch
 
   always_ff @(posedge clk) begin
     if (acc_ctrl_q.valid) begin
-      branch_fft_sums[acc_ctrl_q.time_index][0] <= BRANCH_W'(round_re);
-      branch_fft_sums[acc_ctrl_q.time_index][1] <= BRANCH_W'(round_im);
+      branch_fft_sums[acc_ctrl_q.time_index][0] <= $unsigned(BRANCH_W'(round_re));
+      branch_fft_sums[acc_ctrl_q.time_index][1] <= $unsigned(BRANCH_W'(round_im));
     end
   end
 

@@ -9,14 +9,14 @@ module jh_chan_combine
     input logic clk,
     input logic rst_n,
 
-    input logic                                         fft8_valid,
-    input logic [BIN_FRAME_W-1:0]                       fft8_frame,
+    input logic                                          fft8_valid,
+    input logic [   BIN_FRAME_W-1:0]                     fft8_frame,
     input logic [BINS_PER_CYCLE-1:0][7:0][1:0][IN_W-1:0] fft8_out,
 
-    output logic                                     combine_valid,
-    output logic         [                      2:0] combine_index,
-    output logic         [          BIN_FRAME_W-1:0] combine_frame,
-    output jh_bin_cplx_t [       BINS_PER_CYCLE-1:0] combine_bins
+    output logic                              combine_valid,
+    output logic         [               2:0] combine_index,
+    output logic         [   BIN_FRAME_W-1:0] combine_frame,
+    output jh_bin_cplx_t [BINS_PER_CYCLE-1:0] combine_bins
 );
 
   localparam int LANES = BINS_PER_CYCLE;
@@ -135,17 +135,17 @@ module jh_chan_combine
     if (pick_valid_q) begin
       pass_q <= pick_q[0];
       for (int lane = 1; lane < LANES; lane++) begin
-        product_q[lane][0] <= PRODUCT_W'(pick_q[lane][RE] * twiddle_q[lane][RE]);
-        product_q[lane][1] <= PRODUCT_W'(pick_q[lane][IM] * twiddle_q[lane][IM]);
-        product_q[lane][2] <= PRODUCT_W'(pick_q[lane][RE] * twiddle_q[lane][IM]);
-        product_q[lane][3] <= PRODUCT_W'(pick_q[lane][IM] * twiddle_q[lane][RE]);
+        product_q[lane][0] <= PRODUCT_W'(pick_q[lane][RE]) * PRODUCT_W'(twiddle_q[lane][RE]);
+        product_q[lane][1] <= PRODUCT_W'(pick_q[lane][IM]) * PRODUCT_W'(twiddle_q[lane][IM]);
+        product_q[lane][2] <= PRODUCT_W'(pick_q[lane][RE]) * PRODUCT_W'(twiddle_q[lane][IM]);
+        product_q[lane][3] <= PRODUCT_W'(pick_q[lane][IM]) * PRODUCT_W'(twiddle_q[lane][RE]);
       end
     end
   end
 
   // TWIDDLE SUMS WITH ROUNDING
   localparam logic signed [PRODUCT_W:0] TWIDDLE_HALF = (PRODUCT_W + 1)'(1) <<< (TWIDDLE_FRAC - 1);
-  logic signed [TWIST_W-1:0] twist_q[LANES][2];
+  logic signed [TWIST_W-1:0] twist_q [LANES] [2];
   logic signed [PRODUCT_W:0] twist_re[LANES];
   logic signed [PRODUCT_W:0] twist_im[LANES];
 
@@ -174,7 +174,7 @@ module jh_chan_combine
   // 4-POINT TRANSFORM ACROSS THE LANES
   // Output k1 of index k0 is bin k0 + 8 k1.
   logic signed [BIN_SUM_W-1:0] bin_sum[LANES][2];
-  logic signed [BIN_SUM_W-1:0] bin_q[LANES][2];
+  logic signed [BIN_SUM_W-1:0] bin_q  [LANES][2];
 
   jh_chan_dft4 #(
       .IN_W (TWIST_W),

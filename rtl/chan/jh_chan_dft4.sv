@@ -1,6 +1,6 @@
 // Four-point transform, two adder levels, no register.
 module jh_chan_dft4 #(
-    parameter int IN_W = 21,
+    parameter int IN_W  = 21,
     parameter int OUT_W = 23
 ) (
     input  logic signed [ IN_W-1:0] in_value [4][2],
@@ -10,9 +10,9 @@ module jh_chan_dft4 #(
   localparam int RE = 0;
   localparam int IM = 1;
 
-  logic signed [OUT_W-1:0] sum02[2];
+  logic signed [OUT_W-1:0] sum02 [2];
   logic signed [OUT_W-1:0] diff02[2];
-  logic signed [OUT_W-1:0] sum13[2];
+  logic signed [OUT_W-1:0] sum13 [2];
   logic signed [OUT_W-1:0] diff13[2];
 
   always_comb begin

@@ -2,16 +2,16 @@
 module jh_chan_fft8
   import jh_chan_coeffs_pkg::*;
 #(
-    parameter int IN_W = 20,
+    parameter int IN_W  = 20,
     parameter int OUT_W = 23
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                     branch_valid,
+    input logic                      branch_valid,
     input logic [7:0][1:0][IN_W-1:0] branch_sums,
 
-    output logic                      fft8_valid,
+    output logic                       fft8_valid,
     output logic [7:0][1:0][OUT_W-1:0] fft8_out
 );
 
@@ -48,7 +48,8 @@ module jh_chan_fft8
   always_comb begin
     for (int c = 0; c < 4; c++) begin
       for (int part = 0; part < 2; part++) begin
-        diff[c][part] = SUM_W'($signed(branch_sums[c][part])) - SUM_W'($signed(branch_sums[c+4][part]));
+        diff[c][part] = SUM_W'($signed(branch_sums[c][part])) -
+            SUM_W'($signed(branch_sums[c+4][part]));
       end
     end
   end
@@ -57,8 +58,8 @@ module jh_chan_fft8
     if (branch_valid) begin
       for (int c = 0; c < 4; c++) begin
         for (int part = 0; part < 2; part++) begin
-          sum_q[c][part] <= SUM_W'($signed(branch_sums[c][part]))
-              + SUM_W'($signed(branch_sums[c+4][part]));
+          sum_q[c][part] <= SUM_W'($signed(branch_sums[c][part])) +
+              SUM_W'($signed(branch_sums[c+4][part]));
         end
       end
       diff0_q <= diff[0];
@@ -80,7 +81,7 @@ module jh_chan_fft8
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[0]) begin
-      sum_scale_q <= sum_q;
+      sum_scale_q   <= sum_q;
       diff0_scale_q <= diff0_q;
       diff2_scale_q <= diff2_q;
       for (int part = 0; part < 2; part++) begin
@@ -110,7 +111,7 @@ module jh_chan_fft8
 
   // 4-POINT TRANSFORMS OF THE EVEN AND ODD HALVES
   logic signed [OUT_W-1:0] even_out[4][2];
-  logic signed [OUT_W-1:0] odd_out[4][2];
+  logic signed [OUT_W-1:0] odd_out [4][2];
 
   jh_chan_dft4 #(
       .IN_W (SUM_W),
@@ -132,8 +133,8 @@ module jh_chan_fft8
     if (stage_valid_q[2]) begin
       for (int m = 0; m < 4; m++) begin
         for (int part = 0; part < 2; part++) begin
-          fft8_out[2*m][part] <= even_out[m][part];
-          fft8_out[2*m+1][part] <= odd_out[m][part];
+          fft8_out[2*m][part]   <= $unsigned(even_out[m][part]);
+          fft8_out[2*m+1][part] <= $unsigned(odd_out[m][part]);
         end
       end
     end

@@ -112,8 +112,8 @@ module tb_chan;
       index = int'((frame - BIN_FRAME_W'(first_frame)) & BIN_FRAME_W'(32'hFFFF_FFFF));
       for (int lane = 0; lane < BINS_PER_CYCLE; lane++) begin
         if (chan_select_bins[lane].bin != BIN_IDX_W'(4 * run_group + lane)) begin
-          fail($sformatf("bin %0d in lane %0d of group %0d", chan_select_bins[lane].bin, lane,
-                         run_group));
+          fail($sformatf(
+               "bin %0d in lane %0d of group %0d", chan_select_bins[lane].bin, lane, run_group));
         end
         if (chan_select_bins[lane].frame != run_frame) begin
           fail($sformatf("frame number changes inside frame %0h", run_frame));
@@ -123,11 +123,11 @@ module tb_chan;
         fail($sformatf("frame %0h outside the stimulus", frame));
       end else begin
         if (frame_flags[index][0] == 1'b0) begin
-          fail($sformatf("frame %0d delivered although its window holds samples from before a reset",
-                         index));
+          fail($sformatf(
+               "frame %0d delivered although its window holds samples from before a reset", index));
         end
         for (int lane = 0; lane < BINS_PER_CYCLE; lane++) begin
-          int slot;
+          int  slot;
           real want_re;
           real want_im;
           real error_re;
@@ -145,8 +145,15 @@ module tb_chan;
           if (error_im > worst) worst = error_im;
           compared++;
           if (error_re > TOLERANCE || error_im > TOLERANCE) begin
-            fail($sformatf("frame %0d bin %0d: got (%0d, %0d), model (%.2f, %.2f)", index,
-                           4 * run_group + lane, got_re[slot], got_im[slot], want_re, want_im));
+            fail($sformatf(
+                 "frame %0d bin %0d: got (%0d, %0d), model (%.2f, %.2f)",
+                 index,
+                 4 * run_group + lane,
+                 got_re[slot],
+                 got_im[slot],
+                 want_re,
+                 want_im
+                 ));
           end
         end
         if (run_group == 0) got_count[index]++;
@@ -170,23 +177,24 @@ module tb_chan;
   endfunction
 
   task automatic final_checks();
-    int fd;
-    int code;
-    int lo;
-    int hi;
-    int bin;
-    int kind;
+    int  fd;
+    int  code;
+    int  lo;
+    int  hi;
+    int  bin;
+    int  kind;
     real reference;
     real level;
     real worst_ripple = 0.0;
     real worst_stop = -300.0;
-    int pass_checks = 0;
-    int stop_checks = 0;
-    int delivered = 0;
+    int  pass_checks = 0;
+    int  stop_checks = 0;
+    int  delivered = 0;
 
     // every required frame exactly once
     for (int index = 0; index < frames; index++) begin
-      if (got_count[index] > 1) fail($sformatf("frame %0d delivered %0d times", index, got_count[index]));
+      if (got_count[index] > 1)
+        fail($sformatf("frame %0d delivered %0d times", index, got_count[index]));
       if (frame_flags[index][1] && got_count[index] == 0) begin
         fail($sformatf("frame %0d never delivered", index));
       end
@@ -196,14 +204,17 @@ module tb_chan;
     // pass band and stop band
     fd = $fopen({outdir, "/checks.txt"}, "r");
     if (fd == 0) $fatal(1, "checks.txt missing");
-    while ($fscanf(fd, "%d %d %d %d %f", lo, hi, bin, kind, reference) == 5) begin
+    while ($fscanf(
+        fd, "%d %d %d %d %f", lo, hi, bin, kind, reference
+    ) == 5) begin
       for (int index = lo; index <= hi; index++) begin
         if (got_count[index] == 0) fail($sformatf("measurement frame %0d missing", index));
       end
       level = 10.0 * $log10(bin_power(lo, hi, bin) / reference + 1.0e-30);
       if (kind == 0) begin
         pass_checks++;
-        if ((level < 0 ? -level : level) > worst_ripple) worst_ripple = (level < 0 ? -level : level);
+        if ((level < 0 ? -level : level) > worst_ripple)
+          worst_ripple = (level < 0 ? -level : level);
         if (level > RIPPLE_DB || level < -RIPPLE_DB) begin
           fail($sformatf("pass band: bin %0d at %.3f dB (frames %0d to %0d)", bin, level, lo, hi));
         end
