@@ -1,0 +1,170 @@
+// Front: DC removal, wideband power, gain control and digital gain compensation.
+module jh_front
+  import jh_pkg::*;
+(
+    input logic clk,
+    // The bound checker also samples the reset, in its disable conditions.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input jh_adc_pair_t                adc_front_pair,
+    input logic         [  TICK_W-1:0] plan_front_tick,
+    input logic                        select_front_active,
+    input jh_cfg_front_t               host_front_cfg,
+
+    output logic                          front_chan_valid,
+    output jh_front_pair_t                front_chan_pair,
+    output logic             [GAIN_W-1:0] front_amp_gain,
+    output jh_front_status_t              front_host_status
+);
+
+  localparam int SAMPLE_FRAC = 4;  // fraction bits kept after DC removal
+  localparam int SAMPLE_W = ADC_W + 2 + SAMPLE_FRAC;
+  localparam int DC_FRAC = 16;
+  localparam int DC_W = ADC_W + 2 + DC_FRAC;
+  localparam int START_CYCLES = 64;  // gain history and DC removal pipeline known
+  localparam int START_W = $clog2(START_CYCLES + 1);
+  localparam logic [START_W-1:0] START_DONE = START_W'(START_CYCLES);
+
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] im;
+    logic signed [SAMPLE_W-1:0] re;
+  } sample_cplx_t;
+
+  // INPUT REGISTER
+  // The ADC runs through reset, so the samples carry no valid of their own. The start counter
+  // holds the output invalid until the gain history behind the compensation is known.
+  jh_adc_pair_t in_pair_q;
+  logic [TICK_W-1:0] in_tick_q;
+  logic [START_W-1:0] start_q;
+  logic in_valid_q;
+
+  always_ff @(posedge clk) begin
+    in_pair_q <= adc_front_pair;
+    in_tick_q <= plan_front_tick;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= '0;
+      in_valid_q <= 1'b0;
+    end else begin
+      if (start_q != START_DONE) begin
+        start_q <= start_q + 1'b1;
+      end
+      in_valid_q <= (start_q == START_DONE);
+    end
+  end
+
+  // CLIP DETECTION
+  logic [1:0] in_clips;
+
+  function automatic logic is_clip(jh_adc_cplx_t sample);
+    localparam logic signed [ADC_W-1:0] CodeMax = ADC_W'((1 << (ADC_W - 1)) - 1);
+    localparam logic signed [ADC_W-1:0] CodeMin = ADC_W'(1 << (ADC_W - 1));
+    return (sample.re == CodeMax) || (sample.re == CodeMin) || (sample.im == CodeMax)
+        || (sample.im == CodeMin);
+  endfunction
+
+  assign in_clips = {1'b0, is_clip(in_pair_q.s0)} + {1'b0, is_clip(in_pair_q.s1)};
+
+  // DC REMOVAL
+  // One leaky integrator per rail takes both samples of a cycle, so its leak is 2^-shift per
+  // sample. A shift of zero holds the estimate at zero and passes the samples unchanged.
+  logic signed [DC_W-1:0] dc_re_q;
+  logic signed [DC_W-1:0] dc_im_q;
+  logic signed [DC_W-1:0] dc_re_next;
+  logic signed [DC_W-1:0] dc_im_next;
+  logic dc_enable;
+
+  function automatic logic signed [DC_W-1:0] dc_update(
+      logic signed [DC_W-1:0] estimate, logic signed [ADC_W-1:0] first,
+      logic signed [ADC_W-1:0] second, logic [3:0] shift);
+    logic signed [DC_W-1:0] both;
+    both = (DC_W'(first) + DC_W'(second)) <<< DC_FRAC;
+    return estimate - ((estimate <<< 1) >>> shift) + (both >>> shift);
+  endfunction
+
+  assign dc_enable = (host_front_cfg.dc_shift != '0);
+  assign dc_re_next = dc_update(dc_re_q, in_pair_q.s0.re, in_pair_q.s1.re, host_front_cfg.dc_shift);
+  assign dc_im_next = dc_update(dc_im_q, in_pair_q.s0.im, in_pair_q.s1.im, host_front_cfg.dc_shift);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_re_q <= '0;
+      dc_im_q <= '0;
+    end else if (!dc_enable) begin
+      dc_re_q <= '0;
+      dc_im_q <= '0;
+    end else if (in_valid_q) begin
+      dc_re_q <= dc_re_next;
+      dc_im_q <= dc_im_next;
+    end
+  end
+
+  function automatic logic signed [SAMPLE_W-1:0] remove_dc(logic signed [ADC_W-1:0] sample,
+                                                           logic signed [DC_W-1:0] estimate);
+    return (SAMPLE_W'(sample) <<< SAMPLE_FRAC) - SAMPLE_W'(estimate >>> (DC_FRAC - SAMPLE_FRAC));
+  endfunction
+
+  logic dc_valid_q;
+  sample_cplx_t [1:0] dc_pair_q;
+  logic [TICK_W-1:0] dc_tick_q;
+  logic [1:0] dc_clips_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_valid_q <= 1'b0;
+    end else begin
+      dc_valid_q <= in_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dc_pair_q[0].re <= remove_dc(in_pair_q.s0.re, dc_re_q);
+    dc_pair_q[0].im <= remove_dc(in_pair_q.s0.im, dc_im_q);
+    dc_pair_q[1].re <= remove_dc(in_pair_q.s1.re, dc_re_q);
+    dc_pair_q[1].im <= remove_dc(in_pair_q.s1.im, dc_im_q);
+    dc_tick_q <= in_tick_q;
+    dc_clips_q <= in_clips;
+  end
+
+  // GAIN CONTROL
+  logic [GAIN_W-1:0] agc_gain;
+
+  jh_front_agc #(
+      .SAMPLE_W   (SAMPLE_W),
+      .SAMPLE_FRAC(SAMPLE_FRAC)
+  ) u_agc (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .host_front_cfg     (host_front_cfg),
+      .select_front_active(select_front_active),
+      .dc_valid           (dc_valid_q),
+      .dc_pair            (dc_pair_q),
+      .dc_clips           (dc_clips_q),
+      .agc_gain           (agc_gain),
+      .front_host_status  (front_host_status)
+  );
+
+  assign front_amp_gain = agc_gain;
+
+  // COMPENSATION
+  jh_front_comp #(
+      .SAMPLE_W   (SAMPLE_W),
+      .SAMPLE_FRAC(SAMPLE_FRAC)
+  ) u_comp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .amp_gain        (agc_gain),
+      .amp_latency     (host_front_cfg.amp_latency),
+      .gain_ref        (host_front_cfg.gain_ref),
+      .dc_valid        (dc_valid_q),
+      .dc_pair         (dc_pair_q),
+      .dc_tick         (dc_tick_q),
+      .front_chan_valid(front_chan_valid),
+      .front_chan_pair (front_chan_pair)
+  );
+
+endmodule
