@@ -8,10 +8,10 @@ module jh_front
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
-    input jh_adc_pair_t                adc_front_pair,
-    input logic         [  TICK_W-1:0] plan_front_tick,
-    input logic                        select_front_active,
-    input jh_cfg_front_t               host_front_cfg,
+    input jh_adc_pair_t               adc_front_pair,
+    input logic          [TICK_W-1:0] plan_front_tick,
+    input logic                       select_front_active,
+    input jh_cfg_front_t              host_front_cfg,
 
     output logic                          front_chan_valid,
     output jh_front_pair_t                front_chan_pair,
@@ -132,6 +132,14 @@ module jh_front
 
   // GAIN CONTROL
   logic [GAIN_W-1:0] agc_gain;
+  logic [1:0][1:0][SAMPLE_W-1:0] dc_pair_bits;
+
+  always_comb begin
+    for (int sample = 0; sample < 2; sample ++) begin
+      dc_pair_bits[sample][0] = $unsigned(dc_pair_q[sample].re);
+      dc_pair_bits[sample][1] = $unsigned(dc_pair_q[sample].im);
+    end
+  end
 
   jh_front_agc #(
       .SAMPLE_W   (SAMPLE_W),
@@ -142,7 +150,7 @@ module jh_front
       .host_front_cfg     (host_front_cfg),
       .select_front_active(select_front_active),
       .dc_valid           (dc_valid_q),
-      .dc_pair            (dc_pair_q),
+      .dc_pair            (dc_pair_bits),
       .dc_clips           (dc_clips_q),
       .agc_gain           (agc_gain),
       .front_host_status  (front_host_status)
@@ -161,7 +169,7 @@ module jh_front
       .amp_latency     (host_front_cfg.amp_latency),
       .gain_ref        (host_front_cfg.gain_ref),
       .dc_valid        (dc_valid_q),
-      .dc_pair         (dc_pair_q),
+      .dc_pair         (dc_pair_bits),
       .dc_tick         (dc_tick_q),
       .front_chan_valid(front_chan_valid),
       .front_chan_pair (front_chan_pair)

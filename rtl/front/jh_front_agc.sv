@@ -9,12 +9,15 @@ module jh_front_agc
     input logic clk,
     input logic rst_n,
 
+    // The DC and compensation fields of the configuration are used elsewhere in the front.
+    /* verilator lint_off UNUSEDSIGNAL */
     input jh_cfg_front_t host_front_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic          select_front_active,
 
     input logic                          dc_valid,
     input logic [1:0][1:0][SAMPLE_W-1:0] dc_pair,
-    input logic [               1:0] dc_clips,
+    input logic [1:0]                    dc_clips,
 
     output logic             [GAIN_W-1:0] agc_gain,
     output jh_front_status_t              front_host_status
@@ -22,9 +25,9 @@ module jh_front_agc
 
   localparam int INT_W = SAMPLE_W - SAMPLE_FRAC + 1;
   localparam int SQUARE_W = 2 * INT_W;
-  localparam int ENERGY_W = SQUARE_W + 2;
+  localparam int PAIR_ENERGY_W = SQUARE_W + 2;
   localparam int WINDOW_MAX_LOG2 = 24;
-  localparam int SUM_W = ENERGY_W + WINDOW_MAX_LOG2;
+  localparam int SUM_W = PAIR_ENERGY_W + WINDOW_MAX_LOG2;
   localparam int POS_W = $clog2(SUM_W);
   localparam int COUNT_W = WINDOW_MAX_LOG2;
   localparam int SETTLE_W = 7;
@@ -32,45 +35,51 @@ module jh_front_agc
   localparam int FULL_SCALE_LOG2 = 2 * (ADC_W - 1) + 1;  // log2 of 2 x 2048^2 per pair
   localparam int GAIN_CALC_W = GAIN_W + 2;
   localparam logic [15:0] POWER_NONE = 16'hFFFF;
+  localparam logic [4:0] WINDOW_LOG2_MAX = 5'(WINDOW_MAX_LOG2);
+  localparam logic [SETTLE_W-1:0] SETTLE_MARGIN = SETTLE_W'(SETTLE_EXTRA);
+  localparam logic [POS_W-1:0] TOP_BIT = POS_W'(SUM_W - 1);
+  localparam logic [7:0] FULL_SCALE_OCTAVES = 8'(FULL_SCALE_LOG2);
+  localparam logic signed [23:0] LOG_HALF = 24'sd1 <<< (LOG_FRAC - 1);
 
   // SQUARES
   logic meas_valid_q;
   logic square_valid_q;
   logic [SQUARE_W-1:0] square_q[2][2];
   logic [1:0] square_clips_q;
-  logic [ENERGY_W-1:0] energy_q;
+  logic [PAIR_ENERGY_W-1:0] energy_q;
   logic [1:0] meas_clips_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       square_valid_q <= 1'b0;
-      meas_valid_q <= 1'b0;
+      meas_valid_q   <= 1'b0;
     end else begin
       square_valid_q <= dc_valid;
-      meas_valid_q <= square_valid_q;
+      meas_valid_q   <= square_valid_q;
     end
   end
 
   logic signed [INT_W-1:0] whole[2][2];
 
   always_comb begin
-    for (int sample = 0; sample < 2; sample++) begin
+    for (int sample = 0; sample < 2; sample ++) begin
       for (int part = 0; part < 2; part++) begin
-        whole[sample][part] = INT_W'(($signed(dc_pair[sample][part]) + SAMPLE_W'(1 << (SAMPLE_FRAC - 1)))
-            >>> SAMPLE_FRAC);
+        whole[sample][part] = INT_W
+            '(($signed(dc_pair[sample][part]) + SAMPLE_W'(1 << (SAMPLE_FRAC - 1))) >>> SAMPLE_FRAC);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int sample = 0; sample < 2; sample++) begin
+    for (int sample = 0; sample < 2; sample ++) begin
       for (int part = 0; part < 2; part++) begin
-        square_q[sample][part] <= $unsigned(SQUARE_W'(whole[sample][part]) * SQUARE_W'(whole[sample][part]));
+        square_q[sample][part] <=
+            $unsigned(SQUARE_W'(whole[sample][part]) * SQUARE_W'(whole[sample][part]));
       end
     end
     square_clips_q <= dc_clips;
-    energy_q <= ENERGY_W'(square_q[0][0]) + ENERGY_W'(square_q[0][1]) + ENERGY_W'(square_q[1][0])
-        + ENERGY_W'(square_q[1][1]);
+    energy_q <= PAIR_ENERGY_W'(square_q[0][0]) + PAIR_ENERGY_W'(square_q[0][1])
+        + PAIR_ENERGY_W'(square_q[1][0]) + PAIR_ENERGY_W'(square_q[1][1]);
     meas_clips_q <= square_clips_q;
   end
 
@@ -89,9 +98,9 @@ module jh_front_agc
   logic window_end;
 
   assign settling = (settle_q != '0);
-  assign window_log2 = (host_front_cfg.window_log2 > 5'(WINDOW_MAX_LOG2)) ? 5'(WINDOW_MAX_LOG2)
+  assign window_log2 = (host_front_cfg.window_log2 > WINDOW_LOG2_MAX) ? WINDOW_LOG2_MAX
       : host_front_cfg.window_log2;
-  assign window_last = COUNT_W'((COUNT_W + 1)'(1) << window_log2) - 1'b1;
+  assign window_last = COUNT_W'(({(COUNT_W + 1) {1'b1}} << window_log2) ^ {(COUNT_W + 1) {1'b1}});
   assign window_end = meas_valid_q && !settling && !gain_event && (window_count_q == window_last);
   assign window_clips_next = {1'b0, window_clips_q} + 17'(meas_clips_q);
 
@@ -99,7 +108,7 @@ module jh_front_agc
     if (!rst_n) begin
       settle_q <= '1;
     end else if (gain_event) begin
-      settle_q <= SETTLE_W'(host_front_cfg.amp_latency) + SETTLE_W'(SETTLE_EXTRA);
+      settle_q <= SETTLE_W'(host_front_cfg.amp_latency) + SETTLE_MARGIN;
     end else if (settling) begin
       settle_q <= settle_q - 1'b1;
     end
@@ -108,15 +117,15 @@ module jh_front_agc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_count_q <= '0;
-      window_sum_q <= '0;
+      window_sum_q   <= '0;
       window_clips_q <= '0;
     end else if (settling || gain_event || window_end) begin
       window_count_q <= '0;
-      window_sum_q <= '0;
+      window_sum_q   <= '0;
       window_clips_q <= '0;
     end else if (meas_valid_q) begin
       window_count_q <= window_count_q + 1'b1;
-      window_sum_q <= window_sum_q + SUM_W'(energy_q);
+      window_sum_q   <= window_sum_q + SUM_W'(energy_q);
       window_clips_q <= window_clips_next[16] ? 16'hFFFF : window_clips_next[15:0];
     end
   end
@@ -129,7 +138,7 @@ module jh_front_agc
   logic [4:0] log_window_q[2];
   logic [POS_W-1:0] log_pos_q;
   logic log_zero_q[3];
-  logic [SUM_W-1:0] log_norm_q;
+  logic [SUM_W-1:0] log_held_q;
   logic signed [7:0] log_octaves_q;
   logic [LOG_BITS-1:0] log_mant_q;
   logic signed [23:0] log_whole_q;
@@ -139,10 +148,14 @@ module jh_front_agc
   logic [POS_W-1:0] leading_one;
   logic signed [23:0] log_value;
 
+  function automatic logic [LOG_BITS-1:0] mantissa(logic [SUM_W-1:0] sum, logic [POS_W-1:0] top);
+    return LOG_BITS'((sum << (TOP_BIT - top)) >> (SUM_W - 1 - LOG_BITS));
+  endfunction
+
   always_comb begin
     leading_one = '0;
     for (int bit_index = 0; bit_index < SUM_W; bit_index++) begin
-      if (log_sum_q[bit_index]) leading_one = POS_W'(bit_index);
+      if (log_sum_q[bit_index]) leading_one = $unsigned(POS_W'(bit_index));
     end
   end
 
@@ -162,16 +175,16 @@ module jh_front_agc
     log_pos_q <= leading_one;
     log_zero_q[0] <= (log_sum_q == '0);
     log_window_q[1] <= log_window_q[0];
-    log_norm_q <= log_sum_q << (POS_W'(SUM_W - 1) - leading_one);
+    log_held_q <= log_sum_q;
     log_zero_q[1] <= log_zero_q[0];
-    log_octaves_q <= 8'(FULL_SCALE_LOG2) + 8'(log_window_q[1]) - 8'(log_pos_q);
-    log_mant_q <= log_norm_q[SUM_W-2-:LOG_BITS];
+    log_octaves_q <= $signed(FULL_SCALE_OCTAVES + 8'(log_window_q[1]) - 8'(log_pos_q));
+    log_mant_q <= mantissa(log_held_q, log_pos_q);
     log_zero_q[2] <= log_zero_q[1];
     log_whole_q <= 24'(log_octaves_q) * 24'(DB_PER_OCTAVE);
     log_frac_q <= LOG_MANT[log_mant_q];
   end
 
-  assign log_value = (log_whole_q - $signed({10'b0, log_frac_q}) + 24'sd128) >>> LOG_FRAC;
+  assign log_value = (log_whole_q - $signed({10'b0, log_frac_q}) + LOG_HALF) >>> LOG_FRAC;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,10 +198,10 @@ module jh_front_agc
         power_q <= POWER_NONE;
       end else if (log_value < 0) begin
         power_q <= '0;
-      end else if (log_value > 24'(POWER_NONE)) begin
+      end else if (log_value > $signed({8'b0, POWER_NONE})) begin
         power_q <= POWER_NONE;
       end else begin
-        power_q <= 16'(log_value);
+        power_q <= $unsigned(16'(log_value));
       end
     end
   end
@@ -210,8 +223,9 @@ module jh_front_agc
 
   assign attack_clip = meas_valid_q && !settling && (host_front_cfg.attack_clips != '0)
       && (window_clips_next >= 17'(host_front_cfg.attack_clips));
-  assign attack_power = log_valid_q[3] && !log_zero_q[2]
-      && (log_value < $signed(24'(host_front_cfg.attack_power)));
+  assign attack_power = log_valid_q[3] && !log_zero_q[2] && (log_value < $signed(
+      24'(host_front_cfg.attack_power)
+  ));
   assign attack = host_front_cfg.agc_enable && (attack_clip || attack_power);
 
   assign decay_due = (decay_count_q + 1'b1 >= host_front_cfg.decay_interval);
@@ -222,7 +236,7 @@ module jh_front_agc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decay_count_q <= '0;
-      hold_count_q <= '0;
+      hold_count_q  <= '0;
     end else begin
       decay_count_q <= decay_due ? '0 : decay_count_q + 1'b1;
       if (attack) begin
@@ -233,7 +247,11 @@ module jh_front_agc
     end
   end
 
-  assign gain_down = $signed(GAIN_CALC_W'(gain_q)) - $signed(GAIN_CALC_W'(host_front_cfg.attack_step));
+  assign gain_down = $signed(
+      GAIN_CALC_W'(gain_q)
+  ) - $signed(
+      GAIN_CALC_W'(host_front_cfg.attack_step)
+  );
   assign gain_up = $signed(GAIN_CALC_W'(gain_q)) + $signed(GAIN_CALC_W'(host_front_cfg.decay_step));
 
   always_comb begin
@@ -244,10 +262,10 @@ module jh_front_agc
       gain_next = host_front_cfg.gain_manual;
     end else if (attack) begin
       gain_next = (gain_down < $signed(GAIN_CALC_W'(host_front_cfg.gain_min))) ?
-          host_front_cfg.gain_min : GAIN_W'(gain_down);
+          host_front_cfg.gain_min : $unsigned(GAIN_W'(gain_down));
     end else if (decay) begin
       gain_next = (gain_up > $signed(GAIN_CALC_W'(host_front_cfg.gain_max))) ?
-          host_front_cfg.gain_max : GAIN_W'(gain_up);
+          host_front_cfg.gain_max : $unsigned(GAIN_W'(gain_up));
     end else begin
       gain_next = gain_limited;
     end
@@ -274,7 +292,7 @@ module jh_front_agc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clip_total_q <= '0;
+      clip_total_q   <= '0;
       attack_total_q <= '0;
     end else begin
       if (meas_valid_q) begin

@@ -13,31 +13,32 @@ module jh_front_comp
     input logic [       5:0] amp_latency,
     input logic [GAIN_W-1:0] gain_ref,
 
-    input logic                             dc_valid,
-    input logic [1:0][1:0][SAMPLE_W-1:0] dc_pair,
-    input logic [              TICK_W-1:0] dc_tick,
+    input logic                                 dc_valid,
+    input logic [       1:0][1:0][SAMPLE_W-1:0] dc_pair,
+    input logic [TICK_W-1:0]                    dc_tick,
 
     output logic           front_chan_valid,
     output jh_front_pair_t front_chan_pair
 );
 
-  localparam int HISTORY = 64;
+  localparam int HISTORY = 64;  // a power of two, so every index of amp_latency - 1 is inside
   localparam int DIFF_W = GAIN_W + 1;
   localparam int FACTOR_W = MANT_W + 1;  // 2.17
   localparam int PRODUCT_W = SAMPLE_W + FACTOR_W;
   localparam int SHIFT_BASE = SAMPLE_FRAC + MANT_FRAC;
   localparam int SHIFT_W = 6;
+  localparam logic [SHIFT_W-1:0] SHIFT_TOP = SHIFT_W'(SHIFT_BASE - 1);
   localparam logic signed [FRONT_W-1:0] OUT_MAX = FRONT_W'((1 << (FRONT_W - 1)) - 1);
   localparam logic signed [FRONT_W-1:0] OUT_MIN = FRONT_W'(1 << (FRONT_W - 1));
 
   // GAIN HISTORY
-  // Entry j holds the word that was on the amplifier port j cycles ago. It runs through reset,
+  // Entry j holds the word that was on the amplifier port j + 1 cycles ago. It runs through reset,
   // because the amplifier goes on applying the words it was given.
-  logic [GAIN_W-1:0] history_q[1:HISTORY-1];
+  logic [GAIN_W-1:0] history_q[HISTORY];
 
   always_ff @(posedge clk) begin
-    history_q[1] <= amp_gain;
-    for (int j = 2; j < HISTORY; j++) begin
+    history_q[0] <= amp_gain;
+    for (int j = 1; j < HISTORY; j++) begin
       history_q[j] <= history_q[j-1];
     end
   end
@@ -55,11 +56,11 @@ module jh_front_comp
   logic [6:0] whole_index;
   logic [2*MANT_W-1:0] factor_product;
 
-  assign whole_index = 7'(diff_q >>> 4) + 7'd64;
+  assign whole_index = $unsigned(7'(diff_q >>> 4)) + 7'd64;
   assign factor_product = whole_q * fine_q;
 
   always_ff @(posedge clk) begin
-    applied_q <= (amp_latency == '0) ? amp_gain : history_q[amp_latency];
+    applied_q <= (amp_latency == '0) ? amp_gain : history_q[amp_latency-1'b1];
     diff_q <= $signed({1'b0, gain_ref}) - $signed({1'b0, applied_q});
     whole_q <= WHOLE_DB_MANT[whole_index];
     exp_table_q <= WHOLE_DB_EXP[whole_index];
@@ -85,24 +86,24 @@ module jh_front_comp
   logic [TICK_W-1:0] product_tick_q;
 
   always_ff @(posedge clk) begin
-    for (int sample = 0; sample < 2; sample++) begin
+    for (int sample = 0; sample < 2; sample ++) begin
       for (int part = 0; part < 2; part++) begin
-        product_q[sample][part] <= PRODUCT_W'($signed(delay_pair_q[1][sample][part]))
-            * $signed({1'b0, factor_q});
+        product_q[sample][part] <= PRODUCT_W'($signed(delay_pair_q[1][sample][part])) *
+            PRODUCT_W'($signed({1'b0, factor_q}));
       end
     end
     // round half up: shift by all but one place, add one, shift the last place
-    product_shift_q <= SHIFT_W'(SHIFT_BASE - 1) - SHIFT_W'(factor_exp_q);
-    product_tick_q <= delay_tick_q[1];
+    product_shift_q <= SHIFT_TOP - $unsigned(SHIFT_W'(factor_exp_q));
+    product_tick_q  <= delay_tick_q[1];
   end
 
   // SHIFT, ROUND AND SATURATE
-  logic signed [PRODUCT_W-1:0] shifted[2][2];
-  logic signed [PRODUCT_W-1:0] rounded[2][2];
-  logic signed [FRONT_W-1:0] saturated[2][2];
+  logic signed [PRODUCT_W-1:0] shifted  [2][2];
+  logic signed [PRODUCT_W-1:0] rounded  [2][2];
+  logic signed [  FRONT_W-1:0] saturated[2][2];
 
   always_comb begin
-    for (int sample = 0; sample < 2; sample++) begin
+    for (int sample = 0; sample < 2; sample ++) begin
       for (int part = 0; part < 2; part++) begin
         shifted[sample][part] = product_q[sample][part] >>> product_shift_q;
         rounded[sample][part] = (shifted[sample][part] + PRODUCT_W'(1)) >>> 1;
@@ -122,7 +123,7 @@ module jh_front_comp
     front_chan_pair.s0.im <= saturated[0][1];
     front_chan_pair.s1.re <= saturated[1][0];
     front_chan_pair.s1.im <= saturated[1][1];
-    front_chan_pair.tick <= product_tick_q;
+    front_chan_pair.tick  <= product_tick_q;
   end
 
   // VALID

@@ -87,7 +87,7 @@ module tb_front;
 
   function automatic real input_power(int cycle);
     real sum = 0.0;
-    for (int sample = 0; sample < 2; sample++) begin
+    for (int sample = 0; sample < 2; sample ++) begin
       sum += input_part(cycle, sample, 0) ** 2 + input_part(cycle, sample, 1) ** 2;
     end
     return sum / 2.0;
@@ -144,7 +144,7 @@ module tb_front;
       if (cycle == schedule["manual_step"] + 800) cfg.gain_manual <= 10'd575;
       if (cycle == schedule["manual_step"] + 900) cfg.gain_manual <= 10'd608;
       if (cycle == schedule["agc_on"]) begin
-        cfg.agc_enable <= 1'b1;
+        cfg.agc_enable  <= 1'b1;
         cfg.window_log2 <= 5'd5;
       end
       select_front_active <= (cycle >= schedule["active_on"] && cycle < schedule["active_off"]);
@@ -155,7 +155,7 @@ module tb_front;
       gain = 10.0 ** ((real'(applied) - 512.0) / 320.0);
       applied_factor[cycle] = 10.0 ** ((real'(cfg.gain_ref) - real'(applied)) / 320.0);
       adc_clipped[cycle] = 1'b0;
-      for (int sample = 0; sample < 2; sample++) begin
+      for (int sample = 0; sample < 2; sample ++) begin
         re = input_part(cycle, sample, 0) * gain + real'(schedule["dc_re"]);
         im = input_part(cycle, sample, 1) * gain + real'(schedule["dc_im"]);
         if (sample == 0) begin
@@ -171,7 +171,7 @@ module tb_front;
       if (adc_clipped[cycle]) last_clip = cycle;
 
       // DC removal model: one leaky integrator per rail, leak 2^-dc_shift per sample. The shift is
-  // kept constant in this test, because a change takes effect a cycle apart in model and front.
+      // kept constant in this test, because a change takes effect a cycle apart in model and front.
       if (!rst_n) begin
         dc_model[0] = 0.0;
         dc_model[1] = 0.0;
@@ -184,7 +184,7 @@ module tb_front;
           / real'(1 << cfg.dc_shift);
       dc_model[1] += (real'(pair.s0.im) + real'(pair.s1.im) - 2.0 * dc_model[1])
           / real'(1 << cfg.dc_shift);
-      adc_front_pair <= pair;
+      adc_front_pair  <= pair;
       plan_front_tick <= TICK_W'(2 * cycle);
     end
   end
@@ -220,7 +220,7 @@ module tb_front;
 
   always @(negedge clk) begin
     if (rst_n && front_chan_valid) begin
-      int source;
+      int  source;
       real scale;
       real tolerance;
       real power;
@@ -231,15 +231,15 @@ module tb_front;
         scale = 10.0 ** ((real'(cfg.gain_ref) - 512.0) / 320.0);
         tolerance = 0.1 * applied_factor[source] + SAMPLE_TOLERANCE;
         power = 0.0;
-        for (int sample = 0; sample < 2; sample++) begin
+        for (int sample = 0; sample < 2; sample ++) begin
           real want_re;
           real want_im;
           real got_re;
           real got_im;
           want_re = input_part(source, sample, 0) * scale;
           want_im = input_part(source, sample, 1) * scale;
-          got_re = real'(sample == 0 ? front_chan_pair.s0.re : front_chan_pair.s1.re);
-          got_im = real'(sample == 0 ? front_chan_pair.s0.im : front_chan_pair.s1.im);
+          got_re  = real'(sample == 0 ? front_chan_pair.s0.re : front_chan_pair.s1.re);
+          got_im  = real'(sample == 0 ? front_chan_pair.s0.im : front_chan_pair.s1.im);
           power += got_re * got_re + got_im * got_im;
           if (!excluded(source)) begin
             real error_re;
@@ -256,13 +256,19 @@ module tb_front;
             if (error_re > worst) worst = error_re;
             if (error_im > worst) worst = error_im;
             if (error_re > tolerance || error_im > tolerance) begin
-              fail($sformatf("cycle %0d sample %0d: got (%.0f, %.0f), model (%.2f, %.2f)", source,
-                             sample, got_re, got_im, model_out[source][sample][0],
-                             model_out[source][sample][1]));
+              fail($sformatf(
+                   "cycle %0d sample %0d: got (%.0f, %.0f), model (%.2f, %.2f)",
+                   source,
+                   sample,
+                   got_re,
+                   got_im,
+                   model_out[source][sample][0],
+                   model_out[source][sample][1]
+                   ));
             end
           end
         end
-        out_power[source] = power / 2.0;
+        out_power[source]   = power / 2.0;
         out_checked[source] = !excluded(source);
         if (!excluded(source)) checked++;
       end
@@ -271,12 +277,12 @@ module tb_front;
   end
 
   // GAIN WORD RULES
-  int last_attack = -100000;
-  int last_decay = -100000;
-  int attacks_in_step = 0;
-  int last_step_attack = -1;
-  int attacks_while_active = 0;
-  int decays = 0;
+  int   last_attack = -100000;
+  int   last_decay = -100000;
+  int   attacks_in_step = 0;
+  int   last_step_attack = -1;
+  int   attacks_while_active = 0;
+  int   decays = 0;
 
   // Signals driven at a falling edge are read here before they change, so they hold the values
   // the front saw at the rising edge that made the gain word of this cycle.
@@ -308,7 +314,8 @@ module tb_front;
           fail($sformatf("cycle %0d: decay from %0d to %0d", cycle, previous, now));
         end
         if (cycle - last_attack < int'(cfg.hold_cycles)) begin
-          fail($sformatf("cycle %0d: decay %0d cycles after an attack", cycle, cycle - last_attack));
+          fail($sformatf("cycle %0d: decay %0d cycles after an attack", cycle, cycle - last_attack
+               ));
         end
         if (cycle - last_decay < int'(cfg.decay_interval)) begin
           fail($sformatf("cycle %0d: decay %0d cycles after the last", cycle, cycle - last_decay));
@@ -366,11 +373,14 @@ module tb_front;
     int steps = 0;
     int clip_end;
     clip_end = last_clip_before(schedule["step_down"]);
-    $display("30 dB step: %0d attacks, last clipped ADC sample %0d cycles after the step, last attack after %0d",
-             attacks_in_step, clip_end - schedule["step_up"], last_step_attack - schedule["step_up"]);
+    $display(
+        "30 dB step: %0d attacks, last clipped ADC sample %0d cycles after the step, last attack after %0d",
+        attacks_in_step, clip_end - schedule["step_up"], last_step_attack - schedule["step_up"]);
     if (attacks_in_step == 0) fail("no attack on the 30 dB step");
-    if (clip_end - schedule["step_up"] > schedule["catch_cycles"]) fail("30 dB step not caught in time");
-    if (last_step_attack - schedule["step_up"] > schedule["settle_cycles"]) fail("attacks went on too long");
+    if (clip_end - schedule["step_up"] > schedule["catch_cycles"])
+      fail("30 dB step not caught in time");
+    if (last_step_attack - schedule["step_up"] > schedule["settle_cycles"])
+      fail("attacks went on too long");
     if (attacks_while_active == 0) fail("no attack inside the aperture");
     if (decays == 0) fail("no decay");
     if (valid_after_reset < 0 || valid_after_reset > schedule["reset_off"] + 100) begin
@@ -380,13 +390,13 @@ module tb_front;
     // level before and after every applied gain change
     for (int c = LEVEL_SPAN; c < cycles - LEVEL_SPAN - AMP_LATENCY; c++) begin
       if (port_gain[c] != port_gain[c-1]) begin
-        int applied;
+        int   applied;
         logic usable;
-        real previous;
-        real after;
-        real input_previous;
-        real input_after;
-        real ratio;
+        real  previous;
+        real  after;
+        real  input_previous;
+        real  input_after;
+        real  ratio;
         applied = c + AMP_LATENCY;
         usable = 1'b1;
         previous = 0.0;

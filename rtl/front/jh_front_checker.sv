@@ -1,0 +1,107 @@
+// Assertions on the front: gain word rules and the output stream.
+module jh_front_checker
+  import jh_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              select_front_active,
+    input logic              agc_enable,
+    input logic [GAIN_W-1:0] gain_min,
+    input logic [GAIN_W-1:0] gain_max,
+    input logic [GAIN_W-1:0] gain_manual,
+    input logic [       7:0] attack_step,
+    input logic              front_chan_valid,
+    input logic [TICK_W-1:0] front_chan_tick,
+    input logic [GAIN_W-1:0] front_amp_gain
+);
+
+  localparam logic [TICK_W-1:0] TICK_STEP = TICK_W'(TICKS_PER_CYCLE);
+
+  logic in_limits;
+
+  assign in_limits = (front_amp_gain >= gain_min) && (front_amp_gain <= gain_max);
+
+  // GAIN WORD
+  property p_gain_limits;
+    @(posedge clk) disable iff (!rst_n) $past(
+        agc_enable
+    ) && $past(
+        in_limits
+    ) && $stable(
+        gain_min
+    ) && $stable(
+        gain_max
+    ) |-> in_limits;
+  endproperty
+  a_gain_limits :
+  assert property (p_gain_limits);
+
+  property p_hold;
+    @(posedge clk) disable iff (!rst_n) $past(
+        agc_enable
+    ) && $past(
+        select_front_active
+    ) && $past(
+        in_limits
+    ) |-> front_amp_gain <= $past(
+        front_amp_gain
+    );
+  endproperty
+  a_hold :
+  assert property (p_hold);
+
+  property p_attack_step;
+    @(posedge clk) disable iff (!rst_n) $past(
+        agc_enable
+    ) && $past(
+        in_limits
+    ) && front_amp_gain < $past(
+        front_amp_gain
+    ) |-> front_amp_gain == gain_min || front_amp_gain == $past(
+        front_amp_gain
+    ) - GAIN_W'($past(
+        attack_step
+    ));
+  endproperty
+  a_attack_step :
+  assert property (p_attack_step);
+
+  property p_manual;
+    @(posedge clk) disable iff (!rst_n) !$past(
+        agc_enable
+    ) |-> front_amp_gain == $past(
+        gain_manual
+    );
+  endproperty
+  a_manual :
+  assert property (p_manual);
+
+  // OUTPUT STREAM
+  a_valid_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) front_chan_valid |=> front_chan_valid);
+
+  property p_tick_steps;
+    @(posedge clk) disable iff (!rst_n) front_chan_valid && $past(
+        front_chan_valid
+    ) |-> front_chan_tick == $past(
+        front_chan_tick
+    ) + TICK_STEP;
+  endproperty
+  a_tick_steps :
+  assert property (p_tick_steps);
+
+endmodule
+
+bind jh_front jh_front_checker u_jh_front_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .select_front_active(select_front_active),
+    .agc_enable         (host_front_cfg.agc_enable),
+    .gain_min           (host_front_cfg.gain_min),
+    .gain_max           (host_front_cfg.gain_max),
+    .gain_manual        (host_front_cfg.gain_manual),
+    .attack_step        (host_front_cfg.attack_step),
+    .front_chan_valid   (front_chan_valid),
+    .front_chan_tick    (front_chan_pair.tick),
+    .front_amp_gain     (front_amp_gain)
+);
