@@ -13,9 +13,17 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import bounds  # noqa: E402
+import channelizer  # noqa: E402
 import control  # noqa: E402
+import receiver  # noqa: E402
 import waveform  # noqa: E402
 from control import Entry  # noqa: E402
+
+TESTS_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests")
+sys.path.insert(0, TESTS_DIR)
+
+import generate  # noqa: E402
 
 RESULTS = []
 
@@ -164,6 +172,31 @@ def check_early_strobe():
     check("strobe FRAME_LEAD later accepted", model.frame == 2 and not model.strobe_early)
 
 
+def check_datapath_reset():
+    guard = 64
+    first, second = 100, 100 + 16384
+    frame_start = 2 * first + control.FRAME_LEAD
+    entries = [Entry(tick=1000, length=128, rate=3), Entry(tick=9000, length=128, rate=3),
+               Entry(tick=12000, length=128, rate=3)]
+    walk1 = (frame_start + 9000 - guard - control.ARM_LEAD) // 2
+    extra = [(walk1 + 10, "write", control.REG_CTRL, 1), (walk1 + 3000, "write", control.REG_CTRL, 0)]
+    model = control.run(plan_actions(entries, [first, second], guard, extra=extra))
+    records = by_index(model)
+    status = [records[(1, k)].status for k in range(3)] + [records[(2, k)].status for k in range(3)]
+    expected = [control.MISSED, control.ABORTED, control.FRAME_ENDED] + [control.MISSED] * 3
+    check("datapath reset aborts and ends the frame", status == expected, status)
+    frame2 = 2 * second + control.FRAME_LEAD
+    check("frame ended after a datapath reset is due at the next frame",
+          records[(1, 2)].due_cycle == (frame2 + 2 * control.REPORT_LATENCY) // 2)
+
+    # still set at the next strobe: that frame is not armed either
+    extra = [(walk1 + 10, "write", control.REG_CTRL, 1)]
+    model = control.run(plan_actions(entries, [first, second], guard, extra=extra) + [(second + 16384, "strobe")])
+    records = by_index(model)
+    check("no arming while the datapath reset is set",
+          [records[(2, k)].status for k in range(3)] == [control.FRAME_ENDED] * 3)
+
+
 # WAVEFORM
 def check_waveform():
     rng = np.random.default_rng(7)
@@ -187,18 +220,164 @@ def check_waveform():
     check("matched filter recovers symbols", error < 0.02, error)
 
 
+# SIGNAL MODEL
+def check_metric_scale():
+    rng = np.random.default_rng(11)
+    rate = 3
+    period = waveform.symbol_ticks(rate)
+    burst = waveform.Burst(bin=2, offset=0, rate=rate, length=128, arrival=3000.0, amplitude=200.0,
+                           bits=rng.integers(0, 2, 128))
+    signal = waveform.synthesize(6000, [burst], 0.0, rng)
+    y = receiver.select(signal, burst.planned_frequency(), burst.arrival, period, 2 * 64)
+    value, cell = receiver.metric(y, 0, waveform.preamble_symbols())
+    check("noiseless on-time metric near 1", 0.9 < value < 1.15 and cell == 0, (value, cell))
+    y = receiver.select(signal, burst.planned_frequency(), burst.arrival + period / 2, period, 2 * 64)
+    value, _ = receiver.metric(y, 0, waveform.preamble_symbols())
+    check("half-symbol-off metric lower", value < 0.7, value)
+
+
+def check_channelizer():
+    passband = channelizer.frequency_response(np.linspace(0, 11.2e6, 64))
+    stopband = channelizer.frequency_response(np.linspace(waveform.F_TICK / 32 + 10e6, waveform.F_TICK / 2, 2048))
+    ripple = np.max(np.abs(20 * np.log10(np.abs(passband))))
+    check("prototype passband within 0.1 dB", ripple < 0.1, ripple)
+    check("prototype stopband at least 60 dB", np.max(20 * np.log10(np.abs(stopband))) < -60)
+
+    # a tone keeps its phase from frame to frame
+    offset = 3.1e6
+    bin = 29
+    ticks = np.arange(20000)
+    tone = 100 * np.exp(2j * np.pi * (channelizer.bin_centre(bin) + offset) / waveform.F_TICK * ticks)
+    values, stands_for = channelizer.channelize(tone, bin)
+    values, stands_for = values[64:], stands_for[64:]
+    expected = 100 * np.exp(2j * np.pi * offset / waveform.F_TICK * stands_for)
+    error = np.max(np.abs(values - expected)) / 100
+    check("bin sample phase and delay", error < 1e-3, error)
+
+    # both select paths agree on a burst
+    rng = np.random.default_rng(13)
+    rate = 2
+    period = waveform.symbol_ticks(rate)
+    burst = waveform.Burst(bin=bin, offset=int(offset / waveform.F_BIN * 2 ** 32), rate=rate, length=128,
+                           arrival=3000.0, amplitude=300.0, freq_error=1e5, bits=rng.integers(0, 2, 128))
+    samples = waveform.synthesize(10000, [burst], 0.0, rng)
+    frequency = burst.planned_frequency()
+    wide = receiver.Source(samples, frequency)(burst.arrival, period, 200)
+    chan = receiver.Source(samples, frequency, "channel")(burst.arrival, period, 200)
+    difference = 20 * np.log10(np.max(np.abs(wide - chan)) / 300)
+    check("channelized select matches wideband select", difference < -40, difference)
+
+
+def estimator_errors(esn0_db, trials, rate, length, seed):
+    """Open-loop estimates of random bursts over plus and minus half a symbol and 10% offset."""
+    rng = np.random.default_rng(seed)
+    period = waveform.symbol_ticks(rate)
+    guard, frame_start, noise = 256, 4000, 100.0
+    amplitude = waveform.amplitude_for_esn0(esn0_db, rate, noise)
+    errors, missed = [], 0
+    for _ in range(trials):
+        timing = rng.uniform(-0.5, 0.5)
+        freq = rng.uniform(-0.1, 0.1)
+        entry = Entry(tick=2000, rate=rate, length=length, bin=3)
+        burst = waveform.Burst(bin=3, offset=0, rate=rate, length=length,
+                               arrival=frame_start + 2000 + timing * period, amplitude=amplitude,
+                               freq_error=freq * waveform.symbol_rate(rate), phase=rng.uniform(0, 2 * np.pi),
+                               bits=rng.integers(0, 2, 2 * (length - 64)))
+        cycles = int(burst.end_tick() + 30 * period) // 2
+        samples, _ = waveform.quantize(waveform.synthesize(cycles, [burst], noise, rng))
+        result = receiver.demodulate(samples, entry, frame_start, guard, loops=False)
+        if result is None:
+            missed += 1
+            continue
+        errors.append(((result["arrival_tick"] - burst.arrival) / period, result["freq_cycles"] - freq))
+    return np.array(errors), missed
+
+
+def check_bounds():
+    esn0 = 10.0
+    errors, missed = estimator_errors(esn0, 120, 3, 128, 21)
+    ratio = 10 ** (esn0 / 10)
+    timing_rms = np.sqrt(np.mean(errors[:, 0] ** 2))
+    freq_rms = np.sqrt(np.mean(errors[:, 1] ** 2))
+    timing_bound = np.sqrt(bounds.crb_timing(ratio, 64))
+    freq_bound = np.sqrt(bounds.crb_frequency(ratio, 64))
+    check("no miss at Es/N0 10 dB", missed == 0, missed)
+    check("arrival RMS within 2x the bound at Es/N0 10 dB", timing_rms <= 2 * timing_bound,
+          "%.4f against %.4f symbol" % (timing_rms, timing_bound))
+    check("frequency RMS within 2x the bound at Es/N0 10 dB", freq_rms <= 2 * freq_bound,
+          "%.2e against %.2e cycles per symbol" % (freq_rms, freq_bound))
+    print("arrival RMS %.2f, frequency RMS %.2f times the bound" % (timing_rms / timing_bound,
+                                                                     freq_rms / freq_bound))
+
+
+def read_case(folder):
+    settings = {}
+    for line in open(os.path.join(folder, "case.txt")):
+        key, value = [part.strip() for part in line.split("=")]
+        settings[key] = value
+    records = [line.split() for line in open(os.path.join(folder, "records.txt"))]
+    packets = [line.split() for line in open(os.path.join(folder, "packets.txt"))]
+    return settings, records, packets
+
+
+def check_case(name, outdir):
+    """Regenerates a case, compares it with the committed copy, and runs the signal model on it."""
+    folder = os.path.join(outdir, "cases", name)
+    case = generate.CASES[name]()
+    model, samples = case.finish(folder)
+    committed = os.path.join(TESTS_DIR, "cases", name)
+    if name not in generate.GENERATED:
+        same = all(open(os.path.join(folder, f)).read() == open(os.path.join(committed, f)).read()
+                   for f in ("case.txt", "host.txt", "records.txt", "packets.txt", "adc.hex"))
+        check("%s: committed files up to date" % name, same)
+    settings, records, packets = read_case(folder)
+    tolerance = {key: int(settings[key + "_tol"]) for key in ("arrival", "freq", "power", "esn0")}
+    expected = {(int(r[1]), int(r[2])): r for r in records}
+    bits = {(int(p[0]), int(p[1])): p[4] for p in packets}
+    outcomes = []
+    for record in model.records:
+        if record.status not in (control.DETECTED, control.MISSED):
+            continue
+        result = receiver.demodulate(samples, record.entry, record.frame_start, case.guard, path="channel")
+        key = (record.frame, record.index)
+        detected = result is not None
+        outcomes.append(detected == (record.status == control.DETECTED))
+        check("%s %s: detection" % (name, key), detected == (record.status == control.DETECTED))
+        if not detected or record.status != control.DETECTED:
+            continue
+        line = expected[key]
+        measured = {"arrival": result["arrival"], "freq": result["freq_error"], "power": result["power"],
+                    "esn0": result["esn0"]}
+        wanted = {"arrival": int(line[5]), "freq": int(line[6]), "power": int(line[7]), "esn0": int(line[8])}
+        for field in measured:
+            error = measured[field] - wanted[field]
+            check("%s %s: %s within tolerance" % (name, key, field), abs(error) <= tolerance[field],
+                  "%.1f against %d, tolerance %d" % (measured[field], wanted[field], tolerance[field]))
+        count = len(result["llr"])
+        value = int(bits[key], 16)
+        hard = [(value >> i) & 1 for i in range(count)]
+        errors = int(np.sum((result["llr"] < 0).astype(int) != np.array(hard)))
+        if settings["llr_check"] == "hard":
+            check("%s %s: hard decisions" % (name, key), errors == 0, "%d bit errors" % errors)
+        else:
+            check("%s %s: bit error rate under 0.1" % (name, key), errors < 0.1 * count,
+                  "%d bit errors in %d" % (errors, count))
+
+
 def main():
     if len(sys.argv) < 2:
         print(__doc__)
         return 2
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
-    for step in (check_walk_and_due, check_rejects, check_contexts, check_record_order, check_swap,
-                 check_early_strobe, check_waveform):
+    steps = [check_walk_and_due, check_rejects, check_contexts, check_record_order, check_swap,
+             check_early_strobe, check_datapath_reset, check_waveform, check_metric_scale, check_channelizer, check_bounds]
+    steps += [lambda name=name: check_case(name, outdir) for name in generate.CASES]
+    for step in steps:
         try:
             step()
         except Exception:
-            check(step.__name__, False, traceback.format_exc(limit=3))
+            check(getattr(step, "__name__", "case"), False, traceback.format_exc(limit=3).replace("\n", " | "))
     failures = [r for r in RESULTS if not r[1]]
     with open(os.path.join(outdir, "model_check.result"), "w") as f:
         f.write("checks %d failures %d\n" % (len(RESULTS), len(failures)))
