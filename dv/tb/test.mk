@@ -9,7 +9,7 @@ TB_STAMP := $(TB_DIR)/build.status
 # Control checkers come from their own list if it exists, otherwise the testbench binds them.
 TB_CHECKERS_F := $(wildcard dv/checkers/checkers.f)
 TB_CONTROL_CHECKER := $(wildcard dv/checkers/jh_control_checker.sv)
-TB_CHECKER_ARGS := $(if $(TB_CHECKERS_F),-f $(TB_CHECKERS_F),$(if $(TB_CONTROL_CHECKER),$(TB_CONTROL_CHECKER) dv/tb/jh_tb_bind.sv))
+TB_CHECKER_ARGS := $(if $(TB_CHECKERS_F),-F $(TB_CHECKERS_F),$(if $(TB_CONTROL_CHECKER),$(TB_CONTROL_CHECKER) dv/tb/jh_tb_bind.sv))
 TB_SOURCES := $(shell find rtl dv/tb dv/checkers -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 TB_CASES := $(sort $(notdir $(patsubst %/case.txt,%,$(wildcard dv/tests/cases/*/case.txt))))
 TB_RUN_FLAGS := $(SIM_RUN_FLAGS) +verilator+error+limit+200
