@@ -133,7 +133,7 @@ module jh_front_agc
   // POWER LOGARITHM
   // power = 160 log10(2^(23 + n) / sum), n the window length as log2 cycles. The pipeline result
   // is dropped when the gain changes before it is out.
-  logic [3:0] log_valid_q;
+  logic [4:0] log_valid_q;
   logic [SUM_W-1:0] log_sum_q;
   logic [4:0] log_window_q[2];
   logic [POS_W-1:0] log_pos_q;
@@ -143,6 +143,7 @@ module jh_front_agc
   logic [LOG_BITS-1:0] log_mant_q;
   logic signed [23:0] log_whole_q;
   logic [13:0] log_frac_q;
+  logic [15:0] log_power_q;
   logic [15:0] power_q;
   logic power_fresh_q;
   logic [POS_W-1:0] leading_one;
@@ -165,7 +166,7 @@ module jh_front_agc
     end else if (gain_event) begin
       log_valid_q <= '0;
     end else begin
-      log_valid_q <= {log_valid_q[2:0], window_end};
+      log_valid_q <= {log_valid_q[3:0], window_end};
     end
   end
 
@@ -186,23 +187,28 @@ module jh_front_agc
 
   assign log_value = (log_whole_q - $signed({10'b0, log_frac_q}) + LOG_HALF) >>> LOG_FRAC;
 
+  // Above full scale the power reads zero, and an empty window reads all ones.
+  always_ff @(posedge clk) begin
+    if (log_zero_q[2]) begin
+      log_power_q <= POWER_NONE;
+    end else if (log_value < 0) begin
+      log_power_q <= '0;
+    end else if (log_value > $signed({8'b0, POWER_NONE})) begin
+      log_power_q <= POWER_NONE;
+    end else begin
+      log_power_q <= $unsigned(16'(log_value));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       power_q <= POWER_NONE;
       power_fresh_q <= 1'b0;
     end else if (gain_event) begin
       power_fresh_q <= 1'b0;
-    end else if (log_valid_q[3]) begin
+    end else if (log_valid_q[4]) begin
       power_fresh_q <= 1'b1;
-      if (log_zero_q[2]) begin
-        power_q <= POWER_NONE;
-      end else if (log_value < 0) begin
-        power_q <= '0;
-      end else if (log_value > $signed({8'b0, POWER_NONE})) begin
-        power_q <= POWER_NONE;
-      end else begin
-        power_q <= $unsigned(16'(log_value));
-      end
+      power_q <= log_power_q;
     end
   end
 
@@ -220,12 +226,11 @@ module jh_front_agc
   logic signed [GAIN_CALC_W-1:0] gain_up;
   logic [GAIN_W-1:0] gain_next;
   logic [GAIN_W-1:0] gain_limited;
+  logic [GAIN_W-1:0] gain_steady;
 
   assign attack_clip = meas_valid_q && !settling && (host_front_cfg.attack_clips != '0)
       && (window_clips_next >= 17'(host_front_cfg.attack_clips));
-  assign attack_power = log_valid_q[3] && !log_zero_q[2] && (log_value < $signed(
-      24'(host_front_cfg.attack_power)
-  ));
+  assign attack_power = log_valid_q[4] && (log_power_q < host_front_cfg.attack_power);
   assign attack = host_front_cfg.agc_enable && (attack_clip || attack_power);
 
   assign decay_due = (decay_count_q + 1'b1 >= host_front_cfg.decay_interval);
@@ -271,7 +276,9 @@ module jh_front_agc
     end
   end
 
-  assign gain_event = attack || (gain_next != gain_q);
+  // The event is formed beside the gain mux rather than after it, to keep the attack path short.
+  assign gain_steady = host_front_cfg.agc_enable ? gain_limited : host_front_cfg.gain_manual;
+  assign gain_event  = attack || decay || (gain_steady != gain_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

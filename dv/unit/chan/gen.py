@@ -50,9 +50,9 @@ def main():
     add(rng.normal(0, 8000, 1600) + 1j * rng.normal(0, 8000, 1600))
 
     # TONES
-    tone_bins = [0, 1, 15, 16, 17, 31, 2, 7, 9, 12, 20, 23, 26, 29, 5, 3, 18, 30, 11, 24, 14, 27]
+    tone_bins = list(rng.permutation(NUM_BINS))
     offsets = [-PASS_EDGE, -6.0e6, 0.0, 5.5e6, PASS_EDGE, 2.4e6]
-    seg_len = 48 * FRAME_TICKS * 2
+    seg_len = 44 * FRAME_TICKS * 2
     amplitude = 60000.0
     for number, k in enumerate(tone_bins):
         offset = offsets[number % len(offsets)]

@@ -6,10 +6,13 @@ module tb_chan;
   localparam int MAX_CYCLES = 32768;
   localparam int MAX_FRAMES = 4096;
   localparam int EXPECT_FRAC = 16;
-  localparam real TOLERANCE = 3.0;  // LSB per rail against the model
+  // Per rail against the model: output rounding plus the coefficient and twiddle quantization,
+  // which leaks into every bin in proportion to the strongest bin of the frame, at full scale.
+  localparam real TOLERANCE = 3.0;
   localparam real RIPPLE_DB = 0.05;
   localparam real STOP_DB = -60.0;
   localparam real CENTRE_TICKS = 4.0;
+  localparam logic signed [BIN_W-1:0] BIN_MAX = BIN_W'((1 << (BIN_W - 1)) - 1);
 
   logic clk = 1'b0;
   logic rst_n;
@@ -48,7 +51,10 @@ module tb_chan;
   int got_count[MAX_FRAMES];
   int errors = 0;
   int compared = 0;
+  int saturated = 0;
   real worst = 0.0;
+  int worst_frame = 0;
+  int worst_bin = 0;
 
   task automatic fail(input string message);
     errors++;
@@ -135,14 +141,19 @@ module tb_chan;
           slot = index * NUM_BINS + 4 * run_group + lane;
           got_re[slot] = chan_select_bins[lane].data.re;
           got_im[slot] = chan_select_bins[lane].data.im;
-          want_re = real'($signed(expected[slot][23:0])) / EXPECT_FRAC;
-          want_im = real'($signed(expected[slot][47:24])) / EXPECT_FRAC;
+          if (got_re[slot] == BIN_MAX || got_re[slot] == -BIN_MAX - 1) saturated++;
+          if (got_im[slot] == BIN_MAX || got_im[slot] == -BIN_MAX - 1) saturated++;
+          want_re  = real'($signed(expected[slot][23:0])) / EXPECT_FRAC;
+          want_im  = real'($signed(expected[slot][47:24])) / EXPECT_FRAC;
           error_re = real'(got_re[slot]) - want_re;
           error_im = real'(got_im[slot]) - want_im;
           if (error_re < 0) error_re = -error_re;
           if (error_im < 0) error_im = -error_im;
-          if (error_re > worst) worst = error_re;
-          if (error_im > worst) worst = error_im;
+          if (error_re > worst || error_im > worst) begin
+            worst = (error_re > error_im) ? error_re : error_im;
+            worst_frame = index;
+            worst_bin = 4 * run_group + lane;
+          end
           compared++;
           if (error_re > TOLERANCE || error_im > TOLERANCE) begin
             fail($sformatf(
@@ -247,10 +258,13 @@ module tb_chan;
       end
     end
 
-    $display("compared %0d bins in %0d frames, worst error %.3f LSB", compared, delivered, worst);
+    $display("compared %0d bins in %0d frames, worst error %.3f LSB (frame %0d bin %0d)", compared,
+             delivered, worst, worst_frame, worst_bin);
     $display("pass band: %0d checks, worst %.4f dB; stop band: %0d checks, worst %.1f dB",
              pass_checks, worst_ripple, stop_checks, worst_stop);
+    $display("%0d saturated rails", saturated);
     if (compared == 0) fail("no output compared");
+    if (saturated == 0) fail("saturation never exercised");
   endtask
 
   initial begin
