@@ -105,6 +105,12 @@ module tb_chan;
     front_chan_pair = '0;
   end
 
+  // KNOWN OUTPUTS
+  always @(posedge clk) begin
+    if (cycle > 4 && $isunknown(chan_select_valid)) fail("unknown valid");
+    if (rst_n && chan_select_valid && $isunknown(chan_select_bins)) fail("unknown bin sample");
+  end
+
   // MONITOR: ORDER AND VALUES
   int run_group = 0;
   logic [BIN_FRAME_W-1:0] run_frame;

@@ -219,6 +219,15 @@ module tb_front;
   end
 
   always @(negedge clk) begin
+    if (cycle > 4 && $isunknown({front_chan_valid, front_amp_gain, front_host_status})) begin
+      fail($sformatf("cycle %0d: unknown control output", cycle));
+    end
+    if (rst_n && front_chan_valid && $isunknown(front_chan_pair)) begin
+      fail($sformatf("cycle %0d: unknown output sample", cycle));
+    end
+  end
+
+  always @(negedge clk) begin
     if (rst_n && front_chan_valid) begin
       int  source;
       real scale;
