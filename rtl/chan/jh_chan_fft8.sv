@@ -18,8 +18,8 @@ module jh_chan_fft8
   localparam int RE = 0;
   localparam int IM = 1;
   localparam int SUM_W = IN_W + 1;
-  localparam int ROT_W = IN_W + 2;
-  localparam int SCALED_W = ROT_W + TWIDDLE_W;
+  localparam int ROTATED_W = IN_W + 2;
+  localparam int SCALED_W = ROTATED_W + TWIDDLE_W;
 
   // VALID PIPELINE
   logic [3:0] stage_valid_q;
@@ -38,17 +38,17 @@ module jh_chan_fft8
   // The outputs for odd bins are twiddled by W8^c. W8^2 is a swap, and W8^1 and W8^3 are
   // formed as sums here and scaled by the square root of one half in the next stage.
   logic signed [SUM_W-1:0] sum_q[4][2];  // x[c] + x[c+4]
-  logic signed [SUM_W-1:0] diff0_q[2];  // x[0] - x[4]
-  logic signed [SUM_W-1:0] diff2_q[2];  // (x[2] - x[6]) x -j
-  logic signed [ROT_W-1:0] rot1_q[2];  // (x[1] - x[5]) x (1 - j)
-  logic signed [ROT_W-1:0] rot3_q[2];  // (x[3] - x[7]) x (-1 - j)
+  logic signed [SUM_W-1:0] difference0_q[2];  // x[0] - x[4]
+  logic signed [SUM_W-1:0] difference2_q[2];  // (x[2] - x[6]) x -j
+  logic signed [ROTATED_W-1:0] rotated1_q[2];  // (x[1] - x[5]) x (1 - j)
+  logic signed [ROTATED_W-1:0] rotated3_q[2];  // (x[3] - x[7]) x (-1 - j)
 
-  logic signed [SUM_W-1:0] diff[4][2];
+  logic signed [SUM_W-1:0] difference[4][2];
 
   always_comb begin
     for (int c = 0; c < 4; c++) begin
       for (int part = 0; part < 2; part++) begin
-        diff[c][part] = SUM_W'($signed(branch_sums[c][part])) -
+        difference[c][part] = SUM_W'($signed(branch_sums[c][part])) -
             SUM_W'($signed(branch_sums[c+4][part]));
       end
     end
@@ -62,31 +62,31 @@ module jh_chan_fft8
               SUM_W'($signed(branch_sums[c+4][part]));
         end
       end
-      diff0_q <= diff[0];
-      diff2_q[RE] <= diff[2][IM];
-      diff2_q[IM] <= -diff[2][RE];
-      rot1_q[RE] <= ROT_W'(diff[1][RE]) + ROT_W'(diff[1][IM]);
-      rot1_q[IM] <= ROT_W'(diff[1][IM]) - ROT_W'(diff[1][RE]);
-      rot3_q[RE] <= ROT_W'(diff[3][IM]) - ROT_W'(diff[3][RE]);
-      rot3_q[IM] <= -ROT_W'(diff[3][RE]) - ROT_W'(diff[3][IM]);
+      difference0_q <= difference[0];
+      difference2_q[RE] <= difference[2][IM];
+      difference2_q[IM] <= -difference[2][RE];
+      rotated1_q[RE] <= ROTATED_W'(difference[1][RE]) + ROTATED_W'(difference[1][IM]);
+      rotated1_q[IM] <= ROTATED_W'(difference[1][IM]) - ROTATED_W'(difference[1][RE]);
+      rotated3_q[RE] <= ROTATED_W'(difference[3][IM]) - ROTATED_W'(difference[3][RE]);
+      rotated3_q[IM] <= -ROTATED_W'(difference[3][RE]) - ROTATED_W'(difference[3][IM]);
     end
   end
 
   // SCALE BY THE SQUARE ROOT OF ONE HALF
   logic signed [SUM_W-1:0] sum_scale_q[4][2];
-  logic signed [SUM_W-1:0] diff0_scale_q[2];
-  logic signed [SUM_W-1:0] diff2_scale_q[2];
+  logic signed [SUM_W-1:0] difference0_scale_q[2];
+  logic signed [SUM_W-1:0] difference2_scale_q[2];
   logic signed [SCALED_W-1:0] scaled1_q[2];
   logic signed [SCALED_W-1:0] scaled3_q[2];
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[0]) begin
-      sum_scale_q   <= sum_q;
-      diff0_scale_q <= diff0_q;
-      diff2_scale_q <= diff2_q;
+      sum_scale_q <= sum_q;
+      difference0_scale_q <= difference0_q;
+      difference2_scale_q <= difference2_q;
       for (int part = 0; part < 2; part++) begin
-        scaled1_q[part] <= SCALED_W'(rot1_q[part] * SQRT_HALF);
-        scaled3_q[part] <= SCALED_W'(rot3_q[part] * SQRT_HALF);
+        scaled1_q[part] <= SCALED_W'(rotated1_q[part] * SQRT_HALF);
+        scaled3_q[part] <= SCALED_W'(rotated3_q[part] * SQRT_HALF);
       end
     end
   end
@@ -98,8 +98,8 @@ module jh_chan_fft8
   always_ff @(posedge clk) begin
     if (stage_valid_q[1]) begin
       sum_round_q <= sum_scale_q;
-      odd_round_q[0] <= diff0_scale_q;
-      odd_round_q[2] <= diff2_scale_q;
+      odd_round_q[0] <= difference0_scale_q;
+      odd_round_q[2] <= difference2_scale_q;
       for (int part = 0; part < 2; part++) begin
         odd_round_q[1][part] <= SUM_W'((scaled1_q[part] + (SCALED_W'(1) <<< (SQRT_HALF_FRAC - 1)))
             >>> SQRT_HALF_FRAC);

@@ -28,7 +28,7 @@ module jh_front_agc
   localparam int PAIR_ENERGY_W = SQUARE_W + 2;
   localparam int WINDOW_MAX_LOG2 = 24;
   localparam int SUM_W = PAIR_ENERGY_W + WINDOW_MAX_LOG2;
-  localparam int POS_W = $clog2(SUM_W);
+  localparam int TOP_W = $clog2(SUM_W);
   localparam int COUNT_W = WINDOW_MAX_LOG2;
   localparam int SETTLE_W = 7;
   localparam int SETTLE_EXTRA = 6;  // amplifier port to measurement stage, beyond amp_latency
@@ -37,25 +37,25 @@ module jh_front_agc
   localparam logic [15:0] POWER_NONE = 16'hFFFF;
   localparam logic [4:0] WINDOW_LOG2_MAX = 5'(WINDOW_MAX_LOG2);
   localparam logic [SETTLE_W-1:0] SETTLE_MARGIN = SETTLE_W'(SETTLE_EXTRA);
-  localparam logic [POS_W-1:0] TOP_BIT = POS_W'(SUM_W - 1);
+  localparam logic [TOP_W-1:0] TOP_BIT = TOP_W'(SUM_W - 1);
   localparam logic [7:0] FULL_SCALE_OCTAVES = 8'(FULL_SCALE_LOG2);
   localparam logic signed [23:0] LOG_HALF = 24'sd1 <<< (LOG_FRAC - 1);
 
   // SQUARES
-  logic meas_valid_q;
+  logic measure_valid_q;
   logic square_valid_q;
   logic [SQUARE_W-1:0] square_q[2][2];
   logic [1:0] square_clips_q;
   logic [PAIR_ENERGY_W-1:0] energy_q;
-  logic [1:0] meas_clips_q;
+  logic [1:0] measure_clips_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      square_valid_q <= 1'b0;
-      meas_valid_q   <= 1'b0;
+      square_valid_q  <= 1'b0;
+      measure_valid_q <= 1'b0;
     end else begin
-      square_valid_q <= dc_valid;
-      meas_valid_q   <= square_valid_q;
+      square_valid_q  <= dc_valid;
+      measure_valid_q <= square_valid_q;
     end
   end
 
@@ -80,7 +80,7 @@ module jh_front_agc
     square_clips_q <= dc_clips;
     energy_q <= PAIR_ENERGY_W'(square_q[0][0]) + PAIR_ENERGY_W'(square_q[0][1])
         + PAIR_ENERGY_W'(square_q[1][0]) + PAIR_ENERGY_W'(square_q[1][1]);
-    meas_clips_q <= square_clips_q;
+    measure_clips_q <= square_clips_q;
   end
 
   // WINDOW
@@ -101,8 +101,8 @@ module jh_front_agc
   assign window_log2 = (host_front_cfg.window_log2 > WINDOW_LOG2_MAX) ? WINDOW_LOG2_MAX
       : host_front_cfg.window_log2;
   assign window_last = COUNT_W'(({(COUNT_W + 1) {1'b1}} << window_log2) ^ {(COUNT_W + 1) {1'b1}});
-  assign window_end = meas_valid_q && !settling && !gain_event && (window_count_q == window_last);
-  assign window_clips_next = {1'b0, window_clips_q} + 17'(meas_clips_q);
+  assign window_end = measure_valid_q && !settling && !gain_event && (window_count_q == window_last);
+  assign window_clips_next = {1'b0, window_clips_q} + 17'(measure_clips_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,7 +123,7 @@ module jh_front_agc
       window_count_q <= '0;
       window_sum_q   <= '0;
       window_clips_q <= '0;
-    end else if (meas_valid_q) begin
+    end else if (measure_valid_q) begin
       window_count_q <= window_count_q + 1'b1;
       window_sum_q   <= window_sum_q + SUM_W'(energy_q);
       window_clips_q <= window_clips_next[16] ? 16'hFFFF : window_clips_next[15:0];
@@ -136,7 +136,7 @@ module jh_front_agc
   logic [4:0] log_valid_q;
   logic [SUM_W-1:0] log_sum_q;
   logic [4:0] log_window_q[2];
-  logic [POS_W-1:0] log_pos_q;
+  logic [TOP_W-1:0] log_top_q;
   logic log_zero_q[3];
   logic [SUM_W-1:0] log_held_q;
   logic signed [7:0] log_octaves_q;
@@ -146,17 +146,17 @@ module jh_front_agc
   logic [15:0] log_power_q;
   logic [15:0] power_q;
   logic power_fresh_q;
-  logic [POS_W-1:0] leading_one;
+  logic [TOP_W-1:0] leading_one;
   logic signed [23:0] log_value;
 
-  function automatic logic [LOG_BITS-1:0] mantissa(logic [SUM_W-1:0] sum, logic [POS_W-1:0] top);
+  function automatic logic [LOG_BITS-1:0] mantissa(logic [SUM_W-1:0] sum, logic [TOP_W-1:0] top);
     return LOG_BITS'((sum << (TOP_BIT - top)) >> (SUM_W - 1 - LOG_BITS));
   endfunction
 
   always_comb begin
     leading_one = '0;
     for (int bit_index = 0; bit_index < SUM_W; bit_index++) begin
-      if (log_sum_q[bit_index]) leading_one = $unsigned(POS_W'(bit_index));
+      if (log_sum_q[bit_index]) leading_one = $unsigned(TOP_W'(bit_index));
     end
   end
 
@@ -173,13 +173,13 @@ module jh_front_agc
   always_ff @(posedge clk) begin
     log_sum_q <= window_sum_q + SUM_W'(energy_q);
     log_window_q[0] <= window_log2;
-    log_pos_q <= leading_one;
+    log_top_q <= leading_one;
     log_zero_q[0] <= (log_sum_q == '0);
     log_window_q[1] <= log_window_q[0];
     log_held_q <= log_sum_q;
     log_zero_q[1] <= log_zero_q[0];
-    log_octaves_q <= $signed(FULL_SCALE_OCTAVES + 8'(log_window_q[1]) - 8'(log_pos_q));
-    log_mant_q <= mantissa(log_held_q, log_pos_q);
+    log_octaves_q <= $signed(FULL_SCALE_OCTAVES + 8'(log_window_q[1]) - 8'(log_top_q));
+    log_mant_q <= mantissa(log_held_q, log_top_q);
     log_zero_q[2] <= log_zero_q[1];
     log_whole_q <= 24'(log_octaves_q) * 24'(DB_PER_OCTAVE);
     log_frac_q <= LOG_MANT[log_mant_q];
@@ -228,7 +228,7 @@ module jh_front_agc
   logic [GAIN_W-1:0] gain_limited;
   logic [GAIN_W-1:0] gain_steady;
 
-  assign attack_clip = meas_valid_q && !settling && (host_front_cfg.attack_clips != '0)
+  assign attack_clip = measure_valid_q && !settling && (host_front_cfg.attack_clips != '0)
       && (window_clips_next >= 17'(host_front_cfg.attack_clips));
   assign attack_power = log_valid_q[4] && (log_power_q < host_front_cfg.attack_power);
   assign attack = host_front_cfg.agc_enable && (attack_clip || attack_power);
@@ -295,14 +295,14 @@ module jh_front_agc
   logic [15:0] attack_total_q;
   logic [16:0] clip_total_next;
 
-  assign clip_total_next = {1'b0, clip_total_q} + 17'(meas_clips_q);
+  assign clip_total_next = {1'b0, clip_total_q} + 17'(measure_clips_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clip_total_q   <= '0;
       attack_total_q <= '0;
     end else begin
-      if (meas_valid_q) begin
+      if (measure_valid_q) begin
         clip_total_q <= clip_total_next[16] ? 16'hFFFF : clip_total_next[15:0];
       end
       if (attack && (attack_total_q != 16'hFFFF)) begin
