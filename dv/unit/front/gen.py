@@ -21,7 +21,7 @@ SCHEDULE = {
     "step_up": 5600,  # 30 dB up
     "step_down": 7600,  # 30 dB down
     "active_on": 8600,
-    "burst_up": 8900,  # 20 dB up inside the aperture
+    "burst_up": 8900,  # 25 dB up inside the aperture
     "active_off": 9200,
     "burst_down": 9300,
     "decay_check": 11900,
@@ -39,7 +39,7 @@ LEVELS = [  # (first cycle, amplifier input in dB below full scale)
     (SCHEDULE["agc_on"], 20.0),
     (SCHEDULE["step_up"], -10.0),
     (SCHEDULE["step_down"], 20.0),
-    (SCHEDULE["burst_up"], 0.0),
+    (SCHEDULE["burst_up"], -5.0),
     (SCHEDULE["burst_down"], 20.0),
 ]
 

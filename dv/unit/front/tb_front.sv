@@ -4,7 +4,6 @@ module tb_front;
   import jh_pkg::*;
 
   localparam int MAX_CYCLES = 16384;
-  localparam int AMP_LATENCY = 5;
   localparam real INPUT_FRAC = 256.0;
   localparam real SAMPLE_TOLERANCE = 1.0;  // LSB per rail, plus a tenth of the factor
   localparam real LEVEL_TOLERANCE_DB = 0.1;
@@ -45,6 +44,9 @@ module tb_front;
   int schedule[string];
   logic [95:0] input_words[MAX_CYCLES];
   string outdir;
+  int amp_latency = 5;  // +amp_latency=N
+  int catch_limit;
+  int settle_limit;
   int cycles;
   int errors = 0;
 
@@ -70,6 +72,9 @@ module tb_front;
     $fclose(fd);
     if (!schedule.exists("end")) $fatal(1, "schedule.txt incomplete");
     cycles = schedule["cycles"];
+    // every attack waits for its gain to come back through the amplifier
+    catch_limit = schedule["catch_cycles"] + 4 * int'(cfg.amp_latency);
+    settle_limit = schedule["settle_cycles"] + 4 * int'(cfg.amp_latency);
     if (cycles > MAX_CYCLES) $fatal(1, "input too long");
     $readmemh({outdir, "/input.hex"}, input_words);
   end
@@ -116,7 +121,8 @@ module tb_front;
     cfg.gain_min = 10'd128;
     cfg.gain_max = 10'd900;
     cfg.gain_ref = 10'd512;
-    cfg.amp_latency = 6'(AMP_LATENCY);
+    void'($value$plusargs("amp_latency=%d", amp_latency));
+    cfg.amp_latency = 6'(amp_latency);
     cfg.dc_shift = 4'd9;
     cfg.window_log2 = 5'd6;
     cfg.attack_power = 16'd96;
@@ -149,9 +155,9 @@ module tb_front;
       end
       select_front_active <= (cycle >= schedule["active_on"] && cycle < schedule["active_off"]);
 
-      // amplifier applies the word of AMP_LATENCY cycles ago
+      // amplifier applies the word of amp_latency cycles ago
       port_gain[cycle] = front_amp_gain;
-      applied = (cycle >= AMP_LATENCY) ? port_gain[cycle-AMP_LATENCY] : 10'd512;
+      applied = (cycle >= amp_latency) ? port_gain[cycle-amp_latency] : 10'd512;
       gain = 10.0 ** ((real'(applied) - 512.0) / 320.0);
       applied_factor[cycle] = 10.0 ** ((real'(cfg.gain_ref) - real'(applied)) / 320.0);
       adc_clipped[cycle] = 1'b0;
@@ -386,10 +392,8 @@ module tb_front;
         "30 dB step: %0d attacks, last clipped ADC sample %0d cycles after the step, last attack after %0d",
         attacks_in_step, clip_end - schedule["step_up"], last_step_attack - schedule["step_up"]);
     if (attacks_in_step == 0) fail("no attack on the 30 dB step");
-    if (clip_end - schedule["step_up"] > schedule["catch_cycles"])
-      fail("30 dB step not caught in time");
-    if (last_step_attack - schedule["step_up"] > schedule["settle_cycles"])
-      fail("attacks went on too long");
+    if (clip_end - schedule["step_up"] > catch_limit) fail("30 dB step not caught in time");
+    if (last_step_attack - schedule["step_up"] > settle_limit) fail("attacks went on too long");
     if (attacks_while_active == 0) fail("no attack inside the aperture");
     if (decays == 0) fail("no decay");
     if (valid_after_reset < 0 || valid_after_reset > schedule["reset_off"] + 100) begin
@@ -397,7 +401,7 @@ module tb_front;
     end
 
     // level before and after every applied gain change
-    for (int c = LEVEL_SPAN; c < cycles - LEVEL_SPAN - AMP_LATENCY; c++) begin
+    for (int c = LEVEL_SPAN; c < cycles - LEVEL_SPAN - amp_latency; c++) begin
       if (port_gain[c] != port_gain[c-1]) begin
         int   applied;
         logic usable;
@@ -406,7 +410,7 @@ module tb_front;
         real  input_previous;
         real  input_after;
         real  ratio;
-        applied = c + AMP_LATENCY;
+        applied = c + amp_latency;
         usable = 1'b1;
         previous = 0.0;
         after = 0.0;
