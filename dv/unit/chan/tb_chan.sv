@@ -50,6 +50,7 @@ module tb_chan;
   logic signed [BIN_W-1:0] got_im[MAX_FRAMES*NUM_BINS];
   int got_count[MAX_FRAMES];
   int errors = 0;
+  int latency = -1;
   int compared = 0;
   int saturated = 0;
   real worst = 0.0;
@@ -120,7 +121,14 @@ module tb_chan;
       logic [BIN_FRAME_W-1:0] frame;
       int index;
       frame = chan_select_bins[0].frame;
-      if (run_group == 0) run_frame = frame;
+      if (run_group == 0) begin
+        int delay;
+        run_frame = frame;
+        // cycles from the pair holding the newest tick of the frame to its first bins
+        delay = cycle - int'(((frame << 4) + BIN_FRAME_W'(14) - BIN_FRAME_W'(start_tick)) / 2) - 1;
+        if (latency < 0) latency = delay;
+        else if (delay != latency) fail($sformatf("latency %0d, earlier %0d", delay, latency));
+      end
       index = int'((frame - BIN_FRAME_W'(first_frame)) & BIN_FRAME_W'(32'hFFFF_FFFF));
       for (int lane = 0; lane < BINS_PER_CYCLE; lane++) begin
         if (chan_select_bins[lane].bin != BIN_IDX_W'(4 * run_group + lane)) begin
@@ -268,7 +276,7 @@ module tb_chan;
              delivered, worst, worst_frame, worst_bin);
     $display("pass band: %0d checks, worst %.4f dB; stop band: %0d checks, worst %.1f dB",
              pass_checks, worst_ripple, stop_checks, worst_stop);
-    $display("%0d saturated rails", saturated);
+    $display("%0d saturated rails, latency %0d cycles", saturated, latency);
     if (compared == 0) fail("no output compared");
     if (saturated == 0) fail("saturation never exercised");
   endtask
