@@ -8,7 +8,7 @@ module tb_front;
   localparam real SAMPLE_TOLERANCE = 1.0;  // LSB per rail, plus a tenth of the factor
   localparam real LEVEL_TOLERANCE_DB = 0.1;
   localparam int RESET_RECOVERY = 1200;  // model and front DC estimates both start from zero
-  localparam int LEVEL_SPAN = 64;
+  int level_span = 64;  // a variable, so the simulator builds the loops over it as loops
   localparam int LEVEL_QUIET = 600;  // DC estimate transient after an input level change
   localparam int DC_SPAN = 768;  // a whole number of tone periods
   localparam real DC_TOLERANCE = 0.25;
@@ -401,7 +401,7 @@ module tb_front;
     end
 
     // level before and after every applied gain change
-    for (int c = LEVEL_SPAN; c < cycles - LEVEL_SPAN - amp_latency; c++) begin
+    for (int c = level_span; c < cycles - level_span - amp_latency; c++) begin
       if (port_gain[c] != port_gain[c-1]) begin
         int   applied;
         logic usable;
@@ -417,12 +417,12 @@ module tb_front;
         input_previous = 0.0;
         input_after = 0.0;
         // the DC estimate needs a few time constants after an input level change
-        for (int k = applied - LEVEL_SPAN - LEVEL_QUIET; k < applied + LEVEL_SPAN; k++) begin
+        for (int k = applied - level_span - LEVEL_QUIET; k < applied + level_span; k++) begin
           real ratio_step;
           ratio_step = input_power(k) / input_power(k - 1);
           usable &= (k > 0) && ratio_step < 1.01 && ratio_step > 0.99;
         end
-        for (int k = 0; k < LEVEL_SPAN; k++) begin
+        for (int k = 0; k < level_span; k++) begin
           usable &= out_checked[applied-1-k] && out_checked[applied+k];
           usable &= !adc_clipped[applied-1-k] && !adc_clipped[applied+k];
           previous += out_power[applied-1-k];
