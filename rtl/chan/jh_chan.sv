@@ -28,6 +28,7 @@ module jh_chan
   localparam int BRANCH_W = 20;
   localparam int FFT8_W = BRANCH_W + 3;
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(STEPS - 1);
+  localparam int FRAME_SHIFT = $clog2(BIN_FRAME_TICKS);
 
   typedef struct packed {
     logic valid;
@@ -105,7 +106,7 @@ module jh_chan
   always_comb begin
     read_ctrl.step   = in_pair_q.tick[BIN_IDX_W-2:1];
     read_ctrl.parity = !in_pair_q.tick[BIN_IDX_W-1];
-    read_ctrl.frame  = in_pair_q.tick[TICK_W-1:4] - 1'b1;
+    read_ctrl.frame  = in_pair_q.tick[TICK_W-1:FRAME_SHIFT] - 1'b1;
     read_ctrl.valid  = in_valid_q && ((read_ctrl.step == '0) ? fill_done : run_q);
   end
 
@@ -120,8 +121,10 @@ module jh_chan
   end
 
   // TAP AND COEFFICIENT SELECT
-  // Lane i of step s takes branch 4c + i, c being the FFT time index. The prototype phase of a
-  // branch follows from the tick of the newest sample, 16f + 15, so it alternates with frames.
+  // Lane i of step s takes branch 4c + i, c being the FFT time index. Branches are numbered by
+  // tick modulo 32 rather than by place in the window, which is the phase correction of the
+  // 2x-oversampled bank: the transform needs no output twiddle, and a tone keeps its phase from
+  // frame to frame. The prototype phase of a branch then alternates with the frame parity.
   logic select_valid_q;
   select_ctrl_t select_ctrl_q;
   logic [STEP_W-1:0] select_time_q;
