@@ -202,6 +202,7 @@ module tb_front;
   real out_power[MAX_CYCLES];
   logic out_checked[MAX_CYCLES];
   int checked = 0;
+  int latency = -1;
   int valid_after_reset = -1;
   real worst = 0.0;
   real dc_sum_re = 0.0;
@@ -240,7 +241,8 @@ module tb_front;
       real tolerance;
       real power;
       source = int'(front_chan_pair.tick) / 2;
-      if (front_chan_pair.tick[0] || source >= cycle || source < cycle - 40) begin
+      if (latency < 0) latency = cycle - source;
+      if (front_chan_pair.tick[0] || cycle - source != latency) begin
         fail($sformatf("output tick %0d in cycle %0d", front_chan_pair.tick, cycle));
       end else begin
         scale = 10.0 ** ((real'(cfg.gain_ref) - 512.0) / 320.0);
@@ -439,7 +441,10 @@ module tb_front;
         end
       end
     end
-    $display("compared %0d output pairs, worst error %.3f LSB", checked, worst);
+    $display("compared %0d output pairs, worst error %.3f LSB, latency %0d cycles", checked, worst,
+             latency);
+    $display("output valid again %0d cycles after the reset",
+             valid_after_reset - schedule["reset_off"]);
     $display("level compared across %0d gain steps, %0d decays", steps, decays);
     if (steps < 6) fail("too few gain steps for the level check");
     if (checked < 4000) fail("too few output pairs checked");
