@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Write the channelizer prototype and twiddle tables, jh_chan_coeffs_pkg.sv."""
-
 import argparse
 import pathlib
 

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Write the front's gain compensation and power logarithm tables, jh_front_tables_pkg.sv."""
-
 import argparse
 import math
 import pathlib

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Stimulus and floating-point expectations for the channelizer testbench."""
-
 import pathlib
 import sys
 

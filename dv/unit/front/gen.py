@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Amplifier input, schedule and expected window power for the front testbench."""
-
 import pathlib
 import sys
 
