@@ -4,12 +4,11 @@ module tb_front;
   import jh_pkg::*;
 
   localparam int MAX_CYCLES = 16384;
-  localparam int AMP_LATENCY = 5;
   localparam real INPUT_FRAC = 256.0;
   localparam real SAMPLE_TOLERANCE = 1.0;  // LSB per rail, plus a tenth of the factor
   localparam real LEVEL_TOLERANCE_DB = 0.1;
   localparam int RESET_RECOVERY = 1200;  // model and front DC estimates both start from zero
-  localparam int LEVEL_SPAN = 64;
+  int level_span = 64;  // a variable, so the simulator builds the loops over it as loops
   localparam int LEVEL_QUIET = 600;  // DC estimate transient after an input level change
   localparam int DC_SPAN = 768;  // a whole number of tone periods
   localparam real DC_TOLERANCE = 0.25;
@@ -45,6 +44,9 @@ module tb_front;
   int schedule[string];
   logic [95:0] input_words[MAX_CYCLES];
   string outdir;
+  int amp_latency = 5;  // +amp_latency=N
+  int catch_limit;
+  int settle_limit;
   int cycles;
   int errors = 0;
 
@@ -70,6 +72,9 @@ module tb_front;
     $fclose(fd);
     if (!schedule.exists("end")) $fatal(1, "schedule.txt incomplete");
     cycles = schedule["cycles"];
+    // every attack waits for its gain to come back through the amplifier
+    catch_limit = schedule["catch_cycles"] + 4 * int'(cfg.amp_latency);
+    settle_limit = schedule["settle_cycles"] + 4 * int'(cfg.amp_latency);
     if (cycles > MAX_CYCLES) $fatal(1, "input too long");
     $readmemh({outdir, "/input.hex"}, input_words);
   end
@@ -116,7 +121,8 @@ module tb_front;
     cfg.gain_min = 10'd128;
     cfg.gain_max = 10'd900;
     cfg.gain_ref = 10'd512;
-    cfg.amp_latency = 6'(AMP_LATENCY);
+    void'($value$plusargs("amp_latency=%d", amp_latency));
+    cfg.amp_latency = 6'(amp_latency);
     cfg.dc_shift = 4'd9;
     cfg.window_log2 = 5'd6;
     cfg.attack_power = 16'd96;
@@ -149,9 +155,9 @@ module tb_front;
       end
       select_front_active <= (cycle >= schedule["active_on"] && cycle < schedule["active_off"]);
 
-      // amplifier applies the word of AMP_LATENCY cycles ago
+      // amplifier applies the word of amp_latency cycles ago
       port_gain[cycle] = front_amp_gain;
-      applied = (cycle >= AMP_LATENCY) ? port_gain[cycle-AMP_LATENCY] : 10'd512;
+      applied = (cycle >= amp_latency) ? port_gain[cycle-amp_latency] : 10'd512;
       gain = 10.0 ** ((real'(applied) - 512.0) / 320.0);
       applied_factor[cycle] = 10.0 ** ((real'(cfg.gain_ref) - real'(applied)) / 320.0);
       adc_clipped[cycle] = 1'b0;
@@ -196,6 +202,7 @@ module tb_front;
   real out_power[MAX_CYCLES];
   logic out_checked[MAX_CYCLES];
   int checked = 0;
+  int latency = -1;
   int valid_after_reset = -1;
   real worst = 0.0;
   real dc_sum_re = 0.0;
@@ -219,13 +226,23 @@ module tb_front;
   end
 
   always @(negedge clk) begin
+    if (cycle > 4 && $isunknown({front_chan_valid, front_amp_gain, front_host_status})) begin
+      fail($sformatf("cycle %0d: unknown control output", cycle));
+    end
+    if (rst_n && front_chan_valid && $isunknown(front_chan_pair)) begin
+      fail($sformatf("cycle %0d: unknown output sample", cycle));
+    end
+  end
+
+  always @(negedge clk) begin
     if (rst_n && front_chan_valid) begin
       int  source;
       real scale;
       real tolerance;
       real power;
       source = int'(front_chan_pair.tick) / 2;
-      if (front_chan_pair.tick[0] || source >= cycle || source < cycle - 40) begin
+      if (latency < 0) latency = cycle - source;
+      if (front_chan_pair.tick[0] || cycle - source != latency) begin
         fail($sformatf("output tick %0d in cycle %0d", front_chan_pair.tick, cycle));
       end else begin
         scale = 10.0 ** ((real'(cfg.gain_ref) - 512.0) / 320.0);
@@ -377,10 +394,8 @@ module tb_front;
         "30 dB step: %0d attacks, last clipped ADC sample %0d cycles after the step, last attack after %0d",
         attacks_in_step, clip_end - schedule["step_up"], last_step_attack - schedule["step_up"]);
     if (attacks_in_step == 0) fail("no attack on the 30 dB step");
-    if (clip_end - schedule["step_up"] > schedule["catch_cycles"])
-      fail("30 dB step not caught in time");
-    if (last_step_attack - schedule["step_up"] > schedule["settle_cycles"])
-      fail("attacks went on too long");
+    if (clip_end - schedule["step_up"] > catch_limit) fail("30 dB step not caught in time");
+    if (last_step_attack - schedule["step_up"] > settle_limit) fail("attacks went on too long");
     if (attacks_while_active == 0) fail("no attack inside the aperture");
     if (decays == 0) fail("no decay");
     if (valid_after_reset < 0 || valid_after_reset > schedule["reset_off"] + 100) begin
@@ -388,7 +403,7 @@ module tb_front;
     end
 
     // level before and after every applied gain change
-    for (int c = LEVEL_SPAN; c < cycles - LEVEL_SPAN - AMP_LATENCY; c++) begin
+    for (int c = level_span; c < cycles - level_span - amp_latency; c++) begin
       if (port_gain[c] != port_gain[c-1]) begin
         int   applied;
         logic usable;
@@ -397,19 +412,19 @@ module tb_front;
         real  input_previous;
         real  input_after;
         real  ratio;
-        applied = c + AMP_LATENCY;
+        applied = c + amp_latency;
         usable = 1'b1;
         previous = 0.0;
         after = 0.0;
         input_previous = 0.0;
         input_after = 0.0;
         // the DC estimate needs a few time constants after an input level change
-        for (int k = applied - LEVEL_SPAN - LEVEL_QUIET; k < applied + LEVEL_SPAN; k++) begin
+        for (int k = applied - level_span - LEVEL_QUIET; k < applied + level_span; k++) begin
           real ratio_step;
           ratio_step = input_power(k) / input_power(k - 1);
           usable &= (k > 0) && ratio_step < 1.01 && ratio_step > 0.99;
         end
-        for (int k = 0; k < LEVEL_SPAN; k++) begin
+        for (int k = 0; k < level_span; k++) begin
           usable &= out_checked[applied-1-k] && out_checked[applied+k];
           usable &= !adc_clipped[applied-1-k] && !adc_clipped[applied+k];
           previous += out_power[applied-1-k];
@@ -426,7 +441,10 @@ module tb_front;
         end
       end
     end
-    $display("compared %0d output pairs, worst error %.3f LSB", checked, worst);
+    $display("compared %0d output pairs, worst error %.3f LSB, latency %0d cycles", checked, worst,
+             latency);
+    $display("output valid again %0d cycles after the reset",
+             valid_after_reset - schedule["reset_off"]);
     $display("level compared across %0d gain steps, %0d decays", steps, decays);
     if (steps < 6) fail("too few gain steps for the level check");
     if (checked < 4000) fail("too few output pairs checked");
