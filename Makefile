@@ -16,7 +16,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 TESTS :=
 KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_issues.txt 2>/dev/null | awk 'NF {print $$1}')
 
-.PHONY: all lint test elab clean test-summary
+.PHONY: all lint test elab clean test-summary mutants
 all: lint elab test
 
 include tools/tools.mk
@@ -36,14 +36,15 @@ test-$(1):
 		then echo "PASS $(1)"; echo pass > result; else echo "FAIL $(1) (rc $$$$rc, see $(BUILD)/test/$(1)/sim.log)"; echo fail > result; fi
 endef
 
--include $(sort $(wildcard dv/unit/*/test.mk))
--include $(sort $(wildcard dv/tb/test.mk))
+include $(sort $(wildcard dv/unit/*/test.mk))
+include dv/tb/test.mk
+include formal/formal.mk
 
 # TEST SUMMARY
 # A known issue that fails is reported but does not fail the run; every other failure does.
 test:
 	@rm -rf $(BUILD)/test/*/result
-	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS)) || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)) || true
 	@$(MAKE) --no-print-directory test-summary
 
 test-summary:
@@ -68,7 +69,12 @@ lint:
 	$(SLANG) -f $(HUB_F) --top $(HUB_TOP) -Weverything $(SLANG_WAIVERS) > $(BUILD)/lint/slang.log 2>&1; rc=$$?; \
 		tail -40 $(BUILD)/lint/slang.log; [ $$rc -eq 0 ] && grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint/slang.log
 
-SLANG_WAIVERS := $(shell sed -e 's/\#.*//' lint/slang.waivers 2>/dev/null)
+SLANG_WAIVERS := $(shell sed -e 's/\#.*//' lint/slang.waivers)
+
+# MUTANTS
+# Every unit's share of the mutant table runs against its own unit test.
+mutants:
+	JOBS=$(JOBS) BUILD=$(BUILD) dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -32,6 +32,7 @@ package jh_pkg;
   localparam int BIN_IDX_W = 5;
   localparam int BINS_PER_CYCLE = 4;
   localparam int BIN_FRAME_CYCLES = 8;
+  localparam int BIN_FRAME_TICKS = 16;
   localparam int BIN_W = 18;
   localparam int BIN_FRAME_W = TICK_W - 4;  // tick[47:4] of the newest input sample
 
