@@ -28,9 +28,10 @@ TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1):
 	@mkdir -p $(BUILD)/test/$(1)
-	@if [ -n "$(5)" ]; then $(5) $(BUILD)/test/$(1) > $(BUILD)/test/$(1)/gen.log 2>&1 || { echo "FAIL $(1) (generator)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; }; fi
+	@rm -f $(BUILD)/test/$(1)/result
+	@if [ -n "$(5)" ]; then $(5) $(BUILD)/test/$(1) > $(BUILD)/test/$(1)/gen.log 2>&1 || { echo "FAIL $(1) (generator)"; echo fail > $(BUILD)/test/$(1)/result; exit 1; }; fi
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/test/$(1)/obj \
-		> $(BUILD)/test/$(1)/build.log 2>&1 || { echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; }
+		> $(BUILD)/test/$(1)/build.log 2>&1 || { echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 1; }
 	@cd $(BUILD)/test/$(1) && timeout 1500 ./obj/V$(2) $(SIM_RUN_FLAGS) +outdir=. $(4) > sim.log 2>&1; \
 		rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q '%Error\|%Fatal\|Assertion failed' sim.log; \
 		then echo "PASS $(1)"; echo pass > result; else echo "FAIL $(1) (rc $$$$rc, see $(BUILD)/test/$(1)/sim.log)"; echo fail > result; fi
