@@ -47,6 +47,9 @@ module jh_select_pipe
   // Extra position of output 0 from the centre delays of the half-bands in use, 4608 (D - 1) / D
   // units for rate codes 0 to 3.
   localparam logic [3:0][POS_W-1:0] HalfbandAdvance = {14'd0, 14'd2304, 14'd3456, 14'd4032};
+  // The close is moved out by SEL_FLUSH output steps of 125 D / 6 ticks. Sample m - 1 lies
+  // before the close, so the first sample at or after the moved close is exactly m + SEL_FLUSH.
+  localparam logic [REMAIN_W-1:0] FlushSpan = REMAIN_W'(SEL_FLUSH * 125);
 
   typedef jh_bin_cplx_t [HB_TAPS-1:0] hb_window_t;
   typedef jh_bin_cplx_t [HB_LINE-1:0] hb_line_t;
@@ -106,6 +109,8 @@ module jh_select_pipe
   // Output 0 lies (48 r + 11544) / D units into the first sample, r = open mod 16 + 48.
   logic [BASE_W-1:0] base_a1;
   logic [POS_W-1:0] base_shifted_a1;
+  logic [REMAIN_W-1:0] flush_span_a1;
+  logic [REMAIN_W-1:0] remaining_a1;
   logic arm_valid_a2;
   logic [SLOT_W-1:0] arm_slot_a2;
   jh_rate_e arm_rate_a2;
@@ -119,6 +124,8 @@ module jh_select_pipe
 
   assign base_a1 = BaseScale * BASE_W'(arm_open_low_a1) + BaseOffset;
   assign base_shifted_a1 = POS_W'(base_a1 >> (LastRate - 2'(arm_rate_a1)));
+  assign flush_span_a1 = FlushSpan << (LastRate - 2'(arm_rate_a1));
+  assign remaining_a1 = (REMAIN_W'(arm_span_a1) << 2) + (REMAIN_W'(arm_span_a1) << 1) + flush_span_a1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,7 +143,7 @@ module jh_select_pipe
       arm_offset_a2    <= arm_offset_a1;
       arm_frame_a2     <= arm_frame_a1 - StartLead;
       arm_position_a2  <= base_shifted_a1 + HalfbandAdvance[arm_rate_a1];
-      arm_remaining_a2 <= $signed((REMAIN_W'(arm_span_a1) << 2) + (REMAIN_W'(arm_span_a1) << 1));
+      arm_remaining_a2 <= $signed(remaining_a1);
       arm_open_key_a2  <= arm_open_key_a1;
       arm_close_key_a2 <= arm_close_key_a1;
     end

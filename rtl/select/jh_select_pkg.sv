@@ -41,7 +41,7 @@ package jh_select_pkg;
     logic [WAIT_W-1:0] wait_count;  // decimated samples until the next output
     logic [FRAC_W-1:0] frac;  // position of the next output inside its sample
     logic [SAMPLE_IDX_W-1:0] index;
-    logic signed [REMAIN_W-1:0] remaining;  // close minus time of the next output
+    logic signed [REMAIN_W-1:0] remaining;  // close plus flush, minus time of the next output
   } ctx_t;
 
   typedef struct packed {

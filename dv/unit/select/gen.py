@@ -11,7 +11,7 @@ BIN_MAX = (1 << 17) - 1
 TOLERANCE16 = 32  # two output LSBs, in 1/16 LSB
 MER_LIMIT_DB = 30.0
 LATENCY_TICKS = 5200
-RELEASE_MARGIN = LATENCY_TICKS + 400
+DUE_TICKS = 8192  # close to due tick, the earliest a record can leave and free its context
 
 
 class Scenario:
@@ -191,14 +191,14 @@ def scenario_chain(outdir):
     # re-arm a third of the contexts with new rates after their release
     end_tick = 0
     for ctx in range(0, 64, 3):
-        release_tick = opens[ctx] + RELEASE_MARGIN
+        release_tick = opens[ctx] + DUE_TICKS
         sc.release(ctx, release_tick)
         b, nu, _ = tones[(ctx * 7 + 1) % len(tones)]
         rate = (ctx // 3) % 4
         open_tick = release_tick + 200 + int(rng.integers(0, 64))
         close_tick = open_tick + span_ticks(rate, 30) + int(rng.integers(0, 200))
         if ctx % 2 == 0:
-            # close on a sample tick, so that sample is the last
+            # close on a sample tick, so the flush counts from that sample
             close_tick = open_tick + 125 * model.decimation(rate) * 36 // 6
         lead = 62 if ctx % 9 == 0 else int(rng.integers(64, 120))
         if ctx == 63:
@@ -208,8 +208,16 @@ def scenario_chain(outdir):
             sc.add_burst(b, int(round(nu * 2**32)), rate, open_tick, symbols, 5000.0)
             close_tick = open_tick + span_ticks(rate, 2 * len(symbols) + 16)
             sc.bursts[len(sc.segments)] = (0, symbols)
+        if ctx == 57:
+            # a 4 Msym/s burst at the late edge of a 500-tick guard, its tail past the close only in the flush
+            b, nu, rate, guard = 30, 0.07, 1, 500
+            symbols = qpsk(np.random.default_rng(57), 24)
+            d = model.decimation(rate)
+            sc.add_burst(b, int(round(nu * 2**32)), rate, open_tick + 2 * guard, symbols, 5000.0)
+            close_tick = open_tick + 2 * guard - (-len(symbols) * 125 * d // 3)
+            sc.bursts[len(sc.segments)] = (2 * guard * 6 // (125 * d), symbols)
         sc.arm(ctx, open_tick, close_tick, rate, b, int(round(nu * 2**32)), lead)
-        end_tick = max(end_tick, close_tick + LATENCY_TICKS + 200)
+        end_tick = max(end_tick, model.feed_end_tick(open_tick, close_tick, rate) + LATENCY_TICKS + 200)
     assert end_tick < 16 * sc.frames - 4000
     stats = sc.write(outdir, end_tick)
     print(f"{len(stats)} context segments, {sum(s[2] for s in stats)} samples, end tick {end_tick}")
@@ -248,7 +256,7 @@ def scenario_reset(outdir):
             open_tick = reset_tick + 2 * reset_cycles + 300
         close_tick = open_tick + max(2000, span_ticks(rate, 32))
         sc.arm(ctx, open_tick, close_tick, rate, b, int(round(nu * 2**32)), 300)
-        end_tick = max(end_tick, close_tick + LATENCY_TICKS + 200)
+        end_tick = max(end_tick, model.feed_end_tick(open_tick, close_tick, rate) + LATENCY_TICKS + 200)
     assert end_tick < 16 * sc.frames - 4000
     stats = sc.write(outdir, end_tick)
     print(f"{len(stats)} context segments, {sum(s[2] for s in stats)} samples, end tick {end_tick}")
@@ -274,7 +282,7 @@ def scenario_full(outdir):
             lead = 62 if b % 4 == 0 else int(rng.integers(64, 1024))
             sc.arm(ctx, open_tick, close_tick, rate, b, offset, lead)
             sc.bursts[len(sc.segments) - 1] = (start, symbols)
-            end_tick = max(end_tick, close_tick + LATENCY_TICKS + 200)
+            end_tick = max(end_tick, model.feed_end_tick(open_tick, close_tick, rate) + LATENCY_TICKS + 200)
     assert end_tick < 16 * sc.frames - 4000
     stats = sc.write(outdir, end_tick)
     print(f"{len(stats)} context segments, {sum(s[2] for s in stats)} samples, end tick {end_tick}")

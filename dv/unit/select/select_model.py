@@ -12,6 +12,7 @@ RRC_TABLE = tables.rrc_table() / float(tables.RRC_SCALE)
 FRAME_TICKS = 16
 CHANNEL_DELAY = Fraction(481, 2)  # frame f stands for tick 16 f + 15 - 255.5
 START_LEAD = 3
+SEL_FLUSH = 8  # samples fed past the first sample at or after close
 
 
 def decimation(rate):
@@ -23,11 +24,22 @@ def sample_tick6(open_tick, rate, index):
     return 6 * open_tick + 125 * decimation(rate) * index
 
 
-def output_count(open_tick, close_tick, rate):
+def last_index(open_tick, close_tick, rate):
+    """Index of the sample flagged last."""
     n = 0
     while sample_tick6(open_tick, rate, n) < 6 * close_tick:
         n += 1
-    return n + 1
+    return n + SEL_FLUSH
+
+
+def output_count(open_tick, close_tick, rate):
+    return last_index(open_tick, close_tick, rate) + 1
+
+
+def feed_end_tick(open_tick, close_tick, rate):
+    """First tick at or after the last sample."""
+    tick6 = sample_tick6(open_tick, rate, last_index(open_tick, close_tick, rate))
+    return -(-tick6 // 6)
 
 
 def mixer_index(k, offset):
