@@ -3,8 +3,10 @@ module jh_front
   import jh_pkg::*;
 (
     input logic clk,
-    // The bound checker also samples the reset, in its disable conditions.
+    // The bound checker samples both resets, and the gain word takes the datapath reset as its
+    // enable.
     /* verilator lint_off SYNCASYNCNET */
+    input logic sys_rst_n,
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
@@ -146,6 +148,7 @@ module jh_front
       .SAMPLE_FRAC(SAMPLE_FRAC)
   ) u_agc (
       .clk                (clk),
+      .sys_rst_n          (sys_rst_n),
       .rst_n              (rst_n),
       .host_front_cfg     (host_front_cfg),
       .select_front_active(select_front_active),

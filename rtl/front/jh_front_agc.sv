@@ -7,6 +7,7 @@ module jh_front_agc
     parameter int SAMPLE_FRAC = 4
 ) (
     input logic clk,
+    input logic sys_rst_n,
     input logic rst_n,
 
     // The DC and compensation fields of the configuration are used elsewhere in the front.
@@ -280,10 +281,12 @@ module jh_front_agc
   assign gain_steady = host_front_cfg.agc_enable ? gain_limited : host_front_cfg.gain_manual;
   assign gain_event  = attack || decay || (gain_steady != gain_q);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // The amplifier goes on applying the word through a datapath reset, so only the system reset
+  // clears it, and it holds while the datapath is in reset.
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
       gain_q <= GAIN_W'(GAIN_UNITY);
-    end else begin
+    end else if (rst_n) begin
       gain_q <= gain_next;
     end
   end

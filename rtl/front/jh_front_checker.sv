@@ -3,6 +3,7 @@ module jh_front_checker
   import jh_pkg::*;
 (
     input logic              clk,
+    input logic              sys_rst_n,
     input logic              rst_n,
     input logic              select_front_active,
     input logic              agc_enable,
@@ -16,14 +17,31 @@ module jh_front_checker
 );
 
   localparam logic [TICK_W-1:0] TICK_STEP = TICK_W'(TICKS_PER_CYCLE);
+  localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(GAIN_UNITY);
 
   logic in_limits;
 
   assign in_limits = (front_amp_gain >= gain_min) && (front_amp_gain <= gain_max);
 
+  // RESETS
+  // Only the datapath reset restarts the start count that covers the unknown gain history after
+  // power-up, so the system reset must always come with it.
+  a_reset_order :
+  assert property (@(posedge clk) !sys_rst_n |-> !rst_n);
+
+  a_gain_reset :
+  assert property (@(posedge clk) !sys_rst_n |=> front_amp_gain == GAIN_RESET);
+
+  a_gain_held :
+  assert property (@(posedge clk) disable iff (!sys_rst_n) !rst_n |=> $stable(front_amp_gain));
+
   // GAIN WORD
+  // Rules that look back a cycle skip the first cycle after the datapath reset, because the word
+  // then still holds its value from before the reset, whatever the settings are now.
   property p_gain_limits;
     @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
         agc_enable
     ) && $past(
         in_limits
@@ -38,6 +56,8 @@ module jh_front_checker
 
   property p_hold;
     @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
         agc_enable
     ) && $past(
         select_front_active
@@ -52,6 +72,8 @@ module jh_front_checker
 
   property p_attack_step;
     @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
         agc_enable
     ) && $past(
         in_limits
@@ -67,7 +89,9 @@ module jh_front_checker
   assert property (p_attack_step);
 
   property p_manual;
-    @(posedge clk) disable iff (!rst_n) !$past(
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && !$past(
         agc_enable
     ) |-> front_amp_gain == $past(
         gain_manual
@@ -94,6 +118,7 @@ endmodule
 
 bind jh_front jh_front_checker u_jh_front_checker (
     .clk                (clk),
+    .sys_rst_n          (sys_rst_n),
     .rst_n              (rst_n),
     .select_front_active(select_front_active),
     .agc_enable         (host_front_cfg.agc_enable),

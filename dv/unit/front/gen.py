@@ -11,7 +11,7 @@ TONE_HZ = SAMPLE_RATE / 8  # far above the DC loop, and a period of four cycles
 GAIN_REF = 512
 
 SCHEDULE = {
-    "cycles": 14200,
+    "cycles": 15000,
     "dc_settled": 2600,  # DC removal converged from reset
     "manual_step": 3600,  # gain_manual 512 to 608
     "power_check": 4200,  # window power with manual gain
@@ -23,8 +23,12 @@ SCHEDULE = {
     "active_off": 9200,
     "burst_down": 9300,
     "decay_check": 11900,
-    "reset_on": 12100,
-    "reset_off": 12110,
+    "level_up": 11950,  # 15 dB up, so the word held through the reset is off unity
+    "reset_on": 12300,  # datapath reset alone
+    "limit_write": 12302,  # gain_max below the held word, written during the reset
+    "reset_off": 12310,
+    "system_reset_on": 13600,  # system and datapath reset together
+    "system_reset_off": 13610,
     "catch_cycles": 64,  # clipping must end this soon after the 30 dB step
     "settle_cycles": 256,  # and attacks must be over this soon
     "dc_re": 40,
@@ -39,6 +43,7 @@ LEVELS = [  # (first cycle, amplifier input in dB below full scale)
     (SCHEDULE["step_down"], 20.0),
     (SCHEDULE["burst_up"], -5.0),
     (SCHEDULE["burst_down"], 20.0),
+    (SCHEDULE["level_up"], 5.0),
 ]
 
 

@@ -13,8 +13,11 @@ module tb_front;
   localparam int DC_SPAN = 768;  // a whole number of tone periods
   localparam real DC_TOLERANCE = 0.25;
   localparam int POWER_TOLERANCE = 2;  // 1/16 dB
+  localparam real TONE_TOLERANCE = 0.005;  // relative, tone over one period after a reset
+  localparam int TONE_MIN_WINDOWS = 500;  // per reset
 
   logic clk = 1'b0;
+  logic sys_rst_n;
   logic rst_n;
   jh_adc_pair_t adc_front_pair;
   logic [TICK_W-1:0] plan_front_tick;
@@ -29,6 +32,7 @@ module tb_front;
 
   jh_front u_dut (
       .clk                (clk),
+      .sys_rst_n          (sys_rst_n),
       .rst_n              (rst_n),
       .adc_front_pair     (adc_front_pair),
       .plan_front_tick    (plan_front_tick),
@@ -88,7 +92,10 @@ module tb_front;
   real model_out[MAX_CYCLES][2][2];  // (ADC - DC estimate) x factor
   real dc_model[2];
   int last_clip = -100000;
-  int last_reset = 0;
+
+  function automatic logic in_window(int cycle, string first, string last);
+    return cycle >= schedule[first] && cycle < schedule[last];
+  endfunction
 
   function automatic real input_power(int cycle);
     real sum = 0.0;
@@ -111,6 +118,7 @@ module tb_front;
   endfunction
 
   initial begin
+    sys_rst_n = 1'b0;
     rst_n = 1'b0;
     select_front_active = 1'b0;
     adc_front_pair = '0;
@@ -140,11 +148,14 @@ module tb_front;
       real re;
       real im;
       logic [GAIN_W-1:0] applied;
+      logic system_reset;
       jh_adc_pair_t pair;
 
       // reset and control schedule
-      rst_n <= !(cycle < 4 || (cycle >= schedule["reset_on"] && cycle < schedule["reset_off"]));
-      if (cycle == schedule["reset_off"]) last_reset = cycle;
+      system_reset = in_window(cycle, "system_reset_on", "system_reset_off");
+      sys_rst_n <= !(cycle < 4 || system_reset);
+      rst_n <= !(cycle < 4 || system_reset || in_window(cycle, "reset_on", "reset_off"));
+      if (cycle == schedule["limit_write"]) cfg.gain_max <= 10'd400;
       if (cycle == schedule["manual_step"]) cfg.gain_manual <= 10'd608;
       if (cycle == schedule["manual_step"] + 700) cfg.gain_manual <= 10'd560;
       if (cycle == schedule["manual_step"] + 800) cfg.gain_manual <= 10'd575;
@@ -201,9 +212,12 @@ module tb_front;
   // The level after the front is the amplifier input times 10^((gain_ref - 512) / 320).
   real out_power[MAX_CYCLES];
   logic out_checked[MAX_CYCLES];
+  logic out_seen[MAX_CYCLES];
+  real out_sample[MAX_CYCLES][2][2];
   int checked = 0;
   int latency = -1;
   int valid_after_reset = -1;
+  int valid_after_system_reset = -1;
   real worst = 0.0;
   real dc_sum_re = 0.0;
   real dc_sum_im = 0.0;
@@ -211,7 +225,9 @@ module tb_front;
 
   function automatic logic excluded(int source);
     return source < schedule["dc_settled"]
-        || (source >= schedule["reset_on"] && source < schedule["reset_off"] + RESET_RECOVERY);
+        || (source >= schedule["reset_on"] && source < schedule["reset_off"] + RESET_RECOVERY)
+        || (source >= schedule["system_reset_on"]
+            && source < schedule["system_reset_off"] + RESET_RECOVERY);
   endfunction
 
   function automatic int last_clip_before(int source);
@@ -222,7 +238,10 @@ module tb_front;
   endfunction
 
   initial begin
-    for (int c = 0; c < MAX_CYCLES; c++) out_checked[c] = 1'b0;
+    for (int c = 0; c < MAX_CYCLES; c++) begin
+      out_checked[c] = 1'b0;
+      out_seen[c] = 1'b0;
+    end
   end
 
   always @(negedge clk) begin
@@ -255,8 +274,10 @@ module tb_front;
           real got_im;
           want_re = input_part(source, sample, 0) * scale;
           want_im = input_part(source, sample, 1) * scale;
-          got_re  = real'(sample == 0 ? front_chan_pair.s0.re : front_chan_pair.s1.re);
-          got_im  = real'(sample == 0 ? front_chan_pair.s0.im : front_chan_pair.s1.im);
+          got_re = real'(sample == 0 ? front_chan_pair.s0.re : front_chan_pair.s1.re);
+          got_im = real'(sample == 0 ? front_chan_pair.s0.im : front_chan_pair.s1.im);
+          out_sample[source][sample][0] = got_re;
+          out_sample[source][sample][1] = got_im;
           power += got_re * got_re + got_im * got_im;
           if (!excluded(source)) begin
             real error_re;
@@ -287,9 +308,16 @@ module tb_front;
         end
         out_power[source]   = power / 2.0;
         out_checked[source] = !excluded(source);
+        out_seen[source]    = 1'b1;
         if (!excluded(source)) checked++;
       end
-      if (cycle > schedule["reset_off"] && valid_after_reset < 0) valid_after_reset = cycle;
+      if (cycle > schedule["reset_off"] && cycle < schedule["system_reset_on"]
+          && valid_after_reset < 0) begin
+        valid_after_reset = cycle;
+      end
+      if (cycle > schedule["system_reset_off"] && valid_after_system_reset < 0) begin
+        valid_after_system_reset = cycle;
+      end
     end
   end
 
@@ -304,6 +332,11 @@ module tb_front;
   // Signals driven at a falling edge are read here before they change, so they hold the values
   // the front saw at the rising edge that made the gain word of this cycle.
   logic rst_prev = 1'b0;
+  int   running_gain = -1;  // word in the last cycle out of the datapath reset
+  int   held_gain = -1;  // word before the datapath reset alone
+  int   system_reset_from = -1;  // word before the system reset
+  int   hold_checks = 0;
+  int   unity_checks = 0;
 
   always @(negedge clk) begin
     if (cycle > 0 && cycle < cycles && rst_n && rst_prev) begin
@@ -348,8 +381,28 @@ module tb_front;
     end
     if (!rst_n && cycle > 8) begin
       if (front_chan_valid) fail($sformatf("cycle %0d: valid during reset", cycle));
-      if (front_amp_gain != 10'(GAIN_UNITY)) fail($sformatf("cycle %0d: gain in reset", cycle));
     end
+
+    // the system reset sets unity, and the word holds through a datapath reset alone
+    if (cycle > 0 && !sys_rst_n) begin
+      unity_checks++;
+      if (front_amp_gain != 10'(GAIN_UNITY)) begin
+        fail($sformatf("cycle %0d: gain %0d in the system reset", cycle, front_amp_gain));
+      end
+    end else if (!rst_n && running_gain >= 0) begin
+      hold_checks++;
+      if (held_gain < 0) held_gain = running_gain;
+      if (int'(front_amp_gain) != running_gain) begin
+        fail($sformatf(
+             "cycle %0d: gain %0d in the datapath reset, %0d before it",
+             cycle,
+             front_amp_gain,
+             running_gain
+             ));
+      end
+    end
+    if (cycle == schedule["system_reset_on"]) system_reset_from = int'(front_amp_gain);
+    if (rst_n) running_gain = int'(front_amp_gain);
     rst_prev <= rst_n;
   end
 
@@ -385,9 +438,64 @@ module tb_front;
     end
   end
 
+  // TONE AFTER A RESET
+  // The sample check leaves out the DC transient after a reset. Correlating the output with the
+  // amplifier input over one tone period of eight samples cancels the DC residual, so the
+  // compensation is checked from the first valid output on.
+  task automatic check_tone(input string name, input int first, input int last,
+                            output int first_window);
+    int  windows = 0;
+    real worst_tone = 0.0;
+    first_window = -1;
+    for (int c = first; c + 3 < last && c + 3 < cycles; c++) begin
+      logic usable;
+      real  cross_re;
+      real  cross_im;
+      real  energy;
+      real  error;
+      usable = 1'b1;
+      for (int k = 0; k < 4; k++) begin
+        usable &= out_seen[c+k] && !adc_clipped[c+k] && applied_factor[c+k] == applied_factor[c];
+      end
+      if (usable) begin
+        cross_re = 0.0;
+        cross_im = 0.0;
+        energy   = 0.0;
+        for (int k = 0; k < 4; k++) begin
+          for (int sample = 0; sample < 2; sample ++) begin
+            real want_re;
+            real want_im;
+            real got_re;
+            real got_im;
+            want_re = input_part(c + k, sample, 0) *
+                10.0 ** ((real'(cfg.gain_ref) - 512.0) / 320.0);
+            want_im = input_part(c + k, sample, 1) *
+                10.0 ** ((real'(cfg.gain_ref) - 512.0) / 320.0);
+            got_re = out_sample[c+k][sample][0];
+            got_im = out_sample[c+k][sample][1];
+            cross_re += got_re * want_re + got_im * want_im;
+            cross_im += got_im * want_re - got_re * want_im;
+            energy += want_re * want_re + want_im * want_im;
+          end
+        end
+        error = ((cross_re / energy - 1.0) ** 2 + (cross_im / energy) ** 2) ** 0.5;
+        if (error > worst_tone) worst_tone = error;
+        if (first_window < 0) first_window = c;
+        windows++;
+        if (error > TONE_TOLERANCE) begin
+          fail($sformatf("%s: tone off by %.4f in the period from cycle %0d", name, error, c));
+        end
+      end
+    end
+    $display("%s: tone compared over %0d periods from cycle %0d, worst error %.4f", name, windows,
+             first_window - first, worst_tone);
+    if (windows < TONE_MIN_WINDOWS) fail($sformatf("%s: too few tone periods compared", name));
+  endtask
+
   // FINAL CHECKS
   task automatic final_checks();
     int steps = 0;
+    int first_tone;
     int clip_end;
     clip_end = last_clip_before(schedule["step_down"]);
     $display(
@@ -400,6 +508,35 @@ module tb_front;
     if (decays == 0) fail("no decay");
     if (valid_after_reset < 0 || valid_after_reset > schedule["reset_off"] + 100) begin
       fail($sformatf("output after the reset resumed in cycle %0d", valid_after_reset));
+    end
+    if (valid_after_system_reset < 0
+        || valid_after_system_reset > schedule["system_reset_off"] + 100) begin
+      fail($sformatf("output resumed in cycle %0d after the system reset", valid_after_system_reset
+           ));
+    end
+
+    // hold through the datapath reset, unity after the system reset
+    $display(
+        "datapath reset: word %0d held %0d cycles, system reset: word %0d, unity in %0d cycles",
+        held_gain, hold_checks, system_reset_from, unity_checks);
+    if (hold_checks == 0 || held_gain == GAIN_UNITY || held_gain < 0) begin
+      fail("the datapath reset came with the word at unity, so the hold is not seen");
+    end
+    if (system_reset_from == GAIN_UNITY) fail("the system reset came with the word at unity");
+    if (held_gain <= int'(cfg.gain_max)) begin
+      fail("the limit written in the reset is not below the held word");
+    end
+
+    // compensation from the first valid output after each reset
+    check_tone("datapath reset", schedule["reset_off"], schedule["reset_off"] + RESET_RECOVERY,
+               first_tone);
+    if (first_tone != valid_after_reset - latency) begin
+      fail("tone not compared from the first output after the datapath reset");
+    end
+    check_tone("system reset", schedule["system_reset_off"],
+               schedule["system_reset_off"] + RESET_RECOVERY, first_tone);
+    if (first_tone != valid_after_system_reset - latency) begin
+      fail("tone not compared from the first output after the system reset");
     end
 
     // level before and after every applied gain change
