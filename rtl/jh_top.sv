@@ -186,6 +186,7 @@ module jh_top
   // SIGNAL PATH
   jh_front u_front (
       .clk                (clk),
+      .sys_rst_n          (sys_rst_n),
       .rst_n              (dp_rst_n),
       .adc_front_pair     (adc_pair),
       .plan_front_tick    (plan_all_tick),
