@@ -24,6 +24,8 @@ from waveform import Burst  # noqa: E402
 REG_ID = 0x0000
 REG_CTRL = 0x0004
 REG_FRAME = 0x0018
+REG_TIME_LO = 0x0020
+REG_TIME_HI = 0x0024
 REG_GUARD = 0x0030
 REG_PLAN_COMMIT = 0x0034
 REG_REC_SENT = 0x00C0
@@ -442,6 +444,132 @@ def case_datapath_reset():
     return case
 
 
+def case_offset_isi():
+    """One payload at Es/N0 20 dB, on the planned carrier and 10% of the symbol rate off it."""
+    case = Case("offset_isi", seed=1200, noise_rms=60.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    length = 1024
+    period = waveform.symbol_ticks(rate)
+    entries = [entry(2000, rate, length, 5), entry(2000 + int(length * period) + 12000, rate, length, 5)]
+    case.load_plan(entries)
+    case.strobe()
+    on = case.burst(1, 0, entries[0], esn0=20.0, timing=0.1, freq=0.0)
+    off = case.burst(1, 1, entries[1], esn0=20.0, timing=0.1, freq=0.1)
+    off.bits = on.bits.copy()
+    return case
+
+
+def case_throughput(length=4096):
+    """All 32 bins with two back-to-back 16 Msym/s bursts each at Es/N0 20 dB, sink always ready."""
+    case = Case("throughput", seed=1300, guard=128, noise_rms=30.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    span = int(round(length * waveform.symbol_ticks(rate)))
+
+    # bins start 600 ticks apart so that burst ends, and so packets, keep one order
+    first = [entry(2000 + 600 * k, rate, length, k) for k in range(32)]
+    second = [entry(e.tick + span, rate, length, e.bin) for e in first]
+    entries = first + second
+    case.load_plan(entries)
+    case.strobe()
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, esn0=20.0, timing=0.05 * ((k % 5) - 2), freq=0.01 * ((k % 3) - 1))
+    return case
+
+
+def case_frame_end():
+    """Twenty old-plan entries opening in the last ticks before the next frame starts."""
+    case = Case("frame_end", seed=1400, guard=128, noise_rms=60.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    frame_ticks = 2 * control.FRAME_LEAD
+
+    # old plan: opens at 20 to 1 ticks before the next frame start, then at it and one past it
+    near = [entry(frame_ticks - k + case.guard, rate, 128 + 150 * (20 - k), 20 - k) for k in range(20, 0, -1)]
+    ended = [entry(frame_ticks + case.guard, rate, 128, 22), entry(frame_ticks + 1 + case.guard, rate, 128, 23)]
+    old = [entry(2000, rate, 256, 28)] + near + ended
+    case.load_plan(old)
+    first = case.strobe()
+    new = [entry(case.guard, rate, 128, 26), entry(3000, rate, 256, 25)]
+    case.load_plan(new, cycle=first + 16)
+    case.strobe(first + control.FRAME_LEAD)
+    case.burst(1, 0, old[0], timing=0.1, freq=0.01)
+    for k in range(1, 21):
+        case.burst(1, k, old[k], timing=0.05 * ((k % 5) - 2), freq=0.01 * ((k % 3) - 1))
+    case.burst(2, 1, new[1], timing=-0.1, freq=-0.01)
+    return case
+
+
+def case_edge_shoulder():
+    """Strong bursts half a symbol outside each aperture edge at every rate, and one on time."""
+    case = Case("edge_shoulder", seed=1500, guard=256, noise_rms=60.0)
+    case.write(REG_GUARD, case.guard)
+    entries = []
+    timings = []
+    tick = 2000
+    for rate in (3, 2, 1, 0):
+        period = waveform.symbol_ticks(rate)
+        for k, timing in enumerate([(case.guard + period / 2) / period, (-case.guard - period / 2) / period, 0.1]):
+            entries.append(entry(tick, rate, 128, (3 + 7 * len(entries)) % 32, offset_word(0.3e6 * (k - 1))))
+            timings.append(timing)
+            tick += int(128 * period) + 4 * case.guard + 6000
+    case.load_plan(entries)
+    case.strobe()
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, esn0=30.0, timing=timings[k], freq=0.01)
+    return case
+
+
+def case_host_time(load=True):
+    """Host time loaded near its wrap while one entry is armed and another is active."""
+    case = Case("host_time" if load else "host_time_base", seed=1600, guard=256)
+    case.write(REG_GUARD, case.guard)
+    strobe = case.cursor + (4 * 4 + 1) * AXI_SPACING + COMMIT_MARGIN
+    frame_start = 2 * strobe + control.FRAME_LEAD
+    active = entry(2000, 2, 1024, 9, offset_word(0.4e6))
+    armed = entry(30000, 3, 512, 17, offset_word(-0.6e6))
+    later = entry(60000, 1, 300, 24)
+    empty = entry(80000, 3, 128, 2)
+    entries = [active, armed, later, empty]
+    case.load_plan(entries)
+    case.strobe(strobe)
+
+    # TIME_HI lands 512 ticks before the armed entry opens, inside the active burst
+    load_cycle = (frame_start + armed.tick - case.guard - 512) // 2
+    if load:
+        case.write(REG_TIME_LO, 0xFFFF0000, cycle=load_cycle - AXI_SPACING)
+        case.write(REG_TIME_HI, 0xFFFF, cycle=load_cycle)
+    case.burst(1, 0, active, timing=0.2, freq=0.01)
+    case.burst(1, 1, armed, timing=-0.2, freq=-0.02)
+    case.burst(1, 2, later, timing=0.1, freq=0.02)
+    return case
+
+
+def case_arm_lead():
+    """Out-of-order entries examined 65 and 64 ticks before opening (armed) and 63 and 62 (late)."""
+    case = Case("arm_lead", seed=1700, guard=64)
+    case.write(REG_GUARD, case.guard)
+    guard = case.guard
+    strobe = case.cursor + (4 * 5 + 1) * AXI_SPACING + COMMIT_MARGIN
+    frame_start = 2 * strobe + control.FRAME_LEAD
+
+    # the anchor is examined in walk_a and each later entry one cycle after the one before
+    tick_a = 6000
+    walk_a = -(-(frame_start + tick_a - guard - control.ARM_LEAD) // 2)
+    to_tick = lambda open_tick: open_tick - frame_start + guard
+    leads = [65, 64, 63, 62]
+    lengths = [500, 800, 128, 128]
+    entries = [entry(tick_a, 3, 128, 2)]
+    for k, lead in enumerate(leads):
+        entries.append(entry(to_tick(2 * (walk_a + 1 + k) + lead), 3, lengths[k], 3 + 4 * k, offset_word(0.5e6)))
+    case.load_plan(entries)
+    case.strobe(strobe)
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, timing=0.05, freq=0.01)
+    return case
+
+
 CASES = {
     "rate0": lambda: case_rate(0),
     "rate1": lambda: case_rate(1),
@@ -458,10 +586,18 @@ CASES = {
     "lockstep": case_lockstep,
     "rate3_sink": case_rate3_sink,
     "datapath_reset": case_datapath_reset,
+    "offset_isi": case_offset_isi,
+    "throughput": case_throughput,
+    "frame_end": case_frame_end,
+    "edge_shoulder": case_edge_shoulder,
+    "host_time": case_host_time,
+    "host_time_base": lambda: case_host_time(load=False),
+    "arm_lead": case_arm_lead,
 }
 
 # Cases over about 500 kB of samples are written at test time into the build folder.
-GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_neighbour", "datapath_reset"]
+GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_neighbour", "datapath_reset",
+             "offset_isi", "throughput", "frame_end", "edge_shoulder", "host_time", "host_time_base", "arm_lead"]
 
 
 def summary(name, model):
