@@ -61,6 +61,7 @@ class Case:
         self.strobes = []
         self.bursts = {}
         self.llr_check = "hard"
+        self.packet_drain = False
 
     # HOST ACTIONS
     def write(self, addr, data, cycle=None):
@@ -149,6 +150,11 @@ class Case:
 
         # closing reads once every record has left
         self.cursor = max(self.cursor, last + 64)
+
+        # Packets have no latency bound and queue behind each other, so a case whose bursts end
+        # together waits one beat per cycle for every beat of every packet before it reads.
+        if self.packet_drain:
+            self.cursor += sum(1 + control.ceil_div(len(r.measurement["burst"].bits), 16) for r in packets)
         self.read(REG_REC_SENT, len(records))
         self.read(REG_OUT_PACKETS, len(packets))
         self.read(REG_OUT_DROPPED, 0)
@@ -468,6 +474,7 @@ def case_throughput(length=4096):
     span = int(round(length * waveform.symbol_ticks(rate)))
 
     # bins start 600 ticks apart so that burst ends, and so packets, keep one order
+    case.packet_drain = True
     first = [entry(2000 + 600 * k, rate, length, k) for k in range(32)]
     second = [entry(e.tick + span, rate, length, e.bin) for e in first]
     entries = first + second
