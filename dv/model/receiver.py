@@ -343,6 +343,11 @@ def demodulate(samples, entry, frame_start, guard, settings=None, loops=True, pa
     step, value, cell = found
     acq = acquire(y, step, cell, settings)
     arrival_tick = open_tick + (step / 2 + acq["tau"]) * period
+
+    # The search accepts only arrivals within G of the scheduled tick. The step alone is not
+    # enough, because a burst half a symbol before the open tick puts its shoulder on step 0.
+    if abs(arrival_tick - scheduled) > guard:
+        return None
     result = {
         "step": step,
         "metric": value,
