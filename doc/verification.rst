@@ -255,7 +255,8 @@ Measuring the targets
 
 Each target of the requirements is measured by a case family whose result
 is computed from ``records_out.txt`` and ``packets_out.txt`` by a short
-script next to the generator. None of these is in the regression yet.
+script next to the generator. Only the throughput run at 4,096 symbols is
+in the regression yet (``throughput``, below).
 
 Detection
   4,000 QPSK bursts with fixed seeds at Eb/N0 2 dB (Es/N0 5.01 dB), with
@@ -331,10 +332,11 @@ reviews of the plan. "Run" means the case is in ``make test`` today.
        outside each edge (missed), at every rate
      - planned
    * - Burst just outside the aperture (``edge_shoulder``)
-     - Arrivals one to four half-symbol steps outside each edge, where the
+     - Strong bursts half a symbol outside each edge at every rate, where the
        shoulder of the peak lies on the last eligible step and must not be
-       accepted
-     - planned
+       accepted, and one burst near ``T`` per rate. Two to four steps outside
+       are planned.
+     - run, fails
    * - Zero-guard back-to-back bursts on one carrier (``back_to_back``)
      - ``G`` = 0, each burst starting on the previous one's last symbol
        period, two contexts at every seam
@@ -348,25 +350,28 @@ reviews of the plan. "Run" means the case is in ``make test`` today.
        measurements only
      - planned
    * - Matched filter ahead of frequency correction (``offset_isi``)
-     - Bursts with a 10% frequency error at Es/N0 10 and 20 dB. Select
-       filters at the planned frequency, so the residual offset passes the
-       matched filter and adds ISI; the Es/N0 and hard decisions are checked
-       against the model's chain with the same order
-     - planned
+     - One payload at Es/N0 20 dB on the planned carrier and 10% above it.
+       Select filters at the planned frequency, so the residual offset passes
+       the matched filter and adds ISI. The records expect the Es/N0 the
+       bursts were built with. The run at Es/N0 10 dB is planned.
+     - run, fails
    * - Soft-bit buffer under 32 bins of back-to-back 16QAM (``buffer_16qam``)
      - Reservations of 64 bursts of 4,096 16QAM symbols with the soft-bit
        sink stalled. 16QAM is invalid in this release, so the QPSK form of
-       the case runs first, and no QPSK reservation can fail.
-     - planned
+       the case runs first (``throughput``), and no QPSK reservation can
+       fail.
+     - planned, QPSK form run
    * - Entries opening near the end of a frame (``frame_end``)
-     - Entries whose open tick is one tick before, at and after the next
-       frame start, with the strobe on time and with a commit one cycle
-       before and after the strobe
-     - planned
+     - Twenty entries opening 20 to 1 ticks before the next frame start, all
+       with bursts, and entries opening at and one tick after it. A commit one
+       cycle before and after the strobe cannot be placed from ``host.txt``
+       and is left to the control model's own checks.
+     - run
    * - Loading the host time in traffic (``host_time``)
      - ``TIME_LO`` and ``TIME_HI`` written while bursts are in flight. The
-       records must equal those of the same case without the writes.
-     - planned
+       records must equal those of the same case without the writes
+       (``host_time_base``).
+     - run, fails
    * - Datapath reset in traffic (``dpreset``)
      - ``DATAPATH_RESET`` set with bursts active and a packet on the wire:
        aborted records at their due cycles, descriptor-only packets with the
@@ -430,6 +435,82 @@ follows.
    * - Half-band loop depth at 2 and 4 Msym/s
      - ``rate0``, ``rate1`` (run, function only)
 
+Second reading of the plan
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A second reading of the plan found six more cases. Each tests a rule that
+the specification already states, and each is now a case generated at test
+time. The results below are from one run of each make target on the
+current top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Case and target
+     - Rule
+     - Result
+   * - Receive filter ahead of the frequency correction,
+       ``make test-offset_isi``
+     - MER within 0.2 dB of the model at Es/N0 20 dB, here for one payload
+       on the planned carrier and 10% of the symbol rate above it
+     - Fails. The block reads 19.44 dB on frequency and 14.25 dB at 10%
+       (soft-bit MER 14.24 dB), a difference of 5.19 dB. The signal model,
+       which filters in the same order, reads 19.83 and 16.63 dB, so the
+       block misses it by 0.40 and 2.38 dB (``measure_offset_isi.py``). At
+       10% the arrival (6 against 26, tolerance 13) and power (-450 against
+       -430, tolerance 13) also miss. Hard decisions are all correct. The
+       fix is not built. ``make test-model`` fails on this case as well,
+       because the model's own 16.63 dB misses the 20 dB the burst was built
+       with.
+   * - Soft-bit buffer with 32 bins back to back, QPSK form,
+       ``make test-throughput``
+     - 64 bursts of 4,096 symbols at 16 Msym/s with both sinks always ready:
+       none dropped and every packet complete
+     - Fails on Es/N0 only. All 64 records are detected with ``dropped``
+       zero and leave on their exact cycles, all 64 packets are complete,
+       and no hard decision is wrong. Both bursts of bin 0 (on the bin
+       centre) read 17.69 and 18.19 dB against 20 dB (tolerance 0.8 dB).
+       The other bins read 19.25 to 19.69 dB.
+   * - Entries opening near the end of a frame, ``make test-frame_end``
+     - Entries of the old plan opening before the new frame start are armed
+       while the old bank drains, and only those opening at or after it are
+       frame ended
+     - Passes. All 20 entries opening 20 to 1 ticks before the frame start
+       are armed and detected, and the entries at the start and one tick
+       after it are frame ended.
+   * - Strong burst half a symbol outside the aperture,
+       ``make test-edge_shoulder``
+     - A burst at ``T + G`` or ``T - G`` plus half a symbol outwards is
+       reported missed, at every rate
+     - Fails. All eight bursts outside the edges are reported missed at all
+       four rates, as required. The on-time bursts at Es/N0 30 dB read 22.1
+       to 26.4 dB at 16, 8 and 4 Msym/s (tolerance 2.7 dB). The 2 Msym/s one
+       is reported detected with the frequency error of an earlier burst, its
+       packet never leaves and one soft-bit page stays reserved. A single
+       2 Msym/s burst at Es/N0 15 dB with ``G`` of 256 ticks fails the same
+       way, and passes with ``G`` of 512 ticks. The signal model itself took
+       the early bursts on the shoulder of their peak at the first step. It
+       now counts an acceptance whose estimated arrival lies outside ``G`` as
+       a miss, as the specification states.
+   * - Host time loaded in traffic, ``make test-host_time`` against
+       ``make test-host_time_base``
+     - Writing ``TIME_LO`` and ``TIME_HI`` with armed and active contexts
+       changes no record's departure cycle or status
+     - The rule holds: every record of the two runs is the same in every
+       field. Both cases fail on one measurement that has nothing to do with
+       the write. The 4 Msym/s burst of 300 symbols reads Es/N0 13.19 dB
+       against 15.0 dB (tolerance 1.7 dB).
+   * - Out-of-order entries near ``ARM_MIN_LEAD``, ``make test-arm_lead``
+     - An entry examined with fewer than ``ARM_MIN_LEAD`` ticks left is late,
+       and one with that many or more is armed and detected on time
+     - Passes. With 65 and 64 ticks left the entries are armed and detected
+       with their arrival in tolerance, with 63 and 62 they are late.
+
+The failing cases stay in the regression as known issues. They are not in
+the known-issues list that ``make test`` reads yet, so ``make test`` fails on
+them until they are.
+
 Reset tests
 ^^^^^^^^^^^
 
@@ -451,7 +532,9 @@ Running
 ``build/tb`` and runs every case folder of ``dv/tests/cases`` and every
 case that the generator lists for test time. A case writes
 ``build/test/<case>/sim.log`` and ``result``. One case runs alone with
-``make test-<case>``. Each case is kept well under two minutes of wall time.
+``make test-<case>``. Each case is kept well under two minutes of wall time,
+except ``throughput``, which took 129 s (generation about 60 s and
+simulation 70 s).
 With ``TB_COVERAGE=1`` the top is built with line, branch and user coverage
 into ``build/tb_coverage``, and each run writes ``coverage.dat`` into its
 folder.
