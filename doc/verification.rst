@@ -489,7 +489,9 @@ current top.
        is reported detected with the frequency error of an earlier burst, its
        packet never leaves and one soft-bit page stays reserved. A single
        2 Msym/s burst at Es/N0 15 dB with ``G`` of 256 ticks fails the same
-       way, and passes with ``G`` of 512 ticks. The signal model itself took
+       way (``make test-rate0_short_guard``), with no packet and a record
+       whose frequency error and Es/N0 are not the burst's, while ``rate0``
+       passes with ``G`` of 512 ticks. The signal model itself took
        the early bursts on the shoulder of their peak at the first step. It
        now counts an acceptance whose estimated arrival lies outside ``G`` as
        a miss, as the specification states.

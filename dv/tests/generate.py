@@ -577,6 +577,18 @@ def case_arm_lead():
     return case
 
 
+
+def case_rate0_short_guard():
+    """The 2 Msym/s case with a guard of 256 ticks, a symbol and a half."""
+    case = Case("rate0_short_guard", seed=1800, guard=256)
+    case.write(REG_GUARD, case.guard)
+    first = entry(2000, 0, 128, 3, offset_word(-1.65e6))
+    case.load_plan([first])
+    case.strobe()
+    case.burst(1, 0, first, esn0=15.0, timing=0.3, freq=0.01)
+    return case
+
+
 CASES = {
     "rate0": lambda: case_rate(0),
     "rate1": lambda: case_rate(1),
@@ -600,11 +612,13 @@ CASES = {
     "host_time": case_host_time,
     "host_time_base": lambda: case_host_time(load=False),
     "arm_lead": case_arm_lead,
+    "rate0_short_guard": case_rate0_short_guard,
 }
 
 # Cases over about 500 kB of samples are written at test time into the build folder.
 GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_neighbour", "datapath_reset",
-             "offset_isi", "throughput", "frame_end", "edge_shoulder", "host_time", "host_time_base", "arm_lead"]
+             "offset_isi", "throughput", "frame_end", "edge_shoulder", "host_time", "host_time_base", "arm_lead",
+             "rate0_short_guard"]
 
 
 def summary(name, model):
