@@ -255,8 +255,10 @@ Measuring the targets
 
 Each target of the requirements is measured by a case family whose result
 is computed from ``records_out.txt`` and ``packets_out.txt`` by a short
-script next to the generator. Only the throughput run at 4,096 symbols is
-in the regression yet (``throughput``, below).
+script next to the generator. Only part of the throughput family is in the
+regression yet: ``throughput`` runs 4,096-symbol bursts for one frame and
+checks drops, packets and hard decisions, and it compares Es/N0 with the
+value the bursts were built with, not with the model.
 
 Detection
   4,000 QPSK bursts with fixed seeds at Eb/N0 2 dB (Es/N0 5.01 dB), with
