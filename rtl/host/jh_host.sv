@@ -132,9 +132,9 @@ module jh_host
   localparam logic [NUM_RW-1:0][DATA_W-1:0] RW_RESET = {
     32'h0006_0106,
     32'h0080_0020,
-    32'h0D07_0D06,
-    32'h0C06_0B05,
-    32'h0B05_0904,
+    32'h1307_0D06,
+    32'h1206_0B05,
+    32'h1105_0904,
     32'h0000_0008,
     32'h2000_1800,
     PREAMBLE_DEFAULT[63:32],
