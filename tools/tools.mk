@@ -12,7 +12,9 @@ elab:
 # The top-level testbench on the committed cases and the channelizer testbench
 # run in Poppy as a cross-check of the Verilator results. Poppy counts no
 # coverage. A run named poppy_NAME in the known-issues list is reported but
-# does not fail the target.
+# does not fail the target. Each run starts in its own folder, where the
+# testbench writes its received records, with links to the sources because
+# the file lists count from the top of the project.
 POPPY_SEED ?= 1
 POPPY_CASES ?= $(sort $(notdir $(patsubst %/case.txt,%,$(wildcard dv/tests/cases/*/case.txt))))
 POPPY_DIR := $(BUILD)/poppy
@@ -25,8 +27,9 @@ POPPY_RUNS += $(1)
 sim-poppy-$(1):
 	@rm -rf $(POPPY_DIR)/$(1); mkdir -p $(POPPY_DIR)/$(1)
 	@if [ -n "$(5)" ]; then $(5) $(POPPY_DIR)/$(1) > $(POPPY_DIR)/$(1)/gen.log 2>&1 || { echo "FAIL poppy $(1) (generator)"; echo fail > $(POPPY_DIR)/$(1)/result; exit 0; }; fi; \
-	timeout 1800 $(POPPY) sim $(3) --top $(2) --seed $(POPPY_SEED) $(4) > $(POPPY_DIR)/$(1)/sim.log 2>&1; \
-	rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' $(POPPY_DIR)/$(1)/sim.log; \
+	cd $(POPPY_DIR)/$(1) && ln -s $(CURDIR)/rtl rtl && ln -s $(CURDIR)/dv dv && \
+	timeout 1800 $(POPPY) sim $(3) --top $(2) --seed $(POPPY_SEED) $(4) > sim.log 2>&1; \
+	rc=$$$$?; cd $(CURDIR); if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' $(POPPY_DIR)/$(1)/sim.log; \
 	then echo "PASS poppy $(1)"; echo pass > $(POPPY_DIR)/$(1)/result; \
 	else echo "FAIL poppy $(1) (rc $$$$rc, see $(POPPY_DIR)/$(1)/sim.log)"; echo fail > $(POPPY_DIR)/$(1)/result; fi
 endef
