@@ -38,6 +38,7 @@ endef
 
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include $(sort $(wildcard dv/tb/test.mk))
+include mk/coverage.mk
 
 # TEST SUMMARY
 # A known issue that fails is reported but does not fail the run; every other failure does.

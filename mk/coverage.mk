@@ -1,0 +1,49 @@
+# LINE AND BRANCH COVERAGE
+# The whole test list runs again in a build folder of its own, the top-level
+# cases on the coverage build of the testbench and the unit tests rebuilt with
+# line coverage, so the results of a normal test run are left alone.
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_JOBS ?= 4
+COVERAGE_EXCLUDE := mk/coverage_exclude.txt
+COVERAGE_LINE_TARGET := 90
+COVERAGE_BRANCH_TARGET := 90
+
+# Coverage adds one set-up function with a call for every point of every
+# instance. Left whole, it kept the C++ compiler busy for over half an hour.
+COVERAGE_SIM_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line --output-split-cfuncs 1000
+
+.PHONY: coverage coverage-run coverage-report
+coverage: coverage-run
+	@$(MAKE) --no-print-directory coverage-report
+
+# The testbench is built first and alone, on every core, because it takes
+# longest. A failed build shows as failed cases.
+COVERAGE_MAKE := $(MAKE) --no-print-directory BUILD=$(COVERAGE_BUILD) TB_COVERAGE=1 \
+	VERILATOR_SIM_FLAGS='$(COVERAGE_SIM_FLAGS)'
+
+coverage-run:
+	@rm -f $(COVERAGE_BUILD)/test/*/result $(COVERAGE_BUILD)/test/*/coverage.dat
+	@$(COVERAGE_MAKE) tb-build || true
+	@$(COVERAGE_MAKE) -k -j $(COVERAGE_JOBS) $(addprefix test-,$(TESTS)) || true
+
+# A test that failed or left no coverage file fails the target, unless it is a
+# listed known issue, whose coverage is then left out and named.
+coverage-report:
+	@dir=$(COVERAGE_BUILD); rm -rf $$dir/merged.dat $$dir/summary.txt $$dir/missed.txt $$dir/annotated; \
+	files=""; bad=""; \
+	for t in $(TESTS); do \
+		r=$$(cat $$dir/test/$$t/result 2>/dev/null || echo missing); \
+		if [ "$$r" = pass ] && [ -s $$dir/test/$$t/coverage.dat ]; then files="$$files $$dir/test/$$t/coverage.dat"; \
+		elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then echo "known issue left out of coverage: $$t"; \
+		else bad="$$bad $$t"; fi; \
+	done; \
+	[ -z "$$bad" ] || { echo "FAIL: no coverage from failed or incomplete tests:$$bad"; exit 1; }; \
+	[ -n "$$files" ] || { echo "FAIL: no coverage files"; exit 1; }; \
+	echo "merging $$(echo $$files | wc -w) coverage files"; \
+	$(VERILATOR_COVERAGE) --write $$dir/merged.dat $$files > $$dir/merge.log 2>&1 || { cat $$dir/merge.log; echo "FAIL: merge"; exit 1; }; \
+	$(VERILATOR_COVERAGE) --annotate $$dir/annotated --annotate-all --annotate-min 1 $$dir/merged.dat \
+		> $$dir/annotate.log 2>&1 || { cat $$dir/annotate.log; echo "FAIL: annotate"; exit 1; }
+	@set -o pipefail; $(PYTHON) mk/coverage_report.py $(COVERAGE_BUILD)/merged.dat --exclude $(COVERAGE_EXCLUDE) \
+		--line-target $(COVERAGE_LINE_TARGET) --branch-target $(COVERAGE_BRANCH_TARGET) \
+		--missed $(COVERAGE_BUILD)/missed.txt | tee $(COVERAGE_BUILD)/summary.txt
