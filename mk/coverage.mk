@@ -10,7 +10,7 @@ COVERAGE_LINE_TARGET := 90
 COVERAGE_BRANCH_TARGET := 90
 
 # Coverage adds one set-up function with a call for every point of every
-# instance. Left whole, it kept the C++ compiler busy for over half an hour.
+# instance. Left whole, its file alone had not compiled after 28 minutes.
 COVERAGE_SIM_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line --output-split-cfuncs 1000
 
 .PHONY: coverage coverage-run coverage-report
@@ -27,8 +27,9 @@ coverage-run:
 	@$(COVERAGE_MAKE) tb-build || true
 	@$(COVERAGE_MAKE) -k -j $(COVERAGE_JOBS) $(addprefix test-,$(TESTS)) || true
 
-# A test that failed or left no coverage file fails the target, unless it is a
-# listed known issue, whose coverage is then left out and named.
+# Only tests that passed and left a coverage file are merged. Any other test
+# fails the target after the figures are printed, unless it is a listed known
+# issue, which is named.
 coverage-report:
 	@dir=$(COVERAGE_BUILD); rm -rf $$dir/merged.dat $$dir/summary.txt $$dir/missed.txt $$dir/annotated; \
 	files=""; bad=""; \
@@ -38,12 +39,13 @@ coverage-report:
 		elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then echo "known issue left out of coverage: $$t"; \
 		else bad="$$bad $$t"; fi; \
 	done; \
-	[ -z "$$bad" ] || { echo "FAIL: no coverage from failed or incomplete tests:$$bad"; exit 1; }; \
 	[ -n "$$files" ] || { echo "FAIL: no coverage files"; exit 1; }; \
 	echo "merging $$(echo $$files | wc -w) coverage files"; \
 	$(VERILATOR_COVERAGE) --write $$dir/merged.dat $$files > $$dir/merge.log 2>&1 || { cat $$dir/merge.log; echo "FAIL: merge"; exit 1; }; \
 	$(VERILATOR_COVERAGE) --annotate $$dir/annotated --annotate-all --annotate-min 1 $$dir/merged.dat \
-		> $$dir/annotate.log 2>&1 || { cat $$dir/annotate.log; echo "FAIL: annotate"; exit 1; }
-	@set -o pipefail; $(PYTHON) mk/coverage_report.py $(COVERAGE_BUILD)/merged.dat --exclude $(COVERAGE_EXCLUDE) \
+		> $$dir/annotate.log 2>&1 || { cat $$dir/annotate.log; echo "FAIL: annotate"; exit 1; }; \
+	set -o pipefail; $(PYTHON) mk/coverage_report.py $$dir/merged.dat --exclude $(COVERAGE_EXCLUDE) \
 		--line-target $(COVERAGE_LINE_TARGET) --branch-target $(COVERAGE_BRANCH_TARGET) \
-		--missed $(COVERAGE_BUILD)/missed.txt | tee $(COVERAGE_BUILD)/summary.txt
+		--missed $$dir/missed.txt | tee $$dir/summary.txt; rc=$$?; \
+	[ -z "$$bad" ] || { echo "FAIL: failed or incomplete tests left out of coverage:$$bad" | tee -a $$dir/summary.txt; exit 1; }; \
+	exit $$rc
