@@ -40,6 +40,7 @@ endef
 include $(sort $(wildcard dv/unit/*/test.mk))
 include dv/tb/test.mk
 include formal/formal.mk
+include mk/coverage.mk
 
 # TEST SUMMARY
 # A known issue that fails is reported but does not fail the run; every other failure does.
