@@ -10,10 +10,12 @@ module jh_loops_checker
     input logic           acq_loops_valid,
     input jh_acq_result_t acq_loops_result,
 
-    input logic [SLOTS_PER_PIPE-1:0] hold_loops_ready,
-    input logic                      hold_loops_valid,
-    input logic                      loops_hold_pop_valid,
-    input logic [        SLOT_W-1:0] loops_hold_pop_slot,
+    input logic           [SLOTS_PER_PIPE-1:0] hold_loops_ready,
+    input logic                                hold_loops_valid,
+    input jh_sel_sample_t                      hold_loops_sample,
+    input logic                                loops_hold_pop_valid,
+    input logic           [        SLOT_W-1:0] loops_hold_pop_slot,
+    input logic                                issue_valid,           // pop or padding
 
     input logic         loops_demap_valid,
     input jh_symbol_t   loops_demap_symbol,
@@ -32,18 +34,26 @@ module jh_loops_checker
   // CYCLES SINCE EACH SLOT'S LAST ISSUE
   logic [SLOTS_PER_PIPE-1:0][SINCE_W-1:0] since_q;
   logic [SLOTS_PER_PIPE-1:0] ended_q;  // last symbol of the burst has left
+  logic [SLOTS_PER_PIPE-1:0] feed_over_q;  // sample flagged last has arrived
   logic [SLOTS_PER_PIPE-1:0] ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_q <= '1;
       ended_q <= '0;
+      feed_over_q <= '0;
       ready_q <= '0;
     end else begin
       ready_q <= hold_loops_ready;
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        if (loops_hold_pop_valid && loops_hold_pop_slot == SLOT_W'(s)) since_q[s] <= ONE;
+        if (issue_valid && loops_hold_pop_slot == SLOT_W'(s)) since_q[s] <= ONE;
         else if (since_q[s] != '1) since_q[s] <= since_q[s] + 1'b1;
+        if (acq_loops_valid && acq_loops_result.ctx[SLOT_W-1:0] == SLOT_W'(s)) begin
+          feed_over_q[s] <= 1'b0;
+        end else if (hold_loops_valid && hold_loops_sample.last &&
+                     hold_loops_sample.ctx[SLOT_W-1:0] == SLOT_W'(s)) begin
+          feed_over_q[s] <= 1'b1;
+        end
         if (acq_loops_valid && acq_loops_result.ctx[SLOT_W-1:0] == SLOT_W'(s)) begin
           ended_q[s] <= 1'b0;
         end else if (loops_demap_valid && loops_demap_symbol.last &&
@@ -58,11 +68,21 @@ module jh_loops_checker
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     localparam logic [SLOT_W-1:0] SLOT_ID = s;
     logic pop_here;
-    assign pop_here = loops_hold_pop_valid && loops_hold_pop_slot == SLOT_ID;
+    logic issue_here;
+    assign pop_here   = loops_hold_pop_valid && loops_hold_pop_slot == SLOT_ID;
+    assign issue_here = issue_valid && loops_hold_pop_slot == SLOT_ID;
 
     a_issue_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n) pop_here |-> since_q[s] >= SPACING)
+    assert property (@(posedge clk) disable iff (!rst_n) issue_here |-> since_q[s] >= SPACING)
     else $error("slot %0d issued twice within %0d cycles", s, LOOP_ISSUE_CYCLES);
+
+    a_pop_issue :
+    assert property (@(posedge clk) disable iff (!rst_n) pop_here |-> issue_valid)
+    else $error("slot %0d popped outside an issue", s);
+
+    a_no_pop_after_feed :
+    assert property (@(posedge clk) disable iff (!rst_n) pop_here |-> !feed_over_q[s])
+    else $error("slot %0d popped after its sample flagged last", s);
 
     a_issue_ready :
     assert property (@(posedge clk) disable iff (!rst_n) pop_here |-> ready_q[s])
@@ -99,8 +119,10 @@ bind jh_loops_engine jh_loops_checker u_checker (
     .acq_loops_result    (acq_loops_result),
     .hold_loops_ready    (hold_loops_ready),
     .hold_loops_valid    (hold_loops_valid),
+    .hold_loops_sample   (hold_loops_sample),
     .loops_hold_pop_valid(loops_hold_pop_valid),
     .loops_hold_pop_slot (loops_hold_pop_slot),
+    .issue_valid         (issue_valid),
     .loops_demap_valid   (loops_demap_valid),
     .loops_demap_symbol  (loops_demap_symbol),
     .loops_report_valid  (loops_report_valid),

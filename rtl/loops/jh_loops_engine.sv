@@ -12,7 +12,7 @@ module jh_loops_engine
 
     input logic           [SLOTS_PER_PIPE-1:0] hold_loops_ready,
     input logic                                hold_loops_valid,
-    // only the data of a sample is used
+    // only the data and last flag of a sample are used
     // verilator lint_off UNUSEDSIGNAL
     input jh_sel_sample_t                      hold_loops_sample,
     // verilator lint_on UNUSEDSIGNAL
@@ -74,6 +74,7 @@ module jh_loops_engine
     logic update;  // loops run on this symbol
     logic first;
     logic last;
+    logic pad;  // zero symbol after the feed has ended
     logic [1:0] stage;
   } tag_t;
 
@@ -92,9 +93,14 @@ module jh_loops_engine
   logic [SLOTS-1:0][RATE_W-1:0] rate_q;
 
   // SCHEDULER
+  logic issue_valid;
+  logic issue_pad;
   logic [COUNT_W-1:0] pop_index;
   logic pop_last;
   logic [SLOT_W-1:0] load_slot;
+  logic feed_end_valid;
+  logic [11:0] valid_q;
+  tag_t [11:0] tag_q;
 
   assign load_slot = acq_loops_result.ctx[SLOT_W-1:0];
 
@@ -108,23 +114,30 @@ module jh_loops_engine
       .load_total({length_q[load_slot], 1'b0} - PREAMBLE_SAMPLES),
       .stop_valid(plan_loops_release_valid),
       .stop_slot(plan_loops_release_slot),
+      .feed_end_valid(feed_end_valid),
+      .feed_end_slot(tag_q[1].slot),
       .hold_loops_ready(hold_loops_ready),
       .loops_hold_pop_valid(loops_hold_pop_valid),
       .loops_hold_pop_slot(loops_hold_pop_slot),
+      .issue_valid(issue_valid),
+      .issue_pad(issue_pad),
       .pop_index(pop_index),
       .pop_last(pop_last)
   );
 
   // VALID CHAIN
-  logic [11:0] valid_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_q <= '0;
-    else valid_q <= {valid_q[10:0], loops_hold_pop_valid};
+    else valid_q <= {valid_q[10:0], issue_valid};
   end
 
-  tag_t [11:0] tag_q;
+  assign feed_end_valid = valid_q[1] && !tag_q[1].pad && hold_loops_sample.last;
+
   tag_t tag_in;
+  jh_sel_cplx_t arrival;  // sample of the issue, zero for padding
+
+  assign arrival = tag_q[1].pad ? '0 : hold_loops_sample.data;
+
   logic [COUNT_W-1:0] symbol_index;
 
   assign symbol_index = (pop_index - FIRST_DATA) >> 1;
@@ -136,13 +149,14 @@ module jh_loops_engine
     tag_in.update = pop_index[0] && pop_index >= FIRST_DATA;
     tag_in.first  = pop_index == FIRST_DATA;
     tag_in.last   = pop_last;
+    tag_in.pad    = issue_pad;
     if (symbol_index < COUNT_W'(host_loops_cfg.stage_symbols[0])) tag_in.stage = 2'd0;
     else if (symbol_index < COUNT_W'(host_loops_cfg.stage_symbols[1])) tag_in.stage = 2'd1;
     else tag_in.stage = 2'd2;
   end
 
   always_ff @(posedge clk) begin
-    if (loops_hold_pop_valid) tag_q[0] <= tag_in;
+    if (issue_valid) tag_q[0] <= tag_in;
     for (int unsigned i = 1; i < 12; i++) begin
       if (valid_q[i-1]) tag_q[i] <= tag_q[i-1];
     end
@@ -161,7 +175,7 @@ module jh_loops_engine
   logic [2*Y_W-1:0] ymid_s0;
 
   always_ff @(posedge clk) begin
-    if (loops_hold_pop_valid) begin
+    if (issue_valid) begin
       theta_s0 <= theta_q[loops_hold_pop_slot];
       freq_s0 <= freq_q[loops_hold_pop_slot];
       tau_s0 <= tau_q[loops_hold_pop_slot];
@@ -245,7 +259,7 @@ module jh_loops_engine
 
   always_comb begin
     window = window_s1;
-    if (newest_s1) window[TAPS-1] = hold_loops_sample.data;
+    if (newest_s1) window[TAPS-1] = arrival;
     gain_cos = (GM_W + 14)'(signed'({1'b0, gm_s1})) * (GM_W + 14)'(cos_s1);
     gain_sin = (GM_W + 14)'(signed'({1'b0, gm_s1})) * (GM_W + 14)'(sin_s1);
   end
@@ -472,11 +486,15 @@ module jh_loops_engine
 
   always_ff @(posedge clk) begin
     if (valid_q[6] && tag_q[6].update) begin
-      loops_demap_symbol.ctx <= {PIPE, tag_q[6].slot};
+      loops_demap_symbol.ctx   <= {PIPE, tag_q[6].slot};
       loops_demap_symbol.first <= tag_q[6].first;
-      loops_demap_symbol.last <= tag_q[6].last;
-      loops_demap_symbol.data.re <= sym_re;
-      loops_demap_symbol.data.im <= sym_im;
+      loops_demap_symbol.last  <= tag_q[6].last;
+      if (tag_q[6].pad) begin
+        loops_demap_symbol.data <= '0;
+      end else begin
+        loops_demap_symbol.data.re <= sym_re;
+        loops_demap_symbol.data.im <= sym_im;
+      end
     end
   end
 
@@ -546,7 +564,8 @@ module jh_loops_engine
     tau_next = tau_d[8];
     drift_next = drift_d[8];
     gm_next = gm_d[8];
-    if (tag_q[8].update) begin
+    // padding leaves the loop filters unchanged
+    if (tag_q[8].update && !tag_q[8].pad) begin
       theta_next = theta_d[8] + freq_d[8] + unsigned'(prop_s8);
       freq_next = freq_d[8] + unsigned'(integ_s8) + unsigned'(quad_s8);
       tau_next = (tau_sum > (TAUS_W + 2)'(TAU_MAX)) ? TAU_MAX :
@@ -586,7 +605,7 @@ module jh_loops_engine
         ymid_q[s] <= '0;
       end else begin
         if (valid_q[1] && tag_q[1].slot == SLOT_W'(s)) begin
-          line_q[s] <= line_t'({line_q[s][LINE-2:0], hold_loops_sample.data});
+          line_q[s] <= line_t'({line_q[s][LINE-2:0], arrival});
         end
         if (valid_q[3] && tag_q[3].slot == SLOT_W'(s)) begin
           if (tag_q[3].strobe) yprev_q[s] <= {y_t'(sum_im >>> 8), y_t'(sum_re >>> 8)};
@@ -598,7 +617,7 @@ module jh_loops_engine
           tau_q[s] <= tau_next;
           drift_q[s] <= drift_next;
           gm_q[s] <= gm_next;
-          if (tag_q[8].update) eprev_q[s] <= costas_s8;
+          if (tag_q[8].update && !tag_q[8].pad) eprev_q[s] <= costas_s8;
         end
       end
     end

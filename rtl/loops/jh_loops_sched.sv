@@ -14,10 +14,15 @@ module jh_loops_sched
     input logic              stop_valid,
     input logic [SLOT_W-1:0] stop_slot,
 
+    input logic              feed_end_valid,  // sample flagged last has arrived
+    input logic [SLOT_W-1:0] feed_end_slot,
+
     input logic [SLOTS_PER_PIPE-1:0] hold_loops_ready,
 
     output logic               loops_hold_pop_valid,
     output logic [ SLOT_W-1:0] loops_hold_pop_slot,
+    output logic               issue_valid,           // pop or padding
+    output logic               issue_pad,
     output logic [COUNT_W-1:0] pop_index,             // sample number within the burst
     output logic               pop_last
 );
@@ -29,18 +34,28 @@ module jh_loops_sched
   logic [SLOTS_PER_PIPE-1:0][COUNT_W-1:0] issued_q;
   logic [SLOTS_PER_PIPE-1:0][COUNT_W-1:0] total_q;
   logic [SLOTS_PER_PIPE-1:0][COOL_W-1:0] cool_q;
+  logic [SLOTS_PER_PIPE-1:0] ended_q;  // feed over, remaining symbols are padded
+  logic [SLOTS_PER_PIPE-1:0] pop_eligible;
+  logic [SLOTS_PER_PIPE-1:0] pad_eligible;
   logic [SLOTS_PER_PIPE-1:0] eligible;
   logic [SLOT_W-1:0] rr_next_q;
   logic [SLOT_W-1:0] grant_slot;
   logic grant;
+  logic grant_pad;
+  logic [COUNT_W-1:0] grant_index;
+  logic [COUNT_W-1:0] grant_next;
   logic found;
   logic [SLOT_W-1:0] candidate;
 
   // ELIGIBILITY AND ROUND ROBIN
+  // Pops go ahead of padding, so an ended context never delays a live one.
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      eligible[s] = hold_loops_ready[s] && (issued_q[s] != total_q[s]) && (cool_q[s] == '0);
+      pop_eligible[s] = hold_loops_ready[s] && !ended_q[s] && (issued_q[s] != total_q[s]) &&
+          (cool_q[s] == '0);
+      pad_eligible[s] = ended_q[s] && (issued_q[s] != total_q[s]) && (cool_q[s] == '0);
     end
+    eligible = (|pop_eligible) ? pop_eligible : pad_eligible;
     grant = |eligible;
     grant_slot = '0;
     found = 1'b0;
@@ -53,12 +68,21 @@ module jh_loops_sched
     end
   end
 
+  // Padding moves straight to the next on-time sample, one symbol per issue.
+  always_comb begin
+    grant_pad   = ended_q[grant_slot];
+    grant_index = issued_q[grant_slot];
+    if (grant_pad) grant_index[0] = 1'b1;
+    grant_next = grant_index + 1'b1;
+  end
+
   // PER-CONTEXT COUNTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_q <= '0;
       total_q <= '0;
       cool_q <= '0;
+      ended_q <= '0;
       rr_next_q <= '0;
     end else begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -70,30 +94,37 @@ module jh_loops_sched
         if (load_valid && load_slot == SLOT_W'(s)) begin
           issued_q[s] <= '0;
           total_q[s]  <= load_total;
+          ended_q[s]  <= 1'b0;
         end else if (stop_valid && stop_slot == SLOT_W'(s)) begin
           issued_q[s] <= '0;
           total_q[s]  <= '0;
-        end else if (grant && grant_slot == SLOT_W'(s)) begin
-          issued_q[s] <= issued_q[s] + 1'b1;
+          ended_q[s]  <= 1'b0;
+        end else begin
+          if (grant && grant_slot == SLOT_W'(s)) issued_q[s] <= grant_next;
+          if (feed_end_valid && feed_end_slot == SLOT_W'(s)) ended_q[s] <= 1'b1;
         end
       end
       if (grant) rr_next_q <= grant_slot + 1'b1;
     end
   end
 
-  // REGISTERED POP
+  // REGISTERED ISSUE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loops_hold_pop_valid <= 1'b0;
       loops_hold_pop_slot <= '0;
+      issue_valid <= 1'b0;
+      issue_pad <= 1'b0;
       pop_index <= '0;
       pop_last <= 1'b0;
     end else begin
-      loops_hold_pop_valid <= grant;
+      loops_hold_pop_valid <= grant && !grant_pad;
+      issue_valid <= grant;
       if (grant) begin
         loops_hold_pop_slot <= grant_slot;
-        pop_index <= issued_q[grant_slot];
-        pop_last <= (issued_q[grant_slot] + 1'b1) == total_q[grant_slot];
+        issue_pad <= grant_pad;
+        pop_index <= grant_index;
+        pop_last <= grant_next == total_q[grant_slot];
       end
     end
   end
