@@ -15,6 +15,11 @@ module tb_loops;
   localparam real SER_MAX_LOW = 0.01;
   localparam real MER_MIN_PULL = 22.0;  // dB, Es/N0 30 dB after large initial errors
   localparam int WATCHDOG = 60000;
+  // feeds that end early, by burst and samples missing from the end
+  localparam int NUM_SHORT = 2;
+  localparam int SHORT_BURST[NUM_SHORT] = '{3, 14};
+  localparam int SHORT_MISSING[NUM_SHORT] = '{40, 17};
+  localparam int FIRST_DATA_SAMPLE = 13;  // sample at which data symbol 0 is taken
 
   logic clk = 1'b0;
   logic rst_n;
@@ -101,6 +106,7 @@ module tb_loops;
   longint start_cycle[MAX_BURSTS];
   int popped[MAX_BURSTS];
   int available[MAX_BURSTS];
+  int feed[MAX_BURSTS];  // samples the hold model gives, the last one flagged
   longint last_pop[MAX_BURSTS];
   bit started[MAX_BURSTS];
   int max_backlog = 0;
@@ -152,7 +158,7 @@ module tb_loops;
           last_pop[b] = cycle;
           pend_next[p].ctx = CTX_W'(burst_ctx[b]);
           pend_next[p].index = SAMPLE_IDX_W'(popped[b]);
-          pend_next[p].last = 1'b0;
+          pend_next[p].last = popped[b] == feed[b] - 1;
           pend_next[p].exponent = '0;
           pend_next[p].data.re = sample_re[b][popped[b]];
           pend_next[p].data.im = sample_im[b][popped[b]];
@@ -171,7 +177,7 @@ module tb_loops;
       for (int b = 0; b < num_bursts; b++) begin
         if (started[b]) begin
           available[b] = BACKLOG + int'((cycle - start_cycle[b]) * 10 / SAMPLE_PERIOD_X10);
-          if (available[b] > pops) available[b] = pops;
+          if (available[b] > feed[b]) available[b] = feed[b];
           if (available[b] - popped[b] > max_backlog) max_backlog = available[b] - popped[b];
         end
       end
@@ -179,7 +185,7 @@ module tb_loops;
       // eligibility for the next cycle's pop
       for (int p = 0; p < NUM_PIPES; p++) could_issue[p] = 1'b0;
       for (int b = 0; b < num_bursts; b++) begin
-        if (started[b] && available[b] > popped[b] && popped[b] < pops &&
+        if (started[b] && available[b] > popped[b] && popped[b] < feed[b] &&
             cycle + 1 - last_pop[b] >= LOOP_ISSUE_CYCLES) begin
           could_issue[burst_ctx[b]/8] = 1'b1;
         end
@@ -197,6 +203,7 @@ module tb_loops;
   int lasts[MAX_BURSTS];
   int reports[MAX_BURSTS];
   int symbol_errors[MAX_BURSTS];
+  int padded[MAX_BURSTS];
   real signal_power[MAX_BURSTS];
   real error_power[MAX_BURSTS];
 
@@ -232,6 +239,14 @@ module tb_loops;
           if (n >= length - PREAMBLE_LEN) begin
             $error("ctx %0d: symbol past the burst", sym.ctx);
             errors++;
+          end else if (FIRST_DATA_SAMPLE + 2 * n >= feed[b]) begin
+            // taken after the feed ended, so it must be zero
+            if (sym.data.re != '0 || sym.data.im != '0) begin
+              $error("ctx %0d symbol %0d after the feed is %0d %0d, not zero", sym.ctx, n,
+                     int'(got_re), int'(got_im));
+              errors++;
+            end
+            padded[b]++;
           end else begin
             ideal_re = data_bits[b][n][0] ? -362.039 : 362.039;
             ideal_im = data_bits[b][n][1] ? -362.039 : 362.039;
@@ -279,6 +294,7 @@ module tb_loops;
       lasts[b] = 0;
       reports[b] = 0;
       symbol_errors[b] = 0;
+      padded[b] = 0;
       signal_power[b] = 0.0;
       error_power[b] = 0.0;
     end
@@ -366,8 +382,15 @@ module tb_loops;
       lasts[b] = 0;
       reports[b] = 0;
       symbol_errors[b] = 0;
+      padded[b] = 0;
       signal_power[b] = 0.0;
       error_power[b] = 0.0;
+      feed[b] = pops;
+    end
+    for (int i = 0; i < NUM_SHORT; i++) begin
+      if (SHORT_BURST[i] >= num_bursts)
+        $fatal(1, "short burst %0d not in the file", SHORT_BURST[i]);
+      feed[SHORT_BURST[i]] = pops - SHORT_MISSING[i];
     end
     pend_valid[0] = '0;
     pend_valid[1] = '0;
@@ -412,10 +435,18 @@ module tb_loops;
 
     // SUMMARY
     for (int b = 0; b < num_bursts; b++) begin
+      automatic int  real_symbols = (feed[b] - FIRST_DATA_SAMPLE + 1) / 2;
+      automatic int  owed_pads = length - PREAMBLE_LEN - real_symbols;
+      automatic int  counted = real_symbols - SETTLE;
       automatic real mer = 10.0 * $log10(signal_power[b] / (error_power[b] + 1.0e-9));
-      automatic real ser = real'(symbol_errors[b]) / real'(length - PREAMBLE_LEN - SETTLE);
+      automatic real ser = real'(symbol_errors[b]) / real'(counted);
       automatic bit  high = acq_fields[b][8] != 0;
-      $display("ctx %0d: %0d symbols, SER %f, MER %0.2f dB", burst_ctx[b], symbols[b], ser, mer);
+      $display("ctx %0d: %0d symbols, %0d zero padded, SER %f, MER %0.2f dB", burst_ctx[b],
+               symbols[b], padded[b], ser, mer);
+      if (padded[b] != owed_pads) begin
+        $error("ctx %0d: %0d padded symbols, expected %0d", burst_ctx[b], padded[b], owed_pads);
+        errors++;
+      end
       if (symbols[b] != length - PREAMBLE_LEN || lasts[b] != 1 || reports[b] != 1) begin
         $error("ctx %0d: %0d symbols, %0d last, %0d reports", burst_ctx[b], symbols[b], lasts[b],
                reports[b]);
