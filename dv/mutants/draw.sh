@@ -15,6 +15,7 @@ random_source() {
 }
 
 # CANDIDATE LINES
+# A file without candidates must not end the list under pipefail.
 # A candidate holds an operator from the fixed list and is not a comment, declaration or assertion.
 candidates() {
   for unit in "$@"; do
@@ -22,7 +23,7 @@ candidates() {
       case "$file" in *_checker.sv) continue ;; esac
       grep -nE '(==|!=|&&|\|\||[^<>=!]<[^<=]|[^<>=-]>[^>=]|>=| \+ | - |1'"'"'b[01]|[^<>=!]= *!)' "$file" |
         grep -vE '^[0-9]+: *(//|localparam|parameter|input|output|logic|typedef|assert|assume|cover|`)' |
-        sed "s|^|$unit $file:|"
+        sed "s|^|$unit $file:|" || true
     done
   done
 }

@@ -15,13 +15,17 @@ run_one() {
   local copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv Makefile tools lint "$copy"/
+  cp -r rtl dv sw formal mk Makefile tools lint "$copy"/
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY' || { echo "$id gone"; return; }
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if lines[line - 1].strip() != old:
-    sys.exit(1)
+# A line moved by a later edit is found again by its text, if that text is unique.
+if line > len(lines) or lines[line - 1].strip() != old:
+    same = [number for number, text in enumerate(lines, 1) if text.strip() == old]
+    if len(same) != 1:
+        sys.exit(1)
+    line = same[0]
 indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
 lines[line - 1] = indent + new
 open(path, "w").write("\n".join(lines))
