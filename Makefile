@@ -16,7 +16,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 TESTS :=
 KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_issues.txt 2>/dev/null | awk 'NF {print $$1}')
 
-.PHONY: all lint test elab clean test-summary mutants
+.PHONY: all lint test elab clean test-summary mutants check
 all: lint elab test
 
 include tools/tools.mk
@@ -72,6 +72,16 @@ lint:
 		tail -40 $(BUILD)/lint/slang.log; [ $$rc -eq 0 ] && grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint/slang.log
 
 SLANG_WAIVERS := $(shell sed -e 's/\#.*//' lint/slang.waivers)
+
+# ALL CHECKS
+# The proofs run alongside the rest because each takes one core for many minutes.
+check:
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory formal > $(BUILD)/formal.log 2>&1 & proofs=$$!; \
+	$(MAKE) --no-print-directory lint elab test mutants coverage; rc=$$?; \
+	wait $$proofs; proofs_rc=$$?; cat $(BUILD)/formal.log; \
+	[ $$proofs_rc -eq 0 ] || echo "FAIL: formal"; \
+	[ $$rc -eq 0 ] && [ $$proofs_rc -eq 0 ]
 
 # MUTANTS
 # Every unit's share of the mutant table runs against its own unit test.

@@ -24,74 +24,86 @@ First review
      - critical
      - The strobe announces the frame ``FRAME_LEAD`` ticks ahead, banks
        swap at the strobe, and ``A`` is at most ``FRAME_LEAD``.
-     - ROW1
+     - Top-level ``swap`` and ``lockstep``, ``plan_report_lockstep`` and
+       ``plan_report_first``.
    * - A record for a rejected entry was due at its open tick and left long
        before the record of an earlier aperture.
      - critical
      - Every record is due ``L`` cycles after its aperture closes. Rejected
        entries get an empty aperture and a context-less slot in the due
        list. Frame-ended entries are due ``L`` after the new frame start.
-     - ROW2
+     - ``plan_report_random1``, ``plan_report_random2``, top-level
+       ``rejects``, ``nofree`` and ``random_plan``, the bound control
+       checker in every top-level case, proof ``record_order``.
    * - 32 apertures closing on one tick, with one record per cycle on the
        port, gave load-dependent latency.
      - critical
      - Records due in one cycle leave on consecutive cycles in plan order,
        so departure depends on the plan alone.
-     - ROW3
+     - ``plan_report_lockstep`` (64 closes in one cycle), top-level
+       ``lockstep``, ``throughput_empty`` and ``rate3_sink``.
    * - A late peak won the max search, ran past the aperture close, and its
        context was reused while still in flight.
      - critical
      - Only arrivals within ``G`` of ``T`` are accepted and the search ends
        at the last such step. The feed flushes past the close and ``L``
        covers flush and drain.
-     - ROW4
+     - Top-level ``edges`` and ``edge_shoulder``, ``sob``, proof
+       ``context_once``.
    * - A datapath reset cut a packet in mid-stream and wiped the due list,
        and after ``rst_n`` the walk read an uncommitted bank.
      - critical
      - The datapath reset spares the walk, the report unit and the reader
        side of the soft-bit buffer. Banks carry valid flags cleared by
        ``rst_n``.
-     - ROW5
+     - ``plan_report_reset``, ``out`` and top-level ``datapath_reset``.
    * - A frame start just below the 48-bit wrap made an open tick wrap and
        arm at once.
      - critical
      - Every tick comparison uses the sign of the modular difference.
-     - ROW6
+     - ``plan_report_wrap`` and the three proofs, whose timebase starts
+       below its wrap.
    * - Three hypotheses ``Rs/8`` apart and one DFT lost 6.8 dB at a 7%
        offset, about 90% detection over the offset range.
      - critical
      - Hypotheses at 0 and plus or minus ``Rs/16`` and two DFTs each, 48
        cells at ``Rs/128``, at most about 2 dB loss inside 10%.
-     - ROW7
+     - ``sob`` across plus and minus 10% offsets. The model's own
+       detection run (``dv/model/detection.py``) is not part of CI, and the
+       4,000-burst target is not run on the block.
    * - The capacity rule left out the arming lookahead, so short
        back-to-back bursts needed three contexts per carrier.
      - major
      - A context is held ``A + 2G + N + L``. The specification gives the
        shortest back-to-back burst for 32 carriers.
-     - ROW8
+     - Top-level ``nofree`` and ``throughput``. Bursts exactly at the
+       shortest length and one symbol shorter are not yet run.
    * - 32 lockstep bursts of 8,000 symbols needed twice the soft-bit buffer.
      - major
      - Lengths are capped at 4,096 symbols, space is reserved at arming,
        and a burst that cannot reserve is measured but dropped whole.
-     - ROW9
+     - ``out`` and ``out_small`` under backpressure, top-level
+       ``throughput_long``.
    * - A strong burst arriving mid-window changed the block-floating scale
        inside the preamble sums.
      - major
      - Select outputs full precision, every window sample carries its own
        exponent, and the correlator sums in one absolute scale.
-     - ROW10
+     - ``sob`` level steps, top-level ``strong_neighbour`` (listed as a
+       known issue on its Es/N0).
    * - Eight contexts at one sample per 10 cycles give 0.8 samples per
        cycle against 0.768, and an update read from a macro did not fit.
      - major
      - Loop state in flops, power-of-two gains, slicer thresholds scaled by
        the gain. The hold buffer and ``L`` cover the slow backlog.
-     - ROW11
+     - ``loops`` and ``loops_quality`` (known issue on MER), top-level
+       ``throughput``.
    * - At 2 Msym/s a bin sample had to pass the NCO and three half-bands
        within one 8-cycle frame.
      - minor
      - A half-band output waits in the context as a pending sample and
        enters the next stage one frame later.
-     - ROW12
+     - ``select_chain`` and ``select_full`` at 2 Msym/s.
 
 Second reading
 --------------
@@ -108,13 +120,17 @@ Second reading
        its offset is removed, so the folded response is not flat and leaves
        ISI near -20 dB.
      - major
-     - CASE1
-     - CASE1T
+     - Not built yet. The rule is in the specification: the loops must
+       take samples matched-filtered after the acquired frequency is
+       removed.
+     - Top-level ``offset_isi``, which fails and is listed as a known
+       issue.
    * - Back-to-back 16QAM bursts of 4,096 symbols on 32 bins reserve the
        whole 32,768-word buffer, so every second burst is dropped.
      - major
      - The buffer holds 65,536 words, enough for 64 such reservations.
-     - CASE2T
+     - ``out`` and top-level ``throughput_long`` in the QPSK form. The
+       16QAM and 8PSK forms wait for those modulations.
    * - With ``A`` close to ``FRAME_LEAD``, entries opening in the last part
        of a frame were reported as frame ended when the strobe swapped the
        banks.
@@ -122,22 +138,22 @@ Second reading
      - The old bank keeps being armed after the strobe for every entry that
        opens before the new frame start, and stays write protected until
        then.
-     - CASE3T
+     - Top-level ``frame_end`` and ``plan_report_drain``.
    * - A strong burst half a symbol outside the aperture was accepted on the
        shoulder of its peak at the last eligible step.
      - major
      - One further half-symbol step beyond each edge is evaluated and takes
        part in the max search. A maximum outside the range is a miss.
-     - CASE4T
+     - Top-level ``edge_shoulder`` and ``sob``.
    * - Loading the timer in traffic moved every stored open, close and due
        tick far from the timer, and no context was released for minutes.
      - critical
      - Scheduling runs on a free timebase that is never loaded. Host time is
        that timebase plus an offset, which only the host sees.
-     - CASE5T
+     - Top-level ``host_time`` against ``host_time_base``.
    * - An out-of-order entry examined just before its open tick was accepted
        but could not be armed in time.
      - major
      - An entry with fewer than ``ARM_MIN_LEAD`` ticks left before its open
        tick is rejected as late.
-     - CASE6T
+     - Top-level ``arm_lead`` and ``plan_report_lockstep``.
