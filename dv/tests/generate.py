@@ -542,6 +542,9 @@ def case_random_plan():
     case.strobe(first + 64, early=True)
     second = case.strobe(first + 8600)
     case.strobe(second + 8400)
+    return case
+
+
 def case_offset_isi():
     """One payload at Es/N0 20 dB, on the planned carrier and 10% of the symbol rate off it."""
     case = Case("offset_isi", seed=1200, noise_rms=60.0)
