@@ -368,7 +368,11 @@ module jh_tb;
                                            logic [AXIL_DATA_W-1:0] data);
     case (addr)
       AMP_LATENCY_ADDR: amp_latency_q = data[5:0];
-      CTRL_ADDR: ctrl_copy = data;
+      CTRL_ADDR: begin
+        ctrl_copy = data;
+        $display("cycle %0d: CTRL set to 0x%0h with a soft-bit packet %s", now, data,
+                 string'(scoreboard.in_packet ? "under way" : "not under way"));
+      end
       IRQ_ENABLE_ADDR: irq_enable_copy = data;
       GAIN_MANUAL_ADDR: gain_manual_copy = data[GAIN_W-1:0];
       default: return;

@@ -152,6 +152,7 @@ package jh_tb_pkg;
     longint esn0_tol;
     bit llr_hard;
     bit packet_order_free = 1'b0;  // packets matched by frame and index
+    bit status_counted = 1'b0;  // detected and missed may trade places, for the detection runs
 
     function new(string folder_in);
       folder = folder_in;
@@ -226,6 +227,14 @@ package jh_tb_pkg;
             else if (value == "none") llr_hard = 1'b0;
             else begin
               tb_fail({"case.txt: unknown llr_check ", value});
+              ok = 1'b0;
+            end
+          end
+          "status_check": begin
+            if (value == "count") status_counted = 1'b1;
+            else if (value == "exact") status_counted = 1'b0;
+            else begin
+              tb_fail({"case.txt: unknown status_check ", value});
               ok = 1'b0;
             end
           end
@@ -573,6 +582,8 @@ package jh_tb_pkg;
     int bit_errors = 0;
     bit check_departure;
     int record_ctx[string];  // context of each detected record, by frame and index
+    int status_differences = 0;  // detected against missed, counted and not failed
+    bit extra_packets[string];  // packets of detections that the case does not expect
     int packet_ctx[string];
 
     // Packet being received
@@ -667,7 +678,11 @@ package jh_tb_pkg;
                 expected.frame,
                 expected.index
                 ));
-      if (got.status != expected.status)
+      if (got.status != expected.status && settings.status_counted &&
+          got.status inside {STATUS_DETECTED, STATUS_MISSED} &&
+          expected.status inside {STATUS_DETECTED, STATUS_MISSED})
+        status_differences++;
+      else if (got.status != expected.status)
         tb_fail($sformatf(
                 "cycle %0d: record frame %0d index %0d status %0d, expected %0d",
                 now,
@@ -866,6 +881,10 @@ package jh_tb_pkg;
       cross_check_ctx(descriptor.frame, descriptor.index);
 
       if (!next_expected_packet(expected)) begin
+        if (settings.status_counted) begin
+          extra_packets[key(descriptor.frame, descriptor.index)] = 1'b1;
+          return;
+        end
         tb_fail($sformatf(
                 "cycle %0d: unexpected packet frame %0d index %0d",
                 now,
@@ -956,7 +975,18 @@ package jh_tb_pkg;
                 records[record_next].index,
                 records[record_next].departure
                 ));
-      if (packet_next < packets.size()) begin
+      // A counted run needs a packet for every detected record and a detected record for every packet
+      if (settings.status_counted) begin
+        foreach (packets[i])
+        if (!packet_taken.exists(i) && record_ctx.exists(key(packets[i].frame, packets[i].index)))
+          tb_fail($sformatf(
+                  "frame %0d index %0d detected without a packet", packets[i].frame, packets[i].index
+                  ));
+        foreach (extra_packets[id])
+        if (!record_ctx.exists(id)) tb_fail({"packet ", id, " without a detected record"});
+        $display("scoreboard: %0d records detected against missed or the reverse, counted",
+                 status_differences);
+      end else if (packet_next < packets.size()) begin
         int first = packet_next;
         if (settings.packet_order_free)
           foreach (packets[i])
