@@ -478,7 +478,12 @@ def main():
     os.makedirs(outdir, exist_ok=True)
     steps = [check_walk_and_due, check_rejects, check_contexts, check_record_order, check_swap,
              check_early_strobe, check_datapath_reset, check_cycle_rendering, check_waveform, check_metric_scale, check_channelizer, check_bounds]
-    steps += [lambda name=name: check_case(name, outdir) for name in generate.CASES]
+    # Cases without signal model results are only run on the block; the detection shards and the
+    # capacity and reset cases are judged by status and hard decisions there.
+    modelled = [name for name in generate.CASES if generate.CASES[name]().model_results]
+    skipped = sorted(set(generate.CASES) - set(modelled))
+    print("cases without signal model results, not run through the model: %s" % " ".join(skipped))
+    steps += [lambda name=name: check_case(name, outdir) for name in modelled]
     for step in steps:
         try:
             step()

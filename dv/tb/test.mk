@@ -47,8 +47,15 @@ test-$(1): $(TB_STAMP)
 	if [ "$$$$(cat $(TB_STAMP))" != ok ]; then echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; fi; \
 	cd $(BUILD)/test/$(1) && timeout $(TB_TIMEOUT) $(CURDIR)/$(TB_BIN) $(TB_RUN_FLAGS) +case=$(2) $(4) > sim.log 2>&1; \
 		rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q '%Error\|%Fatal\|Assertion failed' sim.log; \
-		then echo "PASS $(1)"; echo pass > result; else echo "FAIL $(1) (rc $$$$rc, see $(BUILD)/test/$(1)/sim.log)"; echo fail > result; fi
+		then sim=pass; else sim=fail; fi; \
+		targets=none; if [ -n '$(TB_TARGETS_$(1))' ]; then targets=pass; $(PYTHON) $(CURDIR)/dv/tb/summarize.py $(TB_TARGETS_$(1)) . $(2) \
+		> targets.log 2>&1 || targets=fail; grep 'ratio\|TARGET' targets.log; fi; \
+		if [ $$$$sim = pass ] && [ $$$$targets != fail ]; then echo "PASS $(1)"; echo pass > result; \
+		else echo "FAIL $(1) (simulation $$$$sim rc $$$$rc, targets $$$$targets, see $(BUILD)/test/$(1))"; echo fail > result; fi
 endef
+
+# Targets of the requirements judged on a single run, as options of dv/tb/summarize.py
+TB_TARGETS_accuracy := --ratio-at-most 1.25 --bound-at-most 2.0
 
 $(foreach c,$(TB_CASES),$(eval $(call tb_case,$(c),$(CURDIR)/dv/tests/cases/$(c),)))
 $(foreach c,$(TB_GENERATED_CASES),$(eval $(call tb_case,$(c),$(abspath $(BUILD))/cases/$(c),$(TB_CASE_GENERATOR) --case $(c) --out $(abspath $(BUILD))/cases/$(c))))
@@ -60,3 +67,15 @@ TB_REC_RANDOM_CASES := $(filter rejects,$(TB_CASES))
 $(foreach c,$(filter $(TB_CASES),$(TB_LLR_RANDOM_CASES)),$(eval $(call tb_case,$(c)_llr_random,$(CURDIR)/dv/tests/cases/$(c),,+sink=random +rec_sink=always)))
 $(foreach c,$(filter $(TB_GENERATED_CASES),$(TB_LLR_RANDOM_CASES)),$(eval $(call tb_case,$(c)_llr_random,$(abspath $(BUILD))/cases/$(c)_llr_random,$(TB_CASE_GENERATOR) --case $(c) --out $(abspath $(BUILD))/cases/$(c)_llr_random,+sink=random +rec_sink=always)))
 $(foreach c,$(TB_REC_RANDOM_CASES),$(eval $(call tb_case,$(c)_rec_random,$(CURDIR)/dv/tests/cases/$(c),,+rec_sink=random)))
+
+# DETECTION TARGET
+# The shards are ordinary cases; this test judges their records together against the target.
+TB_DETECTION_SHARDS := $(filter detection_%,$(TB_GENERATED_CASES))
+TESTS += detection
+.PHONY: test-detection
+test-detection: $(addprefix test-,$(TB_DETECTION_SHARDS))
+	@mkdir -p $(BUILD)/test/detection
+	@cd $(BUILD)/test/detection && $(PYTHON) $(CURDIR)/dv/tb/summarize.py --detected-at-least 0.995 --false-under 0.001 \
+		$(foreach c,$(TB_DETECTION_SHARDS),$(abspath $(BUILD))/test/$(c) $(abspath $(BUILD))/cases/$(c)) > targets.log 2>&1; \
+		rc=$$?; cat targets.log; if [ $$rc -eq 0 ] && [ -n "$(TB_DETECTION_SHARDS)" ]; then echo "PASS detection"; echo pass > result; \
+		else echo "FAIL detection (see $(BUILD)/test/detection/targets.log)"; echo fail > result; fi

@@ -20,6 +20,7 @@ from waveform import Burst  # noqa: E402
 REG_ID = 0x0000
 REG_CTRL = 0x0004
 REG_IRQ_STATUS = 0x0010
+REG_STATUS = 0x0008
 REG_FRAME = 0x0018
 REG_TIME_LO = 0x0020
 REG_TIME_HI = 0x0024
@@ -33,6 +34,7 @@ REG_CTX_BUSY_LO = 0x00E0
 REG_CTX_BUSY_HI = 0x00E4
 ID_VALUE = 0x4A480001
 IRQ_EARLY = 1 << 1
+IRQ_DROPPED = 1 << 2
 IRQ_FRAME = 1 << 3
 
 AXI_SPACING = 8  # nominal cycles between queued host actions
@@ -55,6 +57,7 @@ class Case:
         self.guard = guard
         self.noise_rms = noise_rms
         self.sink = sink
+        self.rec_sink = None
         self.actions = []
         self.cursor = 16
         self.strobes = []
@@ -63,6 +66,12 @@ class Case:
         self.packet_order = "end"
         self.unchecked = set()  # record measurements written as x
         self.packet_drain = False
+        self.drain_cycles_per_beat = 1
+        self.model_results = True  # signal model estimates in model.txt
+        self.status_check = "exact"
+        self.bounds_file = False
+        self.cut_packets = []  # (cycle, frame, index) of bursts cut by the datapath reset
+        self.phases = []  # host actions and bursts before each hardware reset
 
     # HOST ACTIONS
     def write(self, addr, data, cycle=None):
@@ -93,6 +102,15 @@ class Case:
         self.strobes.append(cycle)
         return cycle
 
+    def reset(self, cycle, length):
+        """rst_n asserted in cycle for length cycles; the plan, frames and bursts start again."""
+        assert cycle >= self.cursor, "reset before the last host action"
+        self.phases.append((self.actions + [(cycle, "reset", length)], self.bursts, cycle))
+        self.actions = []
+        self.bursts = {}
+        self.strobes = []
+        self.cursor = cycle + length + 16
+
     def frame_start(self, frame):
         return 2 * self.strobes[frame - 1] + control.FRAME_LEAD
 
@@ -111,8 +129,8 @@ class Case:
         return burst
 
     # EXPECTED OUTCOME
-    def detector(self, record):
-        burst = self.bursts.get((record.frame, record.index))
+    def detector(self, record, bursts=None):
+        burst = (self.bursts if bursts is None else bursts).get((record.frame, record.index))
         if burst is None:
             return None
         scheduled = record.frame_start + record.entry.tick
@@ -142,12 +160,43 @@ class Case:
             esn0 = max(esn0, 16 * (SIGMAS * spread + ESN0_ALLOWANCE))
         return [math.ceil(v) for v in (arrival, freq, power, esn0)]
 
+    def run_phases(self):
+        """Control model of every stretch between hardware resets, with the records that leave."""
+        records, packets, all_bursts = [], [], []
+        stretches = self.phases + [(self.actions, self.bursts, None)]
+        for actions, bursts, reset_cycle in stretches:
+            model = control.run([a for a in actions if a[1] != "reset"],
+                                lambda record, bursts=bursts: self.detector(record, bursts))
+            assert not model.slverr, "host writes refused: %s" % model.slverr
+            stretch_records = model.departures()
+            stretch_packets = model.packets()
+            all_bursts += list(bursts.values())
+            if reset_cycle is not None:
+                # Records and packets in flight at the reset are lost; keep every edge clear of it.
+                for r in stretch_records:
+                    assert abs(r.departure - reset_cycle) > 64, "record departs next to the reset"
+                stretch_records = [r for r in stretch_records if r.departure < reset_cycle]
+                for r in stretch_packets:
+                    if r.departure < reset_cycle:
+                        assert r.measurement["end_tick"] < 2 * (reset_cycle - 3000), "packet next to the reset"
+                    else:
+                        assert r.measurement["end_tick"] > 2 * reset_cycle, "packet may have left before the reset"
+                stretch_packets = [r for r in stretch_packets if r.departure < reset_cycle]
+            records += stretch_records
+            packets += stretch_packets
+        return model, records, packets, all_bursts
+
     def finish(self, out_dir):
-        model = control.run(self.actions, self.detector)
-        records = model.departures()
-        assert not model.slverr, "host writes refused: %s" % model.slverr
-        packets = model.packets()
+        model, records, packets, all_bursts = self.run_phases()
         last = max(r.departure for r in records) if records else max(self.strobes)
+
+        # descriptor-only packets of bursts cut by the datapath reset, in order of completion
+        listed = [(r.measurement["end_tick"], r.frame, r.index, len(r.measurement["burst"].bits), 0,
+                   r.measurement["burst"].bits) for r in packets]
+        for cycle, frame, index in self.cut_packets:
+            listed.append((2 * cycle, frame, index, 0, 1, None))
+        listed.sort(key=lambda p: p[0])
+        dropped = len(self.cut_packets)
 
         # closing reads once every record has left
         self.cursor = max(self.cursor, last + 64)
@@ -155,19 +204,22 @@ class Case:
         # Packets have no latency bound and queue behind each other, so a case whose bursts end
         # together waits one beat per cycle for every beat of every packet before it reads.
         if self.packet_drain:
-            self.cursor += sum(1 + control.ceil_div(len(r.measurement["burst"].bits), 16) for r in packets)
-        self.read(REG_REC_SENT, len(records))
-        self.read(REG_OUT_PACKETS, len(packets))
-        self.read(REG_OUT_DROPPED, 0)
+            beats = sum(1 + control.ceil_div(p[3], 16) for p in listed)
+            self.cursor += self.drain_cycles_per_beat * beats
+        self.read(REG_REC_SENT, len(model.records))
+        if self.status_check == "exact":
+            self.read(REG_OUT_PACKETS, len(listed) if self.phases == [] else len(model.packets()))
+        self.read(REG_OUT_DROPPED, dropped)
         self.read(REG_OUT_FREE_PAGES, control.OUT_PAGES)
         self.read(REG_CTX_BUSY_LO, 0)
         self.read(REG_CTX_BUSY_HI, 0)
         self.read(REG_FRAME, model.frame)
-        self.read(REG_IRQ_STATUS, (IRQ_FRAME if model.frame else 0) | (IRQ_EARLY if model.strobe_early else 0))
+        self.read(REG_IRQ_STATUS, (IRQ_FRAME if model.frame else 0) | (IRQ_EARLY if model.strobe_early else 0)
+                  | (IRQ_DROPPED if dropped else 0))
         cycles = self.cursor + TAIL_CYCLES
 
         # stimulus
-        signal = waveform.synthesize(cycles, list(self.bursts.values()), self.noise_rms, self.rng)
+        signal = waveform.synthesize(cycles, all_bursts, self.noise_rms, self.rng)
         samples, clipped = waveform.quantize(signal)
         assert clipped == 0, "%s: %d samples clip" % (self.name, clipped)
 
@@ -179,12 +231,19 @@ class Case:
             f.write("llr_check = %s\n" % self.llr_check)
             if self.packet_order != "end":
                 f.write("packet_order = %s\n" % self.packet_order)
+            if self.rec_sink is not None:
+                f.write("rec_sink = %s\n" % self.rec_sink)
+            if self.status_check != "exact":
+                f.write("status_check = %s\n" % self.status_check)
         with open(os.path.join(out_dir, "adc.hex"), "w") as f:
             f.write("\n".join(waveform.adc_lines(samples)) + "\n")
+        actions = [a for stretch in self.phases for a in stretch[0]] + self.actions
         with open(os.path.join(out_dir, "host.txt"), "w") as f:
-            for action in sorted(self.actions, key=lambda a: a[0]):
+            for action in sorted(actions, key=lambda a: a[0]):
                 if action[1] == "strobe":
                     f.write("%d strobe\n" % action[0])
+                elif action[1] == "reset":
+                    f.write("%d reset %d\n" % (action[0], action[2]))
                 else:
                     f.write("%d %s %x %x\n" % action)
         with open(os.path.join(out_dir, "records.txt"), "w") as f:
@@ -196,14 +255,28 @@ class Case:
                 f.write("%d %d %d %d %d %s\n" % (r.departure, r.frame, r.index, r.status, r.dropped,
                                                   " ".join(values)))
         with open(os.path.join(out_dir, "packets.txt"), "w") as f:
-            for r in packets:
-                bits = r.measurement["burst"].bits
-                count = len(bits)
+            for _, frame, index, count, cut, bits in listed:
+                if bits is None:
+                    f.write("%d %d 0 %d -\n" % (frame, index, cut))
+                    continue
                 value = int("".join(str(int(b)) for b in bits[::-1]), 2)
-                f.write("%d %d %d %d %0*x\n" % (r.frame, r.index, count, 0, (count + 3) // 4, value))
+                f.write("%d %d %d %d %0*x\n" % (frame, index, count, cut, (count + 3) // 4, value))
+
+        # Cramer-Rao bounds of arrival and frequency over the preamble, in record units
+        if self.bounds_file:
+            with open(os.path.join(out_dir, "bounds.txt"), "w") as f:
+                for r in packets:
+                    burst = r.measurement["burst"]
+                    ratio = 10 ** (waveform.esn0_db(burst, self.noise_rms) / 10)
+                    arrival = 256 * math.sqrt(bounds.crb_timing(ratio, control.PREAMBLE_LEN))
+                    freq = bounds.frequency_units(math.sqrt(bounds.crb_frequency(ratio, control.PREAMBLE_LEN)),
+                                                  burst.rate)
+                    f.write("%d %d %.3f %.1f\n" % (r.frame, r.index, arrival, freq))
 
         # signal model estimates of every armed entry, through the channelizer
         estimates = {}
+        if not self.model_results:
+            return model, samples, estimates
         with open(os.path.join(out_dir, "model.txt"), "w") as f:
             for r in records:
                 if r.status not in (control.DETECTED, control.MISSED):
@@ -473,7 +546,7 @@ def case_datapath_reset():
     return case
 
 
-def case_throughput(name="throughput", load=1.0, esn0=20.0, spread=False, seed=1200):
+def case_throughput(name="throughput", load=1.0, esn0=20.0, spread=False, seed=1200, rounds=3):
     """All 32 bins carry back-to-back 16 Msym/s bursts at the shortest length that fits.
 
     load is the share of entries given a burst; the plan and so the record departures do not
@@ -486,7 +559,7 @@ def case_throughput(name="throughput", load=1.0, esn0=20.0, spread=False, seed=1
     length = 240
     duration = int(round(length * period))
     entries = []
-    for round_index in range(3):
+    for round_index in range(rounds):
         for bin in range(32):
             entries.append(entry(case.guard + 64 * bin + round_index * duration, rate, length, bin))
     case.load_plan(entries)
@@ -503,6 +576,13 @@ def case_throughput(name="throughput", load=1.0, esn0=20.0, spread=False, seed=1
     case.packet_order = "free"
     if esn0 < 15:
         case.llr_check = "none"
+    return case
+
+
+def case_accuracy():
+    """The throughput plan over ten rounds at Es/N0 10 dB, with random timing and frequency errors."""
+    case = case_throughput("accuracy", esn0=10.0, spread=True, seed=1400, rounds=10)
+    case.bounds_file = True
     return case
 
 
@@ -684,6 +764,155 @@ def case_rate0_short_guard():
     return case
 
 
+DETECTION_ROUNDS = [16] * 7 + [13]  # rounds of 32 apertures per shard, 4,000 in all
+
+
+def case_detection(shard, empty=False):
+    """16 Msym/s bursts of 128 symbols at Eb/N0 2 dB on all 32 bins, or the same plan on noise alone.
+
+    Offsets are spread evenly over plus and minus 10% of the symbol rate and arrivals over plus and
+    minus half a symbol. Only the status counts, and the detection target is judged over the shards.
+    """
+    name = "detection_%s%d" % ("empty_" if empty else "", shard)
+    case = Case(name, seed=2000 + 50 * empty + shard, guard=64)
+    case.write(REG_GUARD, case.guard)
+    rate, length, spacing = 3, 128, 7400
+    entries = [entry(case.guard + 64 * bin + r * spacing, rate, length, bin)
+               for r in range(DETECTION_ROUNDS[shard]) for bin in range(32)]
+    case.load_plan(entries)
+    case.strobe()
+    count = len(entries)
+    offsets = case.rng.permutation((np.arange(count) + case.rng.uniform(size=count)) / count * 0.2 - 0.1)
+    timings = case.rng.uniform(-0.5, 0.5, count)
+    if not empty:
+        for index, e in enumerate(entries):
+            case.burst(1, index, e, esn0=2.0 + 10 * math.log10(2), timing=timings[index], freq=offsets[index])
+    case.llr_check = "none"
+    case.unchecked = {"arrival", "freq_error", "power", "esn0"}
+    case.status_check = "count"
+    case.packet_order = "free"
+    case.model_results = False
+    return case
+
+
+def case_capacity(name, length, seed):
+    """Four rounds of back-to-back 16 Msym/s bursts on all 32 bins, opening in lockstep."""
+    case = Case(name, seed=seed, guard=64, noise_rms=55.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    duration = int(round(length * waveform.symbol_ticks(rate)))
+    entries = [entry(case.guard + r * duration, rate, length, bin) for r in range(4) for bin in range(32)]
+    case.load_plan(entries)
+    case.strobe()
+    for index, e in enumerate(entries):
+        case.burst(1, index, e, esn0=20.0, timing=0.1 * ((index % 5) - 2), freq=0.004 * ((index % 7) - 3))
+    case.packet_order = "free"
+    case.model_results = False
+    return case
+
+
+def capacity_length(guard, rate=3):
+    """Shortest whole-symbol burst that lasts A + 2 G + 2 L ticks."""
+    ticks = control.ARM_LEAD + 2 * guard + 2 * control.REPORT_LATENCY
+    return math.ceil(ticks / waveform.symbol_ticks(rate))
+
+
+def case_hwreset():
+    """rst_n in traffic: one burst done, one being demodulated, one entry armed, then a new plan."""
+    case = Case("hwreset", seed=2400, guard=128, noise_rms=60.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    period = waveform.symbol_ticks(rate)
+    strobe = case.cursor + (4 * 3 + 1) * AXI_SPACING + COMMIT_MARGIN
+    frame_start = 2 * strobe + control.FRAME_LEAD
+
+    # the reset falls in the middle of the long burst, and entry 2 is armed 100 cycles before it
+    done = entry(2000, rate, 128, 3, offset_word(0.4e6))
+    active = entry(10000, rate, 1000, 9, offset_word(-0.6e6))
+    reset_cycle = (frame_start + active.tick + int(500 * period)) // 2
+    armed_open = 2 * (reset_cycle - 100) + control.ARM_LEAD
+    armed = entry(armed_open - frame_start + case.guard, rate, 128, 20)
+    case.load_plan([done, active, armed])
+    case.strobe(strobe)
+    case.burst(1, 0, done, timing=0.2, freq=0.01)
+    case.burst(1, 1, active, timing=-0.1, freq=-0.01)
+    case.burst(1, 2, armed, timing=0.1, freq=0.02)
+    case.reset(reset_cycle, 20)
+
+    # reset values, a strobe with nothing committed, then a new plan
+    case.read(REG_GUARD, 64)
+    case.read(REG_CTRL, 0)
+    case.read(REG_STATUS, 0)
+    case.read(REG_FRAME, 0)
+    case.read(REG_REC_SENT, 0)
+    case.read(REG_OUT_PACKETS, 0)
+    case.read(REG_OUT_FREE_PAGES, control.OUT_PAGES)
+    case.read(REG_CTX_BUSY_LO, 0)
+    case.read(REG_CTX_BUSY_HI, 0)
+    case.read(REG_IRQ_STATUS, 0)
+    empty_strobe = case.strobe()
+    case.cursor = empty_strobe + 16
+    case.write(REG_GUARD, case.guard)
+    after = [entry(2000, rate, 200, 5, offset_word(0.2e6)), entry(8000, rate, 128, 12),
+             entry(12000, 2, 300, 28, offset_word(-0.3e6))]
+    case.load_plan(after)
+    case.strobe(max(case.cursor + COMMIT_MARGIN, empty_strobe + control.FRAME_LEAD // 2))
+    case.burst(2, 0, after[0], timing=-0.2, freq=0.01)
+    case.burst(2, 2, after[2], timing=0.3, freq=-0.02)
+    return case
+
+
+def case_dpreset():
+    """DATAPATH_RESET with packets queued on a stalling sink, a burst being written and an armed entry."""
+    case = Case("dpreset", seed=2500, guard=128, noise_rms=60.0, sink="stalls")
+    case.rec_sink = "always"
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    period = waveform.symbol_ticks(rate)
+    strobe = case.cursor + (4 * 11 + 1) * AXI_SPACING + COMMIT_MARGIN
+    frame_start = 2 * strobe + control.FRAME_LEAD
+
+    # eight bursts end together, so their packets queue behind the stalls past their records
+    queued = [entry(2000 + 64 * k, rate, 1024, k, offset_word(0.1e6 * (k - 4))) for k in range(8)]
+    last_close = frame_start + queued[-1].tick + case.guard + control.burst_ticks_ceil(1024, rate)
+    assert_cycle = control.ceil_div(last_close + 2 * control.REPORT_LATENCY, 2) + 200
+    release_cycle = assert_cycle + 300
+
+    # a burst being written at the reset, an entry armed 100 cycles before it, one examined after it
+    written = entry(20000, rate, 1500, 20, offset_word(0.3e6))
+    armed_open = 2 * (assert_cycle - 100) + control.ARM_LEAD
+    armed = entry(armed_open - frame_start + case.guard, rate, 128, 24)
+    later_open = 2 * (release_cycle + 2000) + control.ARM_LEAD
+    later = entry(later_open - frame_start + case.guard, rate, 128, 26)
+    old = queued + [written, armed, later]
+    case.load_plan(old)
+    case.strobe(strobe)
+    for k, e in enumerate(queued):
+        case.burst(1, k, e, timing=0.05 * ((k % 5) - 2), freq=0.01 * ((k % 3) - 1))
+    case.burst(1, 8, written, timing=0.1, freq=-0.01)
+    case.burst(1, 9, armed, timing=-0.1, freq=0.01)
+    case.burst(1, 10, later, timing=0.2, freq=0.0)
+    assert frame_start + written.tick + 300 * period < 2 * assert_cycle
+    assert 2 * assert_cycle < frame_start + written.tick + (written.length - 100) * period
+    case.cut_packets.append((assert_cycle, 1, 8))
+
+    # the first access follows the write that clears the reset, then a new plan for frame 2
+    case.write(REG_CTRL, 1, cycle=assert_cycle)
+    case.write(REG_CTRL, 0, cycle=release_cycle)
+
+    # queued in the same cycle, so the read starts in the cycle after the write response
+    case.actions.append((release_cycle, "expect_read", REG_CTRL, 0))
+    case.write(REG_GUARD, case.guard)
+    new = [entry(2000, rate, 200, 14, offset_word(-0.2e6)), entry(6000, rate, 128, 30)]
+    case.load_plan(new)
+    case.strobe()
+    case.burst(2, 0, new[0], timing=0.15, freq=0.015)
+    case.packet_drain = True
+    case.drain_cycles_per_beat = 12
+    case.model_results = False
+    return case
+
+
 CASES = {
     "rate0": lambda: case_rate(0),
     "rate1": lambda: case_rate(1),
@@ -703,7 +932,7 @@ CASES = {
     "throughput": case_throughput,
     "throughput_half": lambda: case_throughput("throughput_half", load=0.5),
     "throughput_empty": lambda: case_throughput("throughput_empty", load=0.0),
-    "accuracy": lambda: case_throughput("accuracy", esn0=10.0, spread=True, seed=1400),
+    "accuracy": case_accuracy,
     "random_plan": case_random_plan,
     "offset_isi": case_offset_isi,
     "throughput_long": case_throughput_long,
@@ -713,13 +942,22 @@ CASES = {
     "host_time_base": lambda: case_host_time(load=False),
     "arm_lead": case_arm_lead,
     "rate0_short_guard": case_rate0_short_guard,
+    "capacity": lambda: case_capacity("capacity", capacity_length(64), 1900),
+    "capacity_short": lambda: case_capacity("capacity_short", capacity_length(64) - 1, 1950),
+    "hwreset": case_hwreset,
+    "dpreset": case_dpreset,
 }
+for shard in range(len(DETECTION_ROUNDS)):
+    CASES["detection_%d" % shard] = lambda shard=shard: case_detection(shard)
+    CASES["detection_empty_%d" % shard] = lambda shard=shard: case_detection(shard, empty=True)
+DETECTION_CASES = ["detection_%d" % k for k in range(len(DETECTION_ROUNDS))] + \
+    ["detection_empty_%d" % k for k in range(len(DETECTION_ROUNDS))]
 
 # Cases over about 500 kB of samples are written at test time into the build folder.
 GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_neighbour", "datapath_reset",
              "throughput", "random_plan", "throughput_half", "throughput_empty", "accuracy",
              "offset_isi", "throughput_long", "frame_end", "edge_shoulder", "host_time", "host_time_base", "arm_lead",
-             "rate0_short_guard"]
+             "rate0_short_guard", "capacity", "capacity_short", "hwreset", "dpreset"] + DETECTION_CASES
 
 
 def summary(name, model):
