@@ -262,15 +262,15 @@ class Case:
                 value = int("".join(str(int(b)) for b in bits[::-1]), 2)
                 f.write("%d %d %d %d %0*x\n" % (frame, index, count, cut, (count + 3) // 4, value))
 
-        # Cramer-Rao bounds of arrival and frequency over the preamble, in record units
+        # Cramer-Rao bounds in record units: arrival over the preamble, which alone gives it, and
+        # frequency over the whole burst, because the report adds the carrier loop's integrator.
         if self.bounds_file:
             with open(os.path.join(out_dir, "bounds.txt"), "w") as f:
                 for r in packets:
                     burst = r.measurement["burst"]
                     ratio = 10 ** (waveform.esn0_db(burst, self.noise_rms) / 10)
                     arrival = 256 * math.sqrt(bounds.crb_timing(ratio, control.PREAMBLE_LEN))
-                    freq = bounds.frequency_units(math.sqrt(bounds.crb_frequency(ratio, control.PREAMBLE_LEN)),
-                                                  burst.rate)
+                    freq = bounds.frequency_units(math.sqrt(bounds.crb_frequency(ratio, burst.length)), burst.rate)
                     f.write("%d %d %.3f %.1f\n" % (r.frame, r.index, arrival, freq))
 
         # signal model estimates of every armed entry, through the channelizer
