@@ -979,9 +979,9 @@ package jh_tb_pkg;
       if (settings.status_counted) begin
         foreach (packets[i])
         if (!packet_taken.exists(i) && record_ctx.exists(key(packets[i].frame, packets[i].index)))
-          tb_fail($sformatf(
-                  "frame %0d index %0d detected without a packet", packets[i].frame, packets[i].index
-                  ));
+          tb_fail(
+              $sformatf(
+              "frame %0d index %0d detected without a packet", packets[i].frame, packets[i].index));
         foreach (extra_packets[id])
         if (!record_ctx.exists(id)) tb_fail({"packet ", id, " without a detected record"});
         $display("scoreboard: %0d records detected against missed or the reverse, counted",
