@@ -226,7 +226,8 @@ Every run prints the count of each port-level cover point at its end
        ``nofree`` (no free context), ``swap`` (frame ended),
        ``datapath_reset`` (aborted)
    * - a record with the dropped flag, a descriptor-only packet
-     - ``dpreset_packet`` (planned); no QPSK reservation can fail
+     - ``dpreset`` (descriptor-only packet); no QPSK reservation can fail,
+       so no case expects a record with the dropped flag
    * - records in consecutive cycles
      - ``swap``, ``rejects``
    * - a record held by backpressure
@@ -262,53 +263,169 @@ packet has left.
 Measuring the targets
 ---------------------
 
-Each target of the requirements will be measured by a family of cases.
 ``dv/tb/summarize.py`` pairs the received records of the runs with the
 expected ones and gives the detection count, the false detections in empty
 apertures and the RMS error of each measurement against the synthesized
 value. Where the case has ``model.txt`` it also gives the ratio of the
-block's RMS error to the model's over the bursts that both detected. Of the
-families below only ``accuracy`` and the throughput cases exist, and no
-target is judged in the regression yet.
+block's RMS error to the model's over the bursts that both detected, and
+where it has ``bounds.txt`` the ratio of the model's RMS error to the
+bound. Given a target as an option, it prints ``TARGET MISSED`` for every
+target missed or not measurable and exits with an error, and the test then
+fails.
 
-Of the throughput family, ``throughput_long`` runs 4,096-symbol bursts for one frame and
-checks drops, packets and hard decisions, and it compares Es/N0 with the
-value the bursts were built with, not with the model.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Target
+     - Where measured
+     - How
+   * - Detection, at least 99.5% of 4,000 bursts at Eb/N0 2 dB and
+       plus or minus 10%, under 0.1% false detections
+     - block, ``make test-detection``
+     - All 4,000 bursts and 4,000 empty apertures, below
+   * - Arrival and frequency RMS within 1.25 times the model's
+     - block, ``make test-accuracy``
+     - 320 bursts at Es/N0 10 dB, below
+   * - The model within twice the bound at Es/N0 10 dB
+     - model, ``make test-model`` and ``make test-accuracy``
+     - 120 open-loop bursts in the model checks, and the 320 bursts of
+       ``accuracy``
+   * - Report latency varies by zero cycles across loads
+     - block, every case with an always-ready record sink
+     - Departure cycles compared exactly, and the ``throughput`` load family
+   * - No symbol lost with 32 bins of back-to-back 16 Msym/s bursts
+     - block, ``capacity``, ``throughput``, ``throughput_long``
+     - Every record detected, every packet complete, every hard decision
+       right at Es/N0 20 dB
+   * - MER within 0.2 dB of the model at 20 dB
+     - not measured
+     - The throughput cases compare Es/N0 with the value the bursts were
+       built with (tolerance about 2 dB), not with the model. Only
+       ``offset_isi`` compares with the model, for one carrier.
+   * - Bursts land within 1/16 symbol and 0.05% after two frames
+     - not measured
+     - Needs the terminal build (third release)
 
 Detection
-  4,000 QPSK bursts with fixed seeds at Eb/N0 2 dB (Es/N0 5.01 dB), with
-  carrier offsets spread uniformly over plus and minus 10% of the symbol
-  rate and arrivals spread over the guard, over all four rates. The bursts
-  are split into shards of about 500 so that each run stays within its time
-  budget. The target is at least 3,980 detected records. The false-detection
-  run uses 4,000 apertures with noise alone at the same level, and the
-  target is at most 3 detected records. The record status is the only
-  outcome used, so the shards run with ``llr_check = none`` and ``x`` for
-  all measurements.
+  The bursts are QPSK at 16 Msym/s, 128 symbols long, at Eb/N0 2 dB
+  (Es/N0 5.01 dB), with fixed seeds, carrier errors spread evenly over
+  plus and minus 10% of the symbol rate and arrivals uniform within half
+  a symbol. They run in eight shards (``detection_0`` to ``detection_7``,
+  4,000 bursts) on all 32 bins, and the same plans on noise alone give
+  the 4,000 empty apertures (``detection_empty_0`` to
+  ``detection_empty_7``). Each shard is an ordinary case with exact record
+  order, departures and packet checks, except that a detected record may
+  come back missed and the reverse. ``make test-detection`` runs the 16
+  shards and judges their records together: at least 3,980 detected and at
+  most 3 false detections. The other three rates are not run, because a
+  128-symbol burst at 2 Msym/s lasts eight times as long.
 
 Time and frequency accuracy
-  500 bursts per rate at Es/N0 10 dB. For every detected burst the script
-  takes the error of the reported arrival and frequency against the
-  synthesized values, and the error of the floating-point model's
-  estimator on the same samples. The RMS of the block must be at most 1.25
-  times that of the model. The model's own RMS must be at most twice the
-  square root of the bound it computes (``dv/model/bounds.py``), which the
-  model checks without the RTL.
+  ``accuracy`` carries 320 bursts at 16 Msym/s and Es/N0 10 dB, with
+  random timing within half a symbol and frequency errors within 5% of the
+  symbol rate. For every burst that both detected, the script takes the
+  error of the reported arrival and frequency against the synthesized
+  values, and the error of the floating-point model (``model.txt``) on the
+  same samples. The test fails if the block's RMS is more than 1.25 times
+  the model's for arrival or for frequency, or if the model's RMS is more
+  than twice the square root of the bound (``bounds.txt``). The arrival
+  bound is taken over the 64 preamble symbols and the frequency bound over
+  the whole burst, because the reported frequency adds the carrier loop's
+  integrator at the end of the burst. The model checks of ``make
+  test-model`` compare the open-loop estimates with the preamble bound.
+  We read "within 2 times the bound" as RMS within twice the standard
+  deviation that the bound gives, which is the reading the model checks
+  also take. The stricter reading, variance within twice the bound, would
+  allow 1.41 times the standard deviation. The other three rates are not
+  run.
 
-Exact report latency
-  One plan run five times: empty apertures, half of the entries with bursts,
-  all entries with bursts, the same with soft-bit stalls, and with a mix of
-  detections and misses. The record sink is always ready, and every
-  departure cycle must equal the control model's, with zero difference in
-  every run. A further case closes 64 apertures in one cycle.
+Results
+^^^^^^^
 
-Throughput
-  All 32 bins carry back-to-back 16 Msym/s bursts for two frames, once at
-  the shortest length the capacity rule allows and once at 4,096 symbols.
-  No record may be other than detected, no packet dropped, and every hard
-  decision correct at Es/N0 20 dB. MER is compared with the model at 20 dB
-  through the record's Es/N0, which is measured over the data symbols, and
-  must be within 0.2 dB.
+The figures below are from one run of each make target on the current
+top, while the machine was shared and heavily loaded, so the wall times are
+upper figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Make target
+     - Result
+     - Figures
+   * - ``make test-detection``
+     - passes
+     - 4,000 of 4,000 bursts detected (100%), and no false detection in
+       4,000 empty apertures. Every shard also passes its own checks. The
+       16 shards took 13.6 minutes of wall time two at a time (8.8 CPU
+       minutes, generation included).
+   * - ``make test-accuracy``
+     - fails
+     - All 320 bursts detected by the block and by the model. Arrival RMS
+       4.50 against the model's 3.91 (1/256 symbol), ratio 1.15. Frequency
+       RMS 11,359 against 5,561 (``f_tick / 2^32``, 1.1e-4 and 5.4e-5 of
+       the symbol rate), ratio 2.04 against 1.25. The block's frequency
+       error has no bias (mean 464) and does not follow the offset. The
+       model lies at 1.00 times the arrival bound and 1.63 times the
+       frequency bound. Power and Es/N0 ratios, not targets, are 1.14 and
+       1.68. 185 s of wall time.
+   * - ``make test-capacity``
+     - fails on Es/N0 only
+     - All 128 entries armed and detected, every departure on its cycle,
+       128 packets complete and no hard-decision error. Es/N0 reads 16.4 to
+       19.9 dB (median 18.9 dB) against 20 dB, and ten bursts fall outside
+       the tolerance of 1.9 dB. 80 s of wall time.
+   * - ``make test-capacity_short``
+     - fails on Es/N0 only
+     - Entries 64 to 71 come back as no free context, on their exact
+       departure cycles, and the other 120 are detected with no
+       hard-decision error. Es/N0 reads 16.7 to 20.1 dB (median 18.9 dB),
+       with 15 bursts outside the tolerance. 94 s of wall time.
+   * - ``make test-hwreset``
+     - passes
+     - The read presented at the release answered OKAY, every reset value
+       read back, nothing armed in frame 1, and the three records and two
+       packets of frame 2 exact. 18 s of simulation.
+   * - ``make test-dpreset``
+     - passes
+     - A packet was under way when the reset was set and when it was
+       cleared. Eight packets whole, the descriptor-only packet with the
+       dropped flag, two aborted and one frame-ended record on their
+       cycles, ``OUT_DROPPED`` 1 and frame 2 detected. 108 s of wall time.
+
+
+The other top-level cases were run once on the same top, one make target
+each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Result
+     - Cases
+   * - pass
+     - ``rate0`` to ``rate3``, ``multibin``, ``swap``, ``rejects``,
+       ``nofree``, ``edges``, ``back_to_back``, ``rate3_sink``,
+       ``lockstep``, ``datapath_reset``, ``throughput_empty``,
+       ``random_plan``, ``frame_end``, ``arm_lead``,
+       ``rate0_short_guard``, ``swap_llr_random``, ``nofree_llr_random``,
+       ``rejects_rec_random``
+   * - fail on Es/N0 only
+     - ``throughput`` (7 bursts, 17.4 to 18.1 dB against 20 dB),
+       ``throughput_half`` (6), ``host_time`` and ``host_time_base`` (13.1
+       dB against 15 dB), ``edge_shoulder`` (the three on-time bursts at
+       16, 8 and 4 Msym/s, 22.5 to 25.6 dB against 30 dB, the 2 Msym/s
+       burst now detected correctly), ``strong_neighbour`` (30.2 dB
+       against 35 dB), ``throughput_long`` (both bursts of bin 0, 17.8 and
+       18.3 dB against 20 dB, with all 64 detected, no packet dropped and no
+       hard-decision error)
+   * - fail on power
+     - ``low_snr``, the first burst at Eb/N0 2 dB and 10% above the
+       planned carrier reads -28.2 dB against -33.9 dB (tolerance 2.3 dB)
+   * - fail on arrival, power and Es/N0
+     - ``offset_isi``, the burst 10% off its planned carrier (arrival 11
+       against 26, power -464 against -430, Es/N0 16.3 dB against 20 dB)
 
 Plan cases
 ----------
@@ -380,9 +497,10 @@ reviews of the plan. "In test" means the case folder exists and runs in
        plan at half and no load with identical departures
      - in test
    * - Accuracy (``accuracy``)
-     - The throughput plan at Es/N0 10 dB with random timing and frequency
-       errors, and the model's own results in ``model.txt``
-     - in test
+     - The throughput plan over ten rounds (320 bursts) at Es/N0 10 dB with
+       random timing and frequency errors, the model's own results in
+       ``model.txt`` and the bounds in ``bounds.txt``
+     - run, fails on the frequency ratio
    * - Random plans (``random_plan``)
      - Three frames of random plans on noise: every reject, a drain, a
        re-walk and an early strobe
@@ -422,9 +540,23 @@ reviews of the plan. "In test" means the case folder exists and runs in
      - run, fails
    * - Datapath reset in traffic (``dpreset``)
      - ``DATAPATH_RESET`` set with bursts active and a packet on the wire:
-       aborted records at their due cycles, descriptor-only packets with the
-       dropped flag, frame-ended entries, arming again after the next strobe
-     - planned
+       aborted records at their due cycles, a descriptor-only packet with the
+       dropped flag, a frame-ended entry, a read in the cycle after the write
+       that clears it, arming again after the next strobe
+     - run, passes
+   * - Hardware reset in traffic (``hwreset``)
+     - ``rst_n`` with a burst being demodulated and an entry armed, a read
+       presented as it is released, reset values, a strobe with nothing
+       committed, then a new plan
+     - run, passes
+   * - Contexts at the capacity rule (``capacity``, ``capacity_short``)
+     - 32 carriers of back-to-back 16 Msym/s bursts at 225 symbols, the
+       shortest the capacity rule allows at ``G`` of 64 ticks, and at 224
+       symbols, where exactly entries 64 to 71 find no free context
+     - run, fail on Es/N0 only
+   * - Detection target (``detection``)
+     - 4,000 bursts at Eb/N0 2 dB and 4,000 empty apertures in 16 shards
+     - run, passes
    * - Register and plan-window errors (``host_errors``)
      - Unmapped addresses, writes to the pending bank, a second commit, a
        count over 4,096, ``IRQ_STATUS`` write-one-to-clear and ``irq``
@@ -437,8 +569,6 @@ Further planned cases:
 * ``rec_overflow``: more than 512 records held by a stalled record sink,
   checking ``REC_OVERFLOW``, ``REC_LOST`` and that the records which leave
   are in order.
-* ``capacity``: back-to-back carriers one symbol shorter than the capacity
-  rule allows, where the documented no-free-context records appear.
 * ``closes_64``: 64 apertures closing in one cycle.
 
 Review findings
@@ -463,15 +593,15 @@ follows.
    * - A late burst accepted past its aperture
      - ``edges`` (in test), ``edge_shoulder`` (planned)
    * - Datapath reset cutting a packet and losing records
-     - ``datapath_reset`` (in test), ``dpreset_packet``, ``hwreset``
-       (planned)
+     - ``datapath_reset``, ``dpreset``, ``hwreset`` (in test)
    * - Tick comparisons across the 48-bit wrap
      - not reachable from the ports, because the timebase starts at zero
        and wraps after 4.9 days
    * - Detection loss at large offsets
-     - ``low_snr`` (in test), detection runs (planned)
+     - ``low_snr``, the ``detection`` shards (in test)
    * - Contexts held across seams
-     - ``back_to_back``, ``throughput`` (in test), ``capacity`` (planned)
+     - ``back_to_back``, ``throughput``, ``capacity``, ``capacity_short``
+       (in test)
    * - Soft-bit buffer too small
      - throughput run at 4,096 symbols (planned)
    * - Mixed scales in the search window
@@ -486,8 +616,10 @@ Second reading of the plan
 
 A second reading of the plan found six more cases. Each tests a rule that
 the specification already states, and each is now a case generated at test
-time. The results below are from one run of each make target on the
-current top.
+time. The results below are from one run of each make target on an
+earlier top. The present status of every case is under Results above,
+where ``rate0_short_guard`` now passes and ``edge_shoulder`` fails on
+Es/N0 alone.
 
 .. list-table::
    :header-rows: 1
@@ -559,6 +691,9 @@ The failing cases stay in the regression as known issues. They are not in
 the known-issues list that ``make test`` reads yet, so ``make test`` fails on
 them until they are.
 
+``accuracy``, ``capacity`` and ``capacity_short`` fail as well (results
+above) and are not in that list either.
+
 Reset tests
 ^^^^^^^^^^^
 
@@ -568,10 +703,43 @@ read follows every ``reset`` action of a case. Such a reset is asserted
 0.7 ns after a clock edge and released on an edge. The host transfer in
 flight is abandoned, the amplifier latency returns to 4, and a soft-bit
 packet cut by the reset is not compared, so the case lists only packets that
-complete. The stream and host checkers restart from the reset. A datapath
-reset in traffic is the ``datapath_reset`` case above. A hardware reset in
-traffic (``hwreset``) is planned, because the control model does not cover
-it yet.
+complete. The stream and host checkers restart from the reset.
+
+Each reset is tested alone, in traffic, with an access right after it ends:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Case
+     - Reset and access
+     - Outcome checked
+   * - every case
+     - ``rst_n`` at the start, ``ID`` read presented as it is released
+     - held off for the two release cycles, then answered OKAY
+   * - ``hwreset``
+     - ``rst_n`` for 20 cycles in the middle of a 1,000-symbol burst, with
+       an entry armed 100 cycles before it, and the ``ID`` read presented as
+       it is released
+     - the read answered OKAY, reset values of ``GUARD``, ``CTRL``,
+       ``STATUS``, ``FRAME``, the counters and ``IRQ_STATUS``, nothing
+       armed at a strobe with nothing committed, a new plan walked as
+       frame 2, and no record or packet of the bursts in flight
+   * - ``datapath_reset``
+     - ``DATAPATH_RESET`` between an entry's arming and its aperture
+     - aborted and frame-ended records, arming again after the next strobe
+   * - ``dpreset``
+     - ``DATAPATH_RESET`` with eight packets queued behind a stalling sink,
+       one burst being written and one entry armed, cleared 300 cycles
+       later, and a read of ``CTRL`` started in the cycle after the response
+       of the write that clears it
+     - the queued packets whole, a descriptor-only packet with the dropped
+       flag, aborted and frame-ended records at their due cycles, the read
+       answered, ``OUT_DROPPED`` 1, and the next frame detected
+
+The control model has no ``rst_n``. The generator runs it again from each
+reset on, and the case keeps every record departure and burst end well
+clear of the reset, because what is in flight then is lost.
 
 Running
 -------
@@ -582,7 +750,14 @@ case that the generator lists for test time. A case writes
 ``build/test/<case>/sim.log`` and ``result``. One case runs alone with
 ``make test-<case>``. Each case is kept well under two minutes of wall time,
 except ``throughput``, which took 129 s (generation about 60 s and
-simulation 70 s).
+simulation 70 s), and ``accuracy``, which took 185 s with 320 bursts.
+A case with targets of its own (``accuracy``) runs ``summarize.py`` after
+the simulation and writes ``targets.log``, and it fails if either fails.
+``make test-detection`` depends on the 16 detection shards, which are
+ordinary cases, and judges them together in ``build/test/detection``. The
+shards add about 9 CPU minutes to ``make test``, about 3 minutes of wall
+time at three jobs. The full 4,000 bursts and 4,000 empty apertures run in
+``make test``; no subset is used.
 With ``TB_COVERAGE=1`` the top is built with line, branch and user coverage
 into ``build/tb_coverage``, and each run writes ``coverage.dat`` into its
 folder.
