@@ -111,7 +111,10 @@ case, because the constant of the block's own timebase cannot be observed.
        (``f_tick / 2^32``), ``power_tol`` and ``esn0_tol`` (1/16 dB), and
        ``llr_check`` (``hard`` or ``none``). A missing key fails the run.
        ``packet_order = free`` (optional) matches packets by frame and index
-       instead of list order.
+       instead of list order. ``status_check = count`` (optional) lets a
+       record come back detected where missed is expected and the reverse,
+       and then requires a packet for every detected record and none for
+       any other.
    * - ``adc.hex``
      - One line per case cycle from cycle 0, 12 hex digits
        ``{s1.im, s1.re, s0.im, s0.re}``, at the amplifier input.
@@ -129,6 +132,9 @@ case, because the constant of the block's own timebase cannot be observed.
      - Expected packets in order: ``<frame> <index> <llr_count> <dropped>
        <bits>``, where ``bits`` is a hex number whose bit ``i`` is the
        transmitted bit of LLR ``i``, or ``-``.
+   * - ``model.txt``, ``bounds.txt``
+     - Optional, read only by ``summarize.py``: the signal model's results
+       and the bounds of arrival and frequency, one burst a line.
 
 What is checked
 ---------------
