@@ -62,6 +62,7 @@ module jh_loops_engine
   typedef logic signed [Y_W-1:0] y_t;
   typedef logic signed [SEL_W+COEF_W-1:0] tap_t;
   typedef logic signed [TAUS_W-1:0] tau_t;
+  typedef logic signed [TAUS_W+1:0] terr_t;
   typedef logic signed [UF_EXP_W-1:0] gexp_t;
   typedef logic signed [ERR_W-1:0] err_t;
   typedef logic signed [12:0] trig_t;
@@ -86,6 +87,7 @@ module jh_loops_engine
   logic [SLOTS-1:0][GM_W-1:0] gm_q;
   gexp_t [SLOTS-1:0] gexp_q;
   err_t [SLOTS-1:0] eprev_q;
+  terr_t [SLOTS-1:0] terr_q;  // Gardner error of the previous symbol
   jh_sel_cplx_t [SLOTS-1:0][LINE-1:0] line_q;
   logic [SLOTS-1:0][2*Y_W-1:0] yprev_q;
   logic [SLOTS-1:0][2*Y_W-1:0] ymid_q;
@@ -323,7 +325,6 @@ module jh_loops_engine
   logic signed [UF_EXP_W-1:0] gexp_d[10:1];
   logic signed [ERR_W-1:0] eprev_d[10:1];
   logic [GM_W+1:0] gm2_d[10:2];
-  logic [2*Y_W-1:0] yprev_s4;
   logic [2*Y_W-1:0] ymid_d[6:1];
 
   always_ff @(posedge clk) begin
@@ -358,6 +359,7 @@ module jh_loops_engine
   end
 
   logic [2*Y_W-1:0] yprev_d[3:1];
+  logic [2*Y_W-1:0] yprev_s4;
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) yprev_d[1] <= yprev_s0;
@@ -525,9 +527,14 @@ module jh_loops_engine
   logic signed [GM_W+1:0] gain_step_s8;
   logic signed [EN_W+GM_W+2:0] gard_prod_s8;
   logic signed [ERR_W-1:0] costas_s8;
+  terr_t terr_s8;
 
+  // The timing loop applies the Gardner error of the symbol before. The next interpolation
+  // would otherwise share its symbols with the error that moved it, which biases the lock
+  // point by about the proportional gain in symbols.
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
+      terr_s8 <= terr_q[tag_q[7].slot];
       prop_s8 <= 32'(((48'(costas_s7)) <<< 16) >>> carrier_kp);
       integ_s8 <= 32'(((48'(costas_s7)) <<< 15) >>> carrier_ki);
       quad_s8 <= quad_on ? 32'(((48'(err_t'(costas_s7 - eprev_d[7]))) <<< 15) >>> host_loops_cfg.quad_shift) : 32'sd0;
@@ -538,7 +545,7 @@ module jh_loops_engine
   end
 
   // STAGE 9: STATE UPDATE
-  logic signed [TAUS_W+1:0] gard_err;
+  terr_t gard_err;
   logic signed [TAUS_W+1:0] tau_sum;
   logic signed [TAUS_W+1:0] drift_sum;
   logic signed [GM_W+2:0] gm_sum;
@@ -555,8 +562,8 @@ module jh_loops_engine
       gard_err = -(TAUS_W + 2)'(1 << TAUS_W);
     else gard_err = (TAUS_W + 2)'(gard_prod_s8 >>> (30 - TAU_FRAC));
 
-    tau_sum = (TAUS_W + 2)'(tau_d[8]) + (TAUS_W + 2)'(drift_d[8]) + (gard_err >>> timing_kp);
-    drift_sum = (TAUS_W + 2)'(drift_d[8]) + (gard_err >>> timing_ki);
+    tau_sum = (TAUS_W + 2)'(tau_d[8]) + (TAUS_W + 2)'(drift_d[8]) + (terr_s8 >>> timing_kp);
+    drift_sum = (TAUS_W + 2)'(drift_d[8]) + (terr_s8 >>> timing_ki);
     gm_sum = (GM_W + 3)'(signed'({1'b0, gm_d[8]})) + (GM_W + 3)'(gain_step_s8);
 
     theta_next = theta_d[8] + freq_d[8];
@@ -600,6 +607,7 @@ module jh_loops_engine
         gm_q[s] <= {1'b0, acq_loops_result.gain.mant, 3'd0};
         gexp_q[s] <= acq_loops_result.gain.exponent;
         eprev_q[s] <= '0;
+        terr_q[s] <= '0;
         line_q[s] <= '0;
         yprev_q[s] <= '0;
         ymid_q[s] <= '0;
@@ -617,7 +625,10 @@ module jh_loops_engine
           tau_q[s] <= tau_next;
           drift_q[s] <= drift_next;
           gm_q[s] <= gm_next;
-          if (tag_q[8].update && !tag_q[8].pad) eprev_q[s] <= costas_s8;
+          if (tag_q[8].update && !tag_q[8].pad) begin
+            eprev_q[s] <= costas_s8;
+            terr_q[s]  <= gard_err;
+          end
         end
       end
     end
