@@ -597,18 +597,18 @@ registers; a write with a partial ``wstrb`` to ``TIME_HI`` or
    * - 0x00A0
      - ``LOOP_STAGE0``
      - RW
-     - 0x11050904
+     - 0x11070904
      - 4:0 carrier proportional shift, 12:8 carrier integral shift,
        20:16 timing proportional shift, 28:24 timing integral shift
    * - 0x00A4
      - ``LOOP_STAGE1``
      - RW
-     - 0x12060B05
+     - 0x12080B05
      - same fields, second stage
    * - 0x00A8
      - ``LOOP_STAGE2``
      - RW
-     - 0x13070D06
+     - 0x13090D06
      - same fields, third stage
    * - 0x00AC
      - ``LOOP_STAGE_SYMBOLS``
