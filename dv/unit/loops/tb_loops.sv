@@ -20,6 +20,10 @@ module tb_loops;
   localparam int SHORT_BURST[NUM_SHORT] = '{3, 14};
   localparam int SHORT_MISSING[NUM_SHORT] = '{40, 17};
   localparam int FIRST_DATA_SAMPLE = 13;  // sample at which data symbol 0 is taken
+  // loop settings, the reset values of the loop registers
+  localparam logic [31:0] LOOP_STAGE_RESET[3] = '{32'h1107_0904, 32'h1208_0B05, 32'h1309_0D06};
+  localparam logic [31:0] LOOP_STAGE_SYMBOLS_RESET = 32'h0080_0020;
+  localparam logic [31:0] LOOP_MISC_RESET = 32'h0006_0106;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -407,14 +411,17 @@ module tb_loops;
     plan_all_release_valid = 1'b0;
     plan_all_release_ctx = '0;
     host_loops_cfg = '0;
-    host_loops_cfg.carrier_kp_shift = {5'd6, 5'd5, 5'd4};
-    host_loops_cfg.carrier_ki_shift = {5'd13, 5'd11, 5'd9};
-    host_loops_cfg.timing_kp_shift = {5'd7, 5'd6, 5'd5};
-    host_loops_cfg.timing_ki_shift = {5'd13, 5'd12, 5'd11};
-    host_loops_cfg.stage_symbols = {12'd128, 12'd32};
-    host_loops_cfg.quad_shift = 5'd6;
-    host_loops_cfg.quad_enable = 1'b1;
-    host_loops_cfg.gain_shift = 5'd6;
+    for (int s = 0; s < 3; s++) begin
+      host_loops_cfg.carrier_kp_shift[s] = LOOP_STAGE_RESET[s][4:0];
+      host_loops_cfg.carrier_ki_shift[s] = LOOP_STAGE_RESET[s][12:8];
+      host_loops_cfg.timing_kp_shift[s]  = LOOP_STAGE_RESET[s][20:16];
+      host_loops_cfg.timing_ki_shift[s]  = LOOP_STAGE_RESET[s][28:24];
+    end
+    host_loops_cfg.stage_symbols[0] = LOOP_STAGE_SYMBOLS_RESET[11:0];
+    host_loops_cfg.stage_symbols[1] = LOOP_STAGE_SYMBOLS_RESET[27:16];
+    host_loops_cfg.quad_shift = LOOP_MISC_RESET[4:0];
+    host_loops_cfg.quad_enable = LOOP_MISC_RESET[8];
+    host_loops_cfg.gain_shift = LOOP_MISC_RESET[20:16];
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1'b1;
