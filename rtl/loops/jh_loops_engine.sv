@@ -517,8 +517,8 @@ module jh_loops_engine
 
   assign carrier_kp = stage_shift(host_loops_cfg.carrier_kp_shift, tag_q[7].stage);
   assign carrier_ki = stage_shift(host_loops_cfg.carrier_ki_shift, tag_q[7].stage);
-  assign timing_kp = stage_shift(host_loops_cfg.timing_kp_shift, tag_q[8].stage);
-  assign timing_ki = stage_shift(host_loops_cfg.timing_ki_shift, tag_q[8].stage);
+  assign timing_kp = stage_shift(host_loops_cfg.timing_kp_shift, tag_q[7].stage);
+  assign timing_ki = stage_shift(host_loops_cfg.timing_ki_shift, tag_q[7].stage);
   assign quad_on = host_loops_cfg.quad_enable && tag_q[7].stage == 2'd0;
 
   logic signed [31:0] prop_s8;
@@ -527,14 +527,29 @@ module jh_loops_engine
   logic signed [GM_W+1:0] gain_step_s8;
   logic signed [EN_W+GM_W+2:0] gard_prod_s8;
   logic signed [ERR_W-1:0] costas_s8;
-  terr_t terr_s8;
+  terr_t terr_prop_s8;
+  terr_t terr_integ_s8;
+  terr_t terr_prev;
+
+  // Timing terms round to nearest. A truncated integral term leaves a bias of half a step per
+  // symbol in the drift, which the loop cancels with a standing timing offset of several
+  // thousandths of a symbol.
+  function automatic terr_t shift_round(terr_t value, logic [4:0] amount);
+    logic signed [TAUS_W+7:0] wide;
+    wide = (TAUS_W + 8)'(value);
+    if (amount != '0) wide = wide + ((TAUS_W + 8)'(1) <<< (amount - 1'b1));
+    return terr_t'(wide >>> amount);
+  endfunction
+
+  assign terr_prev = terr_q[tag_q[7].slot];
 
   // The timing loop applies the Gardner error of the symbol before. The next interpolation
   // would otherwise share its symbols with the error that moved it, which biases the lock
   // point by about the proportional gain in symbols.
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
-      terr_s8 <= terr_q[tag_q[7].slot];
+      terr_prop_s8 <= shift_round(terr_prev, timing_kp);
+      terr_integ_s8 <= shift_round(terr_prev, timing_ki);
       prop_s8 <= 32'(((48'(costas_s7)) <<< 16) >>> carrier_kp);
       integ_s8 <= 32'(((48'(costas_s7)) <<< 15) >>> carrier_ki);
       quad_s8 <= quad_on ? 32'(((48'(err_t'(costas_s7 - eprev_d[7]))) <<< 15) >>> host_loops_cfg.quad_shift) : 32'sd0;
@@ -562,8 +577,8 @@ module jh_loops_engine
       gard_err = -(TAUS_W + 2)'(1 << TAUS_W);
     else gard_err = (TAUS_W + 2)'(gard_prod_s8 >>> (30 - TAU_FRAC));
 
-    tau_sum = (TAUS_W + 2)'(tau_d[8]) + (TAUS_W + 2)'(drift_d[8]) + (terr_s8 >>> timing_kp);
-    drift_sum = (TAUS_W + 2)'(drift_d[8]) + (terr_s8 >>> timing_ki);
+    tau_sum = (TAUS_W + 2)'(tau_d[8]) + (TAUS_W + 2)'(drift_d[8]) + terr_prop_s8;
+    drift_sum = (TAUS_W + 2)'(drift_d[8]) + terr_integ_s8;
     gm_sum = (GM_W + 3)'(signed'({1'b0, gm_d[8]})) + (GM_W + 3)'(gain_step_s8);
 
     theta_next = theta_d[8] + freq_d[8];
