@@ -77,6 +77,7 @@ module jh_loops_engine
     logic last;
     logic pad;  // zero symbol after the feed has ended
     logic [1:0] stage;
+    logic quad_close;  // first symbol after stage 0
   } tag_t;
 
   // CONTEXT STATE
@@ -155,6 +156,7 @@ module jh_loops_engine
     if (symbol_index < COUNT_W'(host_loops_cfg.stage_symbols[0])) tag_in.stage = 2'd0;
     else if (symbol_index < COUNT_W'(host_loops_cfg.stage_symbols[1])) tag_in.stage = 2'd1;
     else tag_in.stage = 2'd2;
+    tag_in.quad_close = symbol_index == COUNT_W'(host_loops_cfg.stage_symbols[0]);
   end
 
   always_ff @(posedge clk) begin
@@ -514,12 +516,24 @@ module jh_loops_engine
   logic [4:0] timing_kp;
   logic [4:0] timing_ki;
   logic quad_on;
+  logic quad_close;
+  err_t quad_error;
 
   assign carrier_kp = stage_shift(host_loops_cfg.carrier_kp_shift, tag_q[7].stage);
   assign carrier_ki = stage_shift(host_loops_cfg.carrier_ki_shift, tag_q[7].stage);
   assign timing_kp = stage_shift(host_loops_cfg.timing_kp_shift, tag_q[7].stage);
   assign timing_ki = stage_shift(host_loops_cfg.timing_ki_shift, tag_q[7].stage);
   assign quad_on = host_loops_cfg.quad_enable && tag_q[7].stage == 2'd0;
+  assign quad_close = host_loops_cfg.quad_enable && tag_q[7].quad_close;
+
+  // The quadricorrelator terms telescope, so when stage 0 ends the integrator would keep the
+  // gain times the last Costas output alone, one symbol's noise. The first symbol after stage 0
+  // takes that residue back out.
+  always_comb begin
+    if (quad_on) quad_error = err_t'(costas_s7 - eprev_d[7]);
+    else if (quad_close) quad_error = -eprev_d[7];
+    else quad_error = '0;
+  end
 
   logic signed [31:0] prop_s8;
   logic signed [31:0] integ_s8;
@@ -552,7 +566,7 @@ module jh_loops_engine
       terr_integ_s8 <= shift_round(terr_prev, timing_ki);
       prop_s8 <= 32'(((48'(costas_s7)) <<< 16) >>> carrier_kp);
       integ_s8 <= 32'(((48'(costas_s7)) <<< 15) >>> carrier_ki);
-      quad_s8 <= quad_on ? 32'(((48'(err_t'(costas_s7 - eprev_d[7]))) <<< 15) >>> host_loops_cfg.quad_shift) : 32'sd0;
+      quad_s8 <= 32'(((48'(quad_error)) <<< 15) >>> host_loops_cfg.quad_shift);
       gain_step_s8 <= (GM_W + 2)'(((32'(amp_err_s7)) <<< 2) >>> host_loops_cfg.gain_shift);
       gard_prod_s8 <= (EN_W + GM_W + 3)'(gard_s7) * (EN_W + GM_W + 3)'(signed'({1'b0, gm2_d[7]}));
       costas_s8 <= costas_s7;
