@@ -513,16 +513,12 @@ module jh_loops_engine
 
   logic [4:0] carrier_kp;
   logic [4:0] carrier_ki;
-  logic [4:0] timing_kp;
-  logic [4:0] timing_ki;
   logic quad_on;
   logic quad_close;
   err_t quad_error;
 
   assign carrier_kp = stage_shift(host_loops_cfg.carrier_kp_shift, tag_q[7].stage);
   assign carrier_ki = stage_shift(host_loops_cfg.carrier_ki_shift, tag_q[7].stage);
-  assign timing_kp = stage_shift(host_loops_cfg.timing_kp_shift, tag_q[7].stage);
-  assign timing_ki = stage_shift(host_loops_cfg.timing_ki_shift, tag_q[7].stage);
   assign quad_on = host_loops_cfg.quad_enable && tag_q[7].stage == 2'd0;
   assign quad_close = host_loops_cfg.quad_enable && tag_q[7].quad_close;
 
@@ -543,27 +539,47 @@ module jh_loops_engine
   logic signed [ERR_W-1:0] costas_s8;
   terr_t terr_prop_s8;
   terr_t terr_integ_s8;
-  terr_t terr_prev;
 
   // Timing terms round to nearest. A truncated integral term leaves a bias of half a step per
   // symbol in the drift, which the loop cancels with a standing timing offset of several
-  // thousandths of a symbol.
-  function automatic terr_t shift_round(terr_t value, logic [4:0] amount);
-    logic signed [TAUS_W+7:0] wide;
-    wide = (TAUS_W + 8)'(value);
-    if (amount != '0) wide = wide + ((TAUS_W + 8)'(1) <<< (amount - 1'b1));
-    return terr_t'(wide >>> amount);
+  // thousandths of a symbol. The stored error, the shifts and their rounding constants are
+  // fetched a stage early to keep the add and shift alone in stage 8.
+  localparam int ROUND_W = TAUS_W + 8;
+  typedef logic signed [ROUND_W-1:0] round_t;
+
+  function automatic round_t half_step(logic [4:0] amount);
+    if (amount == '0) return '0;
+    return round_t'(1) <<< (amount - 1'b1);
   endfunction
 
-  assign terr_prev = terr_q[tag_q[7].slot];
+  terr_t terr_prev_s7;
+  logic [4:0] timing_kp_s7;
+  logic [4:0] timing_ki_s7;
+  round_t timing_kp_half_s7;
+  round_t timing_ki_half_s7;
+  logic [4:0] timing_kp;
+  logic [4:0] timing_ki;
+
+  assign timing_kp = stage_shift(host_loops_cfg.timing_kp_shift, tag_q[6].stage);
+  assign timing_ki = stage_shift(host_loops_cfg.timing_ki_shift, tag_q[6].stage);
+
+  always_ff @(posedge clk) begin
+    if (valid_q[6]) begin
+      terr_prev_s7 <= terr_q[tag_q[6].slot];
+      timing_kp_s7 <= timing_kp;
+      timing_ki_s7 <= timing_ki;
+      timing_kp_half_s7 <= half_step(timing_kp);
+      timing_ki_half_s7 <= half_step(timing_ki);
+    end
+  end
 
   // The timing loop applies the Gardner error of the symbol before. The next interpolation
   // would otherwise share its symbols with the error that moved it, which biases the lock
   // point by about the proportional gain in symbols.
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
-      terr_prop_s8 <= shift_round(terr_prev, timing_kp);
-      terr_integ_s8 <= shift_round(terr_prev, timing_ki);
+      terr_prop_s8 <= terr_t'((round_t'(terr_prev_s7) + timing_kp_half_s7) >>> timing_kp_s7);
+      terr_integ_s8 <= terr_t'((round_t'(terr_prev_s7) + timing_ki_half_s7) >>> timing_ki_s7);
       prop_s8 <= 32'(((48'(costas_s7)) <<< 16) >>> carrier_kp);
       integ_s8 <= 32'(((48'(costas_s7)) <<< 15) >>> carrier_ki);
       quad_s8 <= 32'(((48'(quad_error)) <<< 15) >>> host_loops_cfg.quad_shift);
