@@ -62,6 +62,7 @@ module jh_loops_engine
   typedef logic signed [Y_W-1:0] y_t;
   typedef logic signed [SEL_W+COEF_W-1:0] tap_t;
   typedef logic signed [TAUS_W-1:0] tau_t;
+  typedef logic signed [TAUS_W+1:0] terr_t;
   typedef logic signed [UF_EXP_W-1:0] gexp_t;
   typedef logic signed [ERR_W-1:0] err_t;
   typedef logic signed [12:0] trig_t;
@@ -76,6 +77,7 @@ module jh_loops_engine
     logic last;
     logic pad;  // zero symbol after the feed has ended
     logic [1:0] stage;
+    logic quad_close;  // first symbol after stage 0
   } tag_t;
 
   // CONTEXT STATE
@@ -86,6 +88,7 @@ module jh_loops_engine
   logic [SLOTS-1:0][GM_W-1:0] gm_q;
   gexp_t [SLOTS-1:0] gexp_q;
   err_t [SLOTS-1:0] eprev_q;
+  terr_t [SLOTS-1:0] terr_q;  // Gardner error of the previous symbol
   jh_sel_cplx_t [SLOTS-1:0][LINE-1:0] line_q;
   logic [SLOTS-1:0][2*Y_W-1:0] yprev_q;
   logic [SLOTS-1:0][2*Y_W-1:0] ymid_q;
@@ -153,6 +156,7 @@ module jh_loops_engine
     if (symbol_index < COUNT_W'(host_loops_cfg.stage_symbols[0])) tag_in.stage = 2'd0;
     else if (symbol_index < COUNT_W'(host_loops_cfg.stage_symbols[1])) tag_in.stage = 2'd1;
     else tag_in.stage = 2'd2;
+    tag_in.quad_close = symbol_index == COUNT_W'(host_loops_cfg.stage_symbols[0]);
   end
 
   always_ff @(posedge clk) begin
@@ -323,7 +327,6 @@ module jh_loops_engine
   logic signed [UF_EXP_W-1:0] gexp_d[10:1];
   logic signed [ERR_W-1:0] eprev_d[10:1];
   logic [GM_W+1:0] gm2_d[10:2];
-  logic [2*Y_W-1:0] yprev_s4;
   logic [2*Y_W-1:0] ymid_d[6:1];
 
   always_ff @(posedge clk) begin
@@ -358,6 +361,7 @@ module jh_loops_engine
   end
 
   logic [2*Y_W-1:0] yprev_d[3:1];
+  logic [2*Y_W-1:0] yprev_s4;
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) yprev_d[1] <= yprev_s0;
@@ -509,15 +513,23 @@ module jh_loops_engine
 
   logic [4:0] carrier_kp;
   logic [4:0] carrier_ki;
-  logic [4:0] timing_kp;
-  logic [4:0] timing_ki;
   logic quad_on;
+  logic quad_close;
+  err_t quad_error;
 
   assign carrier_kp = stage_shift(host_loops_cfg.carrier_kp_shift, tag_q[7].stage);
   assign carrier_ki = stage_shift(host_loops_cfg.carrier_ki_shift, tag_q[7].stage);
-  assign timing_kp = stage_shift(host_loops_cfg.timing_kp_shift, tag_q[8].stage);
-  assign timing_ki = stage_shift(host_loops_cfg.timing_ki_shift, tag_q[8].stage);
   assign quad_on = host_loops_cfg.quad_enable && tag_q[7].stage == 2'd0;
+  assign quad_close = host_loops_cfg.quad_enable && tag_q[7].quad_close;
+
+  // The quadricorrelator terms telescope, so when stage 0 ends the integrator would keep the
+  // gain times the last Costas output alone, one symbol's noise. The first symbol after stage 0
+  // takes that residue back out.
+  always_comb begin
+    if (quad_on) quad_error = err_t'(costas_s7 - eprev_d[7]);
+    else if (quad_close) quad_error = -eprev_d[7];
+    else quad_error = '0;
+  end
 
   logic signed [31:0] prop_s8;
   logic signed [31:0] integ_s8;
@@ -525,12 +537,52 @@ module jh_loops_engine
   logic signed [GM_W+1:0] gain_step_s8;
   logic signed [EN_W+GM_W+2:0] gard_prod_s8;
   logic signed [ERR_W-1:0] costas_s8;
+  terr_t terr_prop_s8;
+  terr_t terr_integ_s8;
+
+  // Timing terms round to nearest. A truncated integral term leaves a bias of half a step per
+  // symbol in the drift, which the loop cancels with a standing timing offset of several
+  // thousandths of a symbol. The stored error, the shifts and their rounding constants are
+  // fetched a stage early to keep the add and shift alone in stage 8.
+  localparam int ROUND_W = TAUS_W + 8;
+  typedef logic signed [ROUND_W-1:0] round_t;
+
+  function automatic round_t half_step(logic [4:0] amount);
+    if (amount == '0) return '0;
+    return round_t'(1) <<< (amount - 1'b1);
+  endfunction
+
+  terr_t terr_prev_s7;
+  logic [4:0] timing_kp_s7;
+  logic [4:0] timing_ki_s7;
+  round_t timing_kp_half_s7;
+  round_t timing_ki_half_s7;
+  logic [4:0] timing_kp;
+  logic [4:0] timing_ki;
+
+  assign timing_kp = stage_shift(host_loops_cfg.timing_kp_shift, tag_q[6].stage);
+  assign timing_ki = stage_shift(host_loops_cfg.timing_ki_shift, tag_q[6].stage);
 
   always_ff @(posedge clk) begin
+    if (valid_q[6]) begin
+      terr_prev_s7 <= terr_q[tag_q[6].slot];
+      timing_kp_s7 <= timing_kp;
+      timing_ki_s7 <= timing_ki;
+      timing_kp_half_s7 <= half_step(timing_kp);
+      timing_ki_half_s7 <= half_step(timing_ki);
+    end
+  end
+
+  // The timing loop applies the Gardner error of the symbol before. The next interpolation
+  // would otherwise share its symbols with the error that moved it, which biases the lock
+  // point by about the proportional gain in symbols.
+  always_ff @(posedge clk) begin
     if (valid_q[7]) begin
+      terr_prop_s8 <= terr_t'((round_t'(terr_prev_s7) + timing_kp_half_s7) >>> timing_kp_s7);
+      terr_integ_s8 <= terr_t'((round_t'(terr_prev_s7) + timing_ki_half_s7) >>> timing_ki_s7);
       prop_s8 <= 32'(((48'(costas_s7)) <<< 16) >>> carrier_kp);
       integ_s8 <= 32'(((48'(costas_s7)) <<< 15) >>> carrier_ki);
-      quad_s8 <= quad_on ? 32'(((48'(err_t'(costas_s7 - eprev_d[7]))) <<< 15) >>> host_loops_cfg.quad_shift) : 32'sd0;
+      quad_s8 <= 32'(((48'(quad_error)) <<< 15) >>> host_loops_cfg.quad_shift);
       gain_step_s8 <= (GM_W + 2)'(((32'(amp_err_s7)) <<< 2) >>> host_loops_cfg.gain_shift);
       gard_prod_s8 <= (EN_W + GM_W + 3)'(gard_s7) * (EN_W + GM_W + 3)'(signed'({1'b0, gm2_d[7]}));
       costas_s8 <= costas_s7;
@@ -538,7 +590,7 @@ module jh_loops_engine
   end
 
   // STAGE 9: STATE UPDATE
-  logic signed [TAUS_W+1:0] gard_err;
+  terr_t gard_err;
   logic signed [TAUS_W+1:0] tau_sum;
   logic signed [TAUS_W+1:0] drift_sum;
   logic signed [GM_W+2:0] gm_sum;
@@ -555,8 +607,8 @@ module jh_loops_engine
       gard_err = -(TAUS_W + 2)'(1 << TAUS_W);
     else gard_err = (TAUS_W + 2)'(gard_prod_s8 >>> (30 - TAU_FRAC));
 
-    tau_sum = (TAUS_W + 2)'(tau_d[8]) + (TAUS_W + 2)'(drift_d[8]) + (gard_err >>> timing_kp);
-    drift_sum = (TAUS_W + 2)'(drift_d[8]) + (gard_err >>> timing_ki);
+    tau_sum = (TAUS_W + 2)'(tau_d[8]) + (TAUS_W + 2)'(drift_d[8]) + terr_prop_s8;
+    drift_sum = (TAUS_W + 2)'(drift_d[8]) + terr_integ_s8;
     gm_sum = (GM_W + 3)'(signed'({1'b0, gm_d[8]})) + (GM_W + 3)'(gain_step_s8);
 
     theta_next = theta_d[8] + freq_d[8];
@@ -600,6 +652,7 @@ module jh_loops_engine
         gm_q[s] <= {1'b0, acq_loops_result.gain.mant, 3'd0};
         gexp_q[s] <= acq_loops_result.gain.exponent;
         eprev_q[s] <= '0;
+        terr_q[s] <= '0;
         line_q[s] <= '0;
         yprev_q[s] <= '0;
         ymid_q[s] <= '0;
@@ -617,7 +670,10 @@ module jh_loops_engine
           tau_q[s] <= tau_next;
           drift_q[s] <= drift_next;
           gm_q[s] <= gm_next;
-          if (tag_q[8].update && !tag_q[8].pad) eprev_q[s] <= costas_s8;
+          if (tag_q[8].update && !tag_q[8].pad) begin
+            eprev_q[s] <= costas_s8;
+            terr_q[s]  <= gard_err;
+          end
         end
       end
     end
