@@ -195,67 +195,68 @@ module jh_sob_seg
 
   // STAGE 5: ROUNDING AND SEGMENT SIGN
   // Under h = +1 or -1 the segment start advances by half a turn per segment, so odd
-  // segments change sign after rounding.
+  // segments change sign after rounding. Every output array is written by one process,
+  // because its elements share one packed variable.
   logic signed [ROT_PROD_W-1:0] rotate_product_q5[2][NUM_SEGMENTS][2];
-  sob_seg_t sums_q5[NUM_HYP][NUM_SEGMENTS];
+  sob_seg_t [NUM_HYP-1:0][NUM_SEGMENTS-1:0] sums_q5;
 
-  for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_round
-    for (genvar positive = 0; positive < 2; positive++) begin : g_hyp
-      localparam int HYP = 2 * positive;
-      sob_seg_t scaled;
-      assign scaled.re = SEG_W'((hyp_q4[positive][segment][0] + hyp_sum_t'(2 ** ROUND_BIT)) >>>
-                                TW_FRAC);
-      assign scaled.im = SEG_W'((hyp_q4[positive][segment][1] + hyp_sum_t'(2 ** ROUND_BIT)) >>>
-                                TW_FRAC);
-      always_ff @(posedge clk) begin
-        if (valid_q[4]) begin
-          sums_q5[HYP][segment].re <= (segment % 2 == 1) ? -scaled.re : scaled.re;
-          sums_q5[HYP][segment].im <= (segment % 2 == 1) ? -scaled.im : scaled.im;
+  function automatic logic signed [SEG_W-1:0] round_hyp(hyp_sum_t sum, logic negate);
+    logic signed [SEG_W-1:0] scaled;
+    scaled = SEG_W'((sum + hyp_sum_t'(2 ** ROUND_BIT)) >>> TW_FRAC);
+    return negate ? -scaled : scaled;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
+        for (int positive = 0; positive < 2; positive++) begin
+          sums_q5[2*positive][segment].re <= round_hyp(
+              hyp_q4[positive][segment][0], segment % 2 == 1
+          );
+          sums_q5[2*positive][segment].im <= round_hyp(
+              hyp_q4[positive][segment][1], segment % 2 == 1
+          );
         end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (valid_q[4]) begin
         sums_q5[1][segment].re <= plain_q4[segment][0];
         sums_q5[1][segment].im <= plain_q4[segment][1];
       end
     end
+  end
 
-    for (genvar part = 0; part < 2; part++) begin : g_round_part
-      always_ff @(posedge clk) begin
-        if (valid_q[4]) begin
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
+        for (int part = 0; part < 2; part++) begin
           rotate_product_q5[0][segment][part] <= rotate_q4[0][segment][part] * ROT_W'(ROT_CONST);
           rotate_product_q5[1][segment][part] <= rotate_q4[1][segment][part] * ROT_W'(ROT_CONST);
         end
       end
     end
-
-    for (genvar hypothesis = 0; hypothesis < NUM_HYP; hypothesis++) begin : g_out
-      assign seg_dft_sums[hypothesis][segment] = sums_q5[hypothesis][segment];
-    end
   end
+
+  assign seg_dft_sums = sums_q5;
 
   // STAGE 6: ACQUISITION SUMS
-  jh_sum_cplx_t on_q6 [NUM_SEGMENTS];
-  jh_sum_cplx_t mid_q6[NUM_SEGMENTS];
+  localparam logic signed [ROT_PROD_W-1:0] ROT_HALF = ROT_PROD_W'(1) <<< (ROT_FRAC - 1);
 
-  for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_acq
-    always_ff @(posedge clk) begin
-      if (valid_q[5]) begin
-        on_q6[segment].re <= ACQ_SUM_W'(
-            (rotate_product_q5[0][segment][0] + (ROT_PROD_W'(1) <<< (ROT_FRAC - 1))) >>> ROT_FRAC);
-        on_q6[segment].im <= ACQ_SUM_W'(
-            (rotate_product_q5[0][segment][1] + (ROT_PROD_W'(1) <<< (ROT_FRAC - 1))) >>> ROT_FRAC);
-        mid_q6[segment].re <= ACQ_SUM_W'(
-            (rotate_product_q5[1][segment][0] + (ROT_PROD_W'(1) <<< (ROT_FRAC - 1))) >>> ROT_FRAC);
-        mid_q6[segment].im <= ACQ_SUM_W'(
-            (rotate_product_q5[1][segment][1] + (ROT_PROD_W'(1) <<< (ROT_FRAC - 1))) >>> ROT_FRAC);
+  sob_acq_pair_t acq_q6;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
+        acq_q6.seg_on[segment].re <=
+            ACQ_SUM_W'((rotate_product_q5[0][segment][0] + ROT_HALF) >>> ROT_FRAC);
+        acq_q6.seg_on[segment].im <=
+            ACQ_SUM_W'((rotate_product_q5[0][segment][1] + ROT_HALF) >>> ROT_FRAC);
+        acq_q6.seg_mid[segment].re <=
+            ACQ_SUM_W'((rotate_product_q5[1][segment][0] + ROT_HALF) >>> ROT_FRAC);
+        acq_q6.seg_mid[segment].im <=
+            ACQ_SUM_W'((rotate_product_q5[1][segment][1] + ROT_HALF) >>> ROT_FRAC);
       end
     end
-    assign seg_acq_sums.seg_on[segment]  = on_q6[segment];
-    assign seg_acq_sums.seg_mid[segment] = mid_q6[segment];
   end
+
+  assign seg_acq_sums  = acq_q6;
 
   assign seg_dft_valid = valid_q[5];
   assign seg_dft_meta  = meta_q[5];
