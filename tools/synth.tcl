@@ -57,5 +57,7 @@ report_memories > $out_dir/memories.txt
 report_cell_usage -flat > $out_dir/cells.txt
 report_worst_slack -digits 1 > $out_dir/worst_slack.txt
 report_checks -path_count 20 -digits 1 > $out_dir/timing.txt
+report_checks -path_count 2000 -format end -digits 1 > $out_dir/endpoints.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
 report_self_check > $out_dir/self_check.txt
 write_netlist $out_dir/$top.v

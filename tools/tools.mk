@@ -66,3 +66,26 @@ synth:
 		[ -s $(SYNTH_DIR)/$$f ] || { echo "FAIL: $(SYNTH_DIR)/$$f is missing"; exit 1; }; \
 	done; \
 	cat $(SYNTH_DIR)/results.txt $(SYNTH_DIR)/worst_slack.txt
+
+# SYNTHESIS OF ONE UNIT
+# One unit's folder as the top (jh_$(SYNTH_UNIT)), with the same script, libraries and
+# constraints, for quick timing passes. Its ports take the budgets of the top's ports.
+SYNTH_UNIT ?= out
+SYNTH_UNIT_DIR := $(BUILD)/synth_$(SYNTH_UNIT)
+
+.PHONY: synth-unit
+synth-unit:
+	@[ -n "$$FLOW_HOME" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@[ -f rtl/$(SYNTH_UNIT)/$(SYNTH_UNIT).f ] || { echo "no file list rtl/$(SYNTH_UNIT)/$(SYNTH_UNIT).f"; exit 1; }
+	@rm -rf $(SYNTH_UNIT_DIR); mkdir -p $(SYNTH_UNIT_DIR)
+	@printf '%s\n' rtl/jh_pkg.sv rtl/lib/jh_rst_sync.sv rtl/lib/jh_ram_sp.sv rtl/lib/jh_ram_1r1w.sv \
+		'-F rtl/$(SYNTH_UNIT)/$(SYNTH_UNIT).f' > $(SYNTH_UNIT_DIR)/files.f
+	@TMPDIR=/tmp $(GATESYN) --run-record $(SYNTH_UNIT_DIR)/run.json tools/synth.tcl jh_$(SYNTH_UNIT) \
+		$(SYNTH_UNIT_DIR)/files.f $(SYNTH_SDC) $(SYNTH_UNIT_DIR) $(SYNTH_THREADS) > $(SYNTH_UNIT_DIR)/synth.log 2>&1; rc=$$?; \
+	grep 'FLOW-04[0-2]\|SDC-002\|ERROR' $(SYNTH_UNIT_DIR)/synth.log; \
+	if [ $$rc -ne 0 ]; then echo "FAIL: synthesis ended with $$rc, see $(SYNTH_UNIT_DIR)/synth.log"; exit 1; fi; \
+	if grep -q 'SDC-002' $(SYNTH_UNIT_DIR)/synth.log; then echo "FAIL: a constraint was not applied"; exit 1; fi; \
+	for f in results.txt worst_slack.txt timing.txt endpoints.txt jh_$(SYNTH_UNIT).v; do \
+		[ -s $(SYNTH_UNIT_DIR)/$$f ] || { echo "FAIL: $(SYNTH_UNIT_DIR)/$$f is missing"; exit 1; }; \
+	done; \
+	cat $(SYNTH_UNIT_DIR)/results.txt $(SYNTH_UNIT_DIR)/worst_slack.txt
