@@ -6,6 +6,7 @@ module out_reader_harness
     input logic clk,
     input logic done_valid,
     input out_done_t done_entry,
+    input logic buffer_hold,
     input logic [AXIS_W-1:0] buffer_rdata,
     input logic [PAGE_W-1:0] link_rdata,
     input logic m_axis_llr_tready
@@ -38,6 +39,7 @@ module out_reader_harness
       .done_valid       (done_valid),
       .done_entry       (done_entry),
       .done_pop         (done_pop),
+      .buffer_hold      (buffer_hold),
       .buffer_read      (buffer_read),
       .buffer_addr      (buffer_addr),
       .buffer_rdata     (buffer_rdata),

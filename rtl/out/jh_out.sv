@@ -261,9 +261,7 @@ module jh_out
   assign w1_page = w1_need_page ? pool_page : ctx_cur_q[w1_ctx];
   assign w1_bank = ctx_word_q[w1_ctx][BANK_W-1:0];
 
-  // The reader owns a bank it reads, and the writer waits a cycle.
-  assign w1_stall = w1_writes && ((w1_need_page && !pool_valid)
-                                  || (reader_read && reader_addr[BANK_W-1:0] == w1_bank));
+  assign w1_stall = w1_writes && w1_need_page && !pool_valid;
   assign w1_advance = w1_valid_q && !w1_stall;
   assign w1_done = w1_advance && w1_active && w1_last_q;
   assign pool_pop = w1_writes && w1_need_page && !w1_stall;
@@ -563,48 +561,102 @@ module jh_out
   end
 
   // PAGE LINKS
+  // A link is written a cycle after its page is taken, like the buffer words,
+  // and long before the reader can follow it.
   logic link_read;
   logic [PAGE_W-1:0] link_addr;
   logic [PAGE_W-1:0] link_rdata;
+  logic link_write_q;
+  logic [PAGE_ADDR_W-1:0] link_write_addr_q;
+  logic [PAGE_W-1:0] link_write_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_write_q <= 1'b0;
+    end else begin
+      link_write_q <= pool_pop && ctx_used_q[w1_ctx] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w1_valid_q) begin
+      link_write_addr_q <= ctx_cur_q[w1_ctx][PAGE_ADDR_W-1:0];
+      link_write_data_q <= pool_page;
+    end
+  end
 
   jh_ram_1r1w #(
       .DEPTH(NUM_PAGES),
       .WIDTH(PAGE_W)
   ) u_link_ram (
       .clk    (clk),
-      .wr_en  (pool_pop && ctx_used_q[w1_ctx] != '0),
-      .wr_addr(ctx_cur_q[w1_ctx][PAGE_ADDR_W-1:0]),
-      .wr_data(pool_page),
+      .wr_en  (link_write_q),
+      .wr_addr(link_write_addr_q),
+      .wr_data(link_write_data_q),
       .rd_en  (link_read),
       .rd_addr(link_addr[PAGE_ADDR_W-1:0]),
       .rd_data(link_rdata)
   );
 
+  // BUFFER WRITE STAGE
+  // The buffer is written from registers a cycle after the writer decides, so
+  // the context lookup stays off the macro pins. A reader access to the bank
+  // written in that cycle waits. This stage runs on the system reset like the
+  // completion stage, so a word accepted before a datapath reset still lands.
+  logic [BANKS-1:0] bank_write_q;
+  logic buffer_write_q;
+  logic [BANK_W-1:0] write_bank_q;
+  logic [BANK_ADDR_W-1:0] write_addr_q;
+  logic [AXIS_W-1:0] write_data_q;
+  logic buffer_write;
+  logic reader_hold;
+
+  assign buffer_write = w1_writes && !w1_stall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_write_q   <= '0;
+      buffer_write_q <= 1'b0;
+      write_bank_q   <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bank_write_q[bank] <= buffer_write && (w1_bank == BANK_W'(unsigned'(bank)));
+      end
+      buffer_write_q <= buffer_write;
+      if (w1_valid_q) begin
+        write_bank_q <= w1_bank;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w1_valid_q) begin
+      write_addr_q <= {w1_page[PAGE_ADDR_W-1:0], ctx_word_q[w1_ctx][WORD_W-1:BANK_W]};
+      write_data_q <= w1_word;
+    end
+  end
+
+  // The reader's hold has its own registers, away from the macro pins' loads.
+  assign reader_hold = buffer_write_q && (write_bank_q == reader_addr[BANK_W-1:0]);
+
   // BUFFER BANKS
   logic [BANKS-1:0][AXIS_W-1:0] bank_rdata;
   logic [BANK_W-1:0] read_bank_q;
-  logic [BANK_ADDR_W-1:0] w1_bank_addr;
-  logic buffer_write;
-
-  assign w1_bank_addr = {w1_page[PAGE_ADDR_W-1:0], ctx_word_q[w1_ctx][WORD_W-1:BANK_W]};
-  assign buffer_write = w1_writes && !w1_stall;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic bank_write;
     logic bank_read;
 
-    assign bank_write = buffer_write && (w1_bank == BANK_W'(unsigned'(bank)));
-    assign bank_read  = reader_read && (reader_addr[BANK_W-1:0] == BANK_W'(unsigned'(bank)));
+    assign bank_read = reader_read && (reader_addr[BANK_W-1:0] == BANK_W'(unsigned'(bank)));
 
     jh_ram_sp #(
         .DEPTH(BANK_DEPTH),
         .WIDTH(AXIS_W)
     ) u_bank (
         .clk   (clk),
-        .enable(bank_write || bank_read),
-        .write (bank_write),
-        .addr  (bank_write ? w1_bank_addr : reader_addr[PAGE_ADDR_W+WORD_W-1:BANK_W]),
-        .wdata (w1_word),
+        .enable(bank_write_q[bank] || bank_read),
+        .write (bank_write_q[bank]),
+        .addr  (bank_write_q[bank] ? write_addr_q : reader_addr[PAGE_ADDR_W+WORD_W-1:BANK_W]),
+        .wdata (write_data_q),
         .rdata (bank_rdata[bank])
     );
   end
@@ -627,6 +679,7 @@ module jh_out
       .done_valid       (done_valid),
       .done_entry       (done_head),
       .done_pop         (done_pop),
+      .buffer_hold      (reader_hold),
       .buffer_read      (reader_read),
       .buffer_addr      (reader_addr),
       .buffer_rdata     (bank_rdata[read_bank_q]),

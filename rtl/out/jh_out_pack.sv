@@ -32,6 +32,26 @@ module jh_out_pack
     logic last;
   } word_t;
 
+  // INPUT STAGE
+  // Each group is registered before its context lookup, because the merge and
+  // the queue write take most of the cycle on their own.
+  logic group_valid_q;
+  jh_llr_group_t group_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_valid_q <= 1'b0;
+    end else begin
+      group_valid_q <= demap_out_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (demap_out_valid) begin
+      group_q <= demap_out_llr;
+    end
+  end
+
   // PER-CONTEXT ACCUMULATORS
   logic [LANE_CTX-1:0][LLR_PER_BEAT-1:0][LLR_W-1:0] acc_data_q;
   logic [LANE_CTX-1:0][FILL_W-1:0] acc_fill_q;
@@ -41,9 +61,9 @@ module jh_out_pack
   logic [TOTAL_W-1:0] total;
   logic [MERGE_SLOTS-1:0][LLR_W-1:0] merged;
 
-  assign slot  = demap_out_llr.ctx[LANE_CTX_W-1:0];
-  assign fill  = demap_out_llr.first ? '0 : acc_fill_q[slot];
-  assign total = TOTAL_W'(fill) + TOTAL_W'(demap_out_llr.count);
+  assign slot  = group_q.ctx[LANE_CTX_W-1:0];
+  assign fill  = group_q.first ? '0 : acc_fill_q[slot];
+  assign total = TOTAL_W'(fill) + TOTAL_W'(group_q.count);
 
   // The new LLRs land after the ones already held.
   always_comb begin
@@ -53,8 +73,8 @@ module jh_out_pack
         merged[s] = acc_data_q[slot][s%LLR_PER_BEAT];
       end else begin
         for (int k = 0; k < MAX_BITS_PER_SYM; k++) begin
-          if (s == int'(fill) + k && k < int'(demap_out_llr.count)) begin
-            merged[s] = demap_out_llr.llr[k];
+          if (s == int'(fill) + k && k < int'(group_q.count)) begin
+            merged[s] = group_q.llr[k];
           end
         end
       end
@@ -72,8 +92,8 @@ module jh_out_pack
   logic [LLR_PER_BEAT-1:0][LLR_W-1:0] leftover;
 
   assign full_word = total >= TOTAL_W'(unsigned'(LLR_PER_BEAT));
-  assign push_first = demap_out_valid && (full_word || demap_out_llr.last);
-  assign push_second = demap_out_valid && demap_out_llr.last && (total > TOTAL_W'(unsigned'(LLR_PER_BEAT)));
+  assign push_first = group_valid_q && (full_word || group_q.last);
+  assign push_second = group_valid_q && group_q.last && (total > TOTAL_W'(unsigned'(LLR_PER_BEAT)));
 
   always_comb begin
     leftover = '0;
@@ -84,7 +104,7 @@ module jh_out_pack
     first_word.slot   = slot;
     first_word.data   = merged[LLR_PER_BEAT-1:0];
     first_word.count  = full_word ? 5'(unsigned'(LLR_PER_BEAT)) : total;
-    first_word.last   = demap_out_llr.last && !push_second;
+    first_word.last   = group_q.last && !push_second;
     second_word.slot  = slot;
     second_word.data  = leftover;
     second_word.count = total - TOTAL_W'(unsigned'(LLR_PER_BEAT));
@@ -94,8 +114,8 @@ module jh_out_pack
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_fill_q <= '0;
-    end else if (demap_out_valid) begin
-      if (demap_out_llr.last) begin
+    end else if (group_valid_q) begin
+      if (group_q.last) begin
         acc_fill_q[slot] <= '0;
       end else if (full_word) begin
         acc_fill_q[slot] <= FILL_W'(total - TOTAL_W'(unsigned'(LLR_PER_BEAT)));
@@ -106,7 +126,7 @@ module jh_out_pack
   end
 
   always_ff @(posedge clk) begin
-    if (demap_out_valid) begin
+    if (group_valid_q) begin
       if (full_word) begin
         acc_data_q[slot] <= leftover;
       end else begin

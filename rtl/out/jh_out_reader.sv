@@ -12,6 +12,7 @@ module jh_out_reader
     output logic      done_pop,
 
     // BUFFER AND LINK READS
+    input  logic                     buffer_hold,
     output logic                     buffer_read,
     output logic [PAGE_W+WORD_W-1:0] buffer_addr,
     input  logic [       AXIS_W-1:0] buffer_rdata,
@@ -129,7 +130,7 @@ module jh_out_reader
 
   assign take_entry = (state_q == READ_IDLE) && done_valid && room && !inflight_q;
   assign done_pop = take_entry;
-  assign issue_read = (state_q == READ_DATA) && room;
+  assign issue_read = (state_q == READ_DATA) && room && !buffer_hold;
   assign last_word = words_left_q == WORDS_W'(unsigned'(1));
   assign page_end = word_q == WORD_W'(unsigned'(PAGE_WORDS - 1));
 
