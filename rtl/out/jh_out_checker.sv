@@ -31,7 +31,10 @@ module jh_out_checker
     input logic [NUM_CTX-1:0][USED_W-1:0] ctx_reserved_q,
     input logic [FREE_W-1:0] free_q,
     input logic plan_all_arm_valid,
-    input logic out_report_valid
+    input logic out_report_valid,
+    input logic [3:0] bank_write_q,
+    input logic reader_read,
+    input logic [PAGE_W+WORD_W-1:0] reader_addr
 );
 
   // STREAM HANDSHAKE
@@ -107,6 +110,10 @@ module jh_out_checker
   a_reserve_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       plan_all_arm_valid |-> ##OUT_RESERVE_LATENCY out_report_valid);
+
+  a_bank_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reader_read |-> !bank_write_q[reader_addr[1:0]]);
 
   a_within_reservation :
   assert property (@(posedge clk) disable iff (!rst_n)
