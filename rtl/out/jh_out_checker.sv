@@ -34,7 +34,10 @@ module jh_out_checker
     input logic out_report_valid,
     input logic [3:0] bank_write_q,
     input logic reader_read,
+    // Only the bank bits of the read address are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [PAGE_W+WORD_W-1:0] reader_addr
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // STREAM HANDSHAKE
