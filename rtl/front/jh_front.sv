@@ -41,10 +41,19 @@ module jh_front
   logic [TICK_W-1:0] in_tick_q;
   logic [START_W-1:0] start_q;
   logic in_valid_q;
+  logic in_active_q;
 
   always_ff @(posedge clk) begin
     in_pair_q <= adc_front_pair;
     in_tick_q <= plan_front_tick;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_active_q <= 1'b0;
+    end else begin
+      in_active_q <= select_front_active;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,6 +83,8 @@ module jh_front
   // DC REMOVAL
   // One leaky integrator per rail takes both samples of a cycle, so its leak is 2^-shift per
   // sample. A shift of zero holds the estimate at zero and passes the samples unchanged.
+  // The estimate holds while an aperture is open, because a tracking estimate notches the centre
+  // of every carrier in bin 0. The flag is registered with the samples of the same cycle.
   logic signed [DC_W-1:0] dc_re_q;
   logic signed [DC_W-1:0] dc_im_q;
   logic signed [DC_W-1:0] dc_re_next;
@@ -99,7 +110,7 @@ module jh_front
     end else if (!dc_enable) begin
       dc_re_q <= '0;
       dc_im_q <= '0;
-    end else if (in_valid_q) begin
+    end else if (in_valid_q && !in_active_q) begin
       dc_re_q <= dc_re_next;
       dc_im_q <= dc_im_next;
     end

@@ -97,6 +97,10 @@ module tb_front;
     return cycle >= schedule[first] && cycle < schedule[last];
   endfunction
 
+  function automatic logic active_schedule(int cycle);
+    return in_window(cycle, "active_on", "active_off");
+  endfunction
+
   function automatic real input_power(int cycle);
     real sum = 0.0;
     for (int sample = 0; sample < 2; sample ++) begin
@@ -164,7 +168,7 @@ module tb_front;
         cfg.agc_enable  <= 1'b1;
         cfg.window_log2 <= 5'd5;
       end
-      select_front_active <= (cycle >= schedule["active_on"] && cycle < schedule["active_off"]);
+      select_front_active <= active_schedule(cycle);
 
       // amplifier applies the word of amp_latency cycles ago
       port_gain[cycle] = front_amp_gain;
@@ -187,8 +191,9 @@ module tb_front;
       end
       if (adc_clipped[cycle]) last_clip = cycle;
 
-      // DC removal model: one leaky integrator per rail, leak 2^-dc_shift per sample. The shift is
-      // kept constant in this test, because a change takes effect a cycle apart in model and front.
+      // DC removal model: one leaky integrator per rail, leak 2^-dc_shift per sample, held for
+      // the samples of a cycle with an aperture open. The shift is kept constant in this test,
+      // because a change takes effect a cycle apart in model and front.
       if (!rst_n) begin
         dc_model[0] = 0.0;
         dc_model[1] = 0.0;
@@ -197,10 +202,12 @@ module tb_front;
       model_out[cycle][0][1] = (real'(pair.s0.im) - dc_model[1]) * applied_factor[cycle];
       model_out[cycle][1][0] = (real'(pair.s1.re) - dc_model[0]) * applied_factor[cycle];
       model_out[cycle][1][1] = (real'(pair.s1.im) - dc_model[1]) * applied_factor[cycle];
-      dc_model[0] += (real'(pair.s0.re) + real'(pair.s1.re) - 2.0 * dc_model[0])
-          / real'(1 << cfg.dc_shift);
-      dc_model[1] += (real'(pair.s0.im) + real'(pair.s1.im) - 2.0 * dc_model[1])
-          / real'(1 << cfg.dc_shift);
+      if (!active_schedule(cycle)) begin
+        dc_model[0] += (real'(pair.s0.re) + real'(pair.s1.re) - 2.0 * dc_model[0])
+            / real'(1 << cfg.dc_shift);
+        dc_model[1] += (real'(pair.s0.im) + real'(pair.s1.im) - 2.0 * dc_model[1])
+            / real'(1 << cfg.dc_shift);
+      end
       adc_front_pair  <= pair;
       plan_front_tick <= TICK_W'(2 * cycle);
     end
