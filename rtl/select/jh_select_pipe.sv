@@ -28,7 +28,7 @@ module jh_select_pipe
     output logic           pipe_front_active
 );
 
-  localparam int BASE_W = 15;
+  localparam int BASE_W = 18;
   localparam int NCO_INDEX_W = 10;
   localparam int MULT_W = 8;
   localparam logic [PIPE_W-1:0] PipeId = PIPE_W'(unsigned'(PIPE));
@@ -37,16 +37,54 @@ module jh_select_pipe
   localparam logic [WAIT_W-1:0] WaitOne = WAIT_W'(1);
   localparam logic [WAIT_W-1:0] WaitTwo = WAIT_W'(2);
   localparam logic [WAIT_W-1:0] WaitStart = WAIT_W'(17);  // output 0 waits for sample m + 16
-  localparam logic [FRAME_NUM_W-1:0] StartLead = FRAME_NUM_W'(START_LEAD_FRAMES);
-  localparam logic [BASE_W-1:0] BaseScale = BASE_W'(48);
-  localparam logic [BASE_W-1:0] BaseOffset = BASE_W'(13848);
+  localparam int LEAD_W = 8;
+  localparam logic [LEAD_W-1:0] MarginFrames = LEAD_W'(START_MARGIN_FRAMES);
   localparam logic [MULT_W-1:0] ThirdScale = MULT_W'(171);
   localparam logic [1:0] LastRate = 2'd3;
-  localparam int POS_W = 14;
+  localparam int POS_W = 15;
   localparam int DIFF_W = KEY_W;
-  // Extra position of output 0 from the centre delays of the half-bands in use, 4608 (D - 1) / D
-  // units for rate codes 0 to 3.
-  localparam logic [3:0][POS_W-1:0] HalfbandAdvance = {14'd0, 14'd2304, 14'd3456, 14'd4032};
+  // Frames of lead for rate codes 0 to 3, and the same plus 6 (D - 1) for the centre delays of
+  // the half-bands in use. The lead is taken from the arm below the limit.
+  localparam logic [3:0][LEAD_W-1:0] HistoryLead = {
+    8'(HISTORY_FRAMES[3]), 8'(HISTORY_FRAMES[2]), 8'(HISTORY_FRAMES[1]), 8'(HISTORY_FRAMES[0])
+  };
+  localparam logic [3:0][LEAD_W-1:0] AheadAdvance = {
+    8'(START_MARGIN_FRAMES),
+    8'(START_MARGIN_FRAMES + 6),
+    8'(START_MARGIN_FRAMES + 18),
+    8'(START_MARGIN_FRAMES + 42)
+  };
+  localparam logic [3:0][LEAD_W-1:0] HistoryAdvanced = {
+    8'(HISTORY_FRAMES[3]),
+    8'(HISTORY_FRAMES[2] + 6),
+    8'(HISTORY_FRAMES[1] + 18),
+    8'(HISTORY_FRAMES[0] + 42)
+  };
+  localparam logic [3:0][LEAD_W-1:0] AheadLimit = {
+    8'(HISTORY_FRAMES[3] - START_MARGIN_FRAMES),
+    8'(HISTORY_FRAMES[2] - START_MARGIN_FRAMES),
+    8'(HISTORY_FRAMES[1] - START_MARGIN_FRAMES),
+    8'(HISTORY_FRAMES[0] - START_MARGIN_FRAMES)
+  };
+  // 48 r + 11544 for the position of the open tick inside its frame
+  localparam logic [15:0][13:0] LowBase = {
+    14'd12264,
+    14'd12216,
+    14'd12168,
+    14'd12120,
+    14'd12072,
+    14'd12024,
+    14'd11976,
+    14'd11928,
+    14'd11880,
+    14'd11832,
+    14'd11784,
+    14'd11736,
+    14'd11688,
+    14'd11640,
+    14'd11592,
+    14'd11544
+  };
   // The close is moved out by SEL_FLUSH output steps of 125 D / 6 ticks. Sample m - 1 lies
   // before the close, so the first sample at or after the moved close is exactly m + SEL_FLUSH.
   localparam logic [REMAIN_W-1:0] FlushSpan = REMAIN_W'(SEL_FLUSH * 125);
@@ -78,6 +116,7 @@ module jh_select_pipe
   logic [BIN_IDX_W-1:0] arm_bin_a1;
   logic [OFFSET_W-1:0] arm_offset_a1;
   logic [FRAME_NUM_W-1:0] arm_frame_a1;
+  logic [FRAME_NUM_W-1:0] arm_ahead_a1;  // frames from the arm to the open
   logic [3:0] arm_open_low_a1;
   logic [DIFF_W-1:0] arm_span_a1;
   logic [KEY_W-1:0] arm_open_key_a1;
@@ -98,6 +137,7 @@ module jh_select_pipe
       arm_bin_a1       <= plan_all_arm.entry.bin;
       arm_offset_a1    <= $unsigned(plan_all_arm.entry.offset);
       arm_frame_a1     <= plan_all_arm.open_tick[FRAME_NUM_W+3:4];
+      arm_ahead_a1     <= plan_all_arm.open_tick[FRAME_NUM_W+3:4] - plan_all_tick[FRAME_NUM_W+3:4];
       arm_open_low_a1  <= plan_all_arm.open_tick[3:0];
       arm_span_a1      <= plan_all_arm.close_tick[DIFF_W-1:0] - plan_all_arm.open_tick[DIFF_W-1:0];
       arm_open_key_a1  <= plan_all_arm.open_tick[KEY_W:1];
@@ -106,9 +146,10 @@ module jh_select_pipe
   end
 
   // ARM STAGE 2
-  // Output 0 lies (48 r + 11544) / D units into the first sample, r = open mod 16 + 48.
-  logic [BASE_W-1:0] base_a1;
-  logic [POS_W-1:0] base_shifted_a1;
+  // The lead is the history the rate needs, or as much of it as the frames after the arm allow.
+  logic [LEAD_W-1:0] ahead_plus_a1;
+  logic [LEAD_W-1:0] ahead_advanced_a1;
+  logic use_ahead_a1;
   logic [REMAIN_W-1:0] flush_span_a1;
   logic [REMAIN_W-1:0] remaining_a1;
   logic arm_valid_a2;
@@ -117,13 +158,16 @@ module jh_select_pipe
   logic [BIN_IDX_W-1:0] arm_bin_a2;
   logic [OFFSET_W-1:0] arm_offset_a2;
   logic [FRAME_NUM_W-1:0] arm_frame_a2;
-  logic [POS_W-1:0] arm_position_a2;
+  logic [3:0] arm_open_low_a2;
+  logic [LEAD_W-1:0] arm_lead_a2;
+  logic [LEAD_W-1:0] arm_lead_advanced_a2;
   logic signed [REMAIN_W-1:0] arm_remaining_a2;
   logic [KEY_W-1:0] arm_open_key_a2;
   logic [KEY_W-1:0] arm_close_key_a2;
 
-  assign base_a1 = BaseScale * BASE_W'(arm_open_low_a1) + BaseOffset;
-  assign base_shifted_a1 = POS_W'(base_a1 >> (LastRate - 2'(arm_rate_a1)));
+  assign ahead_plus_a1 = LEAD_W'(arm_ahead_a1) + MarginFrames;
+  assign ahead_advanced_a1 = LEAD_W'(arm_ahead_a1) + AheadAdvance[arm_rate_a1];
+  assign use_ahead_a1 = arm_ahead_a1 < FRAME_NUM_W'(AheadLimit[arm_rate_a1]);
   assign flush_span_a1 = FlushSpan << (LastRate - 2'(arm_rate_a1));
   assign remaining_a1 = (REMAIN_W'(arm_span_a1) << 2) + (REMAIN_W'(arm_span_a1) << 1) + flush_span_a1;
 
@@ -137,22 +181,24 @@ module jh_select_pipe
 
   always_ff @(posedge clk) begin
     if (arm_valid_a1) begin
-      arm_slot_a2      <= arm_slot_a1;
-      arm_rate_a2      <= arm_rate_a1;
-      arm_bin_a2       <= arm_bin_a1;
-      arm_offset_a2    <= arm_offset_a1;
-      arm_frame_a2     <= arm_frame_a1 - StartLead;
-      arm_position_a2  <= base_shifted_a1 + HalfbandAdvance[arm_rate_a1];
-      arm_remaining_a2 <= $signed(remaining_a1);
-      arm_open_key_a2  <= arm_open_key_a1;
-      arm_close_key_a2 <= arm_close_key_a1;
+      arm_slot_a2          <= arm_slot_a1;
+      arm_rate_a2          <= arm_rate_a1;
+      arm_bin_a2           <= arm_bin_a1;
+      arm_offset_a2        <= arm_offset_a1;
+      arm_frame_a2         <= arm_frame_a1;
+      arm_open_low_a2      <= arm_open_low_a1;
+      arm_lead_a2          <= use_ahead_a1 ? ahead_plus_a1 : HistoryLead[arm_rate_a1];
+      arm_lead_advanced_a2 <= use_ahead_a1 ? ahead_advanced_a1 : HistoryAdvanced[arm_rate_a1];
+      arm_remaining_a2     <= $signed(remaining_a1);
+      arm_open_key_a2      <= arm_open_key_a1;
+      arm_close_key_a2     <= arm_close_key_a1;
     end
   end
 
   // ARM STAGE 3
-  // The whole sample count is position / 768, taken as (position / 256) x 171 / 512.
-  logic [POS_W-9:0] position_high;
-  logic [POS_W+MULT_W-9:0] position_scaled;
+  // Output 0 lies (48 r + 11544 + 4608 (D - 1)) / D units into the first sample, where r is open
+  // mod 16 plus 16 per frame of lead. The half-band term is 768 x 6 (D - 1), so it joins the lead.
+  logic [BASE_W-1:0] base_a2;
   logic arm_valid_a3;
   logic [SLOT_W-1:0] arm_slot_a3;
   jh_rate_e arm_rate_a3;
@@ -160,14 +206,12 @@ module jh_select_pipe
   logic [OFFSET_W-1:0] arm_offset_a3;
   logic [FRAME_NUM_W-1:0] arm_frame_a3;
   logic [POS_W-1:0] arm_position_a3;
-  logic [WAIT_W-1:0] arm_whole_a3;
   logic signed [REMAIN_W-1:0] arm_remaining_a3;
   logic [KEY_W-1:0] arm_open_key_a3;
   logic [KEY_W-1:0] arm_close_key_a3;
-  logic [FRAC_W-1:0] arm_frac_a3;
 
-  assign position_high = arm_position_a2[POS_W-1:8];
-  assign position_scaled = (POS_W + MULT_W - 8)'(position_high) * (POS_W + MULT_W - 8)'(ThirdScale);
+  assign base_a2 = BASE_W'(LowBase[arm_open_low_a2]) + (BASE_W'(arm_lead_advanced_a2) << 9)
+      + (BASE_W'(arm_lead_advanced_a2) << 8);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,29 +227,71 @@ module jh_select_pipe
       arm_rate_a3      <= arm_rate_a2;
       arm_bin_a3       <= arm_bin_a2;
       arm_offset_a3    <= arm_offset_a2;
-      arm_frame_a3     <= arm_frame_a2;
-      arm_position_a3  <= arm_position_a2;
-      arm_whole_a3     <= WAIT_W'(position_scaled >> 9);
+      arm_frame_a3     <= arm_frame_a2 - FRAME_NUM_W'(arm_lead_a2);
+      arm_position_a3  <= POS_W'(base_a2 >> (LastRate - 2'(arm_rate_a2)));
       arm_remaining_a3 <= arm_remaining_a2;
       arm_open_key_a3  <= arm_open_key_a2;
       arm_close_key_a3 <= arm_close_key_a2;
     end
   end
 
-  assign arm_frac_a3 = FRAC_W'(arm_position_a3 - ((POS_W'(arm_whole_a3) << 9) + (POS_W'(arm_whole_a3) << 8)));
+  // ARM STAGE 4
+  // The whole sample count is position / 768, taken as (position / 256) x 171 / 512.
+  logic [POS_W-9:0] position_high;
+  logic [POS_W+MULT_W-9:0] position_scaled;
+  logic arm_valid_a4;
+  logic [SLOT_W-1:0] arm_slot_a4;
+  jh_rate_e arm_rate_a4;
+  logic [BIN_IDX_W-1:0] arm_bin_a4;
+  logic [OFFSET_W-1:0] arm_offset_a4;
+  logic [FRAME_NUM_W-1:0] arm_frame_a4;
+  logic [POS_W-1:0] arm_position_a4;
+  logic [WAIT_W-1:0] arm_whole_a4;
+  logic signed [REMAIN_W-1:0] arm_remaining_a4;
+  logic [KEY_W-1:0] arm_open_key_a4;
+  logic [KEY_W-1:0] arm_close_key_a4;
+  logic [FRAC_W-1:0] arm_frac_a4;
+
+  assign position_high = arm_position_a3[POS_W-1:8];
+  assign position_scaled = (POS_W + MULT_W - 8)'(position_high) * (POS_W + MULT_W - 8)'(ThirdScale);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_valid_a4 <= 1'b0;
+    end else begin
+      arm_valid_a4 <= arm_valid_a3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arm_valid_a3) begin
+      arm_slot_a4      <= arm_slot_a3;
+      arm_rate_a4      <= arm_rate_a3;
+      arm_bin_a4       <= arm_bin_a3;
+      arm_offset_a4    <= arm_offset_a3;
+      arm_frame_a4     <= arm_frame_a3;
+      arm_position_a4  <= arm_position_a3;
+      arm_whole_a4     <= WAIT_W'(position_scaled >> 9);
+      arm_remaining_a4 <= arm_remaining_a3;
+      arm_open_key_a4  <= arm_open_key_a3;
+      arm_close_key_a4 <= arm_close_key_a3;
+    end
+  end
+
+  assign arm_frac_a4 = FRAC_W'(arm_position_a4 - ((POS_W'(arm_whole_a4) << 9) + (POS_W'(arm_whole_a4) << 8)));
 
   ctx_t arm_ctx;
 
   always_comb begin
     arm_ctx             = '0;
     arm_ctx.state       = CTX_ARMED;
-    arm_ctx.rate        = arm_rate_a3;
-    arm_ctx.bin         = arm_bin_a3;
-    arm_ctx.offset      = arm_offset_a3;
-    arm_ctx.start_frame = arm_frame_a3;
-    arm_ctx.wait_count  = arm_whole_a3 + WaitStart;
-    arm_ctx.frac        = arm_frac_a3;
-    arm_ctx.remaining   = arm_remaining_a3;
+    arm_ctx.rate        = arm_rate_a4;
+    arm_ctx.bin         = arm_bin_a4;
+    arm_ctx.offset      = arm_offset_a4;
+    arm_ctx.start_frame = arm_frame_a4;
+    arm_ctx.wait_count  = arm_whole_a4 + WaitStart;
+    arm_ctx.frac        = arm_frac_a4;
+    arm_ctx.remaining   = arm_remaining_a4;
   end
 
   // SCHEDULE
@@ -328,7 +414,7 @@ module jh_select_pipe
       for (int s = 0; s < SLOTS_PER_PIPE; s++) begin
         if (release_hit && (release_slot == s[SLOT_W-1:0])) begin
           ctx_q[s].state <= CTX_IDLE;
-        end else if (arm_valid_a3 && (arm_slot_a3 == s[SLOT_W-1:0])) begin
+        end else if (arm_valid_a4 && (arm_slot_a4 == s[SLOT_W-1:0])) begin
           ctx_q[s] <= arm_ctx;
         end else if (process_c1 && (slot_c1 == s[SLOT_W-1:0]) && (ctx_q[s].state != CTX_IDLE)) begin
           ctx_q[s] <= ctx_next;
@@ -353,10 +439,10 @@ module jh_select_pipe
       for (int s = 0; s < SLOTS_PER_PIPE; s++) begin
         if (release_hit && (release_slot == s[SLOT_W-1:0])) begin
           aperture_q[s] <= 1'b0;
-        end else if (arm_valid_a3 && (arm_slot_a3 == s[SLOT_W-1:0])) begin
+        end else if (arm_valid_a4 && (arm_slot_a4 == s[SLOT_W-1:0])) begin
           aperture_q[s]  <= 1'b0;
-          open_key_q[s]  <= arm_open_key_a3;
-          close_key_q[s] <= arm_close_key_a3;
+          open_key_q[s]  <= arm_open_key_a4;
+          close_key_q[s] <= arm_close_key_a4;
         end else if (ctx_q[s].state != CTX_IDLE) begin
           if (close_key_q[s] == next_key) begin
             aperture_q[s] <= 1'b0;

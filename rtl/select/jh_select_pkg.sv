@@ -20,7 +20,11 @@ package jh_select_pkg;
   localparam int WAIT_W = 6;
   localparam int REMAIN_W = 25;  // 1/6 tick, up to the longest aperture
   localparam int KEY_W = 24;  // tick bits 24:1 for the aperture flags
-  localparam int START_LEAD_FRAMES = 3;  // first frame used is open / 16 - 3
+  // A context starts HISTORY_FRAMES[rate] frames before the frame of its open tick, so that
+  // output 0 has full filter history, but no earlier than START_MARGIN_FRAMES before the frame
+  // of its arm cycle.
+  localparam int HISTORY_FRAMES[4] = '{160, 68, 24, 3};
+  localparam int START_MARGIN_FRAMES = 2;
 
   typedef enum logic [1:0] {
     CTX_IDLE    = 2'd0,

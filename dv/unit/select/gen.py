@@ -51,8 +51,10 @@ class Scenario:
     def arm(self, ctx, open_tick, close_tick, rate, bin_index, offset, lead):
         tick = (open_tick - lead) & ~1
         assert open_tick - tick >= 62
-        self.commands.append(["A", tick, ctx, open_tick, close_tick, rate, bin_index, offset, 0])
-        arm = dict(ctx=ctx, open=open_tick, close=close_tick, rate=rate, bin=bin_index, offset=offset)
+        command = ["A", tick, ctx, open_tick, close_tick, rate, bin_index, offset, 0]
+        self.commands.append(command)
+        arm = dict(ctx=ctx, open=open_tick, close=close_tick, rate=rate, bin=bin_index, offset=offset,
+                   command=command)
         self.segments.append([ctx, arm, False])
         return arm
 
@@ -102,7 +104,8 @@ class Scenario:
             for ctx in sorted(by_ctx):
                 for number, arm, aborted in sorted(by_ctx[ctx], key=lambda s: s[1]["open"]):
                     out, _ = model.context_output(
-                        q, arm["open"], arm["close"], arm["rate"], arm["bin"], arm["offset"]
+                        q, arm["open"], arm["close"], arm["rate"], arm["bin"], arm["offset"],
+                        arm["command"][1]
                     )
                     peak = np.abs(np.concatenate([out.real, out.imag])).max()
                     assert peak < 30000, f"context {ctx} would saturate"

@@ -11,7 +11,8 @@ HALFBAND = tables.halfband_taps()
 RRC_TABLE = tables.rrc_table() / float(tables.RRC_SCALE)
 FRAME_TICKS = 16
 CHANNEL_DELAY = Fraction(481, 2)  # frame f stands for tick 16 f + 15 - 255.5
-START_LEAD = 3
+HISTORY_FRAMES = (160, 68, 24, 3)  # lead for full filter history, rate codes 0 to 3
+START_MARGIN = 2  # frames a context may start before the frame of its arm tick
 SEL_FLUSH = 8  # samples fed past the first sample at or after close
 
 
@@ -47,10 +48,16 @@ def mixer_index(k, offset):
     return ((phase + (1 << 21)) >> 22) & 1023
 
 
-def context_output(bins, open_tick, close_tick, rate, bin_index, offset):
+def start_lead(open_tick, arm_tick, rate):
+    """Frames between the first frame a context uses and the frame of its open tick."""
+    ahead = open_tick // FRAME_TICKS - arm_tick // FRAME_TICKS
+    return min(HISTORY_FRAMES[rate], ahead + START_MARGIN)
+
+
+def context_output(bins, open_tick, close_tick, rate, bin_index, offset, arm_tick):
     """Return the complex outputs of one context and the first frame it used."""
     stages = 3 - rate
-    first_frame = open_tick // FRAME_TICKS - START_LEAD
+    first_frame = open_tick // FRAME_TICKS - start_lead(open_tick, arm_tick, rate)
     frames = bins.shape[0]
     x = np.zeros(frames - first_frame, dtype=complex)
     lo = max(first_frame, 0)
