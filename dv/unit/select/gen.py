@@ -10,6 +10,7 @@ NUM_BINS = 32
 BIN_MAX = (1 << 17) - 1
 TOLERANCE16 = 32  # two output LSBs, in 1/16 LSB
 MER_LIMIT_DB = 30.0
+HISTORY_MER_LIMIT_DB = 40.0  # first symbols after a burst on the same carrier, full history
 LATENCY_TICKS = 5200
 DUE_TICKS = 8192  # close to due tick, the earliest a record can leave and free its context
 
@@ -22,6 +23,7 @@ class Scenario:
         self.commands = []
         self.segments = []  # (ctx, arm dict, aborted)
         self.bursts = {}
+        self.mer_limit = MER_LIMIT_DB
 
     # SIGNALS
     def add_noise(self, sigma):
@@ -90,7 +92,7 @@ class Scenario:
         with open(outdir / "bins.mem", "w") as fh:
             for w in words.reshape(-1):
                 fh.write(f"{int(w):09x}\n")
-        (outdir / "bins.cfg").write_text(f"{self.frames} {TOLERANCE16} {end_tick} {MER_LIMIT_DB}\n")
+        (outdir / "bins.cfg").write_text(f"{self.frames} {TOLERANCE16} {end_tick} {self.mer_limit}\n")
         self.commands.sort(key=lambda c: c[1])
         with open(outdir / "cmds.txt", "w") as fh:
             for c in self.commands:
@@ -110,7 +112,7 @@ class Scenario:
                     peak = np.abs(np.concatenate([out.real, out.imag])).max()
                     assert peak < 30000, f"context {ctx} would saturate"
                     exponents = model.exponent_bounds(out)
-                    ideal = self.ideal_symbols(number, out)
+                    ideal = self.ideal_symbols(number, out, self.mer_limit)
                     fh.write(f"S {ctx} {len(out)} {int(aborted)} {number}\n")
                     for n, value in enumerate(out):
                         tick6 = model.sample_tick6(arm["open"], arm["rate"], n)
@@ -123,7 +125,7 @@ class Scenario:
                     stats.append((ctx, number, len(out)))
         return stats
 
-    def ideal_symbols(self, number, out):
+    def ideal_symbols(self, number, out, limit):
         """On-time samples of a burst, with the gain and phase fitted on the model's own output."""
         if number not in self.bursts:
             return {}
@@ -137,8 +139,8 @@ class Scenario:
         late = out[index + 1]
         mer_late = 10 * np.log10(np.sum(np.abs(ideal) ** 2) / np.sum(np.abs(late - ideal) ** 2))
         print(f"segment {number}: model MER {mer:.1f} dB on time, {mer_late:.1f} dB half a symbol late")
-        assert mer > MER_LIMIT_DB + 3, "model misses the on-time sample"
-        assert mer_late < MER_LIMIT_DB - 10, "on-time check would not see a slip"
+        assert mer > limit + 3, "model misses the on-time sample"
+        assert mer_late < limit - 10, "on-time check would not see a slip"
         return {int(i): (1, v) for i, v in zip(index, ideal)}
 
 
@@ -291,6 +293,37 @@ def scenario_full(outdir):
     print(f"{len(stats)} context segments, {sum(s[2] for s in stats)} samples, end tick {end_tick}")
 
 
+def scenario_history(outdir):
+    """A short burst right after another on its carrier at 2 and 4 Msym/s, with the aperture
+    opening one symbol before it, so its first symbols need filter history from before the open."""
+    sc = Scenario(seed=41, frames=2400)
+    sc.mer_limit = HISTORY_MER_LIMIT_DB
+    rng = sc.rng
+    sc.add_noise(1.0)
+    end_tick = 0
+    for ctx, (rate, b) in enumerate(((0, 5), (1, 18))):
+        d = model.decimation(rate)
+        symbol_ticks = 125.0 * d / 3.0
+        offset = int(round(rng.uniform(-0.05, 0.05) / d * 2**32))
+        open_tick = 16000 + 700 * ctx
+        centre = open_tick + symbol_ticks
+        sc.add_burst(b, offset, rate, centre - 40 * symbol_ticks, qpsk(rng, 40), 5000.0)
+        symbols = qpsk(rng, 6)
+        sc.add_burst(b, offset, rate, centre, symbols, 5000.0)
+        close_tick = open_tick + span_ticks(rate, 2 + 2 * len(symbols) + 16)
+        sc.arm(ctx, open_tick, close_tick, rate, b, offset, 1024)
+        sc.bursts[len(sc.segments) - 1] = (2, symbols)
+        end_tick = max(end_tick, model.feed_end_tick(open_tick, close_tick, rate) + LATENCY_TICKS + 200)
+    assert end_tick < 16 * sc.frames - 4000
+    stats = sc.write(outdir, end_tick)
+    print(f"{len(stats)} context segments, {sum(s[2] for s in stats)} samples, end tick {end_tick}")
+
+
 if __name__ == "__main__":
-    SCENARIOS = {"chain": scenario_chain, "reset": scenario_reset, "full": scenario_full}
+    SCENARIOS = {
+        "chain": scenario_chain,
+        "reset": scenario_reset,
+        "full": scenario_full,
+        "history": scenario_history,
+    }
     SCENARIOS[sys.argv[1]](sys.argv[2])
