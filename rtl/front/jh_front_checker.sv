@@ -1,19 +1,24 @@
-// Assertions on the front: gain word rules and the output stream.
+// Assertions on the front: gain word rules, the DC hold and the output stream.
 module jh_front_checker
   import jh_pkg::*;
-(
-    input logic              clk,
-    input logic              sys_rst_n,
-    input logic              rst_n,
-    input logic              select_front_active,
-    input logic              agc_enable,
-    input logic [GAIN_W-1:0] gain_min,
-    input logic [GAIN_W-1:0] gain_max,
-    input logic [GAIN_W-1:0] gain_manual,
-    input logic [       7:0] attack_step,
-    input logic              front_chan_valid,
-    input logic [TICK_W-1:0] front_chan_tick,
-    input logic [GAIN_W-1:0] front_amp_gain
+#(
+    parameter int DC_PAIR_W = 60
+) (
+    input logic                 clk,
+    input logic                 sys_rst_n,
+    input logic                 rst_n,
+    input logic                 select_front_active,
+    input logic                 agc_enable,
+    input logic [   GAIN_W-1:0] gain_min,
+    input logic [   GAIN_W-1:0] gain_max,
+    input logic [   GAIN_W-1:0] gain_manual,
+    input logic [          7:0] attack_step,
+    input logic                 front_chan_valid,
+    input logic [   TICK_W-1:0] front_chan_tick,
+    input logic [   GAIN_W-1:0] front_amp_gain,
+    input logic                 dc_active,
+    input logic                 dc_enable,
+    input logic [DC_PAIR_W-1:0] dc_estimate
 );
 
   localparam logic [TICK_W-1:0] TICK_STEP = TICK_W'(TICKS_PER_CYCLE);
@@ -100,6 +105,21 @@ module jh_front_checker
   a_manual :
   assert property (p_manual);
 
+  // DC ESTIMATE
+  property p_dc_hold;
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
+        dc_active
+    ) && $past(
+        dc_enable
+    ) |-> dc_estimate == $past(
+        dc_estimate
+    );
+  endproperty
+  a_dc_hold :
+  assert property (p_dc_hold);
+
   // OUTPUT STREAM
   a_valid_stays :
   assert property (@(posedge clk) disable iff (!rst_n) front_chan_valid |=> front_chan_valid);
@@ -116,7 +136,9 @@ module jh_front_checker
 
 endmodule
 
-bind jh_front jh_front_checker u_jh_front_checker (
+bind jh_front jh_front_checker #(
+    .DC_PAIR_W(2 * DC_W)
+) u_jh_front_checker (
     .clk                (clk),
     .sys_rst_n          (sys_rst_n),
     .rst_n              (rst_n),
@@ -128,5 +150,8 @@ bind jh_front jh_front_checker u_jh_front_checker (
     .attack_step        (host_front_cfg.attack_step),
     .front_chan_valid   (front_chan_valid),
     .front_chan_tick    (front_chan_pair.tick),
-    .front_amp_gain     (front_amp_gain)
+    .front_amp_gain     (front_amp_gain),
+    .dc_active          (in_active_q),
+    .dc_enable          (dc_enable),
+    .dc_estimate        ({dc_im_q, dc_re_q})
 );
