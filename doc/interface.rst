@@ -382,6 +382,12 @@ change at the same sample, so the level after the front equals the
 amplifier input times ``10^((GAIN_REF - 512) / 320)`` in ADC steps,
 whatever the gain word. Every later stage has unity passband gain.
 
+The front removes DC with a leaky average of ``2^-shift`` per sample
+(``FRONT_FILTER`` bits 3:0). The average is updated only from ADC pairs of
+cycles in which no aperture is open and holds while any aperture is open,
+so it never notches a carrier in bin 0. After a datapath reset it needs
+about ``4 x 2^shift`` samples outside apertures to settle.
+
 The preamble is 64 BPSK symbols on the QPSK diagonal: symbol ``k`` is
 ``(1 + j) / sqrt(2)`` times ``+1`` when bit ``k`` of ``PREAMBLE`` is zero
 and ``-1`` when it is one. The default is ``0xF63035966FCBD51F``. Transmit

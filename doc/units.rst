@@ -70,6 +70,13 @@ is flagged ``last``. The flush gives the loops the interpolator and Gardner
 samples after the last symbol of a burst that arrives at the late edge. The output of sample ``n``
 leaves select within 2,600 cycles of the tick it stands for, at every rate.
 
+A context starts 160, 68, 24 or 3 bin frames (rate codes 0 to 3) before
+the frame of its open tick, but no earlier than 2 frames before the frame
+of its arm cycle. Output 0 therefore has full filter history when the arm
+comes at least ``(H - 2) x 16`` ticks before the open, ``H`` being that
+frame count. With ``A`` at its default, 2 Msym/s gets 66 of its 160
+frames. The carrier phase of select outputs follows the start frame.
+
 ``exponent`` is the context's block-floating shift from the power tracker,
 0 to 8. The start-of-burst search stores ``x >>> (8 - exponent)``
 saturated to 8 bits and expands it back by ``<< (8 - exponent)``. The
@@ -77,7 +84,8 @@ tracker picks the exponent that puts the tracked RMS near 32 in that
 8-bit mantissa.
 
 ``select_front_active`` is high while any context is between its open and
-close ticks.
+close ticks. The front holds its gain, except for attack, and its DC
+estimate while it is high.
 
 Start-of-burst search
 ---------------------
