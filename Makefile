@@ -22,17 +22,38 @@ all: lint elab test
 include tools/tools.mk
 
 # SIMULATION TEST RULE
+# Tests that share a top module and a file list run on one binary, built once
+# per make run in its own folder under $(BUILD)/unit. A failed build shows as
+# failed tests.
+UNIT_TESTS :=
+UNIT_BUILDS :=
+unit_build_name = $(1)__$(subst /,_,$(basename $(2)))
+
+# $(1) build name, $(2) top module, $(3) file list
+define sim_build
+UNIT_BUILDS += $(1)
+.PHONY: unit-build-$(1)
+unit-build-$(1):
+	@mkdir -p $(BUILD)/unit/$(1)
+	@rm -f $(BUILD)/unit/$(1)/build.status
+	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/unit/$(1)/obj \
+		> $(BUILD)/unit/$(1)/build.log 2>&1; then echo ok > $(BUILD)/unit/$(1)/build.status; \
+		else echo fail > $(BUILD)/unit/$(1)/build.status; fi
+endef
+
 # $(1) test name, $(2) top module, $(3) file list, $(4) run arguments, $(5) generator command or empty
 define sim_test
 TESTS += $(1)
+UNIT_TESTS += $(1)
+$(if $(filter $(call unit_build_name,$(2),$(3)),$(UNIT_BUILDS)),,$(eval $(call sim_build,$(call unit_build_name,$(2),$(3)),$(2),$(3))))
 .PHONY: test-$(1)
-test-$(1):
+test-$(1): unit-build-$(call unit_build_name,$(2),$(3))
 	@mkdir -p $(BUILD)/test/$(1)
 	@rm -f $(BUILD)/test/$(1)/result
 	@if [ -n "$(5)" ]; then $(5) $(BUILD)/test/$(1) > $(BUILD)/test/$(1)/gen.log 2>&1 || { echo "FAIL $(1) (generator)"; echo fail > $(BUILD)/test/$(1)/result; exit 1; }; fi
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/test/$(1)/obj \
-		> $(BUILD)/test/$(1)/build.log 2>&1 || { echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 1; }
-	@cd $(BUILD)/test/$(1) && timeout 1500 ./obj/V$(2) $(SIM_RUN_FLAGS) +outdir=. $(4) > sim.log 2>&1; \
+	@[ "$$$$(cat $(BUILD)/unit/$(call unit_build_name,$(2),$(3))/build.status 2>/dev/null)" = ok ] || \
+		{ echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 1; }
+	@cd $(BUILD)/test/$(1) && timeout 1500 $(abspath $(BUILD))/unit/$(call unit_build_name,$(2),$(3))/obj/V$(2) $(SIM_RUN_FLAGS) +outdir=. $(4) > sim.log 2>&1; \
 		rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q '%Error\|%Fatal\|Assertion failed' sim.log; \
 		then echo "PASS $(1)"; echo pass > result; else echo "FAIL $(1) (rc $$$$rc, see $(BUILD)/test/$(1)/sim.log)"; echo fail > result; fi
 endef
