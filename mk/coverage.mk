@@ -1,7 +1,7 @@
 # LINE AND BRANCH COVERAGE
-# The whole test list runs again in a build folder of its own, the top-level
-# cases on the coverage build of the testbench and the unit tests rebuilt with
-# line coverage, so the results of a normal test run are left alone.
+# The whole test list runs again in a build folder of its own, every top-level
+# case on the one coverage build of the testbench and the unit tests on their
+# own coverage builds, so the results of a normal test run are left alone.
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_JOBS ?= 4
@@ -29,13 +29,17 @@ coverage-run:
 
 # Only tests that passed and left a coverage file are merged. Any other test
 # fails the target after the figures are printed, unless it is a listed known
-# issue, which is named.
+# issue, which is named. The cover points are read from the run logs of the
+# passing top-level cases.
+COVERAGE_TB_TESTS := $(filter-out $(UNIT_TESTS),$(TESTS))
+
 coverage-report:
 	@dir=$(COVERAGE_BUILD); rm -rf $$dir/merged.dat $$dir/summary.txt $$dir/missed.txt $$dir/annotated; \
-	files=""; bad=""; \
+	files=""; bad=""; logs=""; \
 	for t in $(TESTS); do \
 		r=$$(cat $$dir/test/$$t/result 2>/dev/null || echo missing); \
 		if [ "$$r" = pass ] && [ -s $$dir/test/$$t/coverage.dat ]; then files="$$files $$dir/test/$$t/coverage.dat"; \
+			if echo " $(COVERAGE_TB_TESTS) " | grep -q " $$t "; then logs="$$logs $$dir/test/$$t/sim.log"; fi; \
 		elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then echo "known issue left out of coverage: $$t"; \
 		else bad="$$bad $$t"; fi; \
 	done; \
@@ -46,6 +50,6 @@ coverage-report:
 		> $$dir/annotate.log 2>&1 || { cat $$dir/annotate.log; echo "FAIL: annotate"; exit 1; }; \
 	set -o pipefail; $(PYTHON) mk/coverage_report.py $$dir/merged.dat --exclude $(COVERAGE_EXCLUDE) \
 		--line-target $(COVERAGE_LINE_TARGET) --branch-target $(COVERAGE_BRANCH_TARGET) \
-		--missed $$dir/missed.txt | tee $$dir/summary.txt; rc=$$?; \
+		--missed $$dir/missed.txt --cover-logs $$logs --known $(KNOWN_FAIL) | tee $$dir/summary.txt; rc=$$?; \
 	[ -z "$$bad" ] || { echo "FAIL: failed or incomplete tests left out of coverage:$$bad" | tee -a $$dir/summary.txt; exit 1; }; \
 	exit $$rc

@@ -4,6 +4,7 @@ import argparse
 import collections
 import fnmatch
 import pathlib
+import re
 import sys
 
 FIELD_START = "\x01"
@@ -12,7 +13,12 @@ COUNTED_TYPES = ("line", "branch")
 
 
 def read_exclusions(path):
-    patterns = []
+    # A pattern is a file pattern, or a file and the text of one of its lines
+    # joined by "@", the text written without spaces. A line exclusion drops the
+    # points that start on that line, or only those of one arm (if, else, case)
+    # when a further "@" names it.
+    files = []
+    lines = {}
     for number, text in enumerate(path.read_text().splitlines(), start=1):
         text = text.strip()
         if not text or text.startswith("#"):
@@ -20,10 +26,19 @@ def read_exclusions(path):
         fields = text.split(None, 1)
         if len(fields) < 2:
             raise ValueError(f"{path}:{number}: an exclusion needs a pattern and a reason")
-        patterns.append(fields[0])
-    if not patterns:
+        source, sep, anchor = fields[0].partition("@")
+        if not sep:
+            files.append(source)
+            continue
+        anchor, _, arm = anchor.partition("@")
+        found = [index for index, line in enumerate(pathlib.Path(source).read_text().splitlines(), start=1)
+                 if anchor in "".join(line.split())]
+        if len(found) != 1:
+            raise ValueError(f"{path}:{number}: '{anchor}' is on {len(found)} lines of {source}, not one")
+        lines[(source, found[0], arm)] = fields[0]
+    if not files and not lines:
         raise ValueError(f"{path}: no exclusions read")
-    return patterns
+    return files, lines
 
 
 def parse_point(line, source):
@@ -42,6 +57,28 @@ def parse_point(line, source):
         if name not in fields:
             raise ValueError(f"{source}: point without '{name}': {line[:80]!r}")
     return fields, int(count)
+
+
+def read_cover_log(path):
+    # The testbench prints "cover <name> <count>" for each of its cover points,
+    # then "cover points hit: <hit> of <count>".
+    counts = {}
+    total = None
+    for text in path.read_text(errors="replace").splitlines():
+        summary = re.fullmatch(r"cover points hit: (\d+) of (\d+)", text.strip())
+        if summary:
+            total = int(summary.group(2))
+            continue
+        point = re.fullmatch(r"cover (.+?)\s+(\d+)", text.strip())
+        if point:
+            counts[point.group(1)] = int(point.group(2))
+    if total is None or total != len(counts) or total == 0:
+        raise ValueError(f"{path}: cover point counts missing or incomplete")
+    return counts
+
+
+def known_name(point):
+    return "cover_" + point.replace(" ", "_")
 
 
 def span_lines(fields):
@@ -67,9 +104,13 @@ def main():
     parser.add_argument("--line-target", type=float, required=True)
     parser.add_argument("--branch-target", type=float, required=True)
     parser.add_argument("--missed", type=pathlib.Path, help="write the missed lines and branches here")
+    parser.add_argument("--cover-logs", type=pathlib.Path, nargs="*", default=[],
+                        help="run logs of the passing top-level cases")
+    parser.add_argument("--known", nargs="*", default=[], help="names in the known-issues list")
     args = parser.parse_args()
 
-    exclusions = read_exclusions(args.exclude)
+    exclusions, line_exclusions = read_exclusions(args.exclude)
+    line_excluded = collections.Counter()
     text = args.coverage_file.read_text(encoding="utf-8", errors="strict")
     rows = text.splitlines()
     if not rows or not rows[0].startswith("# SystemC::Coverage"):
@@ -90,6 +131,11 @@ def main():
             continue
         if any(fnmatch.fnmatch(path, pattern) for pattern in exclusions):
             excluded_files.add(path)
+            continue
+        excluded_by = (line_exclusions.get((path, int(fields["l"]), ""))
+                       or line_exclusions.get((path, int(fields["l"]), fields.get("o", ""))))
+        if excluded_by:
+            line_excluded[excluded_by] += 1
             continue
         point = (path, int(fields["l"]), fields.get("n", "0"), fields["t"], fields.get("o", ""))
         points[point] += count
@@ -138,13 +184,53 @@ def main():
     branch_figure = percent(all_branches_hit, all_branches)
     print(f"{'total':<10} {all_lines_hit:>6}/{all_lines:<6} {line_figure:5.1f}%"
           f" {all_branches_hit:>6}/{all_branches:<6} {branch_figure:5.1f}%")
-    print(f"excluded files: {len(excluded_files)}")
+    print(f"excluded files: {len(excluded_files)}, excluded lines: {len(line_exclusions)}"
+          f" holding {sum(line_excluded.values())} points")
+    stale = [anchor for anchor in line_exclusions.values() if not line_excluded[anchor]]
+
+    # COVER POINTS
+    # Counts of the testbench cover points are summed over the passing cases.
+    # A point never hit fails unless the known-issues list names it.
+    if not args.cover_logs:
+        print("FAIL: no run log of a passing top-level case to read cover points from")
+        return 1
+    cover_hits = {}
+    cover_cases = collections.Counter()
+    names = None
+    for log in args.cover_logs:
+        counts = read_cover_log(log)
+        if names is None:
+            names = list(counts)
+        elif list(counts) != names:
+            raise ValueError(f"{log}: cover points differ from those of {args.cover_logs[0]}")
+        for name, count in counts.items():
+            cover_hits[name] = cover_hits.get(name, 0) + count
+            cover_cases[name] += 1 if count else 0
+    print(f"\ncover points over {len(args.cover_logs)} passing top-level cases")
+    print(f"{'cover point':<28} {'hits':>10} {'cases':>6}")
+    missed_points = []
+    known = set(args.known)
+    for name in names:
+        if cover_hits[name]:
+            state = ""
+        elif known_name(name) in known:
+            state = f"missed, known issue {known_name(name)}"
+        else:
+            state = "MISSED"
+            missed_points.append(name)
+        print(f"{name:<28} {cover_hits[name]:>10} {cover_cases[name]:>6}  {state}".rstrip())
 
     # VERDICT
     if all_lines == 0 or all_branches == 0:
         print("FAIL: no line or branch points of the RTL were found")
         return 1
     failed = False
+    for anchor in stale:
+        print(f"FAIL: the excluded line {anchor} holds no coverage point")
+        failed = True
+    for name in missed_points:
+        print(f"FAIL: cover point '{name}' was never hit and is not a known issue ({known_name(name)})")
+        failed = True
     if line_figure < args.line_target:
         print(f"FAIL: line coverage {line_figure:.1f}% is below {args.line_target:g}%")
         failed = True
@@ -152,7 +238,7 @@ def main():
         print(f"FAIL: branch coverage {branch_figure:.1f}% is below {args.branch_target:g}%")
         failed = True
     if not failed:
-        print("coverage targets met")
+        print("coverage targets and cover points met")
     return 1 if failed else 0
 
 
