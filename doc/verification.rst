@@ -244,7 +244,8 @@ Every run prints the count of each port-level cover point at its end
      - every case (strobe); ``host_errors`` and ``agc_step`` (planned)
 
 The table says which case is meant to hit a point. Whether it does is read
-from the counts that the regression prints, not assumed.
+from the counts that the regression prints, not assumed, and
+``make coverage-report`` sums them over the passing cases.
 
 Backpressure variants
 ^^^^^^^^^^^^^^^^^^^^^
@@ -585,4 +586,149 @@ except ``throughput``, which took 129 s (generation about 60 s and
 simulation 70 s).
 With ``TB_COVERAGE=1`` the top is built with line, branch and user coverage
 into ``build/tb_coverage``, and each run writes ``coverage.dat`` into its
-folder.
+folder. A unit testbench is built once per top module and file list into
+``build/unit`` and shared by the unit tests that use it.
+
+Coverage
+--------
+
+``make coverage`` runs the whole test list again in ``build/coverage``.
+Every top-level case runs on one coverage build of the testbench, and every
+unit test on the coverage build of its own testbench, which is made once per
+top module and file list and shared by the tests that use it. The coverage
+files of the tests that passed are merged, and ``make coverage-report``
+prints the figures per unit, writes the missed points to
+``build/coverage/missed.txt`` and the annotated sources to
+``build/coverage/annotated``. A test that fails and is not a known issue
+fails the target after the figures are printed.
+
+The figures count Verilator's line and branch points in ``rtl/``: the
+statements of procedural blocks, both arms of every ``if`` and ternary, and
+every case item. A continuous assignment without a condition holds no point.
+Every instance of a module adds to the same source points, and a line is hit
+when every point on it was hit. The target is 90% of lines and of branches.
+
+Exclusions
+^^^^^^^^^^
+
+``mk/coverage_exclude.txt`` lists every exclusion with its reason. Whole
+files are left out for the bound checkers and the generated constant tables.
+Single lines are left out only where no input of the hub build reaches them:
+
+* the default arms of three state cases whose registers hold only named
+  states after reset (``jh_out`` sweep, ``jh_out_reader`` read, ``jh_host``
+  write);
+* the error arm of the plan-window merge in ``jh_host``, because the plan
+  window answers SLVERR only to writes and commits;
+* the power clamp above 0xFFFF in ``jh_front_agc``, which the logarithm of
+  the longest window cannot exceed.
+
+A line exclusion names its line by text, so an edit that moves the line
+keeps it, and one that removes or duplicates the text fails the report.
+
+Cover points
+^^^^^^^^^^^^
+
+The cover points of the plan are counted by the testbench (``jh_tb_cover``)
+and printed at the end of every top-level run. Verilator's coverage
+database does not hold them. ``make coverage-report`` sums the counts of the
+passing top-level cases, lists every point with its hits and the number of
+cases that hit it, and fails on a point never hit unless the known-issues
+list names it as ``cover_<point>`` (spaces as underscores).
+
+Results
+^^^^^^^
+
+One run of ``make coverage`` with ``JOBS=3 COVERAGE_JOBS=3`` gave the
+figures below, on a design before the single-line exclusions and the front
+limits testbench were added. It took 74 minutes of wall time on eight cores
+shared with other jobs, at a load average of 30 to 45, with each unit test
+still building its own testbench. The jobs spent about 6,500 s in 24 unit
+builds, 1,850 s in simulation and 510 s in the build of the top. The run
+merged 45 coverage files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - acq
+     - 297/304 (97.7%)
+     - 104/106 (98.1%)
+   * - chan
+     - 274/274 (100.0%)
+     - 86/86 (100.0%)
+   * - demap
+     - 182/190 (95.8%)
+     - 67/68 (98.5%)
+   * - front
+     - 212/222 (95.5%)
+     - 48/52 (92.3%)
+   * - host
+     - 206/213 (96.7%)
+     - 61/62 (98.4%)
+   * - lib
+     - 17/17 (100.0%)
+     - 10/10 (100.0%)
+   * - loops
+     - 289/298 (97.0%)
+     - 134/140 (95.7%)
+   * - out
+     - 417/419 (99.5%)
+     - 142/142 (100.0%)
+   * - plan
+     - 304/306 (99.3%)
+     - 90/92 (97.8%)
+   * - report
+     - 233/240 (97.1%)
+     - 88/92 (95.7%)
+   * - select
+     - 360/372 (96.8%)
+     - 123/126 (97.6%)
+   * - sob
+     - 541/545 (99.3%)
+     - 207/208 (99.5%)
+   * - total
+     - 3332/3400 (98.0%)
+     - 1160/1184 (98.0%)
+
+Both figures are over the 90% target. The target still fails, because ten
+tests failed that are not known issues (``model``, ``low_snr``,
+``strong_neighbour``, ``throughput``, ``throughput_half``,
+``throughput_long``, ``offset_isi``, ``edge_shoulder``, ``host_time`` and
+``host_time_base``), and their coverage is left out. The known issue
+``loops_quality`` is left out as well.
+
+Verilator 5.052 does not count an arm of an ``if`` or ``case`` inside a
+function when the arm ends in ``return``, although the arm runs. A
+three-function example shows it: the arms that return read zero, while the
+same chain written with a result variable is counted. Such arms stand as
+missed in the saturation functions of ``jh_select_halfband``,
+``jh_select_nco``, ``jh_select_rrc``, ``jh_sob_window``, ``jh_demap_lane``
+and ``jh_loops_engine``, in ``stage_shift`` of ``jh_loops_engine`` and in the
+record order function of ``jh_report``. We leave them in the figures as
+missed rather than exclude them.
+
+Reachable logic that no test exercises yet:
+
+* ``jh_front``: a DC leak shift of zero, which holds the DC estimate at
+  zero. The interface specification does not say what a shift of zero does,
+  so no test expects a result for it.
+* ``jh_plan``: the clamp of the frame-relative tick counters at ``2^34``
+  ticks, which takes about 26 s without a strobe.
+* ``jh_report``: a frame-ended range whose last index leaves in the cycle a
+  new range is announced while no other range is queued, and the
+  ``REC_LOST`` count at all ones.
+* ``jh_acq_post``: the amplitude and ratio saturations, which need
+  amplitudes outside the range of the current cases.
+
+The cover points that no passing case hits are in the known-issues list:
+a dropped record and a descriptor-only packet (no QPSK reservation can
+fail, and ``dpreset_packet`` is planned), packets back to back (only the failing
+``throughput_long`` hits it, and the rate cases and ``multibin`` that were
+meant to hit it do not), a write and a read
+answered SLVERR and ``irq`` asserted (``host_errors`` is planned), and a
+change of the gain word (``agc_step`` is planned). The other fifteen are hit.
+
