@@ -639,13 +639,10 @@ list names it as ``cover_<point>`` (spaces as underscores).
 Results
 ^^^^^^^
 
-One run of ``make coverage`` with ``JOBS=3 COVERAGE_JOBS=3`` gave the
-figures below, on a design before the single-line exclusions and the front
-limits testbench were added. It took 74 minutes of wall time on eight cores
-shared with other jobs, at a load average of 30 to 45, with each unit test
-still building its own testbench. The jobs spent about 6,500 s in 24 unit
-builds, 1,850 s in simulation and 510 s in the build of the top. The run
-merged 45 coverage files.
+One run of ``make coverage`` with ``JOBS=3 COVERAGE_JOBS=3`` on the
+current design gave the figures below. It took 36 minutes of wall time on
+eight cores shared with other jobs, at a load average of 25 to 35, and
+merged 46 coverage files.
 
 .. list-table::
    :header-rows: 1
@@ -664,11 +661,11 @@ merged 45 coverage files.
      - 182/190 (95.8%)
      - 67/68 (98.5%)
    * - front
-     - 212/222 (95.5%)
-     - 48/52 (92.3%)
+     - 217/220 (98.6%)
+     - 52/52 (100.0%)
    * - host
-     - 206/213 (96.7%)
-     - 61/62 (98.4%)
+     - 206/206 (100.0%)
+     - 61/61 (100.0%)
    * - lib
      - 17/17 (100.0%)
      - 10/10 (100.0%)
@@ -676,7 +673,7 @@ merged 45 coverage files.
      - 289/298 (97.0%)
      - 134/140 (95.7%)
    * - out
-     - 417/419 (99.5%)
+     - 417/417 (100.0%)
      - 142/142 (100.0%)
    * - plan
      - 304/306 (99.3%)
@@ -691,8 +688,8 @@ merged 45 coverage files.
      - 541/545 (99.3%)
      - 207/208 (99.5%)
    * - total
-     - 3332/3400 (98.0%)
-     - 1160/1184 (98.0%)
+     - 3337/3389 (98.5%)
+     - 1164/1183 (98.4%)
 
 Both figures are over the 90% target. The target still fails, because ten
 tests failed that are not known issues (``model``, ``low_snr``,
@@ -701,6 +698,10 @@ tests failed that are not known issues (``model``, ``low_snr``,
 ``host_time_base``), and their coverage is left out. The known issue
 ``loops_quality`` is left out as well.
 
+An earlier run, in which every unit test still built its own testbench, took
+74 minutes on the same machine under a load average of 30 to 45. Its jobs
+spent about 6,500 s in 24 unit builds, against 15 builds now.
+
 Verilator 5.052 does not count an arm of an ``if`` or ``case`` inside a
 function when the arm ends in ``return``, although the arm runs. A
 three-function example shows it: the arms that return read zero, while the
@@ -708,8 +709,9 @@ same chain written with a result variable is counted. Such arms stand as
 missed in the saturation functions of ``jh_select_halfband``,
 ``jh_select_nco``, ``jh_select_rrc``, ``jh_sob_window``, ``jh_demap_lane``
 and ``jh_loops_engine``, in ``stage_shift`` of ``jh_loops_engine`` and in the
-record order function of ``jh_report``. We leave them in the figures as
-missed rather than exclude them.
+record order function of ``jh_report``. They make 37 of the 52 missed lines
+and 13 of the 19 missed branches. We leave them in the figures as missed
+rather than exclude them.
 
 Reachable logic that no test exercises yet:
 
