@@ -26,25 +26,23 @@ def preamble_signs():
     return np.array([-1.0 if (PREAMBLE >> k) & 1 else 1.0 for k in range(64)])
 
 
-def timing_ratio(delta):
-    """Mid-symbol against on-time correlation ratio for a noiseless preamble."""
+def timing_ratio(delta, freq=0.0):
+    """Mid-symbol against on-time segment correlation ratio for a noiseless preamble.
+
+    The carrier offset freq, in cycles per symbol, turns inside each segment sum and so changes
+    the ratio, evenly in freq.
+    """
     signs = preamble_signs()
     span = np.arange(-8, 72)
-    num = 0.0
-    den = 0.0
-    for seg in range(8):
-        on = 0.0
-        mid = 0.0
-        for j in range(8 * seg, 8 * seg + 8):
-            pre = np.array([signs[i] if 0 <= i < 64 else 0.0 for i in span])
-            x_on = np.sum(pre * rc_pulse(j - delta - span))
-            x_mid = np.sum(pre * rc_pulse(j + 0.5 - delta - span))
-            on += x_on * signs[j]
-            if j < 63:
-                mid += x_mid * (signs[j] - signs[j + 1]) / 2
-        num += mid * on
-        den += on * on
-    return num / den
+    pre = np.array([signs[i] if 0 <= i < 64 else 0.0 for i in span])
+    j = np.arange(64)
+    x_on = (rc_pulse(j[:, None] - delta - span[None, :]) @ pre) * np.exp(2j * np.pi * freq * j)
+    x_mid = (rc_pulse(j[:, None] + 0.5 - delta - span[None, :]) @ pre) * np.exp(2j * np.pi * freq * (j + 0.5))
+    weights = np.zeros(64)
+    weights[:63] = (signs[:63] - signs[1:]) / 2
+    on = (x_on * signs).reshape(8, 8).sum(axis=1)
+    mid = (x_mid * weights).reshape(8, 8).sum(axis=1)
+    return np.sum(np.real(mid * np.conj(on))) / np.sum(np.abs(on) ** 2)
 
 
 def window_energy_fraction(delta=0.0):
@@ -89,36 +87,37 @@ def main():
     out = sys.argv[1] if len(sys.argv) > 1 else os.path.dirname(os.path.abspath(__file__))
     script = "rtl/acq/gen_tables.py"
 
-    # TIMING: angle of (den, num) in 2^16 per turn, index = angle >> 6
+    # TIMING: index {|cell| up to 15, angle of (den, num) in 2^16 per turn >> 6, clamped to 8 bits}
     deltas = np.linspace(-0.5, 0.5, 1001)
-    ratios = np.array([timing_ratio(d) for d in deltas])
-    angles = np.arctan(ratios) / (2 * np.pi) * 65536
-    order = np.argsort(angles)
+    centre = len(deltas) // 2
     tau = []
-    for i in range(-256, 256):
-        a = (i + 0.5) * 64
-        if a <= angles[order][0]:
-            d = deltas[order][0]
-        elif a >= angles[order][-1]:
-            d = deltas[order][-1]
-        else:
-            d = np.interp(a, angles[order], deltas[order])
-        tau.append((i, int(np.clip(round(d * 256), -255, 255))))
-    emit(f"{out}/jh_acq_tau_table.sv", "jh_acq_tau_table", 9, 9, tau, script)
+    for row in range(16):
+        angles = np.arctan([timing_ratio(d, row / 128) for d in deltas]) / (2 * np.pi) * 65536
+        # invert over the rising part around zero delay only
+        low = centre
+        while low > 0 and angles[low - 1] < angles[low]:
+            low -= 1
+        high = centre
+        while high < len(deltas) - 1 and angles[high + 1] > angles[high]:
+            high += 1
+        for i in range(-128, 128):
+            d = np.interp((i + 0.5) * 64, angles[low:high + 1], deltas[low:high + 1])
+            tau.append(((row << 8) | (i & 0xFF), int(np.clip(round(d * 256), -255, 255))))
+    emit(f"{out}/jh_acq_tau_table.sv", "jh_acq_tau_table", 12, 9, tau, script)
 
-    # SEGMENT LOSS: |omega| per symbol >> 4, 1/(K L) x 16 in UQ8.8, bit 16 marks a negative sum
+    # SEGMENT LOSS: |omega| per symbol >> 3, 1/(K L) x 16 in UQ8.8, bit 16 marks a negative sum
     seg = []
-    for i in range(1024):
-        w = (i * 16 + 8) * 2 * np.pi / 65536
+    for i in range(2048):
+        w = (i * 8 + 4) * 2 * np.pi / 65536
         loss = math.sin(4 * w) / (8 * math.sin(w / 2))
         comp = min(16 / (CORDIC_GAIN * max(abs(loss), 1e-6)), 65535 / 256)
         seg.append((i, ((1 if loss < 0 else 0) << 16) | round(comp * 256)))
-    emit(f"{out}/jh_acq_segment_table.sv", "jh_acq_segment_table", 10, 17, seg, script)
+    emit(f"{out}/jh_acq_segment_table.sv", "jh_acq_segment_table", 11, 17, seg, script)
 
-    # SLOPE LOSS: |phase step per segment| >> 7, 1/L in UQ2.14
+    # SLOPE LOSS: |phase step per segment| >> 4, 1/L in UQ2.14, half a cell at index 128
     slope = []
     for i in range(256):
-        d = (i * 128 + 64) * 2 * np.pi / 65536
+        d = (i * 16 + 8) * 2 * np.pi / 65536
         loss = abs(math.sin(4 * d) / (8 * math.sin(d / 2)))
         slope.append((i, round(min(1 / max(loss, 1e-6), 65535 / 16384) * 16384)))
     emit(f"{out}/jh_acq_slope_table.sv", "jh_acq_slope_table", 8, 16, slope, script)

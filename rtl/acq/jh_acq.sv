@@ -27,7 +27,7 @@ module jh_acq
   localparam int unsigned ENERGY_BITS = ENERGY_W;
   localparam int NORM_W = 16;  // block-normalized sums
   localparam int PROD_W = 2 * NORM_W;
-  localparam int ACC_W = 38;
+  localparam int ACC_W = 40;
   localparam int CORDIC_IN_W = 25;
   localparam int CORDIC_ITER = 16;
   localparam int unsigned CORDIC_STEPS = CORDIC_ITER;
@@ -279,13 +279,26 @@ module jh_acq
   acc_t [QTY-1:0][GROUPS-1:0] partial_q6;
   acc_t [QTY-1:0] total_q7;
 
+  // Parabolic weights of 7, 12, 15, 16, 15, 12 and 7 sixteenths on the segment products give
+  // the minimum-variance combination of the phase steps, where equal weights keep only the ends.
+  function automatic acc_t weighted(prod_t value, int unsigned k);
+    acc_t wide;
+    wide = acc_t'(value);
+    case (k)
+      0, 6: weighted = (wide <<< 3) - wide;
+      1, 5: weighted = (wide <<< 3) + (wide <<< 2);
+      2, 4: weighted = (wide <<< 4) - wide;
+      default: weighted = wide <<< 4;
+    endcase
+  endfunction
+
   always_comb begin
     terms = '0;
     for (int unsigned k = 0; k < SEGS - 1; k++) begin
-      terms[0][2*k]   = acc_t'(slope_rr_q5[k]);
-      terms[0][2*k+1] = acc_t'(slope_ii_q5[k]);
-      terms[1][2*k]   = acc_t'(slope_ir_q5[k]);
-      terms[1][2*k+1] = -acc_t'(slope_ri_q5[k]);
+      terms[0][2*k]   = weighted(slope_rr_q5[k], k);
+      terms[0][2*k+1] = weighted(slope_ii_q5[k], k);
+      terms[1][2*k]   = weighted(slope_ir_q5[k], k);
+      terms[1][2*k+1] = -weighted(slope_ri_q5[k], k);
     end
     for (int unsigned k = 0; k < SEGS; k++) begin
       terms[2][2*k]   = acc_t'(timing_rr_q5[k]);
@@ -364,8 +377,8 @@ module jh_acq
       .clk          (clk),
       .rst_n        (rst_n),
       .in_valid     (valid_q[7]),
-      .in_x         (CORDIC_IN_W'(total_q7[0] >>> 12)),
-      .in_y         (CORDIC_IN_W'(total_q7[1] >>> 12)),
+      .in_x         (CORDIC_IN_W'(total_q7[0] >>> 16)),
+      .in_y         (CORDIC_IN_W'(total_q7[1] >>> 16)),
       .out_valid    (slope_valid),
       .out_angle    (slope_angle),
       .out_magnitude(slope_magnitude)

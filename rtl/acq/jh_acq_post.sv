@@ -27,6 +27,7 @@ module jh_acq_post
 );
 
   localparam int STAGES = 13;
+  localparam logic signed [15:0] STEP_LIMIT = 16'sd2048;  // half a cell, phase step per segment
   localparam int unsigned LAST_STAGE = STAGES;
   localparam logic [23:0] LOG2_Q8 = 24660;  // 320 log10(2) x 256
   localparam logic [31:0] WINDOW_FRACTION = 32'd15979173;  // window signal power over symbol power, Q.24
@@ -93,11 +94,31 @@ module jh_acq_post
   logic signed [15:0] omega_q1;  // total phase step per symbol
   logic signed [CELL_W-1:0] cell_q1;
   logic [15:0] phase_a_q1;
-  logic signed [8:0] tau_index_q1;
+  logic [11:0] tau_index_q1;  // carrier row and timing angle column
+  logic [CELL_W-1:0] cell_abs;
+  logic [3:0] timing_row;
+  logic signed [15:0] timing_shifted;
+  logic [7:0] timing_column;
   logic [MAG_W-1:0] mag_q1;
+  logic signed [15:0] step_raw;
   logic signed [15:0] step;
 
-  assign step = signed'(in_slope_angle - {in_cell[3:0], 12'd0});
+  // The start-of-burst cell already places the carrier within half a cell, so the fine step
+  // is held to that range. At low Es/N0 and large offsets the segment sums are too weak for
+  // the step alone, and one wrong cell would put the segment loss table far off.
+  assign step_raw = signed'(in_slope_angle - {in_cell[3:0], 12'd0});
+  assign step = (step_raw > STEP_LIMIT) ? STEP_LIMIT : (step_raw < -STEP_LIMIT) ? -STEP_LIMIT : step_raw;
+
+  // The carrier turns inside each segment sum and bends the timing curve, so the curve is
+  // looked up in the row of the start-of-burst cell.
+  always_comb begin
+    cell_abs = unsigned'(in_cell[CELL_W-1] ? -in_cell : in_cell);
+    timing_row = (cell_abs > CELL_W'(15)) ? 4'd15 : cell_abs[3:0];
+    timing_shifted = signed'(in_timing_angle) >>> 6;
+    if (timing_shifted > 16'sd127) timing_column = 8'h7F;
+    else if (timing_shifted < -16'sd128) timing_column = 8'h80;
+    else timing_column = timing_shifted[7:0];
+  end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -105,7 +126,7 @@ module jh_acq_post
       omega_q1 <= (16'(in_cell) <<< 9) + (step >>> 3);
       cell_q1 <= in_cell;
       phase_a_q1 <= in_rotated_angle - unsigned'(16'(in_cell) * 16'sd1792);
-      tau_index_q1 <= 9'(signed'(in_timing_angle) >>> 6);
+      tau_index_q1 <= {timing_row, timing_column};
       mag_q1 <= in_rotated_mag;
     end
   end
@@ -131,17 +152,17 @@ module jh_acq_post
   assign step_abs  = unsigned'(step_q1[15] ? -step_q1 : step_q1);
 
   jh_acq_tau_table u_tau_table (
-      .index(unsigned'(tau_index_q1)),
+      .index(tau_index_q1),
       .value(tau_word)
   );
 
   jh_acq_segment_table u_segment_table (
-      .index(omega_abs[13:4] | {10{|omega_abs[15:14]}}),
+      .index(omega_abs[13:3] | {11{|omega_abs[15:14]}}),
       .value(seg_comp)
   );
 
   jh_acq_slope_table u_slope_table (
-      .index(step_abs[14:7] | {8{step_abs[15]}}),
+      .index(step_abs[11:4] | {8{|step_abs[15:12]}}),
       .value(slope_comp)
   );
 

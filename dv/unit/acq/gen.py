@@ -23,6 +23,7 @@ def rc_pulse(t):
 
 SIGNS = np.array([-1.0 if (PREAMBLE >> k) & 1 else 1.0 for k in range(64)])
 DIAG = (1 + 1j) / math.sqrt(2)
+SLOPE_WEIGHTS = np.array([7, 12, 15, 16, 15, 12, 7]) / 16  # parabolic, over the seven segment steps
 
 
 def burst_samples(rng, amp, phase, freq, delta, sigma, data_len=24):
@@ -49,16 +50,23 @@ def sums(x):
 
 
 # FLOAT ESTIMATORS
-def timing_curve():
+def timing_curve(freq=0.0):
+    """Noiseless ratio and on-time gain against delay, on the rising part around zero delay."""
     deltas = np.linspace(-0.5, 0.5, 201)
     ratios = []
     gains = []
     for d in deltas:
-        x = burst_samples(np.random.default_rng(1), 1.0, 0.0, 0.0, d, 0.0, data_len=0)
+        x = burst_samples(np.random.default_rng(1), 1.0, 0.0, freq, d, 0.0, data_len=0)
         on, mid, _ = sums(x)
         ratios.append(np.sum(np.real(mid * np.conj(on))) / np.sum(np.abs(on) ** 2))
         gains.append(abs(np.sum(on)) / 64)
-    return deltas, np.array(ratios), np.array(gains)
+    ratios = np.array(ratios)
+    low = high = len(deltas) // 2
+    while low > 0 and ratios[low - 1] < ratios[low]:
+        low -= 1
+    while high < len(deltas) - 1 and ratios[high + 1] > ratios[high]:
+        high += 1
+    return deltas[low:high + 1], ratios[low:high + 1], np.array(gains)[low:high + 1]
 
 
 def window_fraction():
@@ -66,13 +74,14 @@ def window_fraction():
     return np.mean([sums(burst_samples(rng, 1.0, 0.0, 0.0, 0.0, 0.0))[2] / 128 for _ in range(200)])
 
 
-def estimate(seg_on, seg_mid, energy, cell, curve, kappa):
-    slope = np.sum(seg_on[1:] * np.conj(seg_on[:-1]))
-    step = np.angle(slope * np.exp(-2j * np.pi * cell / 16))
+def estimate(seg_on, seg_mid, energy, cell, curve, curves, kappa):
+    slope = np.sum(SLOPE_WEIGHTS * seg_on[1:] * np.conj(seg_on[:-1]))
+    step = np.clip(np.angle(slope * np.exp(-2j * np.pi * cell / 16)), -np.pi / 16, np.pi / 16)
     omega = 2 * np.pi * cell / 128 + step / 8
     rotated = np.sum(seg_on * np.exp(-2j * np.pi * cell * np.arange(8) / 16))
     ratio = np.sum(np.real(seg_mid * np.conj(seg_on))) / np.sum(np.abs(seg_on) ** 2)
-    delta = float(np.interp(ratio, curve[1], curve[0]))
+    row = curves[min(abs(cell), len(curves) - 1)]
+    delta = float(np.interp(ratio, row[1], row[0]))
     seg_loss = math.sin(4 * omega) / (8 * math.sin(omega / 2)) if omega != 0 else 1.0
     slope_loss = abs(math.sin(4 * step) / (8 * math.sin(step / 2))) if step != 0 else 1.0
     phase = np.angle(rotated) - 3.5 * 2 * np.pi * cell / 128 - 31.5 * step / 8 + omega * delta
@@ -87,6 +96,7 @@ def main():
     out = sys.argv[1]
     rng = np.random.default_rng(SEED)
     curve = timing_curve()
+    curves = [timing_curve(row / 128) for row in range(16)]  # timing curves by start-of-burst cell
     kappa = window_fraction()
     rows = []
     ctx_plan = {}
@@ -110,7 +120,7 @@ def main():
         energy_i = int(round(energy))
         seg_on_q = np.array([complex(a, b) for a, b in on_i])
         seg_mid_q = np.array([complex(a, b) for a, b in mid_i])
-        e_phase, e_freq, e_delta, e_amp, e_noise = estimate(seg_on_q, seg_mid_q, energy_i, cell, curve, kappa)
+        e_phase, e_freq, e_delta, e_amp, e_noise = estimate(seg_on_q, seg_mid_q, energy_i, cell, curve, curves, kappa)
         d = 8 >> rate
         guard_term = guard * 768 / (125 * d)
         model = {
