@@ -1,4 +1,4 @@
-// One demapper lane: symbol queue, max-log LLRs and the error energy for Es/N0.
+// One demapper lane: symbol queue, max-log LLRs and the decision sums for Es/N0.
 module jh_demap_lane
   import jh_pkg::*;
 #(
@@ -33,12 +33,16 @@ module jh_demap_lane
   localparam int PROD_W = SYM_W + SCALE_W + 1;
   localparam int SHIFT_W = 7;
   localparam int SHIFT_BASE = 22;  // 2^13 table scale and 2^9 of SYM_ONE
-  localparam int ERR_W = 2 * SYM_W;
-  localparam int ERR_SUM_W = 36;
+  localparam int SQUARE_W = 2 * SYM_W;
+  localparam int POWER_W = SQUARE_W + 1;
+  localparam int PROJ_W = SYM_W + 1;  // |re| + |im|
+  localparam int QUAD_W = SYM_W + 2;  // signed quadrature part against the decision
+  localparam int POWER_SUM_W = POWER_W + LEN_W - 1;
+  localparam int PROJ_SUM_W = PROJ_W + LEN_W - 1;
+  localparam int QUAD_SUM_W = QUAD_W + LEN_W - 1;
   localparam int COUNT_W = LEN_W;
   localparam logic [LLR_W-1:0] LLR_POS = LLR_W'(LLR_MAX);
   localparam logic [LLR_W-1:0] LLR_NEG = LLR_W'(-LLR_MAX);
-  localparam logic signed [SYM_W:0] DECISION = 13'sd362;  // SYM_ONE / sqrt(2)
 
   // SYMBOL QUEUE
   // Both pipes of the lane may deliver in one cycle, and one symbol leaves
@@ -129,16 +133,21 @@ module jh_demap_lane
   logic signed [PROD_W-1:0] s2_prod_im_q;
   logic signed [SHIFT_W-1:0] s2_shift_q;
   logic s2_saturate_q;
-  logic [ERR_W-1:0] s2_err_re_q;
-  logic [ERR_W-1:0] s2_err_im_q;
-  logic signed [ERR_W-1:0] dist_re;
-  logic signed [ERR_W-1:0] dist_im;
+  logic [SQUARE_W-1:0] s2_square_re_q;
+  logic [SQUARE_W-1:0] s2_square_im_q;
+  logic [PROJ_W-1:0] s2_proj_q;
+  logic signed [QUAD_W-1:0] s2_quad_q;
+  logic signed [QUAD_W-1:0] wide_re;
+  logic signed [QUAD_W-1:0] wide_im;
+  logic signed [QUAD_W-1:0] abs_re;
+  logic signed [QUAD_W-1:0] abs_im;
 
-  // Distance of each rail from the nearest decision, |y| - SYM_ONE / sqrt(2).
-  assign dist_re = (s1_symbol_q.data.re < 0 ? -ERR_W'(s1_symbol_q.data.re)
-                    : ERR_W'(s1_symbol_q.data.re)) - ERR_W'(DECISION);
-  assign dist_im = (s1_symbol_q.data.im < 0 ? -ERR_W'(s1_symbol_q.data.im)
-                    : ERR_W'(s1_symbol_q.data.im)) - ERR_W'(DECISION);
+  // The symbol times the conjugate of its hard decision is (proj + j quad) / sqrt(2). A zero
+  // rail decides positive.
+  assign wide_re = QUAD_W'(s1_symbol_q.data.re);
+  assign wide_im = QUAD_W'(s1_symbol_q.data.im);
+  assign abs_re  = wide_re < 0 ? -wide_re : wide_re;
+  assign abs_im  = wide_im < 0 ? -wide_im : wide_im;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,8 +164,10 @@ module jh_demap_lane
       s2_prod_im_q  <= PROD_W'(s1_symbol_q.data.im) * PROD_W'(signed'({1'b0, s1_mant_q}));
       s2_shift_q    <= s1_shift_q;
       s2_saturate_q <= s1_saturate_q;
-      s2_err_re_q   <= unsigned'(dist_re * dist_re);
-      s2_err_im_q   <= unsigned'(dist_im * dist_im);
+      s2_square_re_q <= unsigned'(SQUARE_W'(s1_symbol_q.data.re) * SQUARE_W'(s1_symbol_q.data.re));
+      s2_square_im_q <= unsigned'(SQUARE_W'(s1_symbol_q.data.im) * SQUARE_W'(s1_symbol_q.data.im));
+      s2_proj_q <= PROJ_W'(unsigned'(abs_re + abs_im));
+      s2_quad_q <= (wide_re < 0 ? -wide_im : wide_im) - (wide_im < 0 ? -wide_re : wide_re);
     end
   end
 
@@ -168,7 +179,9 @@ module jh_demap_lane
   logic [4:0] s3_shift_q;
   logic s3_saturate_q;  // shift of zero or less: any nonzero product saturates
   logic s3_zero_q;  // shift past the product: the LLR rounds to zero
-  logic [ERR_W:0] s3_err_q;
+  logic [POWER_W-1:0] s3_power_q;
+  logic [PROJ_W-1:0] s3_proj_q;
+  logic signed [QUAD_W-1:0] s3_quad_q;
   logic [PROD_W:0] round_half;
 
   always_comb begin
@@ -194,7 +207,9 @@ module jh_demap_lane
       s3_shift_q    <= 5'(unsigned'(s2_shift_q));
       s3_saturate_q <= s2_saturate_q || s2_shift_q <= 0;
       s3_zero_q     <= !s2_saturate_q && s2_shift_q > SHIFT_W'(PROD_W);
-      s3_err_q      <= (ERR_W + 1)'(s2_err_re_q) + (ERR_W + 1)'(s2_err_im_q);
+      s3_power_q    <= POWER_W'(s2_square_re_q) + POWER_W'(s2_square_im_q);
+      s3_proj_q     <= s2_proj_q;
+      s3_quad_q     <= s2_quad_q;
     end
   end
 
@@ -216,28 +231,40 @@ module jh_demap_lane
     return unsigned'(shifted[LLR_W-1:0]);
   endfunction
 
-  logic [LANE_CTX-1:0][ERR_SUM_W-1:0] err_sum_q;
+  logic [LANE_CTX-1:0][POWER_SUM_W-1:0] power_sum_q;
+  logic [LANE_CTX-1:0][PROJ_SUM_W-1:0] proj_sum_q;
+  logic [LANE_CTX-1:0][QUAD_SUM_W-1:0] quad_sum_q;
   logic [LANE_CTX-1:0][COUNT_W-1:0] count_q;
   logic [LANE_CTX_W-1:0] s3_slot;
-  logic [ERR_SUM_W-1:0] err_sum_next;
+  logic [POWER_SUM_W-1:0] power_sum_next;
+  logic [PROJ_SUM_W-1:0] proj_sum_next;
+  logic signed [QUAD_SUM_W-1:0] quad_sum_next;
   logic [COUNT_W-1:0] count_next;
 
   assign s3_slot = s3_symbol_q.ctx[LANE_CTX_W-1:0];
-  assign err_sum_next = err_sum_q[s3_slot] + ERR_SUM_W'(s3_err_q);
+  assign power_sum_next = power_sum_q[s3_slot] + POWER_SUM_W'(s3_power_q);
+  assign proj_sum_next = proj_sum_q[s3_slot] + PROJ_SUM_W'(s3_proj_q);
+  assign quad_sum_next = signed'(quad_sum_q[s3_slot]) + QUAD_SUM_W'(s3_quad_q);
   assign count_next = count_q[s3_slot] + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_sum_q <= '0;
-      count_q   <= '0;
+      power_sum_q <= '0;
+      proj_sum_q  <= '0;
+      quad_sum_q  <= '0;
+      count_q     <= '0;
     end else begin
       for (int slot = 0; slot < LANE_CTX; slot++) begin
         if (arm_valid && arm_ctx == {LANE_ID, LANE_CTX_W'(unsigned'(slot))}) begin
-          err_sum_q[slot] <= '0;
-          count_q[slot]   <= '0;
+          power_sum_q[slot] <= '0;
+          proj_sum_q[slot]  <= '0;
+          quad_sum_q[slot]  <= '0;
+          count_q[slot]     <= '0;
         end else if (s3_valid_q && s3_slot == LANE_CTX_W'(unsigned'(slot))) begin
-          err_sum_q[slot] <= err_sum_next;
-          count_q[slot]   <= count_next;
+          power_sum_q[slot] <= power_sum_next;
+          proj_sum_q[slot]  <= proj_sum_next;
+          quad_sum_q[slot]  <= unsigned'(quad_sum_next);
+          count_q[slot]     <= count_next;
         end
       end
     end
@@ -279,14 +306,18 @@ module jh_demap_lane
 
   // ES/N0 AT THE LAST SYMBOL
   jh_demap_esn0 #(
-      .SUM_W  (ERR_SUM_W),
-      .COUNT_W(COUNT_W)
+      .POWER_SUM_W(POWER_SUM_W),
+      .PROJ_SUM_W (PROJ_SUM_W),
+      .QUAD_SUM_W (QUAD_SUM_W),
+      .COUNT_W    (COUNT_W)
   ) u_esn0 (
       .clk               (clk),
       .rst_n             (rst_n),
       .end_valid         (s3_valid_q && s3_symbol_q.last),
       .end_ctx           (s3_symbol_q.ctx),
-      .end_err_sum       (err_sum_next),
+      .end_power_sum     (power_sum_next),
+      .end_proj_sum      (proj_sum_next),
+      .end_quad_sum      (quad_sum_next),
       .end_count         (count_next),
       .demap_report_valid(demap_report_valid),
       .demap_report_end  (demap_report_end)

@@ -11,7 +11,6 @@ SYM_ONE = 512
 SYM_MAX = 2047
 LLR_MAX = 31
 NUM_CTX = 64
-DECISION = 362
 
 
 def ufloat(value):
@@ -35,8 +34,17 @@ def llr_model(y, mant, exponent):
 
 
 def esn0_model(symbols):
-    total = sum((abs(re) - DECISION) ** 2 + (abs(im) - DECISION) ** 2 for re, im in symbols)
-    return round(160 * math.log10(2**18 * len(symbols) / max(total, 1)))
+    """Decision-directed Es/N0 of the signal model: the signal is the mean of each symbol times
+    its conjugate hard decision, the noise what is left of the mean power. A zero rail decides
+    positive."""
+    sign = lambda v: -1 if v < 0 else 1
+    count = len(symbols)
+    proj = sum(abs(re) + abs(im) for re, im in symbols)
+    quad = sum(im * sign(re) - re * sign(im) for re, im in symbols)
+    power = sum(re * re + im * im for re, im in symbols)
+    signal = proj * proj + quad * quad
+    noise = 2 * count * power - signal
+    return round(160 * math.log10(max(signal, 1) / max(noise, 1)))
 
 
 def main():
