@@ -28,6 +28,7 @@ module jh_acq_post
 
   localparam int STAGES = 13;
   localparam logic signed [15:0] STEP_LIMIT = 16'sd2048;  // half a cell, phase step per segment
+  localparam logic [CELL_W-1:0] TIMING_ROW_LAST = 15;
   localparam int unsigned LAST_STAGE = STAGES;
   localparam logic [23:0] LOG2_Q8 = 24660;  // 320 log10(2) x 256
   localparam logic [31:0] WINDOW_FRACTION = 32'd15979173;  // window signal power over symbol power, Q.24
@@ -113,7 +114,7 @@ module jh_acq_post
   // looked up in the row of the start-of-burst cell.
   always_comb begin
     cell_abs = unsigned'(in_cell[CELL_W-1] ? -in_cell : in_cell);
-    timing_row = (cell_abs > CELL_W'(15)) ? 4'd15 : cell_abs[3:0];
+    timing_row = (cell_abs > TIMING_ROW_LAST) ? 4'd15 : cell_abs[3:0];
     timing_shifted = signed'(in_timing_angle) >>> 6;
     if (timing_shifted > 16'sd127) timing_column = 8'h7F;
     else if (timing_shifted < -16'sd128) timing_column = 8'h80;
