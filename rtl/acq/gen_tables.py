@@ -26,23 +26,47 @@ def preamble_signs():
     return np.array([-1.0 if (PREAMBLE >> k) & 1 else 1.0 for k in range(64)])
 
 
-def timing_ratio(delta, freq=0.0):
-    """Mid-symbol against on-time segment correlation ratio for a noiseless preamble.
+def rrc_spectrum(nu):
+    """Root raised cosine spectrum of unit energy."""
+    nu = np.abs(nu)
+    edge = (1 - ROLLOFF) / 2
+    roll = 0.5 * (1 + np.cos(np.pi / ROLLOFF * (nu - edge)))
+    return np.sqrt(np.where(nu <= edge, 1.0, np.where(nu <= (1 + ROLLOFF) / 2, roll, 0.0)))
 
-    The carrier offset freq, in cycles per symbol, turns inside each segment sum and so changes
-    the ratio, evenly in freq.
+
+def timing_ratios(deltas, freq=0.0):
+    """Mid-symbol against on-time segment correlation ratio for a noiseless preamble, at each delay.
+
+    The carrier offset freq, in cycles per symbol, turns inside each segment sum and changes the
+    matched-filter pulse, so it changes the ratio, evenly in freq.
     """
+    deltas = np.asarray(deltas, dtype=float)
     signs = preamble_signs()
     span = np.arange(-8, 72)
     pre = np.array([signs[i] if 0 <= i < 64 else 0.0 for i in span])
     j = np.arange(64)
-    x_on = (rc_pulse(j[:, None] - delta - span[None, :]) @ pre) * np.exp(2j * np.pi * freq * j)
-    x_mid = (rc_pulse(j[:, None] + 0.5 - delta - span[None, :]) @ pre) * np.exp(2j * np.pi * freq * (j + 0.5))
+    lags = j[:, None] - span[None, :]
+    steps = np.arange(lags.min(), lags.max() + 1)
+
+    # Matched-filter output of a symbol on the offset carrier, less the carrier of the sampling
+    # instant, at whole-symbol steps less each delay. At zero offset it is the raised cosine.
+    nu = np.linspace(-0.6 - abs(freq), 0.6 + abs(freq), 2401)
+    weight = rrc_spectrum(nu - freq) * rrc_spectrum(nu) * (nu[1] - nu[0])
+    by_step = np.exp(2j * np.pi * np.multiply.outer(nu - freq, steps))
+    by_delay = np.exp(-2j * np.pi * np.multiply.outer(deltas, nu - freq)) * weight
+    on_pulse = (by_delay @ by_step)[:, lags - lags.min()]
+    mid_pulse = ((by_delay * np.exp(1j * np.pi * (nu - freq))) @ by_step)[:, lags - lags.min()]
+    x_on = (on_pulse @ pre) * np.exp(2j * np.pi * freq * j)
+    x_mid = (mid_pulse @ pre) * np.exp(2j * np.pi * freq * (j + 0.5))
     weights = np.zeros(64)
     weights[:63] = (signs[:63] - signs[1:]) / 2
-    on = (x_on * signs).reshape(8, 8).sum(axis=1)
-    mid = (x_mid * weights).reshape(8, 8).sum(axis=1)
-    return np.sum(np.real(mid * np.conj(on))) / np.sum(np.abs(on) ** 2)
+    on = (x_on * signs).reshape(len(deltas), 8, 8).sum(axis=2)
+    mid = (x_mid * weights).reshape(len(deltas), 8, 8).sum(axis=2)
+    return np.sum(np.real(mid * np.conj(on)), axis=1) / np.sum(np.abs(on) ** 2, axis=1)
+
+
+def timing_ratio(delta, freq=0.0):
+    return timing_ratios([delta], freq)[0]
 
 
 def window_energy_fraction(delta=0.0):
@@ -92,7 +116,7 @@ def main():
     centre = len(deltas) // 2
     tau = []
     for row in range(16):
-        angles = np.arctan([timing_ratio(d, row / 128) for d in deltas]) / (2 * np.pi) * 65536
+        angles = np.arctan(timing_ratios(deltas, row / 128)) / (2 * np.pi) * 65536
         # invert over the rising part around zero delay only
         low = centre
         while low > 0 and angles[low - 1] < angles[low]:

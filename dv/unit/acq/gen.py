@@ -13,12 +13,26 @@ GAIN_REF = 560
 SUM_MAX = 2**23 - 1
 
 
-def rc_pulse(t):
-    t = np.asarray(t, dtype=float)
-    den = 1 - (2 * ROLLOFF * t) ** 2
-    near = np.abs(den) < 1e-9
-    out = np.sinc(t) * np.cos(np.pi * ROLLOFF * t) / np.where(near, 1.0, den)
-    return np.where(near, np.pi / 4 * np.sinc(1 / (2 * ROLLOFF)), out)
+def rrc_spectrum(nu):
+    nu = np.abs(nu)
+    edge = (1 - ROLLOFF) / 2
+    roll = 0.5 * (1 + np.cos(np.pi / ROLLOFF * (nu - edge)))
+    return np.sqrt(np.where(nu <= edge, 1.0, np.where(nu <= (1 + ROLLOFF) / 2, roll, 0.0)))
+
+
+_SPECTRA = {}
+
+
+def offset_pulse(half_steps, delta, freq):
+    """Matched-filter output of one symbol on a carrier offset of freq cycles per symbol, less the
+    carrier of the sampling instant, at half_steps / 2 - delta symbols."""
+    key = (freq, half_steps[0], len(half_steps))
+    if key not in _SPECTRA:
+        nu = np.linspace(-0.6 - abs(freq), 0.6 + abs(freq), 1201) - freq
+        weight = rrc_spectrum(nu) * rrc_spectrum(nu + freq) * (nu[1] - nu[0])
+        _SPECTRA[key] = (nu, weight[:, None] * np.exp(1j * np.pi * np.multiply.outer(nu, half_steps)))
+    nu, by_step = _SPECTRA[key]
+    return np.exp(-2j * np.pi * nu * delta) @ by_step
 
 
 SIGNS = np.array([-1.0 if (PREAMBLE >> k) & 1 else 1.0 for k in range(64)])
@@ -31,7 +45,11 @@ def burst_samples(rng, amp, phase, freq, delta, sigma, data_len=24):
     data = (rng.choice([-1, 1], data_len) + 1j * rng.choice([-1, 1], data_len)) / math.sqrt(2)
     symbols = np.concatenate([SIGNS * DIAG, data])
     t = np.arange(128) / 2 - delta
-    pulses = rc_pulse(t[:, None] - np.arange(len(symbols))[None, :])
+    # sample n against symbol k sits at a whole number of half symbols, less the delay
+    half_steps = np.arange(128)[:, None] - 2 * np.arange(len(symbols))[None, :]
+    first = half_steps.min()
+    pulse = offset_pulse(np.arange(first, half_steps.max() + 1), delta, freq)
+    pulses = pulse[half_steps - first]
     clean = amp * np.exp(1j * (phase + 2 * np.pi * freq * t)) * (pulses @ symbols)
     noise = sigma * (rng.standard_normal(128) + 1j * rng.standard_normal(128)) / math.sqrt(2)
     return clean + noise
