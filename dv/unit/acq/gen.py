@@ -13,16 +13,31 @@ GAIN_REF = 560
 SUM_MAX = 2**23 - 1
 
 
-def rc_pulse(t):
-    t = np.asarray(t, dtype=float)
-    den = 1 - (2 * ROLLOFF * t) ** 2
-    near = np.abs(den) < 1e-9
-    out = np.sinc(t) * np.cos(np.pi * ROLLOFF * t) / np.where(near, 1.0, den)
-    return np.where(near, np.pi / 4 * np.sinc(1 / (2 * ROLLOFF)), out)
+def rrc_spectrum(nu):
+    nu = np.abs(nu)
+    edge = (1 - ROLLOFF) / 2
+    roll = 0.5 * (1 + np.cos(np.pi / ROLLOFF * (nu - edge)))
+    return np.sqrt(np.where(nu <= edge, 1.0, np.where(nu <= (1 + ROLLOFF) / 2, roll, 0.0)))
+
+
+_SPECTRA = {}
+
+
+def offset_pulse(half_steps, delta, freq):
+    """Matched-filter output of one symbol on a carrier offset of freq cycles per symbol, less the
+    carrier of the sampling instant, at half_steps / 2 - delta symbols."""
+    key = (freq, half_steps[0], len(half_steps))
+    if key not in _SPECTRA:
+        nu = np.linspace(-0.6 - abs(freq), 0.6 + abs(freq), 1201) - freq
+        weight = rrc_spectrum(nu) * rrc_spectrum(nu + freq) * (nu[1] - nu[0])
+        _SPECTRA[key] = (nu, weight[:, None] * np.exp(1j * np.pi * np.multiply.outer(nu, half_steps)))
+    nu, by_step = _SPECTRA[key]
+    return np.exp(-2j * np.pi * nu * delta) @ by_step
 
 
 SIGNS = np.array([-1.0 if (PREAMBLE >> k) & 1 else 1.0 for k in range(64)])
 DIAG = (1 + 1j) / math.sqrt(2)
+SLOPE_WEIGHTS = np.array([7, 12, 15, 16, 15, 12, 7]) / 16  # parabolic, over the seven segment steps
 
 
 def burst_samples(rng, amp, phase, freq, delta, sigma, data_len=24):
@@ -30,7 +45,11 @@ def burst_samples(rng, amp, phase, freq, delta, sigma, data_len=24):
     data = (rng.choice([-1, 1], data_len) + 1j * rng.choice([-1, 1], data_len)) / math.sqrt(2)
     symbols = np.concatenate([SIGNS * DIAG, data])
     t = np.arange(128) / 2 - delta
-    pulses = rc_pulse(t[:, None] - np.arange(len(symbols))[None, :])
+    # sample n against symbol k sits at a whole number of half symbols, less the delay
+    half_steps = np.arange(128)[:, None] - 2 * np.arange(len(symbols))[None, :]
+    first = half_steps.min()
+    pulse = offset_pulse(np.arange(first, half_steps.max() + 1), delta, freq)
+    pulses = pulse[half_steps - first]
     clean = amp * np.exp(1j * (phase + 2 * np.pi * freq * t)) * (pulses @ symbols)
     noise = sigma * (rng.standard_normal(128) + 1j * rng.standard_normal(128)) / math.sqrt(2)
     return clean + noise
@@ -49,16 +68,23 @@ def sums(x):
 
 
 # FLOAT ESTIMATORS
-def timing_curve():
+def timing_curve(freq=0.0):
+    """Noiseless ratio and on-time gain against delay, on the rising part around zero delay."""
     deltas = np.linspace(-0.5, 0.5, 201)
     ratios = []
     gains = []
     for d in deltas:
-        x = burst_samples(np.random.default_rng(1), 1.0, 0.0, 0.0, d, 0.0, data_len=0)
+        x = burst_samples(np.random.default_rng(1), 1.0, 0.0, freq, d, 0.0, data_len=0)
         on, mid, _ = sums(x)
         ratios.append(np.sum(np.real(mid * np.conj(on))) / np.sum(np.abs(on) ** 2))
         gains.append(abs(np.sum(on)) / 64)
-    return deltas, np.array(ratios), np.array(gains)
+    ratios = np.array(ratios)
+    low = high = len(deltas) // 2
+    while low > 0 and ratios[low - 1] < ratios[low]:
+        low -= 1
+    while high < len(deltas) - 1 and ratios[high + 1] > ratios[high]:
+        high += 1
+    return deltas[low:high + 1], ratios[low:high + 1], np.array(gains)[low:high + 1]
 
 
 def window_fraction():
@@ -66,13 +92,14 @@ def window_fraction():
     return np.mean([sums(burst_samples(rng, 1.0, 0.0, 0.0, 0.0, 0.0))[2] / 128 for _ in range(200)])
 
 
-def estimate(seg_on, seg_mid, energy, cell, curve, kappa):
-    slope = np.sum(seg_on[1:] * np.conj(seg_on[:-1]))
-    step = np.angle(slope * np.exp(-2j * np.pi * cell / 16))
+def estimate(seg_on, seg_mid, energy, cell, curve, curves, kappa):
+    slope = np.sum(SLOPE_WEIGHTS * seg_on[1:] * np.conj(seg_on[:-1]))
+    step = np.clip(np.angle(slope * np.exp(-2j * np.pi * cell / 16)), -np.pi / 16, np.pi / 16)
     omega = 2 * np.pi * cell / 128 + step / 8
     rotated = np.sum(seg_on * np.exp(-2j * np.pi * cell * np.arange(8) / 16))
     ratio = np.sum(np.real(seg_mid * np.conj(seg_on))) / np.sum(np.abs(seg_on) ** 2)
-    delta = float(np.interp(ratio, curve[1], curve[0]))
+    row = curves[min(abs(cell), len(curves) - 1)]
+    delta = float(np.interp(ratio, row[1], row[0]))
     seg_loss = math.sin(4 * omega) / (8 * math.sin(omega / 2)) if omega != 0 else 1.0
     slope_loss = abs(math.sin(4 * step) / (8 * math.sin(step / 2))) if step != 0 else 1.0
     phase = np.angle(rotated) - 3.5 * 2 * np.pi * cell / 128 - 31.5 * step / 8 + omega * delta
@@ -87,6 +114,7 @@ def main():
     out = sys.argv[1]
     rng = np.random.default_rng(SEED)
     curve = timing_curve()
+    curves = [timing_curve(row / 128) for row in range(16)]  # timing curves by start-of-burst cell
     kappa = window_fraction()
     rows = []
     ctx_plan = {}
@@ -110,7 +138,7 @@ def main():
         energy_i = int(round(energy))
         seg_on_q = np.array([complex(a, b) for a, b in on_i])
         seg_mid_q = np.array([complex(a, b) for a, b in mid_i])
-        e_phase, e_freq, e_delta, e_amp, e_noise = estimate(seg_on_q, seg_mid_q, energy_i, cell, curve, kappa)
+        e_phase, e_freq, e_delta, e_amp, e_noise = estimate(seg_on_q, seg_mid_q, energy_i, cell, curve, curves, kappa)
         d = 8 >> rate
         guard_term = guard * 768 / (125 * d)
         model = {
