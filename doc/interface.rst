@@ -318,7 +318,12 @@ and ``REC_LOST`` counts it.
 
 ``power`` is the burst's mean power at the amplifier input in dB relative to
 a complex tone of amplitude 2,048 ADC steps through a 0 dB amplifier.
-``esn0`` is measured over the data symbols.
+``esn0`` is measured over the data symbols ``y`` with their QPSK decisions
+``d`` of unit power. With ``S = mean(y d*)`` it is
+``|S|^2 / mean(|y - S d|^2)``, so a gain or phase error common to the
+burst does not lower it. Acquisition's timing and gain tables are built for
+the default ``PREAMBLE``, and another preamble biases the arrival and power
+of a record.
 
 Soft-bit packets
 ----------------
