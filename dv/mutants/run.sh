@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the tree and run the test that should catch it.
-# A mutant is killed when that test fails; a build error or a wall-clock time-out is not a kill.
+# A mutant is killed when that test fails on a check, an assertion or its cycle watchdog.
+# A build or generator error, a simulator crash or a wall-clock time-out is not a kill.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -10,12 +11,59 @@ work=${BUILD:-build}/mutants
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$work"
 
-run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local copy=$work/$id
+# COPY OF THE TREE
+make_copy() {
+  local copy=$1
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv sw formal mk Makefile tools lint "$copy"/
+}
+
+# OUTCOME OF ONE TEST RUN
+# Every failure of the test rule names its cause, and a check failure in the
+# simulator always prints "Assertion failed" in the log, so that line alone
+# tells a check from a crash of the simulator.
+classify() {
+  local copy=$1 test=$2 line message
+  line=$(grep -E "^(PASS|FAIL) $test( |$)" "$copy/make.log" | head -1)
+  if [ -z "$line" ]; then
+    echo "error: no result line in make.log"
+  elif [[ "$line" == PASS* ]]; then
+    echo "pass"
+  elif [[ "$line" == *"(build)"* ]]; then
+    echo "build-error"
+  elif [[ "$line" == *"(generator)"* ]]; then
+    echo "generator-error"
+  elif [[ "$line" == *"(rc 124,"* ]]; then
+    echo "timeout"
+  else
+    message=$(grep -m 1 -E '%(Error|Fatal).*Assertion failed' "$copy/build/test/$test/sim.log" 2>/dev/null)
+    if [ -n "$message" ]; then
+      echo "fail: ${message#*Assertion failed in }"
+    else
+      echo "crash: ${line#FAIL $test }"
+    fi
+  fi
+}
+
+run_test() {
+  make -C "$1" --no-print-directory "test-$2" BUILD=build JOBS=1 >"$1/make.log" 2>&1
+  classify "$1" "$2"
+}
+
+# BASELINE
+# A test that fails on the unchanged tree can kill nothing.
+run_base() {
+  local test=$1 copy=$work/base-$1 outcome
+  make_copy "$copy" || { echo "base-$test error: copy failed"; return; }
+  outcome=$(run_test "$copy" "$test")
+  echo "base-$test $outcome"
+}
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=$work/$id outcome
+  make_copy "$copy" || { echo "$id error: copy failed"; return; }
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY' || { echo "$id gone"; return; }
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
@@ -30,36 +78,57 @@ indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
 lines[line - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  make -C "$copy" --no-print-directory "test-$test" BUILD=build >"$copy/make.log" 2>&1
-  if grep -q "(build)\|(generator)" "$copy/make.log"; then
-    echo "$id build-error"
-  elif grep -q "^FAIL $test" "$copy/make.log"; then
-    echo "$id killed"
-  else
-    echo "$id survived"
+  if cmp -s "$file" "$copy/$file"; then
+    echo "$id error: the copy is unchanged"
+    return
   fi
+  diff "$file" "$copy/$file" >"$copy/mutant.diff"
+  outcome=$(run_test "$copy" "$test")
+  case "$outcome" in
+    pass) echo "$id survived" ;;
+    fail:*) echo "$id killed ${outcome#fail: }" ;;
+    *) echo "$id $outcome" ;;
+  esac
 }
-export -f run_one
+export -f make_copy classify run_test run_base run_one
 export work
 
-tail -n +2 "$table" | grep -v '^#' | grep . | awk -F'\t' -v units="${MUTANT_UNITS:-}" '
+rows=$(tail -n +2 "$table" | grep -v '^#' | grep . | awk -F'\t' -v units="${MUTANT_UNITS:-}" '
   BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) keep[list[i]] = 1 }
-  { split($2, parts, "/"); if (n == 0 || (parts[2] in keep)) print }' |
-  while IFS=$'\t' read -r id file line old new test; do
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-  done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort >"$work/results.txt"
+  { split($2, parts, "/"); if (n == 0 || (parts[2] in keep)) print }')
+tests=$(printf '%s\n' "$rows" | awk -F'\t' 'NF >= 6 { print $6 }' | sort -u)
 
+{
+  for test in $tests; do
+    printf 'base\0%s\0\0\0\0\0' "$test"
+  done
+  printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line old new test; do
+    [ -n "$id" ] && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+  done
+} | xargs -0 -n 6 -P "$jobs" bash -c 'if [ "$1" = base ]; then run_base "$2"; else run_one "$@"; fi' _ |
+  sort >"$work/results.txt"
+
+# SUMMARY
 cat "$work/results.txt"
-total=$(wc -l <"$work/results.txt")
-killed=$(grep -c ' killed$' "$work/results.txt")
 bad=0
-while read -r id outcome; do
-  [ "$outcome" = killed ] && continue
-  if [ "$outcome" = survived ] && grep -q "^$id " "$waivers" 2>/dev/null; then
-    echo "$id waived: $(grep "^$id " "$waivers" | cut -d' ' -f2-)"
-    continue
+for test in $tests; do
+  if ! grep -q "^base-$test pass$" "$work/results.txt"; then
+    echo "test $test fails on the unchanged tree, so its mutants count for nothing"
+    bad=$((bad + 1))
   fi
-  bad=$((bad + 1))
+done
+total=0
+killed=0
+while read -r id outcome rest; do
+  [[ "$id" == base-* ]] && continue
+  total=$((total + 1))
+  if [ "$outcome" = killed ]; then
+    killed=$((killed + 1))
+  elif [ "$outcome" = survived ] && grep -q "^$id " "$waivers" 2>/dev/null; then
+    echo "$id waived: $(grep "^$id " "$waivers" | cut -d' ' -f2-)"
+  else
+    bad=$((bad + 1))
+  fi
 done <"$work/results.txt"
 echo "mutants: $killed killed of $total run"
 [ "$total" -gt 0 ] && [ "$bad" -eq 0 ]
