@@ -406,6 +406,32 @@ module tb_front;
     rst_prev <= rst_n;
   end
 
+  // CLIP COUNT
+  // The clip count of FRONT_EVENTS saturates, so outside a reset it never
+  // falls, and it can never pass the clipped rails seen at the ADC port.
+  longint clip_rails = 0;
+  int clip_count_last = 0;
+  int clip_count_rises = 0;
+
+  always @(posedge clk) begin
+    automatic int count = int'(front_host_status.clip_count);
+    if (!rst_n) begin
+      if (cycle > 4 && count != 0) fail($sformatf("cycle %0d: clip count %0d in reset", cycle, count));
+      clip_rails = 0;
+    end else begin
+      if (count < clip_count_last) begin
+        fail($sformatf("cycle %0d: clip count fell from %0d to %0d", cycle, clip_count_last, count));
+      end
+      if (longint'(count) > clip_rails) begin
+        fail($sformatf("cycle %0d: clip count %0d after %0d clipped rails", cycle, count, clip_rails));
+      end
+      if (count > clip_count_last) clip_count_rises++;
+    end
+    clip_rails += longint'(is_clip(adc_front_pair.s0.re)) + longint'(is_clip(adc_front_pair.s0.im))
+        + longint'(is_clip(adc_front_pair.s1.re)) + longint'(is_clip(adc_front_pair.s1.im));
+    clip_count_last = count;
+  end
+
   // TIMED CHECKS
   always @(negedge clk) begin
     if (cycle == schedule["power_check"]) begin
@@ -585,6 +611,7 @@ module tb_front;
     $display("level compared across %0d gain steps, %0d decays", steps, decays);
     if (steps < 6) fail("too few gain steps for the level check");
     if (checked < 4000) fail("too few output pairs checked");
+    if (clip_count_rises == 0) fail("the clip count never rose");
   endtask
 
   initial begin
