@@ -7,16 +7,20 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.txt
+equivalents=dv/mutants/eqy/equivalent.txt
 work=${BUILD:-build}/mutants
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$work"
 
 # COPY OF THE TREE
+# Every tracked top-level entry is copied from the working tree, because the
+# generators read more than the sources (the host test reads the register table
+# of the interface specification).
 make_copy() {
   local copy=$1
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv sw formal mk Makefile tools lint "$copy"/
+  git ls-files | cut -d/ -f1 | sort -u | xargs cp -r -t "$copy"/
 }
 
 # OUTCOME OF ONE TEST RUN
@@ -90,7 +94,17 @@ PY
     *) echo "$id $outcome" ;;
   esac
 }
-export -f make_copy classify run_test run_base run_one
+# EQUIVALENCE PROOF
+# A mutant listed as equivalent counts only when its proof passes in this run.
+run_proof() {
+  local id=$1 outcome
+  outcome=$(BUILD=$work/proof JOBS=1 dv/mutants/eqy/prove.sh "$id" 2>&1 | tail -1)
+  case "$outcome" in
+    "$id: equivalent"*) echo "proof-$id equivalent" ;;
+    *) echo "proof-$id not-proved ${outcome#$id: }" ;;
+  esac
+}
+export -f make_copy classify run_test run_base run_one run_proof
 export work
 
 rows=$(tail -n +2 "$table" | grep -v '^#' | grep . | awk -F'\t' -v units="${MUTANT_UNITS:-}" '
@@ -98,14 +112,20 @@ rows=$(tail -n +2 "$table" | grep -v '^#' | grep . | awk -F'\t' -v units="${MUTA
   { split($2, parts, "/"); if (n == 0 || (parts[2] in keep)) print }')
 tests=$(printf '%s\n' "$rows" | awk -F'\t' 'NF >= 6 { print $6 }' | sort -u)
 
+proofs=$(printf '%s\n' "$rows" | awk -F'\t' 'NF >= 6 { print $1 }' |
+  grep -xF -f <(sed -e 's/#.*//' "$equivalents" 2>/dev/null | awk 'NF { print $1 }') || true)
+
 {
+  for id in $proofs; do
+    printf 'proof\0%s\0\0\0\0\0' "$id"
+  done
   for test in $tests; do
     printf 'base\0%s\0\0\0\0\0' "$test"
   done
   printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line old new test; do
     [ -n "$id" ] && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   done
-} | xargs -0 -n 6 -P "$jobs" bash -c 'if [ "$1" = base ]; then run_base "$2"; else run_one "$@"; fi' _ |
+} | xargs -0 -n 6 -P "$jobs" bash -c 'case "$1" in base) run_base "$2" ;; proof) run_proof "$2" ;; *) run_one "$@" ;; esac' _ |
   sort >"$work/results.txt"
 
 # SUMMARY
@@ -119,16 +139,28 @@ for test in $tests; do
 done
 total=0
 killed=0
+equivalent=0
 while read -r id outcome rest; do
-  [[ "$id" == base-* ]] && continue
+  [[ "$id" == base-* || "$id" == proof-* ]] && continue
   total=$((total + 1))
   if [ "$outcome" = killed ]; then
     killed=$((killed + 1))
+  elif [ "$outcome" = survived ] && grep -q "^proof-$id equivalent$" "$work/results.txt"; then
+    equivalent=$((equivalent + 1))
+    echo "$id proved equivalent"
   elif [ "$outcome" = survived ] && grep -q "^$id " "$waivers" 2>/dev/null; then
     echo "$id waived: $(grep "^$id " "$waivers" | cut -d' ' -f2-)"
   else
     bad=$((bad + 1))
   fi
 done <"$work/results.txt"
-echo "mutants: $killed killed of $total run"
+for id in $proofs; do
+  grep -q "^proof-$id equivalent$" "$work/results.txt" || { echo "$id: equivalence not proved"; bad=$((bad + 1)); }
+done
+waived=$(grep -c '^M' "$waivers" 2>/dev/null)
+if [ "${waived:-0}" -gt 2 ]; then
+  echo "$waived waivers, at most two are allowed"
+  bad=$((bad + 1))
+fi
+echo "mutants: $killed killed, $equivalent proved equivalent, of $total run"
 [ "$total" -gt 0 ] && [ "$bad" -eq 0 ]
