@@ -16,7 +16,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 TESTS :=
 KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_issues.txt 2>/dev/null | awk 'NF {print $$1}')
 
-.PHONY: all lint test elab clean test-summary mutants
+.PHONY: all lint test elab clean test-summary mutants mutants-eqy
 all: lint elab test
 
 include tools/tools.mk
@@ -77,6 +77,10 @@ SLANG_WAIVERS := $(shell sed -e 's/\#.*//' lint/slang.waivers)
 # Every unit's share of the mutant table runs against its own unit test.
 mutants:
 	JOBS=$(JOBS) BUILD=$(BUILD) dv/mutants/run.sh
+
+# Equivalence proofs of the surviving mutants listed in dv/mutants/eqy.
+mutants-eqy:
+	BUILD=$(BUILD) dv/mutants/eqy/prove.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,94 @@
+#!/usr/bin/env bash
+# Prove mutants of the table equivalent to the design with eqy.
+# Usage: prove.sh [ID...], by default every mutant listed in equivalent.txt here.
+# A file ID.eqy here replaces the default match, collect and strategy sections.
+set -uo pipefail
+cd "$(dirname "$0")/../../.."
+
+table=dv/mutants/table.tsv
+here=dv/mutants/eqy
+work=$(realpath -m "${BUILD:-build}/mutants/eqy")
+EQY=${EQY:-eqy}
+mkdir -p "$work"
+
+ids=("$@")
+if [ ${#ids[@]} -eq 0 ]; then
+  mapfile -t ids < <(sed -e 's/#.*//' "$here/equivalent.txt" | awk 'NF { print $1 }')
+fi
+if [ ${#ids[@]} -eq 0 ]; then
+  echo "no mutant to prove"
+  exit 1
+fi
+
+# SOURCES OF A UNIT
+# The package, the library wrappers and the unit's own list, without its bound checkers.
+sources() {
+  local unit=$1
+  echo rtl/jh_pkg.sv
+  ls rtl/lib/*.sv
+  sed -e 's/#.*//' "rtl/$unit/$unit.f" | awk 'NF { print $1 }' | grep -v '_checker\.sv$' | sed "s|^|rtl/$unit/|"
+}
+
+# The RAM wrappers stand as black boxes on both sides, because no mutant is
+# drawn in them and the soft-bit buffer is far too large to map to flops.
+# Every instance of a wrapper shares one black box, so the port widths of the
+# instances are kept as they are rather than cut to the wrapper's defaults.
+rams=$(for ram in rtl/lib/jh_ram_*.sv; do printf -- '--blackboxed-module %s ' "$(basename "$ram" .sv)"; done)
+
+status=0
+for id in "${ids[@]}"; do
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  if [ -z "$row" ]; then
+    echo "$id: not in the table"
+    status=1
+    continue
+  fi
+  IFS=$'\t' read -r _ file line old new _ <<<"$row"
+  unit=$(echo "$file" | cut -d/ -f2)
+  module=$(basename "$file" .sv)
+  dir=$work/$id
+  rm -rf "$dir"
+  mkdir -p "$dir/gate"
+
+  # MUTATED COPY
+  python3 - "$file" "$dir/gate/$(basename "$file")" "$line" "$old" "$new" <<'PY' || { echo "$id: line gone"; status=1; continue; }
+import sys
+source, target, line, old, new = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
+lines = open(source).read().split("\n")
+if line > len(lines) or lines[line - 1].strip() != old:
+    same = [number for number, text in enumerate(lines, 1) if text.strip() == old]
+    if len(same) != 1:
+        sys.exit(1)
+    line = same[0]
+indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+lines[line - 1] = indent + new
+open(target, "w").write("\n".join(lines))
+PY
+  gold=$(sources "$unit" | sed "s|^|$PWD/|" | tr '\n' ' ')
+  gate=$(sources "$unit" | sed "s|^|$PWD/|;s|$PWD/$file|$dir/gate/$(basename "$file")|" | tr '\n' ' ')
+
+  # CONFIG
+  {
+    for side in gold gate; do
+      [ $side = gold ] && list=$gold || list=$gate
+      printf '[%s]\nread_slang %s--top %s %s\n' $side "$list" "$module" "$rams"
+      printf 'hierarchy -check -top %s -keep_portwidths\nproc\nopt_expr -keepdc\nopt_clean\n' "$module"
+      printf 'opt -noff -keepdc\nwreduce -keepdc\nmemory_collect\nmemory_map\nopt_clean\n\n'
+    done
+    if [ -f "$here/$id.eqy" ]; then
+      cat "$here/$id.eqy"
+    else
+      printf '[collect *]\njoin *\n\n[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n'
+    fi
+  } >"$dir/$id.eqy"
+
+  (cd "$dir" && timeout 3600 "$EQY" -j "${JOBS:-1}" -f "$id.eqy" >eqy.log 2>&1)
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"; then
+    echo "$id: equivalent ($dir/eqy.log)"
+  else
+    echo "$id: not proved, rc $rc ($dir/eqy.log)"
+    status=1
+  fi
+done
+exit $status
