@@ -9,5 +9,5 @@ join *
 
 [strategy sby]
 use sby
-depth 10
+depth 24
 engine smtbmc bitwuzla
