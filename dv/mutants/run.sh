@@ -1,21 +1,73 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the tree and run the test that should catch it.
-# A mutant is killed when that test fails; a build error or a wall-clock time-out is not a kill.
+# A mutant is killed when that test fails on a check, an assertion or its cycle watchdog.
+# A build or generator error, a simulator crash or a wall-clock time-out is not a kill.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.txt
+equivalents=dv/mutants/eqy/equivalent.txt
 work=${BUILD:-build}/mutants
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$work"
 
-run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local copy=$work/$id
+# COPY OF THE TREE
+# Every tracked top-level entry is copied from the working tree, because the
+# generators read more than the sources (the host test reads the register table
+# of the interface specification).
+make_copy() {
+  local copy=$1
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv sw formal mk Makefile tools lint "$copy"/
+  git ls-files | cut -d/ -f1 | sort -u | xargs cp -r -t "$copy"/
+}
+
+# OUTCOME OF ONE TEST RUN
+# Every failure of the test rule names its cause, and a check failure in the
+# simulator always prints "Assertion failed" in the log, so that line alone
+# tells a check from a crash of the simulator.
+classify() {
+  local copy=$1 test=$2 line message
+  line=$(grep -E "^(PASS|FAIL) $test( |$)" "$copy/make.log" | head -1)
+  if [ -z "$line" ]; then
+    echo "error: no result line in make.log"
+  elif [[ "$line" == PASS* ]]; then
+    echo "pass"
+  elif [[ "$line" == *"(build)"* ]]; then
+    echo "build-error"
+  elif [[ "$line" == *"(generator)"* ]]; then
+    echo "generator-error"
+  elif [[ "$line" == *"(rc 124,"* ]]; then
+    echo "timeout"
+  else
+    message=$(grep -m 1 -E '%(Error|Fatal).*Assertion failed' "$copy/build/test/$test/sim.log" 2>/dev/null)
+    if [ -n "$message" ]; then
+      echo "fail: ${message#*Assertion failed in }"
+    else
+      echo "crash: ${line#FAIL $test }"
+    fi
+  fi
+}
+
+run_test() {
+  make -C "$1" --no-print-directory "test-$2" BUILD=build JOBS=1 >"$1/make.log" 2>&1
+  classify "$1" "$2"
+}
+
+# BASELINE
+# A test that fails on the unchanged tree can kill nothing.
+run_base() {
+  local test=$1 copy=$work/base-$1 outcome
+  make_copy "$copy" || { echo "base-$test error: copy failed"; return; }
+  outcome=$(run_test "$copy" "$test")
+  echo "base-$test $outcome"
+}
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=$work/$id outcome
+  make_copy "$copy" || { echo "$id error: copy failed"; return; }
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY' || { echo "$id gone"; return; }
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
@@ -30,36 +82,85 @@ indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
 lines[line - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  make -C "$copy" --no-print-directory "test-$test" BUILD=build >"$copy/make.log" 2>&1
-  if grep -q "(build)\|(generator)" "$copy/make.log"; then
-    echo "$id build-error"
-  elif grep -q "^FAIL $test" "$copy/make.log"; then
-    echo "$id killed"
-  else
-    echo "$id survived"
+  if cmp -s "$file" "$copy/$file"; then
+    echo "$id error: the copy is unchanged"
+    return
   fi
+  diff "$file" "$copy/$file" >"$copy/mutant.diff"
+  outcome=$(run_test "$copy" "$test")
+  case "$outcome" in
+    pass) echo "$id survived" ;;
+    fail:*) echo "$id killed ${outcome#fail: }" ;;
+    *) echo "$id $outcome" ;;
+  esac
 }
-export -f run_one
+# EQUIVALENCE PROOF
+# A mutant listed as equivalent counts only when its proof passes in this run.
+run_proof() {
+  local id=$1 outcome
+  outcome=$(BUILD=$work/proof JOBS=1 dv/mutants/eqy/prove.sh "$id" 2>&1 | tail -1)
+  case "$outcome" in
+    "$id: equivalent"*) echo "proof-$id equivalent" ;;
+    *) echo "proof-$id not-proved ${outcome#$id: }" ;;
+  esac
+}
+export -f make_copy classify run_test run_base run_one run_proof
 export work
 
-tail -n +2 "$table" | grep -v '^#' | grep . | awk -F'\t' -v units="${MUTANT_UNITS:-}" '
+rows=$(tail -n +2 "$table" | grep -v '^#' | grep . | awk -F'\t' -v units="${MUTANT_UNITS:-}" '
   BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) keep[list[i]] = 1 }
-  { split($2, parts, "/"); if (n == 0 || (parts[2] in keep)) print }' |
-  while IFS=$'\t' read -r id file line old new test; do
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-  done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort >"$work/results.txt"
+  { split($2, parts, "/"); if (n == 0 || (parts[2] in keep)) print }')
+tests=$(printf '%s\n' "$rows" | awk -F'\t' 'NF >= 6 { print $6 }' | sort -u)
 
+proofs=$(printf '%s\n' "$rows" | awk -F'\t' 'NF >= 6 { print $1 }' |
+  grep -xF -f <(sed -e 's/#.*//' "$equivalents" 2>/dev/null | awk 'NF { print $1 }') || true)
+
+{
+  for id in $proofs; do
+    printf 'proof\0%s\0\0\0\0\0' "$id"
+  done
+  for test in $tests; do
+    printf 'base\0%s\0\0\0\0\0' "$test"
+  done
+  printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line old new test; do
+    [ -n "$id" ] && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+  done
+} | xargs -0 -n 6 -P "$jobs" bash -c 'case "$1" in base) run_base "$2" ;; proof) run_proof "$2" ;; *) run_one "$@" ;; esac' _ |
+  sort >"$work/results.txt"
+
+# SUMMARY
 cat "$work/results.txt"
-total=$(wc -l <"$work/results.txt")
-killed=$(grep -c ' killed$' "$work/results.txt")
 bad=0
-while read -r id outcome; do
-  [ "$outcome" = killed ] && continue
-  if [ "$outcome" = survived ] && grep -q "^$id " "$waivers" 2>/dev/null; then
-    echo "$id waived: $(grep "^$id " "$waivers" | cut -d' ' -f2-)"
-    continue
+for test in $tests; do
+  if ! grep -q "^base-$test pass$" "$work/results.txt"; then
+    echo "test $test fails on the unchanged tree, so its mutants count for nothing"
+    bad=$((bad + 1))
   fi
-  bad=$((bad + 1))
+done
+total=0
+killed=0
+equivalent=0
+while read -r id outcome rest; do
+  [[ "$id" == base-* || "$id" == proof-* ]] && continue
+  total=$((total + 1))
+  if [ "$outcome" = killed ]; then
+    killed=$((killed + 1))
+  elif [ "$outcome" = survived ] && grep -q "^proof-$id equivalent$" "$work/results.txt"; then
+    equivalent=$((equivalent + 1))
+    echo "$id proved equivalent"
+  elif [ "$outcome" = survived ] && grep -q "^$id " "$waivers" 2>/dev/null; then
+    echo "$id waived: $(grep "^$id " "$waivers" | cut -d' ' -f2-)"
+  else
+    bad=$((bad + 1))
+  fi
 done <"$work/results.txt"
-echo "mutants: $killed killed of $total run"
+for id in $proofs; do
+  grep -q "^proof-$id equivalent$" "$work/results.txt" || { echo "$id: equivalence not proved"; bad=$((bad + 1)); }
+done
+waived=$(grep -c '^M' "$waivers" 2>/dev/null)
+if [ "${waived:-0}" -gt 2 ]; then
+  echo "$waived waivers, at most two are allowed"
+  bad=$((bad + 1))
+fi
+echo "mutants: $killed killed, $equivalent proved equivalent, of $total run"
 [ "$total" -gt 0 ] && [ "$bad" -eq 0 ]
