@@ -71,12 +71,15 @@ def main(arguments):
     parser.add_argument("--false-under", type=float, help="share of empty apertures detected, 0 to 1")
     parser.add_argument("--ratio-at-most", type=float, help="block RMS over model RMS, arrival and frequency")
     parser.add_argument("--bound-at-most", type=float, help="model RMS over the bound, arrival and frequency")
+    parser.add_argument("--mer-within", type=float,
+                        help="dB by which the mean Es/N0 reading may fall below the model's, as the MER target")
     parser.add_argument("folders", nargs="+")
     options = parser.parse_args(arguments)
     if len(options.folders) % 2:
         parser.error("run and case folders come in pairs")
     planned = detected = empty = false_detections = missing = 0
     squares = {name: [] for name in FIELDS}
+    esn0_gaps = []  # block minus model Es/N0 in dB on common bursts
     paired = {name: ([], []) for name in FIELDS}  # block and model squares on common bursts
     model_squares = {name: ([], []) for name in TIMING_FIELDS}  # model error and bound squares
     for run, case in zip(options.folders[0::2], options.folders[1::2]):
@@ -106,6 +109,8 @@ def main(arguments):
                     if key in model:
                         paired[name][0].append((got - want) ** 2)
                         paired[name][1].append((model[key][position] - want) ** 2)
+                if key in model and got_values[3] is not None:
+                    esn0_gaps.append((got_values[3] - model[key][3]) / 16.0)
             elif status == MISSED:
                 empty += 1
                 false_detections += got_status == DETECTED
@@ -134,6 +139,13 @@ def main(arguments):
             if not block or ratio > options.ratio_at_most:
                 failures.append(f"{name} block over model ratio {ratio:.3f} over {len(block)} bursts, "
                                 f"target {options.ratio_at_most}")
+    if esn0_gaps:
+        gap = sum(esn0_gaps) / len(esn0_gaps)
+        print(f"esn0 block minus model mean {gap:.3f} dB, worst {min(esn0_gaps):.3f} dB over {len(esn0_gaps)} bursts")
+    if options.mer_within is not None:
+        if not esn0_gaps or sum(esn0_gaps) / len(esn0_gaps) < -options.mer_within:
+            failures.append(f"mean Es/N0 below the model by more than {options.mer_within} dB"
+                            f" over {len(esn0_gaps)} bursts")
     for name in TIMING_FIELDS:
         errors, bound = model_squares[name]
         ratio = rms(errors) / rms(bound) if errors and rms(bound) > 0 else float("inf")
@@ -148,7 +160,8 @@ def main(arguments):
         failures.append(f"{missing} expected records missing from the runs")
     for failure in failures:
         print(f"TARGET MISSED: {failure}")
-    judged = [options.detected_at_least, options.false_under, options.ratio_at_most, options.bound_at_most]
+    judged = [options.detected_at_least, options.false_under, options.ratio_at_most, options.bound_at_most,
+              options.mer_within]
     if any(target is not None for target in judged):
         print("TARGETS MET" if not failures else "TARGETS NOT MET")
     return 1 if failures else 0
