@@ -68,16 +68,18 @@ First review
      - critical
      - Hypotheses at 0 and plus or minus ``Rs/16`` and two DFTs each, 48
        cells at ``Rs/128``, at most about 2 dB loss inside 10%.
-     - ``sob`` across plus and minus 10% offsets. The model's own
-       detection run (``dv/model/detection.py``) is not part of CI, and the
-       4,000-burst target is not run on the block.
+     - ``sob`` across plus and minus 10% offsets, and top-level
+       ``detection``: 4,000 of 4,000 bursts at Eb/N0 2 dB over that range
+       detected, and none of 4,000 empty apertures, at 16 Msym/s only.
    * - The capacity rule left out the arming lookahead, so short
        back-to-back bursts needed three contexts per carrier.
      - major
      - A context is held ``A + 2G + N + L``. The specification gives the
        shortest back-to-back burst for 32 carriers.
-     - Top-level ``nofree`` and ``throughput``. Bursts exactly at the
-       shortest length and one symbol shorter are not yet run.
+     - Top-level ``capacity`` (32 carriers back to back at the shortest
+       length) and ``capacity_short`` (one symbol shorter, exactly the
+       entries without a free context fail), ``nofree`` and
+       ``throughput``.
    * - 32 lockstep bursts of 8,000 symbols needed twice the soft-bit buffer.
      - major
      - Lengths are capped at 4,096 symbols, space is reserved at arming,
@@ -89,15 +91,13 @@ First review
      - major
      - Select outputs full precision, every window sample carries its own
        exponent, and the correlator sums in one absolute scale.
-     - ``sob`` level steps, top-level ``strong_neighbour`` (listed as a
-       known issue on its Es/N0).
+     - ``sob`` level steps, top-level ``strong_neighbour``.
    * - Eight contexts at one sample per 10 cycles give 0.8 samples per
        cycle against 0.768, and an update read from a macro did not fit.
      - major
      - Loop state in flops, power-of-two gains, slicer thresholds scaled by
        the gain. The hold buffer and ``L`` cover the slow backlog.
-     - ``loops`` and ``loops_quality`` (known issue on MER), top-level
-       ``throughput``.
+     - ``loops`` and ``loops_quality``, top-level ``throughput``.
    * - At 2 Msym/s a bin sample had to pass the NCO and three half-bands
        within one 8-cycle frame.
      - minor

@@ -181,6 +181,11 @@ For every arm command the buffer answers on ``out_report_reserve`` exactly
 ``OUT_RESERVE_LATENCY`` cycles later with the dropped flag. It never
 stalls the demappers.
 
+The bank and link writes leave from registers one cycle after the write
+decision. A stream read that meets a write to the same bank waits a cycle,
+so the writer never waits for the reader. This moves only the timing of
+the soft-bit stream, never its contents.
+
 Plan to report
 --------------
 
