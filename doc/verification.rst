@@ -350,9 +350,11 @@ Time and frequency accuracy
 Results
 ^^^^^^^
 
-The figures below are from one run of each make target on the current
-top, while the machine was shared and heavily loaded, so the wall times are
-upper figures.
+One ``make test`` of the whole list on this revision passed 77 of 79 tests.
+The two that fail are the known issue of the receive filter ahead of the
+frequency correction: ``offset_isi`` (the burst 10% off its planned carrier
+reads Es/N0 263 against 320 and power -468 against -430) and ``model``
+(the model's own check of the same case). The targets read:
 
 .. list-table::
    :header-rows: 1
@@ -363,76 +365,30 @@ upper figures.
      - Figures
    * - ``make test-detection``
      - passes
-     - 4,000 of 4,000 bursts detected (100%), and no false detection in
-       4,000 empty apertures. Every shard also passes its own checks. The
-       16 shards took 13.6 minutes of wall time two at a time (8.8 CPU
-       minutes, generation included).
+     - 4,000 of 4,000 bursts detected, and no false detection in 4,000
+       empty apertures.
    * - ``make test-accuracy``
-     - fails
-     - All 320 bursts detected by the block and by the model. Arrival RMS
-       4.50 against the model's 3.91 (1/256 symbol), ratio 1.15. Frequency
-       RMS 11,359 against 5,561 (``f_tick / 2^32``, 1.1e-4 and 5.4e-5 of
-       the symbol rate), ratio 2.04 against 1.25. The block's frequency
-       error has no bias (mean 464) and does not follow the offset. The
-       model lies at 1.00 times the arrival bound and 1.63 times the
-       frequency bound. Power and Es/N0 ratios, not targets, are 1.14 and
-       1.68. 185 s of wall time.
-   * - ``make test-capacity``
-     - fails on Es/N0 only
-     - All 128 entries armed and detected, every departure on its cycle,
-       128 packets complete and no hard-decision error. Es/N0 reads 16.4 to
-       19.9 dB (median 18.9 dB) against 20 dB, and ten bursts fall outside
-       the tolerance of 1.9 dB. 80 s of wall time.
-   * - ``make test-capacity_short``
-     - fails on Es/N0 only
-     - Entries 64 to 71 come back as no free context, on their exact
-       departure cycles, and the other 120 are detected with no
-       hard-decision error. Es/N0 reads 16.7 to 20.1 dB (median 18.9 dB),
-       with 15 bursts outside the tolerance. 94 s of wall time.
-   * - ``make test-hwreset``
      - passes
-     - The read presented at the release answered OKAY, every reset value
-       read back, nothing armed in frame 1, and the three records and two
-       packets of frame 2 exact. 18 s of simulation.
-   * - ``make test-dpreset``
+     - Over 320 bursts, arrival RMS 1.147 times the model's and frequency
+       RMS 1.009 times. The model lies at 1.003 times the arrival bound and
+       1.627 times the frequency bound.
+   * - ``make test-throughput``
      - passes
-     - A packet was under way when the reset was set and when it was
-       cleared. Eight packets whole, the descriptor-only packet with the
-       dropped flag, two aborted and one frame-ended record on their
-       cycles, ``OUT_DROPPED`` 1 and frame 2 detected. 108 s of wall time.
+     - Every record on its cycle and every packet complete. The Es/N0
+       reading is 0.073 dB below the model's on average over 96 bursts,
+       0.375 dB at worst, against the 0.2 dB allowed on the average.
+   * - ``make test-capacity``, ``make test-capacity_short``
+     - pass
+     - All 128 entries detected at the shortest length. One symbol shorter,
+       exactly entries 64 to 71 find no free context, on their cycles.
+   * - ``make test-hwreset``, ``make test-dpreset``
+     - pass
+     - As described under Reset tests below.
 
-
-The other top-level cases were run once on the same top, one make target
-each:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Result
-     - Cases
-   * - pass
-     - ``rate0`` to ``rate3``, ``multibin``, ``swap``, ``rejects``,
-       ``nofree``, ``edges``, ``back_to_back``, ``rate3_sink``,
-       ``lockstep``, ``datapath_reset``, ``throughput_empty``,
-       ``random_plan``, ``frame_end``, ``arm_lead``,
-       ``rate0_short_guard``, ``swap_llr_random``, ``nofree_llr_random``,
-       ``rejects_rec_random``
-   * - fail on Es/N0 only
-     - ``throughput`` (7 bursts, 17.4 to 18.1 dB against 20 dB),
-       ``throughput_half`` (6), ``host_time`` and ``host_time_base`` (13.1
-       dB against 15 dB), ``edge_shoulder`` (the three on-time bursts at
-       16, 8 and 4 Msym/s, 22.5 to 25.6 dB against 30 dB, the 2 Msym/s
-       burst now detected correctly), ``strong_neighbour`` (30.2 dB
-       against 35 dB), ``throughput_long`` (both bursts of bin 0, 17.8 and
-       18.3 dB against 20 dB, with all 64 detected, no packet dropped and no
-       hard-decision error)
-   * - fail on power
-     - ``low_snr``, the first burst at Eb/N0 2 dB and 10% above the
-       planned carrier reads -28.2 dB against -33.9 dB (tolerance 2.3 dB)
-   * - fail on arrival, power and Es/N0
-     - ``offset_isi``, the burst 10% off its planned carrier (arrival 11
-       against 26, power -464 against -430, Es/N0 16.3 dB against 20 dB)
+Throughput's MER target is judged on the Es/N0 reading of each record,
+which at 20 dB, with every decision correct, is the MER over the data
+symbols. ``summarize.py --mer-within 0.2`` fails the case if the block's
+reading falls more than 0.2 dB below the model's on average.
 
 Plan cases
 ----------
@@ -464,7 +420,7 @@ reviews of the plan. "In test" means the case folder exists and runs in
      - Arrivals one to four half-symbol steps outside each edge, where the
        shoulder of the peak lies on the last eligible step and must not be
        accepted, at every rate
-     - planned
+     - in test, passes
    * - Zero-guard back-to-back bursts on one carrier (``back_to_back``)
      - Three bursts with no gap, so each aperture holds the tail or head of
        its neighbour and two contexts are held at every seam
@@ -507,7 +463,7 @@ reviews of the plan. "In test" means the case folder exists and runs in
      - The throughput plan over ten rounds (320 bursts) at Es/N0 10 dB with
        random timing and frequency errors, the model's own results in
        ``model.txt`` and the bounds in ``bounds.txt``
-     - run, fails on the frequency ratio
+     - in test, passes
    * - Random plans (``random_plan``)
      - Three frames of random plans on noise: every reject, a drain, a
        re-walk and an early strobe
@@ -521,13 +477,13 @@ reviews of the plan. "In test" means the case folder exists and runs in
        shoulder of the peak lies on the last eligible step and must not be
        accepted, and one burst near ``T`` per rate. Two to four steps outside
        are planned.
-     - run, fails
+     - in test, passes
    * - Matched filter ahead of frequency correction (``offset_isi``)
      - One payload at Es/N0 20 dB on the planned carrier and 10% above it.
        Select filters at the planned frequency, so the residual offset passes
        the matched filter and adds ISI. The records expect the Es/N0 the
        bursts were built with. The run at Es/N0 10 dB is planned.
-     - run, fails
+     - in test, fails (known issue)
    * - Soft-bit buffer under 32 bins of back-to-back 16QAM (``buffer_16qam``)
      - Reservations of 64 bursts of 4,096 16QAM symbols with the soft-bit
        sink stalled. 16QAM is invalid in this release, so the QPSK form of
@@ -539,31 +495,31 @@ reviews of the plan. "In test" means the case folder exists and runs in
        with bursts, and entries opening at and one tick after it. A commit one
        cycle before and after the strobe cannot be placed from ``host.txt``
        and is left to the control model's own checks.
-     - run
+     - in test, passes
    * - Loading the host time in traffic (``host_time``)
      - ``TIME_LO`` and ``TIME_HI`` written while bursts are in flight. The
        records must equal those of the same case without the writes
        (``host_time_base``).
-     - run, fails
+     - in test, passes
    * - Datapath reset in traffic (``dpreset``)
      - ``DATAPATH_RESET`` set with bursts active and a packet on the wire:
        aborted records at their due cycles, a descriptor-only packet with the
        dropped flag, a frame-ended entry, a read in the cycle after the write
        that clears it, arming again after the next strobe
-     - run, passes
+     - in test, passes
    * - Hardware reset in traffic (``hwreset``)
      - ``rst_n`` with a burst being demodulated and an entry armed, a read
        presented as it is released, reset values, a strobe with nothing
        committed, then a new plan
-     - run, passes
+     - in test, passes
    * - Contexts at the capacity rule (``capacity``, ``capacity_short``)
      - 32 carriers of back-to-back 16 Msym/s bursts at 225 symbols, the
        shortest the capacity rule allows at ``G`` of 64 ticks, and at 224
        symbols, where exactly entries 64 to 71 find no free context
-     - run, fail on Es/N0 only
+     - in test, pass
    * - Detection target (``detection``)
      - 4,000 bursts at Eb/N0 2 dB and 4,000 empty apertures in 16 shards
-     - run, passes
+     - in test, passes
    * - Register and plan-window errors (``host_errors``)
      - Unmapped addresses, writes to the pending bank, a second commit, a
        count over 4,096, ``IRQ_STATUS`` write-one-to-clear and ``irq``
@@ -591,14 +547,14 @@ follows.
    * - Finding
      - Top-level case
    * - Entries at ``T = G`` armed before the frame is known
-     - ``lockstep`` (in test), ``frame_end`` (planned)
+     - ``lockstep``, ``frame_end`` (in test)
    * - Rejected entries out of due order
      - ``rejects``, ``nofree``, ``random_plan`` (in test)
    * - Records of lockstep apertures leaving late
      - ``lockstep``, the throughput load family (in test), ``closes_64``
        (planned)
    * - A late burst accepted past its aperture
-     - ``edges`` (in test), ``edge_shoulder`` (planned)
+     - ``edges``, ``edge_shoulder`` (in test)
    * - Datapath reset cutting a packet and losing records
      - ``datapath_reset``, ``dpreset``, ``hwreset`` (in test)
    * - Tick comparisons across the 48-bit wrap
@@ -610,7 +566,7 @@ follows.
      - ``back_to_back``, ``throughput``, ``capacity``, ``capacity_short``
        (in test)
    * - Soft-bit buffer too small
-     - throughput run at 4,096 symbols (planned)
+     - ``throughput_long`` (in test)
    * - Mixed scales in the search window
      - ``strong_neighbour`` (in test), ``level_step`` (planned)
    * - Loop capacity
@@ -624,9 +580,8 @@ Second reading of the plan
 A second reading of the plan found six more cases. Each tests a rule that
 the specification already states, and each is now a case generated at test
 time. The results below are from one run of each make target on an
-earlier top. The present status of every case is under Results above,
-where ``rate0_short_guard`` now passes and ``edge_shoulder`` fails on
-Es/N0 alone.
+earlier top, and each is kept for the rule it shows. On this revision
+every one of them passes except ``offset_isi`` (Results above).
 
 .. list-table::
    :header-rows: 1
@@ -694,12 +649,8 @@ Es/N0 alone.
      - Passes. With 65 and 64 ticks left the entries are armed and detected
        with their arrival in tolerance, with 63 and 62 they are late.
 
-The failing cases stay in the regression as known issues. They are not in
-the known-issues list that ``make test`` reads yet, so ``make test`` fails on
-them until they are.
-
-``accuracy``, ``capacity`` and ``capacity_short`` fail as well (results
-above) and are not in that list either.
+``offset_isi`` stays in the regression as a known issue, listed in
+``dv/known_issues.txt`` with ``model``.
 
 Reset tests
 ^^^^^^^^^^^
