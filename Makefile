@@ -98,7 +98,7 @@ SLANG_WAIVERS := $(shell sed -e 's/\#.*//' lint/slang.waivers)
 # The proofs run alongside the rest because each takes one core for many minutes.
 check:
 	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory formal > $(BUILD)/formal.log 2>&1 & proofs=$$!; \
+	@$(MAKE) --no-print-directory -k -j 4 formal > $(BUILD)/formal.log 2>&1 & proofs=$$!; \
 	$(MAKE) --no-print-directory lint elab test mutants coverage; rc=$$?; \
 	wait $$proofs; proofs_rc=$$?; cat $(BUILD)/formal.log; \
 	[ $$proofs_rc -eq 0 ] || echo "FAIL: formal"; \
