@@ -555,7 +555,8 @@ registers; a write with a partial ``wstrb`` to ``TIME_HI`` or
      - ``FRONT_FILTER``
      - RW
      - 0x0000060C
-     - 3:0 DC leak shift, 12:8 power window as log2 cycles
+     - 3:0 DC leak shift (0 turns DC removal off), 12:8 power window as
+       log2 cycles (values above 24 act as 24)
    * - 0x0054
      - ``ATTACK``
      - RW
