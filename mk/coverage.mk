@@ -40,6 +40,7 @@ coverage-report:
 		r=$$(cat $$dir/test/$$t/result 2>/dev/null || echo missing); \
 		if [ "$$r" = pass ] && [ -s $$dir/test/$$t/coverage.dat ]; then files="$$files $$dir/test/$$t/coverage.dat"; \
 			if echo " $(COVERAGE_TB_TESTS) " | grep -q " $$t "; then logs="$$logs $$dir/test/$$t/sim.log"; fi; \
+		elif [ "$$r" = pass ] && echo " $(TB_JUDGE_TESTS) " | grep -q " $$t "; then :; \
 		elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then echo "known issue left out of coverage: $$t"; \
 		else bad="$$bad $$t"; fi; \
 	done; \

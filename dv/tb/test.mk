@@ -75,6 +75,8 @@ $(foreach c,$(TB_REC_RANDOM_CASES),$(eval $(call tb_case,$(c)_rec_random,$(CURDI
 # The shards are ordinary cases; this test judges their records together against the target.
 TB_DETECTION_SHARDS := $(filter detection_%,$(TB_GENERATED_CASES))
 TESTS += detection
+# A judge runs no simulation of its own, so it leaves no coverage file.
+TB_JUDGE_TESTS := detection
 .PHONY: test-detection
 test-detection: $(addprefix test-,$(TB_DETECTION_SHARDS))
 	@mkdir -p $(BUILD)/test/detection
