@@ -771,10 +771,9 @@ list names it as ``cover_<point>`` (spaces as underscores).
 Results
 ^^^^^^^
 
-One run of ``make coverage`` with ``JOBS=3 COVERAGE_JOBS=3`` on the
-current design gave the figures below. It took 36 minutes of wall time on
-eight cores shared with other jobs, at a load average of 25 to 35, and
-merged 46 coverage files.
+The figures below come from the ``make coverage`` of one ``.ci/run`` on
+this revision's RTL, on an otherwise idle machine. It merged 76 coverage
+files. The whole ``.ci/run`` took 32 minutes of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -784,17 +783,17 @@ merged 46 coverage files.
      - Lines
      - Branches
    * - acq
-     - 297/304 (97.7%)
-     - 104/106 (98.1%)
+     - 313/320 (97.8%)
+     - 112/114 (98.2%)
    * - chan
      - 274/274 (100.0%)
      - 86/86 (100.0%)
    * - demap
-     - 182/190 (95.8%)
-     - 67/68 (98.5%)
+     - 211/219 (96.3%)
+     - 77/78 (98.7%)
    * - front
-     - 217/220 (98.6%)
-     - 52/52 (100.0%)
+     - 222/225 (98.7%)
+     - 54/54 (100.0%)
    * - host
      - 206/206 (100.0%)
      - 61/61 (100.0%)
@@ -802,11 +801,11 @@ merged 46 coverage files.
      - 17/17 (100.0%)
      - 10/10 (100.0%)
    * - loops
-     - 289/298 (97.0%)
-     - 134/140 (95.7%)
+     - 308/318 (96.9%)
+     - 135/142 (95.1%)
    * - out
-     - 417/417 (100.0%)
-     - 142/142 (100.0%)
+     - 448/449 (99.8%)
+     - 155/156 (99.4%)
    * - plan
      - 304/306 (99.3%)
      - 90/92 (97.8%)
@@ -814,21 +813,20 @@ merged 46 coverage files.
      - 233/240 (97.1%)
      - 88/92 (95.7%)
    * - select
-     - 360/372 (96.8%)
-     - 123/126 (97.6%)
+     - 379/391 (96.9%)
+     - 131/134 (97.8%)
    * - sob
-     - 541/545 (99.3%)
-     - 207/208 (99.5%)
+     - 547/551 (99.3%)
+     - 203/204 (99.5%)
    * - total
-     - 3337/3389 (98.5%)
-     - 1164/1183 (98.4%)
+     - 3462/3516 (98.5%)
+     - 1202/1223 (98.3%)
 
-Both figures are over the 90% target. The target still fails, because ten
-tests failed that are not known issues (``model``, ``low_snr``,
-``strong_neighbour``, ``throughput``, ``throughput_half``,
-``throughput_long``, ``offset_isi``, ``edge_shoulder``, ``host_time`` and
-``host_time_base``), and their coverage is left out. The known issue
-``loops_quality`` is left out as well.
+Both figures are over the 90% target. The known issues ``offset_isi`` and
+``model`` are left out of the merge. That run failed its report step only
+because the detection judge, which runs no simulation, left no coverage
+file. The report now accepts that, and the figures are those of the same
+run read again.
 
 An earlier run, in which every unit test still built its own testbench, took
 74 minutes on the same machine under a load average of 30 to 45. Its jobs
@@ -859,10 +857,8 @@ Reachable logic that no test exercises yet:
   amplitudes outside the range of the current cases.
 
 The cover points that no passing case hits are in the known-issues list:
-a dropped record and a descriptor-only packet (no QPSK reservation can
-fail, and ``dpreset_packet`` is planned), packets back to back (only the failing
-``throughput_long`` hits it, and the rate cases and ``multibin`` that were
-meant to hit it do not), a write and a read
-answered SLVERR and ``irq`` asserted (``host_errors`` is planned), and a
-change of the gain word (``agc_step`` is planned). The other fifteen are hit.
+a dropped record (no QPSK reservation can fail, and an aborted burst keeps
+its dropped flag clear), a write and a read answered SLVERR and ``irq``
+asserted (``host_errors`` is planned), and a change of the gain word
+(``agc_step`` is planned). The other seventeen are hit.
 
