@@ -109,11 +109,13 @@ the row says otherwise. The targets are the requirements'.
 | Record departure depends on the plan alone | every departure cycle equal to the control model's in every top-level case with the record sink always ready | `make test` |
 | Test list | 77 of 79 pass; `offset_isi` and `model` fail as known issues | `make test` |
 | Control proofs | `context_once` (depth 24), `atomic_swap` (16), `record_order` (20) and the unbounded soft-bit reader proof pass | `make formal` |
+| Line and branch coverage of 90%, with the test plan's cover points | lines 98.5%, branches 98.3%; 17 of 22 cover points hit, the other five listed as known issues | `make coverage` |
+| 30 one-line faults caught, proved equivalent or waived (at most two) | 21 killed, 2 proved equivalent, 2 waived; 5 survive and are listed as known issues | `make mutants` |
 | 333 MHz in ASAP7 | missed: worst slack -292.3 ps at the slow corner before the last acquisition and demapper changes (see `tools/README.rst`) | `make synth` |
 
-Line and branch coverage and the mutant results are printed by
-`make coverage` and `make mutants`; their last figures are in
-`doc/verification.rst` and `dv/mutants/README.rst`.
+One `.ci/run` (`make check`) took 32 minutes of wall time on an otherwise
+idle eight-core machine. The details are in `doc/verification.rst` and
+`dv/mutants/README.rst`.
 
 ## Known issues
 
