@@ -73,20 +73,7 @@ run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$work/$id outcome
   make_copy "$copy" || { echo "$id error: copy failed"; return; }
-  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY' || { echo "$id gone"; return; }
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-# A line moved by a later edit is found again by its text, if that text is unique.
-if line > len(lines) or lines[line - 1].strip() != old:
-    same = [number for number, text in enumerate(lines, 1) if text.strip() == old]
-    if len(same) != 1:
-        sys.exit(1)
-    line = same[0]
-indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
-lines[line - 1] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
+  python3 dv/mutants/apply.py "$copy/$file" "$copy/$file" "$line" "$old" "$new" || { echo "$id gone"; return; }
   if cmp -s "$file" "$copy/$file"; then
     echo "$id error: the copy is unchanged"
     return

@@ -51,19 +51,7 @@ for id in "${ids[@]}"; do
   mkdir -p "$dir/gate"
 
   # MUTATED COPY
-  python3 - "$file" "$dir/gate/$(basename "$file")" "$line" "$old" "$new" <<'PY' || { echo "$id: line gone"; status=1; continue; }
-import sys
-source, target, line, old, new = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
-lines = open(source).read().split("\n")
-if line > len(lines) or lines[line - 1].strip() != old:
-    same = [number for number, text in enumerate(lines, 1) if text.strip() == old]
-    if len(same) != 1:
-        sys.exit(1)
-    line = same[0]
-indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
-lines[line - 1] = indent + new
-open(target, "w").write("\n".join(lines))
-PY
+  python3 dv/mutants/apply.py "$file" "$dir/gate/$(basename "$file")" "$line" "$old" "$new" || { echo "$id: line gone"; status=1; continue; }
   gold=$(sources "$unit" | sed "s|^|$PWD/|" | tr '\n' ' ')
   gate=$(sources "$unit" | sed "s|^|$PWD/|;s|$PWD/$file|$dir/gate/$(basename "$file")|" | tr '\n' ' ')
 
