@@ -388,10 +388,17 @@ amplifier input times ``10^((GAIN_REF - 512) / 320)`` in ADC steps,
 whatever the gain word. Every later stage has unity passband gain.
 
 The front removes DC with a leaky average of ``2^-shift`` per sample
-(``FRONT_FILTER`` bits 3:0). The average is updated only from ADC pairs of
-cycles in which no aperture is open and holds while any aperture is open,
-so it never notches a carrier in bin 0. After a datapath reset it needs
-about ``4 x 2^shift`` samples outside apertures to settle.
+(``FRONT_FILTER`` bits 4:0, values above 24 act as 24). The average is
+updated from every ADC pair and never holds, because a plan with apertures
+back to back on every bin would otherwise never let it update. Its notch at
+the centre of bin 0 is made harmless by a time constant long against any
+burst: at the reset value of 20 the notch takes about 0.013% of the power
+of a 2 Msym/s carrier centred on it (the estimate's noise bandwidth is
+``2^-shift x 666.67 MHz / 2``, 318 Hz, against the carrier's 2.4 MHz), and
+the estimate moves by well under an ADC step during one burst. After a step
+of the input DC, or a datapath reset, it needs about ``4 x 2^shift``
+samples to settle (6.3 ms at the reset value), so a host that needs faster
+settling sets a smaller shift for a while.
 
 The soft bits and Es/N0 of a burst must come from the matched filter
 centred on the acquired carrier, while the search and acquisition use the
@@ -554,8 +561,8 @@ registers; a write with a partial ``wstrb`` to ``TIME_HI`` or
    * - 0x0050
      - ``FRONT_FILTER``
      - RW
-     - 0x0000060C
-     - 3:0 DC leak shift (0 turns DC removal off), 12:8 power window as
+     - 0x00000614
+     - 4:0 DC leak shift (0 turns DC removal off), 12:8 power window as
        log2 cycles (values above 24 act as 24)
    * - 0x0054
      - ``ATTACK``

@@ -84,8 +84,8 @@ tracker picks the exponent that puts the tracked RMS near 32 in that
 8-bit mantissa.
 
 ``select_front_active`` is high while any context is between its open and
-close ticks. The front holds its gain, except for attack, and its DC
-estimate while it is high.
+close ticks. The front holds its gain while it is high, except for
+attack. The DC estimate ignores it.
 
 Start-of-burst search
 ---------------------

@@ -846,8 +846,7 @@ rather than exclude them.
 Reachable logic that no test exercises yet:
 
 * ``jh_front``: a DC leak shift of zero, which holds the DC estimate at
-  zero. The interface specification does not say what a shift of zero does,
-  so no test expects a result for it.
+  zero and turns DC removal off. No test runs with removal off.
 * ``jh_plan``: the clamp of the frame-relative tick counters at ``2^34``
   ticks, which takes about 26 s without a strobe.
 * ``jh_report``: a frame-ended range whose last index leaves in the cycle a

@@ -302,7 +302,7 @@ package jh_pkg;
     logic [GAIN_W-1:0] gain_max;
     logic [GAIN_W-1:0] gain_ref;  // gain word at which compensation is unity
     logic [5:0] amp_latency;  // cycles from gain word to amplifier
-    logic [3:0] dc_shift;  // leak of the DC integrator, 2^-shift per sample
+    logic [4:0] dc_shift;  // leak of the DC integrator, 2^-shift per sample
     logic [4:0] window_log2;  // power window, 2^n cycles
     logic [15:0] attack_power;  // window power threshold, dBFS x 16 below full scale
     logic [7:0] attack_clips;

@@ -23,7 +23,8 @@ module jh_front
 
   localparam int SAMPLE_FRAC = 4;  // fraction bits kept after DC removal
   localparam int SAMPLE_W = ADC_W + 2 + SAMPLE_FRAC;
-  localparam int DC_FRAC = 16;
+  localparam int DC_FRAC = 24;
+  localparam logic [4:0] DC_SHIFT_MAX = 5'd24;  // larger register values act as this
   localparam int DC_W = ADC_W + 2 + DC_FRAC;
   localparam int START_CYCLES = 64;  // gain history and DC removal pipeline known
   localparam int START_W = $clog2(START_CYCLES + 1);
@@ -41,19 +42,10 @@ module jh_front
   logic [TICK_W-1:0] in_tick_q;
   logic [START_W-1:0] start_q;
   logic in_valid_q;
-  logic in_active_q;
 
   always_ff @(posedge clk) begin
     in_pair_q <= adc_front_pair;
     in_tick_q <= plan_front_tick;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_active_q <= 1'b0;
-    end else begin
-      in_active_q <= select_front_active;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -83,25 +75,28 @@ module jh_front
   // DC REMOVAL
   // One leaky integrator per rail takes both samples of a cycle, so its leak is 2^-shift per
   // sample. A shift of zero holds the estimate at zero and passes the samples unchanged.
-  // The estimate holds while an aperture is open, because a tracking estimate notches the centre
-  // of every carrier in bin 0. The flag is registered with the samples of the same cycle.
+  // The estimate never holds: under back-to-back apertures it would never update. Its notch at
+  // the centre of bin 0 is kept harmless by a time constant long against any burst instead.
   logic signed [DC_W-1:0] dc_re_q;
   logic signed [DC_W-1:0] dc_im_q;
   logic signed [DC_W-1:0] dc_re_next;
   logic signed [DC_W-1:0] dc_im_next;
   logic dc_enable;
+  logic [4:0] dc_shift;
 
   function automatic logic signed [DC_W-1:0] dc_update(
       logic signed [DC_W-1:0] estimate, logic signed [ADC_W-1:0] first,
-      logic signed [ADC_W-1:0] second, logic [3:0] shift);
+      logic signed [ADC_W-1:0] second, logic [4:0] shift);
     logic signed [DC_W-1:0] both;
     both = (DC_W'(first) + DC_W'(second)) <<< DC_FRAC;
     return estimate - ((estimate <<< 1) >>> shift) + (both >>> shift);
   endfunction
 
   assign dc_enable = (host_front_cfg.dc_shift != '0);
-  assign dc_re_next = dc_update(dc_re_q, in_pair_q.s0.re, in_pair_q.s1.re, host_front_cfg.dc_shift);
-  assign dc_im_next = dc_update(dc_im_q, in_pair_q.s0.im, in_pair_q.s1.im, host_front_cfg.dc_shift);
+  assign dc_shift = (host_front_cfg.dc_shift > DC_SHIFT_MAX) ? DC_SHIFT_MAX
+      : host_front_cfg.dc_shift;
+  assign dc_re_next = dc_update(dc_re_q, in_pair_q.s0.re, in_pair_q.s1.re, dc_shift);
+  assign dc_im_next = dc_update(dc_im_q, in_pair_q.s0.im, in_pair_q.s1.im, dc_shift);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,7 +105,7 @@ module jh_front
     end else if (!dc_enable) begin
       dc_re_q <= '0;
       dc_im_q <= '0;
-    end else if (in_valid_q && !in_active_q) begin
+    end else if (in_valid_q) begin
       dc_re_q <= dc_re_next;
       dc_im_q <= dc_im_next;
     end

@@ -1,9 +1,7 @@
-// Assertions on the front: gain word rules, the DC hold and the output stream.
+// Assertions on the front: gain word rules, the DC estimate and the output stream.
 module jh_front_checker
   import jh_pkg::*;
-#(
-    parameter int DC_PAIR_W = 60
-) (
+(
     input logic                 clk,
     input logic                 sys_rst_n,
     input logic                 rst_n,
@@ -16,9 +14,8 @@ module jh_front_checker
     input logic                 front_chan_valid,
     input logic [   TICK_W-1:0] front_chan_tick,
     input logic [   GAIN_W-1:0] front_amp_gain,
-    input logic                 dc_active,
     input logic                 dc_enable,
-    input logic [DC_PAIR_W-1:0] dc_estimate
+    input logic [          5:0] dc_estimate_top  // three top bits of each rail
 );
 
   localparam logic [TICK_W-1:0] TICK_STEP = TICK_W'(TICKS_PER_CYCLE);
@@ -106,19 +103,14 @@ module jh_front_checker
   assert property (p_manual);
 
   // DC ESTIMATE
-  property p_dc_hold;
-    @(posedge clk) disable iff (!rst_n) $past(
-        rst_n
-    ) && $past(
-        dc_active
-    ) && $past(
-        dc_enable
-    ) |-> dc_estimate == $past(
-        dc_estimate
-    );
-  endproperty
-  a_dc_hold :
-  assert property (p_dc_hold);
+  // The leak keeps each rail's estimate inside the ADC range, so its top three bits agree.
+  function automatic logic in_range(logic [2:0] top);
+    return (top == 3'b000) || (top == 3'b111);
+  endfunction
+
+  a_dc_range :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_enable |->
+      in_range(dc_estimate_top[2:0]) && in_range(dc_estimate_top[5:3]));
 
   // OUTPUT STREAM
   a_valid_stays :
@@ -136,9 +128,7 @@ module jh_front_checker
 
 endmodule
 
-bind jh_front jh_front_checker #(
-    .DC_PAIR_W(2 * DC_W)
-) u_jh_front_checker (
+bind jh_front jh_front_checker u_jh_front_checker (
     .clk                (clk),
     .sys_rst_n          (sys_rst_n),
     .rst_n              (rst_n),
@@ -151,7 +141,6 @@ bind jh_front jh_front_checker #(
     .front_chan_valid   (front_chan_valid),
     .front_chan_tick    (front_chan_pair.tick),
     .front_amp_gain     (front_amp_gain),
-    .dc_active          (in_active_q),
     .dc_enable          (dc_enable),
-    .dc_estimate        ({dc_im_q, dc_re_q})
+    .dc_estimate_top    ({dc_im_q[DC_W-1-:3], dc_re_q[DC_W-1-:3]})
 );

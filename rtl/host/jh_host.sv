@@ -143,7 +143,7 @@ module jh_host
     32'h1000_0400,
     32'h0000_0160,
     32'h0004_0060,
-    32'h0000_060C,
+    32'h0000_0614,
     32'h0000_0004,
     32'h0000_0200,
     32'h03FF_0000,
@@ -167,7 +167,7 @@ module jh_host
     32'hFFFF_FFFF,
     32'h0000_0FFF,
     32'h00FF_FFFF,
-    32'h0000_1F0F,
+    32'h0000_1F1F,
     32'h0000_003F,
     32'h0000_03FF,
     32'h03FF_03FF,
@@ -610,7 +610,7 @@ module jh_host
     host_all_cfg.front.gain_max       = rw_q[RW_GAIN_LIMITS][16+:GAIN_W];
     host_all_cfg.front.gain_ref       = rw_q[RW_GAIN_REF][GAIN_W-1:0];
     host_all_cfg.front.amp_latency    = rw_q[RW_AMP_LATENCY][5:0];
-    host_all_cfg.front.dc_shift       = rw_q[RW_FRONT_FILTER][3:0];
+    host_all_cfg.front.dc_shift       = rw_q[RW_FRONT_FILTER][4:0];
     host_all_cfg.front.window_log2    = rw_q[RW_FRONT_FILTER][12:8];
     host_all_cfg.front.attack_power   = rw_q[RW_ATTACK][15:0];
     host_all_cfg.front.attack_clips   = rw_q[RW_ATTACK][23:16];

@@ -135,7 +135,7 @@ module tb_front;
     cfg.gain_ref = 10'd512;
     void'($value$plusargs("amp_latency=%d", amp_latency));
     cfg.amp_latency = 6'(amp_latency);
-    cfg.dc_shift = 4'd9;
+    cfg.dc_shift = 5'd9;
     cfg.window_log2 = 5'd6;
     cfg.attack_power = 16'd96;
     cfg.attack_clips = 8'd4;
@@ -191,8 +191,8 @@ module tb_front;
       end
       if (adc_clipped[cycle]) last_clip = cycle;
 
-      // DC removal model: one leaky integrator per rail, leak 2^-dc_shift per sample, held for
-      // the samples of a cycle with an aperture open. The shift is kept constant in this test,
+      // DC removal model: one leaky integrator per rail, leak 2^-dc_shift per sample, updated in
+      // every cycle, apertures or not. The shift is kept constant in this test,
       // because a change takes effect a cycle apart in model and front.
       if (!rst_n) begin
         dc_model[0] = 0.0;
@@ -202,12 +202,10 @@ module tb_front;
       model_out[cycle][0][1] = (real'(pair.s0.im) - dc_model[1]) * applied_factor[cycle];
       model_out[cycle][1][0] = (real'(pair.s1.re) - dc_model[0]) * applied_factor[cycle];
       model_out[cycle][1][1] = (real'(pair.s1.im) - dc_model[1]) * applied_factor[cycle];
-      if (!active_schedule(cycle)) begin
-        dc_model[0] += (real'(pair.s0.re) + real'(pair.s1.re) - 2.0 * dc_model[0])
-            / real'(1 << cfg.dc_shift);
-        dc_model[1] += (real'(pair.s0.im) + real'(pair.s1.im) - 2.0 * dc_model[1])
-            / real'(1 << cfg.dc_shift);
-      end
+      dc_model[0] += (real'(pair.s0.re) + real'(pair.s1.re) - 2.0 * dc_model[0])
+          / real'(1 << cfg.dc_shift);
+      dc_model[1] += (real'(pair.s0.im) + real'(pair.s1.im) - 2.0 * dc_model[1])
+          / real'(1 << cfg.dc_shift);
       adc_front_pair  <= pair;
       plan_front_tick <= TICK_W'(2 * cycle);
     end

@@ -72,7 +72,7 @@ module tb_front_limits;
     settings.gain_max = 10'd1023;
     settings.gain_ref = 10'd512;
     settings.amp_latency = 6'd4;
-    settings.dc_shift = 4'd9;
+    settings.dc_shift = 5'd9;
     settings.window_log2 = 5'd6;
     settings.attack_power = 16'd0;
     settings.attack_clips = 8'd0;

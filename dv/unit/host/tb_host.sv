@@ -346,7 +346,7 @@ module tb_host;
             "AMP_LATENCY"
         )][5:0] || cfg.front.dc_shift !== expected[addr_of(
             "FRONT_FILTER"
-        )][3:0] || cfg.front.window_log2 !== expected[addr_of(
+        )][4:0] || cfg.front.window_log2 !== expected[addr_of(
             "FRONT_FILTER"
         )][12:8] || cfg.front.attack_power !== expected[addr_of(
             "ATTACK"
