@@ -35,7 +35,71 @@ module jh_demap_esn0
   localparam logic signed [PROD_W-1:0] DB_SCALE = 3083;  // 160 log10(2) x 2^6
   localparam logic signed [PROD_W-1:0] DB_HALF = 1 <<< (DB_SHIFT - 1);
 
-  // STAGE 1: SQUARES AND PRODUCT
+  // STAGE 1: SUMS IN
+  // The sums arrive with the last symbol's accumulation still in front of them, so they are
+  // registered before the multipliers.
+  logic ei_valid_q;
+  logic [CTX_W-1:0] ei_ctx_q;
+  logic [POWER_SUM_W-1:0] ei_power_sum_q;
+  logic [PROJ_SUM_W-1:0] ei_proj_sum_q;
+  logic signed [QUAD_SUM_W-1:0] ei_quad_sum_q;
+  logic [COUNT_W-1:0] ei_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ei_valid_q <= 1'b0;
+    end else begin
+      ei_valid_q <= end_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (end_valid) begin
+      ei_ctx_q       <= end_ctx;
+      ei_power_sum_q <= end_power_sum;
+      ei_proj_sum_q  <= end_proj_sum;
+      ei_quad_sum_q  <= end_quad_sum;
+      ei_count_q     <= end_count;
+    end
+  end
+
+  // STAGE 2: PARTIAL PRODUCTS
+  // Each square and product is split on its second operand into a high and a low part, so
+  // that no stage holds a whole wide multiplier.
+  localparam int PROJ_LO_W = PROJ_SUM_W / 2;
+  localparam int QUAD_LO_W = QUAD_SUM_W / 2;
+  localparam int POWER_LO_W = POWER_SUM_W / 2;
+
+  logic ep_valid_q;
+  logic [CTX_W-1:0] ep_ctx_q;
+  logic [SUM_W-1:0] ep_proj_hi_q;
+  logic [SUM_W-1:0] ep_proj_lo_q;
+  logic signed [SUM_W-1:0] ep_quad_hi_q;
+  logic signed [SUM_W-1:0] ep_quad_lo_q;
+  logic [SUM_W-1:0] ep_power_hi_q;
+  logic [SUM_W-1:0] ep_power_lo_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ep_valid_q <= 1'b0;
+    end else begin
+      ep_valid_q <= ei_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ei_valid_q) begin
+      ep_ctx_q      <= ei_ctx_q;
+      ep_proj_hi_q  <= SUM_W'(ei_proj_sum_q) * SUM_W'(ei_proj_sum_q[PROJ_SUM_W-1:PROJ_LO_W]);
+      ep_proj_lo_q  <= SUM_W'(ei_proj_sum_q) * SUM_W'(ei_proj_sum_q[PROJ_LO_W-1:0]);
+      ep_quad_hi_q  <= SUM_W'(ei_quad_sum_q) * SUM_W'($signed(ei_quad_sum_q[QUAD_SUM_W-1:QUAD_LO_W]));
+      ep_quad_lo_q  <= SUM_W'(ei_quad_sum_q) * SUM_W'($signed({1'b0, ei_quad_sum_q[QUAD_LO_W-1:0]}));
+      ep_power_hi_q <= SUM_W'(ei_count_q) * SUM_W'(ei_power_sum_q[POWER_SUM_W-1:POWER_LO_W]);
+      ep_power_lo_q <= SUM_W'(ei_count_q) * SUM_W'(ei_power_sum_q[POWER_LO_W-1:0]);
+    end
+  end
+
+  // STAGE 3: SQUARES AND PRODUCT
   logic ea_valid_q;
   logic [CTX_W-1:0] ea_ctx_q;
   logic [SUM_W-1:0] ea_proj_sq_q;
@@ -46,27 +110,24 @@ module jh_demap_esn0
     if (!rst_n) begin
       ea_valid_q <= 1'b0;
     end else begin
-      ea_valid_q <= end_valid;
+      ea_valid_q <= ep_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (end_valid) begin
-      ea_ctx_q         <= end_ctx;
-      ea_proj_sq_q     <= SUM_W'(end_proj_sum) * SUM_W'(end_proj_sum);
-      ea_quad_sq_q     <= unsigned'(SUM_W'(end_quad_sum) * SUM_W'(end_quad_sum));
-      ea_count_power_q <= SUM_W'(end_count) * SUM_W'(end_power_sum);
+    if (ep_valid_q) begin
+      ea_ctx_q         <= ep_ctx_q;
+      ea_proj_sq_q     <= (ep_proj_hi_q << PROJ_LO_W) + ep_proj_lo_q;
+      ea_quad_sq_q     <= unsigned'((ep_quad_hi_q <<< QUAD_LO_W) + ep_quad_lo_q);
+      ea_count_power_q <= (ep_power_hi_q << POWER_LO_W) + ep_power_lo_q;
     end
   end
 
-  // STAGE 2: SIGNAL AND NOISE TERMS
+  // STAGE 4: SIGNAL AND NOISE TERMS
   logic eb_valid_q;
   logic [CTX_W-1:0] eb_ctx_q;
   logic [SUM_W-1:0] eb_signal_q;
   logic [SUM_W-1:0] eb_noise_q;
-  logic [SUM_W-1:0] signal_sum;
-
-  assign signal_sum = ea_proj_sq_q + ea_quad_sq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,8 +140,8 @@ module jh_demap_esn0
   always_ff @(posedge clk) begin
     if (ea_valid_q) begin
       eb_ctx_q    <= ea_ctx_q;
-      eb_signal_q <= signal_sum;
-      eb_noise_q  <= (ea_count_power_q << 1) - signal_sum;
+      eb_signal_q <= ea_proj_sq_q + ea_quad_sq_q;
+      eb_noise_q  <= (ea_count_power_q << 1) - ea_proj_sq_q - ea_quad_sq_q;
     end
   end
 
@@ -91,7 +152,7 @@ module jh_demap_esn0
     end
   endfunction
 
-  // STAGE 3: LEADING ONES
+  // STAGE 5: LEADING ONES
   logic e1_valid_q;
   logic [CTX_W-1:0] e1_ctx_q;
   logic [SUM_W-1:0] e1_noise_q;
@@ -117,7 +178,7 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 4: NORMALIZE AND LOOK UP
+  // STAGE 6: NORMALIZE AND LOOK UP
   logic e2_valid_q;
   logic [CTX_W-1:0] e2_ctx_q;
   logic [LOG_W-1:0] e2_noise_log_q;
@@ -160,7 +221,7 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 5: RATIO IN LOG2
+  // STAGE 7: RATIO IN LOG2
   logic e3_valid_q;
   logic [CTX_W-1:0] e3_ctx_q;
   logic signed [DIFF_W-1:0] e3_diff_q;
@@ -180,7 +241,7 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 6: DECIBELS
+  // STAGE 8: DECIBELS
   logic e4_valid_q;
   logic [CTX_W-1:0] e4_ctx_q;
   logic signed [PROD_W-1:0] e4_prod_q;
@@ -200,7 +261,7 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 7: ROUND
+  // STAGE 9: ROUND
   // Only the low bits of the rounded value can be set.
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [PROD_W-1:0] rounded;

@@ -92,9 +92,18 @@ module jh_front
     return estimate - ((estimate <<< 1) >>> shift) + (both >>> shift);
   endfunction
 
-  assign dc_enable = (host_front_cfg.dc_shift != '0);
-  assign dc_shift = (host_front_cfg.dc_shift > DC_SHIFT_MAX) ? DC_SHIFT_MAX
-      : host_front_cfg.dc_shift;
+  // The clamped shift is registered so that the update path starts at a flop. A new
+  // FRONT_FILTER value takes effect one cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_enable <= 1'b0;
+      dc_shift  <= '0;
+    end else begin
+      dc_enable <= (host_front_cfg.dc_shift != '0);
+      dc_shift  <= (host_front_cfg.dc_shift > DC_SHIFT_MAX) ? DC_SHIFT_MAX
+          : host_front_cfg.dc_shift;
+    end
+  end
   assign dc_re_next = dc_update(dc_re_q, in_pair_q.s0.re, in_pair_q.s1.re, dc_shift);
   assign dc_im_next = dc_update(dc_im_q, in_pair_q.s0.im, in_pair_q.s1.im, dc_shift);
 
