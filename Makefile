@@ -96,10 +96,16 @@ SLANG_WAIVERS := $(shell sed -e 's/\#.*//' lint/slang.waivers)
 
 # ALL CHECKS
 # The proofs run alongside the rest because each takes one core for many minutes.
+# The test list runs once, on the coverage builds: its results are the test
+# target's and its coverage files the coverage target's, so no simulation runs twice.
 check:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory -k -j 4 formal > $(BUILD)/formal.log 2>&1 & proofs=$$!; \
-	$(MAKE) --no-print-directory lint elab test mutants coverage; rc=$$?; \
+	rc=0; $(MAKE) --no-print-directory lint elab || rc=1; \
+	$(MAKE) --no-print-directory coverage-run; \
+	echo "TEST RESULTS"; $(MAKE) --no-print-directory test-summary BUILD=$(COVERAGE_BUILD) || rc=1; \
+	echo "COVERAGE"; $(MAKE) --no-print-directory coverage-report || rc=1; \
+	echo "MUTANTS"; $(MAKE) --no-print-directory mutants TESTS_DIR=$(COVERAGE_BUILD)/test || rc=1; \
 	wait $$proofs; proofs_rc=$$?; cat $(BUILD)/formal.log; \
 	[ $$proofs_rc -eq 0 ] || echo "FAIL: formal"; \
 	[ $$rc -eq 0 ] && [ $$proofs_rc -eq 0 ]
@@ -107,7 +113,7 @@ check:
 # MUTANTS
 # Every unit's share of the mutant table runs against its own unit test.
 mutants:
-	JOBS=$(JOBS) BUILD=$(BUILD) dv/mutants/run.sh
+	JOBS=$(JOBS) BUILD=$(BUILD) $(if $(TESTS_DIR),TESTS_DIR=$(TESTS_DIR)) dv/mutants/run.sh
 
 # Equivalence proofs of the surviving mutants listed in dv/mutants/eqy.
 mutants-eqy:

@@ -4,7 +4,7 @@
 # own coverage builds, so the results of a normal test run are left alone.
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_JOBS ?= 4
+COVERAGE_JOBS ?= $(JOBS)
 COVERAGE_EXCLUDE := mk/coverage_exclude.txt
 COVERAGE_LINE_TARGET := 90
 COVERAGE_BRANCH_TARGET := 90

@@ -97,7 +97,9 @@ run_proof() {
   esac
 }
 export -f make_copy classify run_test run_base run_one run_proof
-tests_dir=$(realpath -m "${BUILD:-build}/test")
+# The test results that stand for the baselines: those of this tree's own test run, which
+# make check takes from its coverage run.
+tests_dir=$(realpath -m "${TESTS_DIR:-${BUILD:-build}/test}")
 export work tests_dir
 
 rows=$(tail -n +2 "$table" | grep -v '^#' | grep . | awk -F'\t' -v units="${MUTANT_UNITS:-}" '
