@@ -55,6 +55,7 @@ synthesize
 report_results > $out_dir/results.txt
 report_memories > $out_dir/memories.txt
 report_cell_usage -flat > $out_dir/cells.txt
+report_cell_usage > $out_dir/cells_by_module.txt
 report_worst_slack -digits 1 > $out_dir/worst_slack.txt
 report_checks -path_count 20 -digits 1 > $out_dir/timing.txt
 report_checks -path_count 2000 -format end -digits 1 > $out_dir/endpoints.txt
