@@ -90,6 +90,8 @@ module jh_top
 
   logic [NUM_PIPES-1:0] select_all_valid;
   jh_sel_sample_t [NUM_PIPES-1:0] select_all_sample;
+  logic [NUM_PIPES-1:0] select_hold_valid;
+  jh_wide_sample_t [NUM_PIPES-1:0] select_hold_sample;
   logic select_front_active;
 
   logic [NUM_PIPES-1:0] sob_acq_valid;
@@ -103,7 +105,7 @@ module jh_top
 
   logic [NUM_PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready;
   logic [NUM_PIPES-1:0] hold_loops_valid;
-  jh_sel_sample_t [NUM_PIPES-1:0] hold_loops_sample;
+  jh_wide_sample_t [NUM_PIPES-1:0] hold_loops_sample;
   logic [NUM_PIPES-1:0] loops_hold_pop_valid;
   logic [NUM_PIPES-1:0][SLOT_W-1:0] loops_hold_pop_slot;
 
@@ -219,6 +221,8 @@ module jh_top
       .plan_all_release_ctx  (plan_all_release_ctx),
       .select_all_valid      (select_all_valid),
       .select_all_sample     (select_all_sample),
+      .select_hold_valid     (select_hold_valid),
+      .select_hold_sample    (select_hold_sample),
       .select_front_active   (select_front_active)
   );
 
@@ -243,8 +247,8 @@ module jh_top
   jh_hold u_hold (
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
-      .select_all_valid      (select_all_valid),
-      .select_all_sample     (select_all_sample),
+      .select_hold_valid     (select_hold_valid),
+      .select_hold_sample    (select_hold_sample),
       .sob_all_outcome_valid (sob_all_outcome_valid),
       .sob_all_outcome       (sob_all_outcome),
       .plan_all_release_valid(plan_all_release_valid),

@@ -8,11 +8,11 @@ module jh_loops
     input logic           acq_all_valid,
     input jh_acq_result_t acq_all_result,
 
-    input  logic           [NUM_PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready,
-    input  logic           [NUM_PIPES-1:0]                     hold_loops_valid,
-    input  jh_sel_sample_t [NUM_PIPES-1:0]                     hold_loops_sample,
-    output logic           [NUM_PIPES-1:0]                     loops_hold_pop_valid,
-    output logic           [NUM_PIPES-1:0][        SLOT_W-1:0] loops_hold_pop_slot,
+    input  logic            [NUM_PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready,
+    input  logic            [NUM_PIPES-1:0]                     hold_loops_valid,
+    input  jh_wide_sample_t [NUM_PIPES-1:0]                     hold_loops_sample,
+    output logic            [NUM_PIPES-1:0]                     loops_hold_pop_valid,
+    output logic            [NUM_PIPES-1:0][        SLOT_W-1:0] loops_hold_pop_slot,
 
     input logic                plan_all_arm_valid,
     // only the context, length and rate of an arm command are kept

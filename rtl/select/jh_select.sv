@@ -19,7 +19,11 @@ module jh_select
 
     output logic           [NUM_PIPES-1:0] select_all_valid,
     output jh_sel_sample_t [NUM_PIPES-1:0] select_all_sample,
-    output logic                           select_front_active
+
+    output logic            [NUM_PIPES-1:0] select_hold_valid,
+    output jh_wide_sample_t [NUM_PIPES-1:0] select_hold_sample,
+
+    output logic select_front_active
 );
 
   logic buffer_pipe_read_valid;
@@ -59,6 +63,8 @@ module jh_select
         .plan_all_release_ctx  (plan_all_release_ctx),
         .pipe_all_valid        (select_all_valid[p]),
         .pipe_all_sample       (select_all_sample[p]),
+        .pipe_hold_valid       (select_hold_valid[p]),
+        .pipe_hold_sample      (select_hold_sample[p]),
         .pipe_front_active     (pipe_front_active[p])
     );
   end

@@ -25,7 +25,11 @@ module jh_select_pipe
 
     output logic           pipe_all_valid,
     output jh_sel_sample_t pipe_all_sample,
-    output logic           pipe_front_active
+
+    output logic            pipe_hold_valid,
+    output jh_wide_sample_t pipe_hold_sample,
+
+    output logic pipe_front_active
 );
 
   localparam int BASE_W = 18;
@@ -37,6 +41,8 @@ module jh_select_pipe
   localparam logic [WAIT_W-1:0] WaitOne = WAIT_W'(1);
   localparam logic [WAIT_W-1:0] WaitTwo = WAIT_W'(2);
   localparam logic [WAIT_W-1:0] WaitStart = WAIT_W'(17);  // output 0 waits for sample m + 16
+  localparam logic [TAIL_W-1:0] TailStart = TAIL_W'(WIDE_TAIL);
+  localparam logic [TAIL_W-1:0] TailOne = TAIL_W'(1);
   localparam int LEAD_W = 8;
   localparam logic [LEAD_W-1:0] MarginFrames = LEAD_W'(START_MARGIN_FRAMES);
   localparam logic [MULT_W-1:0] ThirdScale = MULT_W'(171);
@@ -292,6 +298,7 @@ module jh_select_pipe
     arm_ctx.wait_count  = arm_whole_a4 + WaitStart;
     arm_ctx.frac        = arm_frac_a4;
     arm_ctx.remaining   = arm_remaining_a4;
+    arm_ctx.wide_index  = '0 - (SAMPLE_IDX_W + 1)'(arm_whole_a4);
   end
 
   // SCHEDULE
@@ -354,6 +361,8 @@ module jh_select_pipe
   jh_bin_cplx_t rrc_sample;
   logic emit;
   logic last;
+  logic wide_valid;
+  logic wide_last;
   logic wrap_twice;
   jh_bin_cplx_t [HB_STAGES:1][HB_TAPS-1:0] halfband_window;
   jh_bin_cplx_t [RRC_TAPS-1:0] rrc_window;
@@ -363,8 +372,10 @@ module jh_select_pipe
   assign stage_count = LastRate - 2'(ctx_c1.rate);
   assign rrc_input = ctx_c1.pending_valid[stage_count];
   assign rrc_sample = pending_c1[stage_count];
-  assign emit = process_c1 && rrc_input && (ctx_c1.wait_count == WaitOne);
+  assign emit = process_c1 && rrc_input && !ctx_c1.ending && (ctx_c1.wait_count == WaitOne);
   assign last = emit && (ctx_c1.remaining <= 0);
+  assign wide_valid = process_c1 && rrc_input && !ctx_c1.wide_index[SAMPLE_IDX_W];
+  assign wide_last = wide_valid && ctx_c1.ending && (ctx_c1.tail_count == TailOne);
   assign wrap_twice = ctx_c1.frac >= FracWrapTwice;
 
   always_comb begin
@@ -390,12 +401,22 @@ module jh_select_pipe
 
   always_comb begin
     ctx_next = ctx_c1;
-    ctx_next.state = last ? CTX_DONE : CTX_RUNNING;
+    ctx_next.state = wide_last ? CTX_DONE : CTX_RUNNING;
     ctx_next.phase = ctx_c1.phase + ctx_c1.offset;
     ctx_next.parity = ctx_c1.parity ^ stage_input;
     ctx_next.pending_valid = {stage_output, 1'b1};
     if (rrc_input) begin
+      ctx_next.wide_index = ctx_c1.wide_index + 1'b1;
+    end
+    if (rrc_input && !ctx_c1.ending) begin
       ctx_next.wait_count = ctx_c1.wait_count - 1'b1;
+    end
+    if (rrc_input && ctx_c1.ending) begin
+      ctx_next.tail_count = ctx_c1.tail_count - 1'b1;
+    end
+    if (last) begin
+      ctx_next.ending = 1'b1;
+      ctx_next.tail_count = TailStart;
     end
     if (emit) begin
       ctx_next.wait_count = wrap_twice ? WaitTwo : WaitOne;
@@ -521,6 +542,24 @@ module jh_select_pipe
       .rrc_tracker_tag   (rrc_tag),
       .rrc_tracker_sample(rrc_out)
   );
+
+  // WIDEBAND OUTPUT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_hold_valid <= 1'b0;
+    end else begin
+      pipe_hold_valid <= wide_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wide_valid) begin
+      pipe_hold_sample.ctx   <= {PipeId, slot_c1};
+      pipe_hold_sample.index <= SAMPLE_IDX_W'(ctx_c1.wide_index);
+      pipe_hold_sample.last  <= wide_last;
+      pipe_hold_sample.data  <= rrc_sample;
+    end
+  end
 
   jh_select_tracker #(
       .PIPE(PIPE)

@@ -25,6 +25,9 @@ package jh_select_pkg;
   // of its arm cycle.
   localparam int HISTORY_FRAMES[4] = '{160, 68, 24, 3};
   localparam int START_MARGIN_FRAMES = 2;
+  // The wideband feed runs this many samples past the newest sample of the last RRC window.
+  localparam int WIDE_TAIL = MF_HISTORY - RRC_TAPS / 2;
+  localparam int TAIL_W = 3;
 
   typedef enum logic [1:0] {
     CTX_IDLE    = 2'd0,
@@ -46,6 +49,9 @@ package jh_select_pkg;
     logic [FRAC_W-1:0] frac;  // position of the next output inside its sample
     logic [SAMPLE_IDX_W-1:0] index;
     logic signed [REMAIN_W-1:0] remaining;  // close plus flush, minus time of the next output
+    logic [SAMPLE_IDX_W:0] wide_index;  // wideband index of the next RRC input, negative before the open
+    logic ending;  // last RRC output sent, wideband tail running
+    logic [TAIL_W-1:0] tail_count;
   } ctx_t;
 
   typedef struct packed {

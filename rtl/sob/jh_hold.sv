@@ -5,8 +5,8 @@ module jh_hold
     input logic clk,
     input logic rst_n,
 
-    input logic           [NUM_PIPES-1:0] select_all_valid,
-    input jh_sel_sample_t [NUM_PIPES-1:0] select_all_sample,
+    input logic            [NUM_PIPES-1:0] select_hold_valid,
+    input jh_wide_sample_t [NUM_PIPES-1:0] select_hold_sample,
 
     input logic        [NUM_PIPES-1:0] sob_all_outcome_valid,
     input jh_outcome_t [NUM_PIPES-1:0] sob_all_outcome,
@@ -17,9 +17,9 @@ module jh_hold
     input logic [NUM_PIPES-1:0]             loops_hold_pop_valid,
     input logic [NUM_PIPES-1:0][SLOT_W-1:0] loops_hold_pop_slot,
 
-    output logic           [NUM_PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready,
-    output logic           [NUM_PIPES-1:0]                     hold_loops_valid,
-    output jh_sel_sample_t [NUM_PIPES-1:0]                     hold_loops_sample
+    output logic            [NUM_PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready,
+    output logic            [NUM_PIPES-1:0]                     hold_loops_valid,
+    output jh_wide_sample_t [NUM_PIPES-1:0]                     hold_loops_sample
 );
 
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
@@ -37,8 +37,8 @@ module jh_hold
     ) u_pipe (
         .clk                    (clk),
         .rst_n                  (rst_n),
-        .select_hold_valid      (select_all_valid[pipe]),
-        .select_hold_sample     (select_all_sample[pipe]),
+        .select_hold_valid      (select_hold_valid[pipe]),
+        .select_hold_sample     (select_hold_sample[pipe]),
         .sob_hold_outcome_valid (outcome_here),
         .sob_hold_outcome       (sob_all_outcome[pipe]),
         .plan_hold_release_valid(release_here),

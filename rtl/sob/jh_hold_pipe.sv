@@ -1,4 +1,4 @@
-// Hold buffer of one pipe, a circular buffer per slot in one register file.
+// Hold buffer of one pipe, a circular buffer of wideband samples per slot in one RAM.
 module jh_hold_pipe
   import jh_pkg::*;
 #(
@@ -7,8 +7,8 @@ module jh_hold_pipe
     input logic clk,
     input logic rst_n,
 
-    input logic           select_hold_valid,
-    input jh_sel_sample_t select_hold_sample,
+    input logic            select_hold_valid,
+    input jh_wide_sample_t select_hold_sample,
 
     input logic        sob_hold_outcome_valid,
     input jh_outcome_t sob_hold_outcome,
@@ -19,26 +19,77 @@ module jh_hold_pipe
     input logic              loops_hold_pop_valid,
     input logic [SLOT_W-1:0] loops_hold_pop_slot,
 
-    output logic           [SLOTS_PER_PIPE-1:0] hold_loops_ready,
-    output logic                                hold_loops_valid,
-    output jh_sel_sample_t                      hold_loops_sample
+    output logic            [SLOTS_PER_PIPE-1:0] hold_loops_ready,
+    output logic                                 hold_loops_valid,
+    output jh_wide_sample_t                      hold_loops_sample
 );
 
   localparam int DEPTH_W = $clog2(HOLD_DEPTH);
   localparam int ADDR_W = SLOT_W + DEPTH_W;
-  localparam bit [SAMPLE_IDX_W-1:0] START_OFFSET = SAMPLE_IDX_W'(2 * PREAMBLE_LEN - HOLD_HISTORY);
-  localparam bit [SAMPLE_IDX_W-1:0] ONE = SAMPLE_IDX_W'(1);
+  localparam int SCALED_W = SAMPLE_IDX_W + 3;  // (start_index + 120) x 125 / 32
+  localparam int THIRD_W = 19;
+  localparam int PRODUCT_W = SCALED_W + THIRD_W;
+  localparam logic [SAMPLE_IDX_W:0] StartOffset = (SAMPLE_IDX_W + 1)'(2 * PREAMBLE_LEN - HOLD_HISTORY);
+  // floor(z / 3) as z x 174763 / 2^19, exact for every z below 2^19
+  localparam logic [THIRD_W-1:0] ThirdScale = THIRD_W'(174763);
+  localparam int THIRD_SHIFT = 19;
+  localparam logic [SAMPLE_IDX_W-1:0] FilterHistory = SAMPLE_IDX_W'(MF_HISTORY);
+  localparam logic [SAMPLE_IDX_W-1:0] IndexOne = SAMPLE_IDX_W'(1);
 
   typedef struct packed {
     logic last;
-    logic [SEL_EXP_W-1:0] exponent;
-    jh_sel_cplx_t data;
+    jh_bin_cplx_t data;
   } hold_word_t;
+
+  // FIRST SAMPLE OF A DETECTION
+  // m0 = floor((start_index + 120) x 125 / 96) - MF_HISTORY, taken in two stages.
+  logic [SAMPLE_IDX_W:0] start_sum;
+  logic [SAMPLE_IDX_W+7:0] start_times;
+  logic detect_valid_d1;
+  logic [SLOT_W-1:0] detect_slot_d1;
+  logic [SCALED_W-1:0] detect_scaled_d1;
+  logic detect_valid_d2;
+  logic [SLOT_W-1:0] detect_slot_d2;
+  logic [PRODUCT_W-1:0] detect_product_d2;
+  logic [SAMPLE_IDX_W-1:0] detect_first_d2;
+  logic detect_in;
+
+  assign detect_in = sob_hold_outcome_valid && sob_hold_outcome.detected;
+  assign start_sum = (SAMPLE_IDX_W + 1)'(sob_hold_outcome.start_index) + StartOffset;
+  assign start_times = ((SAMPLE_IDX_W + 8)'(start_sum) << 7) - ((SAMPLE_IDX_W + 8)'(start_sum) << 2)
+      + (SAMPLE_IDX_W + 8)'(start_sum);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      detect_valid_d1 <= 1'b0;
+      detect_valid_d2 <= 1'b0;
+    end else begin
+      detect_valid_d1 <= detect_in;
+      detect_valid_d2 <= detect_valid_d1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (detect_in) begin
+      detect_slot_d1   <= sob_hold_outcome.ctx[SLOT_W-1:0];
+      detect_scaled_d1 <= SCALED_W'(start_times >> 5);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (detect_valid_d1) begin
+      detect_slot_d2    <= detect_slot_d1;
+      detect_product_d2 <= PRODUCT_W'(detect_scaled_d1) * PRODUCT_W'(ThirdScale);
+    end
+  end
+
+  assign detect_first_d2 = SAMPLE_IDX_W'(detect_product_d2 >> THIRD_SHIFT) - FilterHistory;
 
   // SLOT STATE
   logic [SLOTS_PER_PIPE-1:0] slot_active;
   logic [SLOTS_PER_PIPE-1:0][SAMPLE_IDX_W-1:0] slot_write_next;
   logic [SLOTS_PER_PIPE-1:0][SAMPLE_IDX_W-1:0] slot_read_index;
+  logic [SLOTS_PER_PIPE-1:0] slot_load;
 
   logic [SLOT_W-1:0] write_slot;
   logic [SLOT_W-1:0] outcome_slot;
@@ -47,26 +98,25 @@ module jh_hold_pipe
   assign outcome_slot = sob_hold_outcome.ctx[SLOT_W-1:0];
 
   for (genvar slot = 0; slot < SLOTS_PER_PIPE; slot++) begin : g_slot
+    localparam logic [SLOT_W-1:0] SlotId = SLOT_W'(slot);
     logic write_here;
     logic pop_here;
-    logic detect_here;
     logic clear_here;
-    localparam bit [SLOT_W-1:0] SLOT_ID = SLOT_W'(slot);
     logic [SAMPLE_IDX_W-1:0] level;
 
-    assign write_here = select_hold_valid && (write_slot == SLOT_ID);
-    assign pop_here = loops_hold_pop_valid && (loops_hold_pop_slot == SLOT_ID);
-    assign detect_here = sob_hold_outcome_valid && sob_hold_outcome.detected &&
-        (outcome_slot == SLOT_ID);
-    assign clear_here = (plan_hold_release_valid && (plan_hold_release_slot == SLOT_ID)) ||
-        (sob_hold_outcome_valid && !sob_hold_outcome.detected && (outcome_slot == SLOT_ID));
+    assign write_here = select_hold_valid && (write_slot == SlotId);
+    assign pop_here = loops_hold_pop_valid && (loops_hold_pop_slot == SlotId);
+    assign slot_load[slot] = detect_valid_d2 && (detect_slot_d2 == SlotId);
+    // A miss and a release both empty the slot.
+    assign clear_here = (plan_hold_release_valid && (plan_hold_release_slot == SlotId)) ||
+        (sob_hold_outcome_valid && !sob_hold_outcome.detected && (outcome_slot == SlotId));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_active[slot] <= 1'b0;
       end else if (clear_here) begin
         slot_active[slot] <= 1'b0;
-      end else if (detect_here) begin
+      end else if (slot_load[slot]) begin
         slot_active[slot] <= 1'b1;
       end
     end
@@ -75,17 +125,17 @@ module jh_hold_pipe
       if (!rst_n) begin
         slot_write_next[slot] <= '0;
       end else if (write_here) begin
-        slot_write_next[slot] <= select_hold_sample.index + ONE;
+        slot_write_next[slot] <= select_hold_sample.index + IndexOne;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_read_index[slot] <= '0;
-      end else if (detect_here) begin
-        slot_read_index[slot] <= sob_hold_outcome.start_index + START_OFFSET;
+      end else if (slot_load[slot]) begin
+        slot_read_index[slot] <= detect_first_d2;
       end else if (pop_here) begin
-        slot_read_index[slot] <= slot_read_index[slot] + ONE;
+        slot_read_index[slot] <= slot_read_index[slot] + IndexOne;
       end
     end
 
@@ -102,7 +152,6 @@ module jh_hold_pipe
   logic [SAMPLE_IDX_W-1:0] pop_index;
 
   assign write_word.last = select_hold_sample.last;
-  assign write_word.exponent = select_hold_sample.exponent;
   assign write_word.data = select_hold_sample.data;
   assign write_addr = {write_slot, select_hold_sample.index[DEPTH_W-1:0]};
   assign pop_index = slot_read_index[loops_hold_pop_slot];
@@ -148,7 +197,6 @@ module jh_hold_pipe
       hold_loops_sample.ctx <= {PIPE_W'(PIPE), pop_slot_q1};
       hold_loops_sample.index <= pop_index_q1;
       hold_loops_sample.last <= read_word.last;
-      hold_loops_sample.exponent <= read_word.exponent;
       hold_loops_sample.data <= read_word.data;
     end
   end
