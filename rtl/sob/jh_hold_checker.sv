@@ -14,10 +14,23 @@ module jh_hold_checker
     input logic [        SLOT_W-1:0]                   loops_hold_pop_slot,
     input logic [SLOTS_PER_PIPE-1:0]                   hold_loops_ready,
     input logic                                        hold_loops_valid,
+    input logic                                        plan_hold_release_valid,
+    input logic [        SLOT_W-1:0]                   plan_hold_release_slot,
+    input logic                                        detect_valid_d1,
+    input logic [        SLOT_W-1:0]                   detect_slot_d1,
+    input logic                                        detect_valid_d2,
+    input logic [        SLOT_W-1:0]                   detect_slot_d2,
+    input logic [  SAMPLE_IDX_W-1:0]                   detect_first_d2,
     input logic [SLOTS_PER_PIPE-1:0]                   slot_active,
     input logic [SLOTS_PER_PIPE-1:0][SAMPLE_IDX_W-1:0] slot_write_next,
     input logic [SLOTS_PER_PIPE-1:0][SAMPLE_IDX_W-1:0] slot_read_index
 );
+
+  localparam logic [SAMPLE_IDX_W-1:0] Depth = SAMPLE_IDX_W'(HOLD_DEPTH);
+  localparam int SINCE_W = 4;
+  localparam logic [SINCE_W-1:0] SinceMax = '1;
+  localparam logic [SINCE_W-1:0] PopSpacing = SINCE_W'(SLOTS_PER_PIPE - 1);
+  localparam logic [SINCE_W-1:0] ReadLatency = SINCE_W'(HOLD_READ_LATENCY);
 
   // HANDSHAKE
   pop_needs_ready :
@@ -39,55 +52,100 @@ module jh_hold_checker
     select_hold_valid && (select_hold_index != '0) |->
       select_hold_index == slot_write_next[select_hold_slot]);
 
+  // FIRST SAMPLE OF A DETECTION
+  // Sample m0 must still be in the buffer when the slot starts to present it.
+  logic [SAMPLE_IDX_W-1:0] first_level;
+
+  assign first_level = slot_write_next[detect_slot_d2] - detect_first_d2;
+
+  first_sample_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    detect_valid_d2 && !first_level[SAMPLE_IDX_W-1] |-> first_level <= Depth)
+  else
+    $error(
+        "slot %0d detected after its sample %0d was overwritten", detect_slot_d2, detect_first_d2
+    );
+
   for (genvar slot = 0; slot < SLOTS_PER_PIPE; slot++) begin : g_slot
-    localparam bit [SLOT_W-1:0] SLOT_ID = SLOT_W'(slot);
-    localparam bit [3:0] SPACING = 4'(LOOP_ISSUE_CYCLES - 1);
-    localparam bit [SAMPLE_IDX_W-1:0] DEPTH = SAMPLE_IDX_W'(HOLD_DEPTH);
+    localparam logic [SLOT_W-1:0] SlotId = SLOT_W'(slot);
     logic [SAMPLE_IDX_W-1:0] level;
-    logic [3:0] since_pop;
+    logic [SAMPLE_IDX_W-1:0] write_ahead;
+    logic [SINCE_W-1:0] since_pop;
     logic pop_here;
+    logic write_here;
+    logic release_here;
 
     assign level = slot_write_next[slot] - slot_read_index[slot];
-    assign pop_here = loops_hold_pop_valid && (loops_hold_pop_slot == SLOT_ID);
+    assign write_ahead = select_hold_index - slot_read_index[slot];
+    assign pop_here = loops_hold_pop_valid && (loops_hold_pop_slot == SlotId);
+    assign write_here = select_hold_valid && (select_hold_slot == SlotId);
+    assign release_here = plan_hold_release_valid && (plan_hold_release_slot == SlotId);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        since_pop <= 4'hf;
+        since_pop <= SinceMax;
       end else if (pop_here) begin
         since_pop <= '0;
-      end else if (since_pop != 4'hf) begin
-        since_pop <= since_pop + 4'd1;
+      end else if (since_pop != SinceMax) begin
+        since_pop <= since_pop + 1'b1;
       end
     end
 
     // FIFO INVARIANTS
-    // An unread sample must never be overwritten, and the reader never passes the writer.
+    // A write at or after the read index must land in a word the reader has freed.
+    no_overwrite :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      write_here && slot_active[slot] && !write_ahead[SAMPLE_IDX_W-1] |-> write_ahead < Depth)
+    else
+      $error(
+          "slot %0d sample %0d overwrites unread sample %0d",
+          slot,
+          select_hold_index,
+          select_hold_index - Depth
+      );
+
     no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-      slot_active[slot] && !level[SAMPLE_IDX_W-1] |-> level <= DEPTH);
+      slot_active[slot] && !level[SAMPLE_IDX_W-1] |-> level <= Depth);
 
     reader_behind_writer :
     assert property (@(posedge clk) disable iff (!rst_n)
       pop_here |-> (level != '0) && !level[SAMPLE_IDX_W-1]);
 
+    // The matched filter visits a slot once per 8-cycle schedule.
     pop_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n) pop_here |-> (since_pop >= SPACING));
+    assert property (@(posedge clk) disable iff (!rst_n) pop_here |-> (since_pop >= PopSpacing));
+
+    // RELEASE
+    release_nothing_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_here |-> !pop_here && (since_pop >= ReadLatency) && !write_here &&
+        !(detect_valid_d1 && (detect_slot_d1 == SlotId)) &&
+        !(detect_valid_d2 && (detect_slot_d2 == SlotId)))
+    else $error("slot %0d released with a pop, write or detection in flight", slot);
   end
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind jh_hold_pipe jh_hold_checker u_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .select_hold_valid   (select_hold_valid),
-    .select_hold_slot    (select_hold_sample.ctx[SLOT_W-1:0]),
-    .select_hold_index   (select_hold_sample.index),
-    .loops_hold_pop_valid(loops_hold_pop_valid),
-    .loops_hold_pop_slot (loops_hold_pop_slot),
-    .hold_loops_ready    (hold_loops_ready),
-    .hold_loops_valid    (hold_loops_valid),
-    .slot_active         (slot_active),
-    .slot_write_next     (slot_write_next),
-    .slot_read_index     (slot_read_index)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .select_hold_valid      (select_hold_valid),
+    .select_hold_slot       (select_hold_sample.ctx[SLOT_W-1:0]),
+    .select_hold_index      (select_hold_sample.index),
+    .loops_hold_pop_valid   (loops_hold_pop_valid),
+    .loops_hold_pop_slot    (loops_hold_pop_slot),
+    .hold_loops_ready       (hold_loops_ready),
+    .hold_loops_valid       (hold_loops_valid),
+    .plan_hold_release_valid(plan_hold_release_valid),
+    .plan_hold_release_slot (plan_hold_release_slot),
+    .detect_valid_d1        (detect_valid_d1),
+    .detect_slot_d1         (detect_slot_d1),
+    .detect_valid_d2        (detect_valid_d2),
+    .detect_slot_d2         (detect_slot_d2),
+    .detect_first_d2        (detect_first_d2),
+    .slot_active            (slot_active),
+    .slot_write_next        (slot_write_next),
+    .slot_read_index        (slot_read_index)
 );

@@ -194,10 +194,10 @@ module jh_hold_pipe
 
   always_ff @(posedge clk) begin
     if (pop_valid_q1) begin
-      hold_loops_sample.ctx <= {PIPE_W'(PIPE), pop_slot_q1};
+      hold_loops_sample.ctx   <= {PIPE_W'(PIPE), pop_slot_q1};
       hold_loops_sample.index <= pop_index_q1;
-      hold_loops_sample.last <= read_word.last;
-      hold_loops_sample.data <= read_word.data;
+      hold_loops_sample.last  <= read_word.last;
+      hold_loops_sample.data  <= read_word.data;
     end
   end
 
