@@ -72,10 +72,50 @@ leaves select within 2,600 cycles of the tick it stands for, at every rate.
 
 A context starts 160, 68, 24 or 3 bin frames (rate codes 0 to 3) before
 the frame of its open tick, but no earlier than 2 frames before the frame
-of its arm cycle. Output 0 therefore has full filter history when the arm
+of its arm cycle. A lead cut short by a late arm is rounded down to a
+multiple of ``D``. Output 0 therefore has full filter history when the arm
 comes at least ``(H - 2) x 16`` ticks before the open, ``H`` being that
-frame count. With ``A`` at its default, 2 Msym/s gets 66 of its 160
-frames. The carrier phase of select outputs follows the start frame.
+frame count, which is 2,528 ticks at 2 Msym/s. With ``A`` at 2,816 ticks
+every rate has full history at its open tick: the 64th entry opening on
+one tick is armed 64 cycles after the first, still 2,688 ticks ahead, and
+the plan's own arm pipeline takes a few cycles of the remaining 160 ticks.
+The carrier phase of select outputs follows the start frame.
+
+``make test-select_lookahead`` checks this at every rate with the arm
+``A`` ahead of the open, and at 2 Msym/s also ``A - 128`` and ``A - 144``
+ticks ahead. Every output, output 0 included, matches a model fed with 64
+more frames of history to the test's tolerance of 2 LSB. In the model the
+two agree exactly, while a context with a quarter of its history would be
+off by over 40 LSB in its first outputs. At 16 Msym/s output 0 needs no
+sample before the frame of its open tick.
+
+``select_hold_valid[p]`` and ``select_hold_sample[p]`` carry the wideband
+feed of pipe ``p``, at most one sample per cycle. A wideband sample is the
+last half-band output before the RRC (the NCO output at 16 Msym/s), in bin
+units and after the NCO has removed the planned offset. There are 125/48
+of them per symbol at every rate. They are numbered from 0 at the aperture
+open, and the RRC output ``n`` lies at wideband position
+
+``n x 125 / 96 + phi``, with ``phi = (48 x (open mod 16) + 24 + 768 x [D > 1]) / (768 D)``.
+
+``phi`` lies between 0 and 1 and depends only on the rate and the open tick,
+because it follows from where the bin frame grid falls against the open
+tick. In 1/768 of a wideband sample, the position unit of the interpolator,
+it is a whole number. Wideband sample ``m`` thus stands for tick
+``open + 16 D (m - phi)``. A filter that places an output at RRC position
+``x`` must use wideband position ``x x 125 / 96 + phi``. Leaving ``phi``
+out shifts the timing by up to one wideband sample (0.38 symbol).
+
+The wideband feed runs past the RRC feed. Its last sample, flagged
+``last``, is ``MF_HISTORY`` samples past the wideband sample at the
+position of the last RRC output, which leaves ``MF_HISTORY - 16`` samples
+beyond the newest sample of that output's filter window. A context is
+therefore busy ``64 D`` ticks longer than its RRC feed alone would keep
+it. ``make test-select_chain``, ``test-select_full``,
+``test-select_history``, ``test-select_reset`` and
+``test-select_lookahead`` compare every wideband sample, its index and
+its ``last`` flag with the model's half-band chain at all four rates, and
+the model checks the position rule above against its own RRC outputs.
 
 ``exponent`` is the context's block-floating shift from the power tracker,
 0 to 8. The start-of-burst search stores ``x >>> (8 - exponent)``
@@ -123,16 +163,68 @@ window samples.
 Hold buffer
 -----------
 
-The hold buffer keeps the last ``HOLD_DEPTH`` select samples of each
-context. When a context is detected, it presents to the loops the samples
-from ``start_index + 128 - HOLD_HISTORY`` on. ``hold_loops_ready[p][s]``
-is high while slot ``s`` has a sample to give.
-``loops_hold_pop_valid[p]`` with ``loops_hold_pop_slot[p]`` takes the next
-sample, which appears on ``hold_loops_sample[p]`` with
-``hold_loops_valid[p]`` exactly ``HOLD_READ_LATENCY`` cycles later. The
-loops never pop one slot twice within ``LOOP_ISSUE_CYCLES`` cycles, and the
+The hold buffer keeps the last ``HOLD_DEPTH`` wideband samples of each
+context, written as select delivers them whether or not the context has
+been detected. When a context is detected, it presents to the loops the
+samples from
+
+``m0 = floor((start_index + 2 x PREAMBLE_LEN - HOLD_HISTORY) x 125 / 96) - MF_HISTORY``
+
+on, from the third cycle after the outcome. ``hold_loops_ready[p][s]`` is
+high while slot ``s`` has a sample to give. ``loops_hold_pop_valid[p]``
+with ``loops_hold_pop_slot[p]`` takes the next sample, which appears on
+``hold_loops_sample[p]`` with ``hold_loops_valid[p]`` exactly
+``HOLD_READ_LATENCY`` cycles later, with its wideband index and ``last``
+flag. The loops' matched filter pops slot ``s`` only in cycle ``s`` of its
+8-cycle schedule, so one slot is popped at most once per 8 cycles, and the
 ready bit reflects a pop within that time. A missed context and a released
-context are emptied.
+context are emptied. At a release nothing of the context may be in flight
+in the buffer: no pop in that cycle or the ``HOLD_READ_LATENCY`` cycles
+before, no write, and no detection still being loaded.
+
+``HOLD_DEPTH`` is 512 samples. The deepest backlog comes at 16 Msym/s, where
+a context writes one sample per 8-cycle frame. We count it when all 64
+contexts detect together after the longest max search and the first
+search step won, which puts ``m0`` furthest behind the writer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Item
+     - Wideband samples
+   * - Preamble window and max search. The winning step ``s`` needs RRC
+       sample ``s + 127``, and 254 further steps follow it, so the newest
+       RRC sample lies 261 samples past ``s + 120`` (261 x 125 / 96)
+     - 340
+   * - Matched filter history before its output 0 (``MF_HISTORY``)
+     - 20
+   * - Select's RRC window reaching 16 samples past an output, and ``phi``
+     - 17
+   * - Allowance for the search pipeline from that sample to the outcome,
+       64 cycles
+     - 8
+   * - Acquisition queue of 64 detections at one per 2 cycles (126 cycles),
+       acquisition latency (64 cycles) and the wait for the slot's pop
+       cycle (8 cycles)
+     - 25
+   * - Backlog at the first pop
+     - 410
+   * - Left for the matched filter falling behind its schedule
+     - 102
+
+The matched filter reads at most one sample per slot per 8 cycles, which is
+exactly the rate at which select writes a 16 Msym/s context, so the backlog
+at the first pop stays for the whole burst. It only grows if the filter
+waits on the buffer in front of the loop engine, and the 102 samples left
+(about 39 symbols) bound that wait. At the lower rates select writes every
+16, 32 or 64 cycles and the reader catches up. ``make test-hold_longest``
+runs this case and measures a deepest backlog of 408 samples. The hold's
+checker asserts that ``m0`` is still held when a detection takes effect and
+that no write lands on an unread sample of a detected context.
+
+Each pipe keeps its eight slots in one array of 4,096 words of 37 bits
+(``last`` and the sample) behind the RAM wrapper.
 
 Acquisition
 -----------

@@ -54,12 +54,10 @@ module jh_select_pipe
   localparam logic [3:0][LEAD_W-1:0] HistoryLead = {
     8'(HISTORY_FRAMES[3]), 8'(HISTORY_FRAMES[2]), 8'(HISTORY_FRAMES[1]), 8'(HISTORY_FRAMES[0])
   };
-  localparam logic [3:0][LEAD_W-1:0] AheadAdvance = {
-    8'(START_MARGIN_FRAMES),
-    8'(START_MARGIN_FRAMES + 6),
-    8'(START_MARGIN_FRAMES + 18),
-    8'(START_MARGIN_FRAMES + 42)
-  };
+  localparam logic [3:0][LEAD_W-1:0] HalfbandAdvance = {8'd0, 8'd6, 8'd18, 8'd42};
+  // A lead taken from the arm is cut to a multiple of D, which keeps the wideband grid at the
+  // same phase against the open tick as a full lead (every HISTORY_FRAMES entry is one).
+  localparam logic [3:0][LEAD_W-1:0] LeadMask = {8'hff, 8'hfe, 8'hfc, 8'hf8};
   localparam logic [3:0][LEAD_W-1:0] HistoryAdvanced = {
     8'(HISTORY_FRAMES[3]),
     8'(HISTORY_FRAMES[2] + 6),
@@ -171,8 +169,8 @@ module jh_select_pipe
   logic [KEY_W-1:0] arm_open_key_a2;
   logic [KEY_W-1:0] arm_close_key_a2;
 
-  assign ahead_plus_a1 = LEAD_W'(arm_ahead_a1) + MarginFrames;
-  assign ahead_advanced_a1 = LEAD_W'(arm_ahead_a1) + AheadAdvance[arm_rate_a1];
+  assign ahead_plus_a1 = (LEAD_W'(arm_ahead_a1) + MarginFrames) & LeadMask[arm_rate_a1];
+  assign ahead_advanced_a1 = ahead_plus_a1 + HalfbandAdvance[arm_rate_a1];
   assign use_ahead_a1 = arm_ahead_a1 < FRAME_NUM_W'(AheadLimit[arm_rate_a1]);
   assign flush_span_a1 = FlushSpan << (LastRate - 2'(arm_rate_a1));
   assign remaining_a1 = (REMAIN_W'(arm_span_a1) << 2) + (REMAIN_W'(arm_span_a1) << 1) + flush_span_a1;

@@ -22,7 +22,7 @@ package jh_select_pkg;
   localparam int KEY_W = 24;  // tick bits 24:1 for the aperture flags
   // A context starts HISTORY_FRAMES[rate] frames before the frame of its open tick, so that
   // output 0 has full filter history, but no earlier than START_MARGIN_FRAMES before the frame
-  // of its arm cycle.
+  // of its arm cycle. A lead cut by the arm is rounded down to a multiple of D.
   localparam int HISTORY_FRAMES[4] = '{160, 68, 24, 3};
   localparam int START_MARGIN_FRAMES = 2;
   // The wideband feed runs this many samples past the newest sample of the last RRC window.

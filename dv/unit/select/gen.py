@@ -12,6 +12,8 @@ TOLERANCE16 = 32  # two output LSBs, in 1/16 LSB
 MER_LIMIT_DB = 30.0
 HISTORY_MER_LIMIT_DB = 40.0  # first symbols after a burst on the same carrier, full history
 LATENCY_TICKS = 5200
+WIDE_FIRST_CHECKED = 16  # outputs from here on have their whole window at wideband index 0 or later
+ARM_LEAD = 2816  # the specification's arm lookahead A in ticks
 DUE_TICKS = 8192  # close to due tick, the earliest a record can leave and free its context
 
 
@@ -102,13 +104,20 @@ class Scenario:
         by_ctx = {}
         for number, (ctx, arm, aborted) in enumerate(self.segments):
             by_ctx.setdefault(ctx, []).append((number, arm, aborted))
-        with open(outdir / "expect.txt", "w") as fh:
+        with open(outdir / "expect.txt", "w") as fh, open(outdir / "wide.txt", "w") as wide_fh:
             for ctx in sorted(by_ctx):
                 for number, arm, aborted in sorted(by_ctx[ctx], key=lambda s: s[1]["open"]):
-                    out, _ = model.context_output(
+                    out, _, wide, phase768 = model.context_output(
                         q, arm["open"], arm["close"], arm["rate"], arm["bin"], arm["offset"],
-                        arm["command"][1]
+                        arm["command"][1], arm.get("extra_history", 0)
                     )
+                    self.check_wide(arm, out, wide, phase768)
+                    wide_fh.write(f"W {ctx} {len(wide)} {int(aborted)}\n")
+                    for m, value in enumerate(wide):
+                        wide_fh.write(
+                            f"{m} {int(np.round(value.real * 16))} {int(np.round(value.imag * 16))} "
+                            f"{int(m == len(wide) - 1)}\n"
+                        )
                     peak = np.abs(np.concatenate([out.real, out.imag])).max()
                     assert peak < 30000, f"context {ctx} would saturate"
                     exponents = model.exponent_bounds(out)
@@ -124,6 +133,14 @@ class Scenario:
                         )
                     stats.append((ctx, number, len(out)))
         return stats
+
+    @staticmethod
+    def check_wide(arm, out, wide, phase768):
+        """The model's own check of the wideband convention: output n is the RRC of the wideband
+        samples at position n x 125 / 96 plus a phase set by the open tick and the rate alone."""
+        assert phase768 == model.wide_phase768(arm["open"], arm["rate"]), "wideband phase rule"
+        for n in range(WIDE_FIRST_CHECKED, len(out)):
+            assert abs(model.rrc_from_wide(wide, phase768, n) - out[n]) < 1e-6, "wideband position rule"
 
     def ideal_symbols(self, number, out, limit):
         """On-time samples of a burst, with the gain and phase fitted on the model's own output."""
@@ -319,11 +336,51 @@ def scenario_history(outdir):
     print(f"{len(stats)} context segments, {sum(s[2] for s in stats)} samples, end tick {end_tick}")
 
 
+def scenario_lookahead(outdir):
+    """Contexts armed the full lookahead before their open, checked against a model with a much
+    longer history, so output 0 must already have its whole filter history. One 2 Msym/s
+    context is armed 64 cycles late, as the last of 64 entries opening on one tick."""
+    sc = Scenario(seed=53, frames=1500)
+    rng = sc.rng
+    sc.add_noise(5000.0)
+    end_tick = 0
+    cases = [(0, 3, 0), (1, 9, 0), (2, 14, 0), (3, 20, 0), (0, 27, 128), (0, 30, 128 + 16)]
+    for ctx, (rate, b, late) in enumerate(cases):
+        d = model.decimation(rate)
+        offset = int(round(rng.uniform(-0.05, 0.05) / d * 2**32))
+        open_tick = 6000 + 37 * ctx + int(rng.integers(0, 16))
+        close_tick = open_tick + span_ticks(rate, 40)
+        arm = sc.arm(ctx, open_tick, close_tick, rate, b, offset, ARM_LEAD - late)
+        arm_tick = arm["command"][1]
+        # reference: 64 frames more history, a multiple of every D so the grid is unchanged
+        arm["extra_history"] = 64
+        reference = model.context_output(sc.bins, open_tick, close_tick, rate, b, offset, arm_tick, 64)[0]
+        own = model.context_output(sc.bins, open_tick, close_tick, rate, b, offset, arm_tick)[0]
+        full = np.abs(own - reference).max()
+        assert model.start_lead(open_tick, arm_tick, rate) == model.HISTORY_FRAMES[rate]
+        assert full < 1 / 16, "the start rule leaves the outputs short of history"
+        message = f"rate {rate} armed {ARM_LEAD - late} ticks ahead: outputs off the reference by {full:.1e} LSB"
+        # A quarter of the history must be visible in the first outputs, or the check would be
+        # blind. At 16 Msym/s output 0 needs nothing before the frame of its open tick.
+        if rate < 3:
+            cut = model.HISTORY_FRAMES[rate] * 3 // 4 // d * d
+            short = model.context_output(sc.bins, open_tick, close_tick, rate, b, offset, arm_tick, -cut)[0]
+            seen = np.abs(short[:4] - reference[:4]).max()
+            message += f", {seen:.1f} LSB with a quarter of the history"
+            assert seen * 16 > 2 * TOLERANCE16, "the check would not see a short history"
+        print(message)
+        end_tick = max(end_tick, model.feed_end_tick(open_tick, close_tick, rate) + LATENCY_TICKS + 200)
+    assert end_tick < 16 * sc.frames - 4000
+    stats = sc.write(outdir, end_tick)
+    print(f"{len(stats)} context segments, {sum(s[2] for s in stats)} samples, end tick {end_tick}")
+
+
 if __name__ == "__main__":
     SCENARIOS = {
         "chain": scenario_chain,
         "reset": scenario_reset,
         "full": scenario_full,
         "history": scenario_history,
+        "lookahead": scenario_lookahead,
     }
     SCENARIOS[sys.argv[1]](sys.argv[2])

@@ -14,6 +14,8 @@ CHANNEL_DELAY = Fraction(481, 2)  # frame f stands for tick 16 f + 15 - 255.5
 HISTORY_FRAMES = (160, 68, 24, 3)  # lead for full filter history, rate codes 0 to 3
 START_MARGIN = 2  # frames a context may start before the frame of its arm tick
 SEL_FLUSH = 8  # samples fed past the first sample at or after close
+MF_HISTORY = 20  # wideband samples past the newest position of the last output window's centre
+RRC_LOOKAHEAD = 16  # newest wideband sample of an output's window, from the sample at its position
 
 
 def decimation(rate):
@@ -49,20 +51,36 @@ def mixer_index(k, offset):
 
 
 def start_lead(open_tick, arm_tick, rate):
-    """Frames between the first frame a context uses and the frame of its open tick."""
+    """Frames between the first frame a context uses and the frame of its open tick.
+
+    A late arm rounds the lead down to a whole number of decimated samples, so the wideband
+    grid keeps the same phase against the open tick at every lead."""
     ahead = open_tick // FRAME_TICKS - arm_tick // FRAME_TICKS
-    return min(HISTORY_FRAMES[rate], ahead + START_MARGIN)
+    d = decimation(rate)
+    return min(HISTORY_FRAMES[rate], (ahead + START_MARGIN) // d * d)
 
 
-def context_output(bins, open_tick, close_tick, rate, bin_index, offset, arm_tick):
-    """Return the complex outputs of one context and the first frame it used."""
+def wide_phase768(open_tick, rate):
+    """Wideband position of output 0, in 1/768 of a wideband sample past wideband sample 0."""
+    d = decimation(rate)
+    return (48 * (open_tick % FRAME_TICKS) + 24 + (768 if d > 1 else 0)) // d
+
+
+def context_output(bins, open_tick, close_tick, rate, bin_index, offset, arm_tick, extra_history=0):
+    """Return the complex outputs of one context, the first frame it used, its wideband samples
+    and the position of output 0 past wideband sample 0 in 1/768 sample.
+
+    extra_history frames (a multiple of the decimation) are fed before the frame the start rule
+    gives, with the NCO run back from its zero phase on that frame, for a reference with a
+    longer filter history. A negative value feeds fewer frames."""
     stages = 3 - rate
-    first_frame = open_tick // FRAME_TICKS - start_lead(open_tick, arm_tick, rate)
+    rule_frame = open_tick // FRAME_TICKS - start_lead(open_tick, arm_tick, rate)
+    first_frame = rule_frame - extra_history
     frames = bins.shape[0]
     x = np.zeros(frames - first_frame, dtype=complex)
     lo = max(first_frame, 0)
     x[lo - first_frame :] = bins[lo:, bin_index]
-    k = np.arange(len(x))
+    k = np.arange(len(x)) - extra_history
     index = np.array([mixer_index(int(i), offset) for i in k])
     y = x * np.exp(-2j * np.pi * index / 1024.0)
 
@@ -78,6 +96,7 @@ def context_output(bins, open_tick, close_tick, rate, bin_index, offset, arm_tic
 
     count = output_count(open_tick, close_tick, rate)
     out = np.zeros(count, dtype=complex)
+    whole0 = frac0 = whole = None
     for n in range(count):
         t = Fraction(sample_tick6(open_tick, rate, n), 6)
         position = (t - start) / spacing * 768
@@ -85,6 +104,8 @@ def context_output(bins, open_tick, close_tick, rate, bin_index, offset, arm_tic
             raise ValueError("position off the grid")
         position = int(position)
         whole, frac = divmod(position, 768)
+        if n == 0:
+            whole0, frac0 = whole, frac
         phase = frac // 12
         newest = whole + 16
         if newest >= len(y):
@@ -95,7 +116,26 @@ def context_output(bins, open_tick, close_tick, rate, bin_index, offset, arm_tic
             if j >= 0:
                 acc += RRC_TABLE[phase][i] * y[j]
         out[n] = acc
-    return out, first_frame
+
+    # wideband feed: sample m is y[whole0 + m], up to MF_HISTORY past the last output's sample
+    wide_last = whole + MF_HISTORY
+    if wide_last >= len(y):
+        raise ValueError("not enough frames for the wideband tail")
+    wide = y[whole0 : wide_last + 1].copy()
+    return out, first_frame, wide, frac0
+
+
+def rrc_from_wide(wide, phase768, n):
+    """Output n filtered from the wideband samples at position n x 125 / 96 plus the phase."""
+    position = n * 1000 + phase768
+    whole, frac = divmod(position, 768)
+    newest = whole + RRC_LOOKAHEAD
+    acc = 0j
+    for i in range(32):
+        j = newest - i
+        if 0 <= j < len(wide):
+            acc += RRC_TABLE[frac // 12][i] * wide[j]
+    return acc
 
 
 def tracker_exponents(samples, slack=0.0):

@@ -22,6 +22,14 @@ module tb_select;
     int segment;
   } expect_t;
 
+  typedef struct {
+    int index;
+    int re16;
+    int im16;
+    bit last;
+    bit aborted;
+  } wide_expect_t;
+
   logic clk;
   logic rst_n;
   logic chan_select_valid;
@@ -33,6 +41,8 @@ module tb_select;
   logic [CTX_W-1:0] plan_all_release_ctx;
   logic [NUM_PIPES-1:0] select_all_valid;
   jh_sel_sample_t [NUM_PIPES-1:0] select_all_sample;
+  logic [NUM_PIPES-1:0] select_hold_valid;
+  jh_wide_sample_t [NUM_PIPES-1:0] select_hold_sample;
   logic select_front_active;
 
   jh_select u_dut (
@@ -47,6 +57,8 @@ module tb_select;
       .plan_all_release_ctx  (plan_all_release_ctx),
       .select_all_valid      (select_all_valid),
       .select_all_sample     (select_all_sample),
+      .select_hold_valid     (select_hold_valid),
+      .select_hold_sample    (select_hold_sample),
       .select_front_active   (select_front_active)
   );
 
@@ -57,6 +69,10 @@ module tb_select;
   logic [2*BIN_W-1:0] bins_mem[MAX_FRAMES*NUM_BINS];
   int num_frames;
   expect_t expect_q[NUM_CTX][$];
+  wide_expect_t wide_q[NUM_CTX][$];
+  int wide_checked;
+  int wide_max_error16;
+  int wide_last_seen;
   longint cmd_tick[$];
   string cmd_kind[$];
   longint cmd_args[$][7];
@@ -155,6 +171,25 @@ module tb_select;
       end
     end
     $fclose(fd);
+
+    fd = $fopen({dir, "/wide.txt"}, "r");
+    if (fd == 0) $fatal(1, "wide.txt missing");
+    while (!$feof(
+        fd
+    )) begin
+      wide_expect_t wide_item;
+      code = $fscanf(fd, "W %d %d %d\n", ctx, count, aborted);
+      if (code <= 0) break;
+      if (code != 3) $fatal(1, "wide.txt header unreadable");
+      for (int i = 0; i < count; i++) begin
+        code = $fscanf(fd, "%d %d %d %d\n", wide_item.index, wide_item.re16, wide_item.im16,
+                       wide_item.last);
+        if (code != 4) $fatal(1, "wide.txt line unreadable");
+        wide_item.aborted = aborted != 0;
+        wide_q[ctx].push_back(wide_item);
+      end
+    end
+    $fclose(fd);
   endtask
 
   // FRAME DRIVER
@@ -225,6 +260,7 @@ module tb_select;
           for (int c = 0; c < NUM_CTX; c++) begin
             window_armed[c] <= 1'b0;
             while (expect_q[c].size() > 0 && expect_q[c][0].aborted) void'(expect_q[c].pop_front());
+            while (wide_q[c].size() > 0 && wide_q[c][0].aborted) void'(wide_q[c].pop_front());
           end
         end
         default: $fatal(1, "unknown command %s", cmd_kind[cmd_next]);
@@ -309,9 +345,52 @@ module tb_select;
     end
   end
 
+  // WIDEBAND CHECKS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (select_hold_valid[p]) begin
+          automatic jh_wide_sample_t sample = select_hold_sample[p];
+          automatic int ctx = int'(sample.ctx);
+          automatic wide_expect_t item;
+          automatic logic signed [BIN_W-1:0] field_re = sample.data.re;
+          automatic logic signed [BIN_W-1:0] field_im = sample.data.im;
+          automatic int error_re;
+          automatic int error_im;
+          if (int'(sample.ctx[CTX_W-1:SLOT_W]) != p) begin
+            $error("pipe %0d carries wideband context %0d", p, ctx);
+            errors++;
+          end else if (wide_q[ctx].size() == 0) begin
+            $error("context %0d: unexpected wideband sample %0d", ctx, sample.index);
+            errors++;
+          end else begin
+            item = wide_q[ctx].pop_front();
+            error_re = int'(field_re) * 16 - item.re16;
+            error_im = int'(field_im) * 16 - item.im16;
+            if (error_re < 0) error_re = -error_re;
+            if (error_im < 0) error_im = -error_im;
+            if (error_re > wide_max_error16) wide_max_error16 = error_re;
+            if (error_im > wide_max_error16) wide_max_error16 = error_im;
+            if (int'(sample.index) != item.index || sample.last != item.last) begin
+              $error("context %0d: wideband index %0d last %0d, expected %0d last %0d", ctx,
+                     sample.index, sample.last, item.index, item.last);
+              errors++;
+            end else if (error_re > tolerance16 || error_im > tolerance16) begin
+              $error("context %0d wideband %0d: got (%0d, %0d), expected (%0.2f, %0.2f)", ctx,
+                     sample.index, field_re, field_im, item.re16 / 16.0, item.im16 / 16.0);
+              errors++;
+            end
+            if (sample.last) wide_last_seen++;
+            wide_checked++;
+          end
+        end
+      end
+    end
+  end
+
   // No pipe may emit during or right after a datapath reset.
   always @(posedge clk) begin
-    if (!rst_n && (select_all_valid != '0)) begin
+    if (!rst_n && (select_all_valid != '0 || select_hold_valid != '0)) begin
       $error("sample during reset");
       errors++;
     end
@@ -353,6 +432,9 @@ module tb_select;
     max_error16 = 0;
     exponent_misses = 0;
     max_lag6 = 0;
+    wide_checked = 0;
+    wide_max_error16 = 0;
+    wide_last_seen = 0;
     activity_errors = 0;
     peak_open = 0;
     bursts_checked = 0;
@@ -388,14 +470,22 @@ module tb_select;
                expect_q[c][0].index);
         errors++;
       end
+      if (wide_q[c].size() != 0) begin
+        $error("context %0d: %0d wideband samples missing, next index %0d", c, wide_q[c].size(),
+               wide_q[c][0].index);
+        errors++;
+      end
     end
     if (activity_errors != 0) errors++;
     $display("checked %0d samples, worst error %0.2f LSB, open exponents %0d, bursts %0d", checked,
              max_error16 / 16.0, exponent_misses, bursts_checked);
+    $display("checked %0d wideband samples, worst error %0.2f LSB, %0d feeds ended", wide_checked,
+             wide_max_error16 / 16.0, wide_last_seen);
     $display("longest lag %0d cycles after the tick a sample stands for", max_lag6 / 12);
     $display("front active in %0d of %0d cycles, at most %0d apertures open at once",
              active_cycles, cycles, peak_open);
     if (checked == 0) $fatal(1, "no samples checked");
+    if (wide_checked == 0) $fatal(1, "no wideband samples checked");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
