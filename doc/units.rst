@@ -111,7 +111,9 @@ The wideband feed runs past the RRC feed. Its last sample, flagged
 position of the last RRC output, which leaves ``MF_HISTORY - 16`` samples
 beyond the newest sample of that output's filter window. A context is
 therefore busy ``64 D`` ticks longer than its RRC feed alone would keep
-it. ``make test-select_chain``, ``test-select_full``,
+it. A wideband sample leaves select within 2,600 cycles of the tick it
+stands for, like an RRC output, and the select tests measure at most 599.
+``make test-select_chain``, ``test-select_full``,
 ``test-select_history``, ``test-select_reset`` and
 ``test-select_lookahead`` compare every wideband sample, its index and
 its ``last`` flag with the model's half-band chain at all four rates, and
@@ -170,7 +172,8 @@ samples from
 
 ``m0 = floor((start_index + 2 x PREAMBLE_LEN - HOLD_HISTORY) x 125 / 96) - MF_HISTORY``
 
-on, from the third cycle after the outcome. ``hold_loops_ready[p][s]`` is
+on, from the third cycle after the outcome. The read index steps in the
+cycle after a pop. ``hold_loops_ready[p][s]`` is
 high while slot ``s`` has a sample to give. ``loops_hold_pop_valid[p]``
 with ``loops_hold_pop_slot[p]`` takes the next sample, which appears on
 ``hold_loops_sample[p]`` with ``hold_loops_valid[p]`` exactly

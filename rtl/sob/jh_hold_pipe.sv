@@ -85,6 +85,11 @@ module jh_hold_pipe
 
   assign detect_first_d2 = SAMPLE_IDX_W'(detect_product_d2 >> THIRD_SHIFT) - FilterHistory;
 
+  // READ PIPELINE STATE
+  logic pop_valid_q1;
+  logic [SLOT_W-1:0] pop_slot_q1;
+  logic [SAMPLE_IDX_W-1:0] pop_index_q1;
+
   // SLOT STATE
   logic [SLOTS_PER_PIPE-1:0] slot_active;
   logic [SLOTS_PER_PIPE-1:0][SAMPLE_IDX_W-1:0] slot_write_next;
@@ -100,12 +105,14 @@ module jh_hold_pipe
   for (genvar slot = 0; slot < SLOTS_PER_PIPE; slot++) begin : g_slot
     localparam logic [SLOT_W-1:0] SlotId = SLOT_W'(slot);
     logic write_here;
-    logic pop_here;
+    logic popped_here;
     logic clear_here;
     logic [SAMPLE_IDX_W-1:0] level;
 
     assign write_here = select_hold_valid && (write_slot == SlotId);
-    assign pop_here = loops_hold_pop_valid && (loops_hold_pop_slot == SlotId);
+    // The read index steps in the cycle after its pop, which keeps the port off the
+    // incrementer. A slot is popped at most once per 8 cycles, so no pop sees a stale index.
+    assign popped_here = pop_valid_q1 && (pop_slot_q1 == SlotId);
     assign slot_load[slot] = detect_valid_d2 && (detect_slot_d2 == SlotId);
     // A miss and a release both empty the slot.
     assign clear_here = (plan_hold_release_valid && (plan_hold_release_slot == SlotId)) ||
@@ -134,7 +141,7 @@ module jh_hold_pipe
         slot_read_index[slot] <= '0;
       end else if (slot_load[slot]) begin
         slot_read_index[slot] <= detect_first_d2;
-      end else if (pop_here) begin
+      end else if (popped_here) begin
         slot_read_index[slot] <= slot_read_index[slot] + IndexOne;
       end
     end
@@ -171,10 +178,6 @@ module jh_hold_pipe
   );
 
   // READ PIPELINE
-  logic pop_valid_q1;
-  logic [SLOT_W-1:0] pop_slot_q1;
-  logic [SAMPLE_IDX_W-1:0] pop_index_q1;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_valid_q1 <= 1'b0;

@@ -63,6 +63,7 @@ module tb_hold;
   bit will_miss[NUM_CTX];
   int load_at[NUM_CTX];  // cycle at which a detection takes effect
   int load_index[NUM_CTX];
+  bit popped[NUM_CTX];  // the read index steps one cycle after the pop
   int start_index[NUM_CTX];
   int pop_from[NUM_CTX];  // first cycle the loops may pop
   int last_write[NUM_CTX];
@@ -178,6 +179,12 @@ module tb_hold;
   // MODEL UPDATE FROM THE INPUTS OF THE CYCLE THAT JUST ENDED
   task automatic apply_inputs();
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (popped[ctx]) begin
+        read_index[ctx]++;
+        popped[ctx] = 1'b0;
+      end
+    end
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       if (load_at[ctx] == cycle) begin
         active[ctx] = 1'b1;
         read_index[ctx] = load_index[ctx];
@@ -205,7 +212,7 @@ module tb_hold;
         int ctx = pipe * SLOTS_PER_PIPE + loops_hold_pop_slot[pipe];
         expected[pipe].push_back('{cycle + HOLD_READ_LATENCY - 1, ctx, read_index[ctx], epoch[ctx]
                                  });
-        read_index[ctx]++;
+        popped[ctx] = 1'b1;
       end
     end
     if (plan_all_release_valid) begin
@@ -369,6 +376,7 @@ module tb_hold;
       active[ctx] = 1'b0;
       decided[ctx] = 1'b0;
       load_at[ctx] = -1;
+      popped[ctx] = 1'b0;
       pop_from[ctx] = -1;
       last_pop[ctx] = -100;
       idle_until[ctx] = cycle;

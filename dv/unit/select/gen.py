@@ -114,9 +114,10 @@ class Scenario:
                     self.check_wide(arm, out, wide, phase768)
                     wide_fh.write(f"W {ctx} {len(wide)} {int(aborted)}\n")
                     for m, value in enumerate(wide):
+                        tick6 = model.wide_tick6(arm["open"], arm["rate"], m)
                         wide_fh.write(
                             f"{m} {int(np.round(value.real * 16))} {int(np.round(value.imag * 16))} "
-                            f"{int(m == len(wide) - 1)}\n"
+                            f"{int(m == len(wide) - 1)} {tick6}\n"
                         )
                     peak = np.abs(np.concatenate([out.real, out.imag])).max()
                     assert peak < 30000, f"context {ctx} would saturate"

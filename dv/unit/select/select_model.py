@@ -66,6 +66,14 @@ def wide_phase768(open_tick, rate):
     return (48 * (open_tick % FRAME_TICKS) + 24 + (768 if d > 1 else 0)) // d
 
 
+def wide_tick6(open_tick, rate, m):
+    """Tick that wideband sample m stands for, times six."""
+    d = decimation(rate)
+    tick6 = Fraction(6 * 16 * d) * (m - Fraction(wide_phase768(open_tick, rate), 768)) + 6 * open_tick
+    assert tick6.denominator == 1
+    return int(tick6)
+
+
 def context_output(bins, open_tick, close_tick, rate, bin_index, offset, arm_tick, extra_history=0):
     """Return the complex outputs of one context, the first frame it used, its wideband samples
     and the position of output 0 past wideband sample 0 in 1/768 sample.

@@ -27,6 +27,7 @@ module tb_select;
     int re16;
     int im16;
     bit last;
+    longint tick6;
     bit aborted;
   } wide_expect_t;
 
@@ -73,6 +74,7 @@ module tb_select;
   int wide_checked;
   int wide_max_error16;
   int wide_last_seen;
+  longint wide_max_lag6;
   longint cmd_tick[$];
   string cmd_kind[$];
   longint cmd_args[$][7];
@@ -182,9 +184,16 @@ module tb_select;
       if (code <= 0) break;
       if (code != 3) $fatal(1, "wide.txt header unreadable");
       for (int i = 0; i < count; i++) begin
-        code = $fscanf(fd, "%d %d %d %d\n", wide_item.index, wide_item.re16, wide_item.im16,
-                       wide_item.last);
-        if (code != 4) $fatal(1, "wide.txt line unreadable");
+        code = $fscanf(
+            fd,
+            "%d %d %d %d %d\n",
+            wide_item.index,
+            wide_item.re16,
+            wide_item.im16,
+            wide_item.last,
+            wide_item.tick6
+        );
+        if (code != 5) $fatal(1, "wide.txt line unreadable");
         wide_item.aborted = aborted != 0;
         wide_q[ctx].push_back(wide_item);
       end
@@ -357,6 +366,7 @@ module tb_select;
           automatic logic signed [BIN_W-1:0] field_im = sample.data.im;
           automatic int error_re;
           automatic int error_im;
+          automatic longint lag6;
           if (int'(sample.ctx[CTX_W-1:SLOT_W]) != p) begin
             $error("pipe %0d carries wideband context %0d", p, ctx);
             errors++;
@@ -371,6 +381,8 @@ module tb_select;
             if (error_im < 0) error_im = -error_im;
             if (error_re > wide_max_error16) wide_max_error16 = error_re;
             if (error_im > wide_max_error16) wide_max_error16 = error_im;
+            lag6 = 6 * longint'(plan_all_tick) - item.tick6;
+            if (lag6 > wide_max_lag6) wide_max_lag6 = lag6;
             if (int'(sample.index) != item.index || sample.last != item.last) begin
               $error("context %0d: wideband index %0d last %0d, expected %0d last %0d", ctx,
                      sample.index, sample.last, item.index, item.last);
@@ -378,6 +390,10 @@ module tb_select;
             end else if (error_re > tolerance16 || error_im > tolerance16) begin
               $error("context %0d wideband %0d: got (%0d, %0d), expected (%0.2f, %0.2f)", ctx,
                      sample.index, field_re, field_im, item.re16 / 16.0, item.im16 / 16.0);
+              errors++;
+            end else if (lag6 > 6 * 2 * LATENCY_LIMIT || lag6 < 0) begin
+              $error("context %0d wideband %0d left %0d ticks after its tick", ctx, sample.index,
+                     lag6 / 6);
               errors++;
             end
             if (sample.last) wide_last_seen++;
@@ -435,6 +451,7 @@ module tb_select;
     wide_checked = 0;
     wide_max_error16 = 0;
     wide_last_seen = 0;
+    wide_max_lag6 = 0;
     activity_errors = 0;
     peak_open = 0;
     bursts_checked = 0;
@@ -481,6 +498,8 @@ module tb_select;
              max_error16 / 16.0, exponent_misses, bursts_checked);
     $display("checked %0d wideband samples, worst error %0.2f LSB, %0d feeds ended", wide_checked,
              wide_max_error16 / 16.0, wide_last_seen);
+    $display("longest wideband lag %0d cycles after the tick a sample stands for",
+             wide_max_lag6 / 12);
     $display("longest lag %0d cycles after the tick a sample stands for", max_lag6 / 12);
     $display("front active in %0d of %0d cycles, at most %0d apertures open at once",
              active_cycles, cycles, peak_open);
