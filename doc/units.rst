@@ -96,7 +96,9 @@ units and after the NCO has removed the planned offset. There are 125/48
 of them per symbol at every rate. They are numbered from 0 at the aperture
 open, and the RRC output ``n`` lies at wideband position
 
-``n x 125 / 96 + phi``, with ``phi = (48 x (open mod 16) + 24 + 768 x [D > 1]) / (768 D)``.
+``n x 125 / 96 + phi``, where ``phi = (48 x (open mod 16) + 24) / 768`` at
+16 Msym/s and ``phi = (48 x (open mod 16) + 792) / (768 D)`` at the other
+rates.
 
 ``phi`` lies between 0 and 1 and depends only on the rate and the open tick,
 because it follows from where the bin frame grid falls against the open
