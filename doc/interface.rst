@@ -24,8 +24,8 @@ soft-bit buffer. The register file, the plan banks, the timebase, the plan
 walk, the report unit and the reader side of the soft-bit buffer keep
 running. While it is asserted:
 
-* arming stops, and every entry armed or active when it was asserted is
-  reported with status aborted at its normal due cycle;
+* arming stops, and every entry whose context is held when it was
+  asserted is reported with status aborted at its normal due cycle;
 * entries of the current frame that are not armed by the end of the frame
   are reported as frame ended;
 * the packet on the soft-bit stream completes, and each burst still being
@@ -127,7 +127,7 @@ first frame is number 1.
      - 16,384 ticks
      - Strobe to frame start.
    * - ``A``
-     - 1,024 ticks
+     - 2,816 ticks
      - Arming lookahead before an aperture opens.
    * - ``ARM_MIN_LEAD``
      - 64 ticks
@@ -138,9 +138,9 @@ first frame is number 1.
    * - ``L``
      - 4,096 cycles
      - Aperture close to record due.
-   * - ``RELEASE_LATENCY``
-     - 2 cycles
-     - Record departure to context reuse.
+   * - ``DRAIN``
+     - by rate and ``SOB_SEARCH``, see below
+     - Aperture close to context release, in ticks.
 
 For rate code ``r`` the symbol rate is ``2^(r+1)`` Msym/s and
 ``D = 8 / 2^r``. A symbol lasts ``125 D / 3`` ticks. For an entry with
@@ -149,7 +149,58 @@ plan tick ``T`` and length ``N`` symbols (preamble included):
 * ``open = F + T - G``;
 * ``close = F + T + G + ceil(N x 125 D / 3)``;
 * the due tick is ``close + 2 L``, and the due cycle is the first cycle
-  whose timebase reads at least the due tick.
+  whose timebase reads at least the due tick;
+* the drain tick is ``close + DRAIN(r, S)``, and the drain cycle is the
+  first cycle whose timebase reads at least the drain tick.
+
+The drain time covers the processing of the burst's tail after the close,
+so a context's measurements are complete and no unit holds anything of it
+by its drain cycle. With ``S`` the max-search length of ``SOB_SEARCH`` in
+half-symbol steps, it is
+
+``DRAIN(r, S) = DRAIN_BASE(r) + max(0, 21 S - DRAIN_CREDIT(r))`` ticks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate code
+     - ``DRAIN_BASE``
+     - ``DRAIN_CREDIT``
+     - Drain at ``S`` = 8
+     - Drain at ``S`` = 255
+   * - 0 (2 Msym/s)
+     - 5,888
+     - 15,145
+     - 2,944 cycles
+     - 2,944 cycles
+   * - 1 (4 Msym/s)
+     - 3,216
+     - 5,772
+     - 1,608 cycles
+     - 1,608 cycles
+   * - 2 (8 Msym/s)
+     - 1,880
+     - 1,086
+     - 940 cycles
+     - 3,074.5 cycles
+   * - 3 (16 Msym/s)
+     - 1,212
+     - -1,257
+     - 1,318.5 cycles
+     - 3,912 cycles
+
+Each search step adds 21 ticks because a longer max search decides later,
+and at 16 Msym/s the matched filter behind the search never gains on real
+time. At the lower rates the filter reads faster than samples arrive and
+works the delay off before the close, which ``DRAIN_CREDIT`` accounts for.
+An entry examined 8 or more cycles after a write of ``SOB_SEARCH`` takes
+its drain from the new value. The search of a context in flight follows the register as it
+changes, so the host must change ``SOB_SEARCH`` only while no context is
+held (``CTX_BUSY_LO`` and ``CTX_BUSY_HI`` read zero).
+
+The largest drain, 3,912 cycles at 16 Msym/s with ``S`` = 255, leaves 184
+cycles of ``L`` for the release queue and the record's formation, which
+take at most 72.
 
 The burst's arrival is the tick at which the centre of preamble symbol 0
 lies. The search accepts only arrivals within ``G`` of ``F + T``, so an
@@ -235,18 +286,24 @@ An examined entry is rejected in this order of precedence:
   ``T - G`` before the frame start;
 * late: fewer than ``ARM_MIN_LEAD`` ticks remain from the timebase in
   ``w(e)`` to ``open(e)``;
-* no free context: all 64 contexts are held.
+* no free context: all 64 contexts are held, or all 256 slots of the
+  record store are taken.
 
-Otherwise it takes the lowest-numbered free context. A rejected entry has
+Otherwise it takes the lowest-numbered free context and a record slot. A rejected entry has
 an empty aperture at the later of ``open(e)`` and ``t(w(e)) + A``, and its
 due tick is that tick plus ``2 L``. Frame-ended entries are due at
 ``F' + 2 L``, where ``F'`` is the start of the frame that ended the walk.
 While ``DATAPATH_RESET`` is set the walk examines nothing, so every
 remaining entry of the frame becomes frame ended.
 
-A context is held from the cycle it is taken until its record departs. It
-is free for an entry examined ``RELEASE_LATENCY`` cycles after that
-departure or later.
+A context is held from the cycle it is taken until its release. In every
+cycle, of the held contexts whose drain cycle has come, the lowest-numbered
+is released, so contexts that drain in the same cycle are released on
+consecutive cycles in context order. An entry examined in the release
+cycle or later may take the context. A record slot is taken in the cycle
+the entry is examined and returned in the cycle after its record departs.
+An entry examined in that cycle or later may take the slot. The store is
+sized so that legal plans never find it full.
 
 Records
 -------
@@ -254,8 +311,11 @@ Records
 Every plan entry yields exactly one record, in order of due cycle. Records
 due in the same cycle leave in order of frame number and then plan index.
 A record departs in its due cycle or one cycle after the record before it,
-whichever is later, so its departure cycle depends on the plan alone and
-never on detection, backpressure or load. With the record stream always
+whichever is later. A record therefore leaves exactly ``L`` cycles after
+its aperture closes unless records due earlier or in the same cycle are
+still leaving. Its departure cycle depends on the plan alone and never on
+detection, backpressure or load, so software computes every departure from
+the plan. With the record stream always
 ready, a record appears on ``m_axis_rec`` with ``tvalid`` high in exactly
 its departure cycle. Records pass through a 512-entry FIFO; if it is full
 at a departure the record is lost, the sticky ``REC_OVERFLOW`` bit is set
@@ -418,11 +478,53 @@ of the tick of preamble symbol 0.
 Capacity
 --------
 
-A context is held for ``A + 2 G + N`` symbol periods ``+ L``. 64 contexts
-serve 32 carriers of back-to-back bursts when every burst lasts at least
-``A + 2 G + 2 L`` ticks, which at 16 Msym/s is ``221 + 2 G / 41.67``
-symbols. 64 carriers need a gap of that length between bursts. Soft-bit
-reservations fit 64 bursts of 4,096 16QAM symbols.
+A context is held from its arming, about ``A`` before its aperture opens,
+until its release at the drain tick, so for ``A + 2 G + N`` symbol periods
+``+ DRAIN(r, S)``. The record waits in the record store after the release,
+and the store never limits a legal plan.
+
+Back-to-back bursts on one carrier are spaced by their duration
+``ceil(N x 125 D / 3)`` ticks, so their apertures overlap by ``2 G`` and a
+carrier needs two contexts at each seam. The context of burst ``k`` is
+then free for burst ``k + 2`` when
+
+``ceil(N x 125 D / 3) >= A + 2 G + DRAIN(r, S)`` ticks,
+
+and 64 contexts serve 32 such carriers. The shortest back-to-back lengths
+for 32 carriers with the default ``GUARD`` of 64 ticks are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate code
+     - ``S`` = 8 (default)
+     - ``S`` = 255
+   * - 0 (2 Msym/s)
+     - 128 (the rule gives 27)
+     - 128 (27)
+   * - 1 (4 Msym/s)
+     - 128 (37)
+     - 128 (37)
+   * - 2 (8 Msym/s)
+     - 128 (58)
+     - 128 (110)
+   * - 3 (16 Msym/s)
+     - 134
+     - 259
+
+At 16 Msym/s with the default configuration the shortest legal length of
+128 symbols is therefore not admitted on all 32 carriers at once: 134
+symbols is the shortest that is. At 133 symbols, entries examined before
+the contexts of the bursts two back on their carriers have been released
+are rejected with status no free context. Each further search step adds
+21 ticks, about half a 16 Msym/s symbol, to the 16 Msym/s figure, while
+the lower rates stay at 128 up to the longest search. A larger guard
+adds ``2 G`` ticks.
+
+64 carriers get one context each, which needs a gap of at least
+``A + 2 G + DRAIN(r, S)`` ticks between the end of one burst and the start
+of the next (5,581 ticks, 134 symbol periods, at 16 Msym/s with the
+defaults). Soft-bit reservations fit 64 bursts of 4,096 16QAM symbols.
 
 Where requests meet
 -------------------
@@ -445,8 +547,9 @@ Where requests meet
      - The release is counted first, so the reservation sees the freed
        pages.
    * - Context release and examination in one cycle
-     - The context is free only ``RELEASE_LATENCY`` cycles after the
-       departure.
+     - The examined entry may take the context released in that cycle.
+   * - Contexts draining in one cycle
+     - Released on consecutive cycles, lowest-numbered first.
 
 Registers
 ---------

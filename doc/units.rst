@@ -16,11 +16,14 @@ A context number is ``{lane, pipe, slot}`` (2, 1 and 3 bits), so pipe
 
 ``plan_all_arm_valid`` with ``plan_all_arm`` arms one context, at most one
 per cycle. Every unit keeps its own copy of what it needs from the arm
-command. ``plan_all_release_valid`` with ``plan_all_release_ctx`` frees a
-context after its record has left. A context is never armed again before
-its release, and its aperture opens at least ``ARM_MIN_LEAD - 2`` ticks
-after the arm cycle. Units must have finished a context by its due cycle,
-which ``L`` guarantees when every latency below is met.
+command. ``plan_all_release_valid`` with ``plan_all_release_ctx`` releases
+a context at its drain time, and the context is free from that cycle. A
+context is never armed again before its release, the arm comes at least
+one cycle after the release, and its aperture opens at least
+``ARM_MIN_LEAD - 2`` ticks after the arm cycle. Every unit must have
+finished a context, with nothing of it in flight, by its release. The
+drain time guarantees that when every latency budget in "Plan to report"
+is met, and each unit's checker asserts it.
 
 Timebase
 --------
@@ -192,5 +195,93 @@ Plan to report
 ``plan_report_sched`` announces every plan entry once, in the order the
 walk decides it, with its context (if any), its reject status (or
 detected for an armed entry) and its due tick. The report orders records
-by due cycle, then frame, then index, and returns each context on
-``report_plan_release_*`` in the cycle its record departs.
+by due cycle, then frame, then index.
+
+The plan releases each context on ``plan_all_release_*`` at its drain
+time, without waiting for the record. The report collects a context's
+measurements by context while it is held. At the release it copies them
+into a slot of its record store, which was taken when the entry was
+scheduled and is found through a context-to-slot map that lives until the
+release. The record leaves from that slot, and the report returns the slot
+on ``report_plan_slot_valid`` in the cycle after the departure. The plan
+counts the slots in use and rejects an entry as no free context while all
+``RECORD_SLOTS`` are taken.
+
+Drain time
+^^^^^^^^^^
+
+The drain time is the budget below, worked out for the burst that ends
+last in its aperture. Figures are cycles, with ``d = 16 / Rs`` (8, 4, 2 or
+1) and ``S`` the max-search length in half-symbol steps. A select output
+sample is ``125 d / 12`` cycles apart, a wideband sample ``8 d``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 24 10
+
+   * - Part
+     - Cycles
+     - 16 Msym/s
+   * - Feed past the close: the RRC feed's 8 flush samples after the first
+       sample at or after the close, then 21 wideband samples (``MF_HISTORY``
+       and one for rounding) past the last RRC position. This covers the
+       Gardner sample, the fine interpolator's four samples and the loops'
+       matched filter's half span of 16 wideband samples.
+     - ``262 d``
+     - 262
+   * - Select and the hold buffer: a wideband sample is in the hold buffer
+       this long after the tick it stands for (channelizer 167, frame
+       buffer 16, half-bands 56 per stage of decimation).
+     - ``224 + 72 (d - 1)``
+     - 224
+   * - Matched filter behind real time: it starts ``S + 25`` select samples
+       and the RRC's 16-sample half span behind the search decision, plus
+       48 cycles of search pipeline, 128 of acquisition queue (64 detections
+       at one per 2 cycles) and 64 of acquisition. It reads one wideband
+       sample of a context per 8 cycles, so it gains ``d - 1`` samples per
+       8 cycles and by the close, at least 195 wideband samples after its
+       start, has gained ``1,560 (d - 1)`` cycles.
+     - ``max(0, 10.42 S + 1,800 - 1,171.6 d)``
+     - ``10.42 S + 629``
+   * - Tail: matched filter pipeline, the last loop update at one sample
+       per context per 10 cycles, demapper, Es/N0 and the last soft-bit
+       buffer writes.
+     - 120
+     - 120
+
+The sum, doubled into ticks and rounded up, is ``DRAIN(r, S)`` of the
+specification. At 16 Msym/s the matched filter reads exactly as fast as
+samples arrive and the loop engine keeps up with it, so the delay at the
+search decision is not worked off before the close and every step of
+``S`` lands in the drain. A unit whose latency exceeds its row must have
+the row raised, not rely on the margin of another.
+
+``L`` must cover the largest drain, the release queue of at most 63 cycles
+when all contexts drain together, the copy into the store (2 cycles) and
+the departure decision 2 cycles ahead of the stream: 3,912 + 72 = 3,984
+cycles, within ``L`` = 4,096.
+
+Record store
+^^^^^^^^^^^^
+
+A slot is held from the entry's examination until its record departs. Per
+context there is at most one record whose context is still held, plus
+records waiting between their release and their departure. A wait lasts
+at most ``L - 940 + B`` cycles, 940 being the shortest drain and ``B`` the
+longest a departure trails its due cycle. Records enter the due order at
+no more than one per cycle from the walk, except for a frame-ended range
+of up to 4,096 records due in one cycle and up to 64 armed records closing
+together, so ``B`` stays below 4,200 cycles. Two closes of one context are
+at least the shortest drain plus ``ARM_MIN_LEAD`` plus the shortest burst
+apart (940 + 32 + 2,667 = 3,639 cycles, with ``G`` = 0 at 16 Msym/s), so
+at most ``floor((4,096 - 940 + 4,200) / 3,639) + 1 = 3`` records of one
+context wait. The store holds ``64 x (1 + 3) = 256`` records
+(``RECORD_SLOTS``).
+
+Inside the report, records of armed entries are kept in due order in a
+64-entry list while their contexts are held, and are moved to a first-in
+first-out queue ``MOVE_LEAD`` = 3,264 cycles before their due cycle. That
+is no later than the release (``L - 940 + 63 < 3,264``) and always after
+the schedule, which comes at least ``L + 2,696`` cycles before the due
+cycle, so the queue stays in due order and the list never holds more than
+one record per context.
