@@ -6,10 +6,9 @@ package jh_pkg;
   localparam int PLAN_TICK_W = 32;  // plan tick, relative to the frame start
   localparam int TICKS_PER_CYCLE = 2;
   localparam int FRAME_LEAD = 16384;  // ticks from frame strobe to frame start
-  localparam int ARM_LEAD = 1024;  // lookahead A in ticks
+  localparam int ARM_LEAD = 2816;  // lookahead A in ticks
   localparam int ARM_MIN_LEAD = 64;  // ticks an entry needs between examination and open
   localparam int REPORT_LATENCY = 4096;  // L in cycles, aperture close to record due
-  localparam int RELEASE_LATENCY = 2;  // cycles from record departure to context reuse
   localparam int GUARD_W = 14;  // guard G in ticks
   localparam int FRAME_NUM_W = 16;
 
@@ -35,6 +34,17 @@ package jh_pkg;
   localparam int BIN_FRAME_TICKS = 16;
   localparam int BIN_W = 18;
   localparam int BIN_FRAME_W = TICK_W - 4;  // tick[47:4] of the newest input sample
+
+  // CONTEXT DRAIN AND RECORD STORE
+  // Drain ticks after the close: DRAIN_BASE[r] + max(0, DRAIN_STEP x search steps - DRAIN_CREDIT[r]).
+  localparam int DRAIN_W = 14;
+  localparam int DRAIN_STEP = 21;
+  localparam logic [3:0][DRAIN_W-1:0] DRAIN_BASE = {14'd1212, 14'd1880, 14'd3216, 14'd5888};
+  localparam logic [3:0][DRAIN_W+1-1:0] DRAIN_CREDIT = {
+    -15'sd1257, 15'sd1086, 15'sd5772, 15'sd15145
+  };
+  localparam int RECORD_SLOTS = 256;
+  localparam int MOVE_LEAD = 3264;  // cycles before due that a record moves to the queue
 
   // PLAN
   localparam int PLAN_ENTRIES = 4096;

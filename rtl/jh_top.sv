@@ -121,8 +121,7 @@ module jh_top
   jh_reserve_t out_report_reserve;
   jh_out_status_t out_host_status;
 
-  logic report_plan_release_valid;
-  logic [CTX_W-1:0] report_plan_release_ctx;
+  logic report_plan_slot_valid;
   jh_report_status_t report_host_status;
 
   // HOST
@@ -162,25 +161,25 @@ module jh_top
 
   // PLAN AND TIMEBASE
   jh_plan u_plan (
-      .clk                      (clk),
-      .rst_n                    (sys_rst_n),
-      .dp_rst_n                 (dp_rst_n),
-      .frame_plan_strobe        (frame_strobe),
-      .host_plan_cfg            (host_all_cfg.plan),
-      .host_plan_win_valid      (host_plan_win_valid),
-      .host_plan_win_req        (host_plan_win_req),
-      .plan_host_win_valid      (plan_host_win_valid),
-      .plan_host_win_rsp        (plan_host_win_rsp),
-      .plan_host_status         (plan_host_status),
-      .plan_all_tick            (plan_all_tick),
-      .plan_all_arm_valid       (plan_all_arm_valid),
-      .plan_all_arm             (plan_all_arm),
-      .plan_all_release_valid   (plan_all_release_valid),
-      .plan_all_release_ctx     (plan_all_release_ctx),
-      .plan_report_sched_valid  (plan_report_sched_valid),
-      .plan_report_sched        (plan_report_sched),
-      .report_plan_release_valid(report_plan_release_valid),
-      .report_plan_release_ctx  (report_plan_release_ctx)
+      .clk                    (clk),
+      .rst_n                  (sys_rst_n),
+      .dp_rst_n               (dp_rst_n),
+      .frame_plan_strobe      (frame_strobe),
+      .host_plan_cfg          (host_all_cfg.plan),
+      .host_plan_search       (host_all_cfg.sob.search_steps),
+      .host_plan_win_valid    (host_plan_win_valid),
+      .host_plan_win_req      (host_plan_win_req),
+      .plan_host_win_valid    (plan_host_win_valid),
+      .plan_host_win_rsp      (plan_host_win_rsp),
+      .plan_host_status       (plan_host_status),
+      .plan_all_tick          (plan_all_tick),
+      .plan_all_arm_valid     (plan_all_arm_valid),
+      .plan_all_arm           (plan_all_arm),
+      .plan_all_release_valid (plan_all_release_valid),
+      .plan_all_release_ctx   (plan_all_release_ctx),
+      .plan_report_sched_valid(plan_report_sched_valid),
+      .plan_report_sched      (plan_report_sched),
+      .report_plan_slot_valid (report_plan_slot_valid)
   );
 
   // SIGNAL PATH
@@ -328,29 +327,30 @@ module jh_top
   );
 
   jh_report u_report (
-      .clk                      (clk),
-      .rst_n                    (sys_rst_n),
-      .host_report_dp_reset     (host_all_cfg.datapath_reset),
-      .plan_report_sched_valid  (plan_report_sched_valid),
-      .plan_report_sched        (plan_report_sched),
-      .plan_all_tick            (plan_all_tick),
-      .sob_all_outcome_valid    (sob_all_outcome_valid),
-      .sob_all_outcome          (sob_all_outcome),
-      .acq_all_valid            (acq_all_valid),
-      .acq_all_result           (acq_all_result),
-      .loops_report_valid       (loops_report_valid),
-      .loops_report_end         (loops_report_end),
-      .demap_report_valid       (demap_report_valid),
-      .demap_report_end         (demap_report_end),
-      .out_report_valid         (out_report_valid),
-      .out_report_reserve       (out_report_reserve),
-      .report_plan_release_valid(report_plan_release_valid),
-      .report_plan_release_ctx  (report_plan_release_ctx),
-      .report_host_status       (report_host_status),
-      .m_axis_rec_tvalid        (m_axis_rec_tvalid),
-      .m_axis_rec_tready        (m_axis_rec_tready),
-      .m_axis_rec_tdata         (m_axis_rec_tdata),
-      .m_axis_rec_tlast         (m_axis_rec_tlast)
+      .clk                    (clk),
+      .rst_n                  (sys_rst_n),
+      .host_report_dp_reset   (host_all_cfg.datapath_reset),
+      .plan_report_sched_valid(plan_report_sched_valid),
+      .plan_report_sched      (plan_report_sched),
+      .plan_all_tick          (plan_all_tick),
+      .sob_all_outcome_valid  (sob_all_outcome_valid),
+      .sob_all_outcome        (sob_all_outcome),
+      .acq_all_valid          (acq_all_valid),
+      .acq_all_result         (acq_all_result),
+      .loops_report_valid     (loops_report_valid),
+      .loops_report_end       (loops_report_end),
+      .demap_report_valid     (demap_report_valid),
+      .demap_report_end       (demap_report_end),
+      .out_report_valid       (out_report_valid),
+      .out_report_reserve     (out_report_reserve),
+      .plan_all_release_valid (plan_all_release_valid),
+      .plan_all_release_ctx   (plan_all_release_ctx),
+      .report_plan_slot_valid (report_plan_slot_valid),
+      .report_host_status     (report_host_status),
+      .m_axis_rec_tvalid      (m_axis_rec_tvalid),
+      .m_axis_rec_tready      (m_axis_rec_tready),
+      .m_axis_rec_tdata       (m_axis_rec_tdata),
+      .m_axis_rec_tlast       (m_axis_rec_tlast)
   );
 
 endmodule

@@ -14,15 +14,16 @@ module jh_control_checker
     input jh_plan_win_rsp_t plan_host_win_rsp,
     input jh_plan_status_t  plan_host_status,
 
-    input logic                          plan_all_arm_valid,
-    input jh_arm_t                       plan_all_arm,
-    input logic                          plan_all_release_valid,
-    input logic              [CTX_W-1:0] plan_all_release_ctx,
-    input logic                          plan_report_sched_valid,
-    input jh_sched_t                     plan_report_sched,
-    input logic                          report_plan_release_valid,
-    input logic              [CTX_W-1:0] report_plan_release_ctx,
-    input jh_report_status_t             report_host_status,
+    input logic plan_all_arm_valid,
+    input jh_arm_t plan_all_arm,
+    input logic plan_all_release_valid,
+    input logic [CTX_W-1:0] plan_all_release_ctx,
+    input logic plan_report_sched_valid,
+    input jh_sched_t plan_report_sched,
+    input logic [TICK_W-1:0] plan_all_tick,
+    input jh_cfg_t host_all_cfg,
+    input logic [NUM_CTX-1:0] out_ctx_active,  // soft-bit writer busy per context
+    input jh_report_status_t report_host_status,
 
     input logic           [NUM_PIPES-1:0] sob_all_outcome_valid,
     input jh_outcome_t    [NUM_PIPES-1:0] sob_all_outcome,
@@ -63,6 +64,9 @@ module jh_control_checker
   logic arm_wrong_bank_q;
   logic arm_out_of_order_q;
   logic frame_incomplete_q;
+  logic release_wrong_q;
+  logic record_before_release_q;
+  logic out_busy_at_release_q;
 
   // RECORD BOOKKEEPING
   logic [TICK_W-1:0] due_of[int unsigned];
@@ -210,6 +214,66 @@ module jh_control_checker
         held[plan_all_arm.ctx] = 1'b1;
         outcome_seen[plan_all_arm.ctx] = 1'b0;
         reserve_seen[plan_all_arm.ctx] = 1'b0;
+      end
+    end
+  end
+
+  // RELEASE AT THE DRAIN TIME
+  // In every cycle the lowest-numbered held context whose drain tick has come is released.
+  logic [TICK_W-1:0] drain_of[NUM_CTX];
+  int unsigned armed_key[NUM_CTX];
+  logic [NUM_CTX-1:0] draining;
+  bit released_key[int unsigned];
+
+  function automatic logic [TICK_W-1:0] drain_ticks(input jh_rate_e rate, input logic [7:0] steps);
+    int extra;
+    extra = DRAIN_STEP * int'(steps) - int'($signed(DRAIN_CREDIT[rate]));
+    return TICK_W'(int'(DRAIN_BASE[rate]) + ((extra > 0) ? extra : 0));
+  endfunction
+
+  always @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      draining = '0;
+      released_key.delete();
+      release_wrong_q <= 1'b0;
+      record_before_release_q <= 1'b0;
+      out_busy_at_release_q <= 1'b0;
+    end else begin
+      int expected;
+      expected = -1;
+      for (int c = NUM_CTX - 1; c >= 0; c--) begin
+        logic [TICK_W-1:0] wait_ticks;
+        wait_ticks = plan_all_tick - drain_of[c];
+        if (draining[c] && !wait_ticks[TICK_W-1]) begin
+          expected = c;
+        end
+      end
+      release_wrong_q <= (expected < 0) ? plan_all_release_valid :
+          !(plan_all_release_valid && int'(plan_all_release_ctx) == expected);
+      out_busy_at_release_q <= plan_all_release_valid && out_ctx_active[plan_all_release_ctx];
+      record_before_release_q <= 1'b0;
+      if (plan_all_release_valid) begin
+        draining[plan_all_release_ctx] = 1'b0;
+        released_key[armed_key[plan_all_release_ctx]] = 1'b1;
+      end
+      if (plan_all_arm_valid) begin
+        draining[plan_all_arm.ctx] = 1'b1;
+        drain_of[plan_all_arm.ctx] = plan_all_arm.close_tick +
+            drain_ticks(plan_all_arm.entry.rate, host_all_cfg.sob.search_steps);
+        armed_key[plan_all_arm.ctx] = entry_key(plan_all_arm.frame, plan_all_arm.index);
+      end
+      if (m_axis_rec_tvalid && m_axis_rec_tready) begin
+        jh_record_t r;
+        r = m_axis_rec_tdata;
+        if (r.status inside {STATUS_DETECTED, STATUS_MISSED, STATUS_ABORTED}) begin
+          int unsigned k;
+          k = entry_key(r.frame, r.index);
+          if (!released_key.exists(k)) begin
+            record_before_release_q <= 1'b1;
+          end else begin
+            released_key.delete(k);
+          end
+        end
       end
     end
   end
@@ -443,12 +507,15 @@ module jh_control_checker
   p_event_once :
   assert property (!event_twice_q)
   else $error("second outcome or reservation for one arm");
-  p_report_release :
-  assert property (report_plan_release_valid |=> plan_all_release_valid &&
-                   plan_all_release_ctx == $past(
-      report_plan_release_ctx
-  ))
-  else $error("release not broadcast in the cycle after departure");
+  p_release_drain :
+  assert property (!release_wrong_q)
+  else $error("context release does not follow the drain rule");
+  p_record_after_release :
+  assert property (!record_before_release_q)
+  else $error("record of an armed entry left before its context was released");
+  p_out_release :
+  assert property (!out_busy_at_release_q)
+  else $error("soft-bit writer still busy with a context at its release");
 
   // each burst's soft bits are contiguous and complete, or dropped whole
   p_packet_contiguous :

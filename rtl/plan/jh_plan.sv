@@ -10,6 +10,8 @@ module jh_plan
     parameter int REPORT_LATENCY_CYCLES = REPORT_LATENCY,
     parameter int ARM_MIN_LEAD_TICKS = ARM_MIN_LEAD,
     parameter int DURATION_SHIFT = 0,  // shortens bursts for proofs at small sizes
+    parameter int DRAIN_SHIFT = 0,  // shortens drain times for proofs at small sizes
+    parameter int NUM_SLOTS = RECORD_SLOTS,
     parameter logic [TICK_W-1:0] TICK_RESET = '0
 ) (
     input logic clk,
@@ -18,8 +20,9 @@ module jh_plan
     // verilator lint_on SYNCASYNCNET
     input logic dp_rst_n,
 
-    input logic         frame_plan_strobe,
-    input jh_cfg_plan_t host_plan_cfg,
+    input logic               frame_plan_strobe,
+    input jh_cfg_plan_t       host_plan_cfg,
+    input logic         [7:0] host_plan_search,   // SOB_SEARCH, max-search steps
 
     // PLAN WINDOW
     input  logic             host_plan_win_valid,
@@ -36,10 +39,9 @@ module jh_plan
     output logic    [ CTX_W-1:0] plan_all_release_ctx,
 
     // SCHEDULE TO REPORT
-    output logic                  plan_report_sched_valid,
-    output jh_sched_t             plan_report_sched,
-    input  logic                  report_plan_release_valid,
-    input  logic      [CTX_W-1:0] report_plan_release_ctx
+    output logic      plan_report_sched_valid,
+    output jh_sched_t plan_report_sched,
+    input  logic      report_plan_slot_valid    // a record slot returned
 );
 
   localparam int ADDR_W = $clog2(NUM_ENTRIES);
@@ -60,6 +62,15 @@ module jh_plan
   localparam logic [GUARD_W:0] ARM_MIN_G = (GUARD_W + 1)'($unsigned(ARM_MIN_LEAD_TICKS));
   localparam logic [LEN_W-1:0] LEN_LOW = LEN_W'($unsigned(LEN_MIN));
   localparam logic [LEN_W-1:0] LEN_HIGH = LEN_W'($unsigned(LEN_MAX));
+  localparam int DRAIN_TICK_W = 15;
+  localparam int DRAIN_EXTRA_W = 16;
+  localparam int DRAIN_CMP_W = 22;  // drain ticks are compared by their modular difference
+  localparam int SLOT_COUNT_W = $clog2(NUM_SLOTS + 1);
+  localparam logic [SLOT_COUNT_W-1:0] SLOTS_ALL = SLOT_COUNT_W'($unsigned(NUM_SLOTS));
+  localparam logic [DRAIN_CMP_W-1:0] DRAIN_LOOK = DRAIN_CMP_W'(2 * TICKS_PER_CYCLE);
+  localparam int DRAIN_MAX = (int'(DRAIN_BASE[3]) + DRAIN_STEP * 255 - int'($signed(
+      DRAIN_CREDIT[3]
+  ))) >> DRAIN_SHIFT;
 
   typedef struct packed {
     logic [FRAME_NUM_W-1:0] frame;
@@ -71,6 +82,11 @@ module jh_plan
   // A record must reach the report a few cycles before its due cycle.
   if (REPORT_LATENCY_CYCLES < 8) begin : g_latency_check
     $error("REPORT_LATENCY_CYCLES below 8 leaves the report too little time");
+  end
+
+  // The longest drain, the release queue and the copy into the record store must fit in L.
+  if (2 * REPORT_LATENCY_CYCLES < DRAIN_MAX + 2 * (NUM_CONTEXTS + 5)) begin : g_drain_check
+    $error("the longest drain time does not fit in REPORT_LATENCY_CYCLES");
   end
 
   // TIMEBASE
@@ -96,13 +112,22 @@ module jh_plan
   logic                   strobe_accept;
   logic                   strobe_early;
 
-  assign strobe_gap = tick_q - strobe_tick_q;
-  assign strobe_accept = frame_plan_strobe && (!strobe_seen_q || ($signed(
-      strobe_gap
-  ) >= $signed(
-      TICK_W'(FRAME_LEAD_TICKS)
-  )));
+  // Whether a strobe would be accepted is worked out a cycle ahead.
+  logic                   strobe_gap_ok_q;
+
+  assign strobe_gap = tick_q + TICK_STEP - strobe_tick_q;
+  assign strobe_accept = frame_plan_strobe && (!strobe_seen_q || strobe_gap_ok_q);
   assign strobe_early = frame_plan_strobe && !strobe_accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe_gap_ok_q <= 1'b0;
+    end else if (strobe_accept) begin
+      strobe_gap_ok_q <= TICKS_PER_CYCLE >= FRAME_LEAD_TICKS;
+    end else begin
+      strobe_gap_ok_q <= $signed(strobe_gap) >= $signed(TICK_W'(FRAME_LEAD_TICKS));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,6 +191,11 @@ module jh_plan
   logic nxt_blocked_q;
   logic signed [REL_W-1:0] nxt_delta_q;  // F of the next walk minus F of this one
 
+  // The walk's limits are kept as sums in their own registers, a cycle behind GUARD.
+  logic signed [REL_W-1:0] rel_open_lead_q;  // cur_rel_q + G + A
+  logic signed [REL_W-1:0] rel_open_min_q;  // cur_rel_q + G + ARM_MIN_LEAD
+  logic signed [REL_W-1:0] next_open_limit_q;  // nxt_delta_q + G
+
   // PLAN STORE
   logic host_bank;
   logic win_protect;
@@ -227,13 +257,14 @@ module jh_plan
   logic no_context;
   logic arm_now;
   logic [NUM_CONTEXTS-1:0] held_q;
+  logic no_slot;
   logic [CTX_W-1:0] free_ctx;
   logic [IDX_W-1:0] idx_next;
 
   assign head_tick = $signed(REL_W'(head.tick));
-  assign rel_open_lead = cur_rel_q + $signed(REL_W'(guard_lead_q));
-  assign rel_open_min = cur_rel_q + $signed(REL_W'(guard_min_q));
-  assign next_open_limit = nxt_delta_q + $signed(REL_W'(guard_q));
+  assign rel_open_lead = rel_open_lead_q;
+  assign rel_open_min = rel_open_min_q;
+  assign next_open_limit = next_open_limit_q;
 
   assign exhausted = cur_idx_q >= cur_count_q;
   assign head_ok = cur_valid_q && !exhausted && head_valid;
@@ -246,7 +277,7 @@ module jh_plan
   assign drain_stop = cur_valid_q && nxt_valid_q &&
       (exhausted || cur_blocked_q || !dp_rst_n || (head_ok && opens_past));
   assign examine = head_ok && !cur_blocked_q && dp_rst_n && due_now && !opens_past;
-  assign no_context = &held_q;
+  assign no_context = (&held_q) || no_slot;
   assign arm_now = examine && !invalid && !late && !no_context;
   assign idx_next = cur_idx_q + IDX_W'(examine);
 
@@ -262,40 +293,19 @@ module jh_plan
     end
   end
 
-  // CONTEXTS HELD
-  logic release_valid_q;
-  logic [CTX_W-1:0] release_ctx_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_valid_q <= 1'b0;
-      release_ctx_q <= '0;
-      held_q <= '0;
-    end else begin
-      release_valid_q <= report_plan_release_valid;
-      if (report_plan_release_valid) begin
-        release_ctx_q <= report_plan_release_ctx;
-      end
-      for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (arm_now && (free_ctx == CTX_W'($unsigned(c)))) begin
-          held_q[c] <= 1'b1;
-        end else if (release_valid_q && (release_ctx_q == CTX_W'($unsigned(c)))) begin
-          held_q[c] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign plan_all_release_valid = release_valid_q;
-  assign plan_all_release_ctx   = release_ctx_q;
-
-  // ARM STAGE
+  // EXAMINED ENTRY
   logic exam_valid_q;
   logic exam_has_ctx_q;
   jh_status_e exam_status_q;
   logic [TICK_W-1:0] exam_reject_due_q;
-  logic arm_valid_q;
-  jh_arm_t arm_q;
+  logic [CTX_W-1:0] exam_ctx_q;
+  logic [FRAME_NUM_W-1:0] exam_frame_q;
+  logic [PLAN_IDX_W-1:0] exam_index_q;
+  walk_entry_t exam_entry_q;
+  logic [TICK_W-1:0] exam_start_q;
+  logic [TICK_W-1:0] exam_open_base_q;  // F - G
+  logic [TICK_W-1:0] exam_close_base_q;  // F + G
+  logic [GUARD_W-1:0] exam_guard_q;
   jh_status_e exam_status;
 
   always_comb begin
@@ -316,39 +326,189 @@ module jh_plan
       exam_has_ctx_q <= 1'b0;
       exam_status_q <= STATUS_DETECTED;
       exam_reject_due_q <= '0;
-      arm_valid_q <= 1'b0;
+      exam_ctx_q <= '0;
     end else begin
       exam_valid_q <= examine;
-      arm_valid_q  <= arm_now;
       if (examine) begin
         exam_has_ctx_q <= arm_now;
         exam_status_q <= exam_status;
         exam_reject_due_q <= tick_q + REJECT_LEAD;
+        exam_ctx_q <= arm_now ? free_ctx : '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (examine) begin
-      arm_q.ctx <= arm_now ? free_ctx : '0;
-      arm_q.frame <= cur_frame_q;
-      arm_q.index <= PLAN_IDX_W'(cur_idx_q);
-      arm_q.entry.tick <= head.tick;
-      arm_q.entry.offset <= head.offset;
-      arm_q.entry.bin <= head.fields.bin;
-      arm_q.entry.rate <= head.fields.rate;
-      arm_q.entry.modulation <= head.fields.modulation;
-      arm_q.entry.length <= head.fields.length;
-      arm_q.sched_tick <= cur_start_q + TICK_W'(head.tick);
-      arm_q.open_tick <= cur_start_q + TICK_W'(head.tick) - TICK_W'(guard_q);
-      arm_q.close_tick <= cur_start_q + TICK_W'(head.tick) + TICK_W'(guard_q) +
-          TICK_W'(head.fields.duration);
-      arm_q.guard <= guard_q;
+      exam_frame_q <= cur_frame_q;
+      exam_index_q <= PLAN_IDX_W'(cur_idx_q);
+      exam_entry_q <= head;
+      exam_start_q <= cur_start_q;
+      exam_open_base_q <= cur_start_q - TICK_W'(guard_q);
+      exam_close_base_q <= cur_start_q + TICK_W'(guard_q);
+      exam_guard_q <= guard_q;
+    end
+  end
+
+  // ARM STAGE
+  // The aperture ticks take a stage of their own after the bank read.
+  logic arm_valid_q;
+  jh_arm_t arm_q;
+  logic sched_entry_valid_q;
+  logic sched_has_ctx_q;
+  jh_status_e sched_status_q;
+  logic [TICK_W-1:0] sched_reject_due_q;
+  logic [TICK_W-1:0] exam_sched_tick;
+
+  assign exam_sched_tick = exam_start_q + TICK_W'(exam_entry_q.tick);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_valid_q <= 1'b0;
+      sched_entry_valid_q <= 1'b0;
+      sched_has_ctx_q <= 1'b0;
+      sched_status_q <= STATUS_DETECTED;
+      sched_reject_due_q <= '0;
+    end else begin
+      arm_valid_q <= exam_valid_q && exam_has_ctx_q;
+      sched_entry_valid_q <= exam_valid_q;
+      if (exam_valid_q) begin
+        sched_has_ctx_q <= exam_has_ctx_q;
+        sched_status_q <= exam_status_q;
+        sched_reject_due_q <= exam_reject_due_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (exam_valid_q) begin
+      arm_q.ctx <= exam_ctx_q;
+      arm_q.frame <= exam_frame_q;
+      arm_q.index <= exam_index_q;
+      arm_q.entry.tick <= exam_entry_q.tick;
+      arm_q.entry.offset <= exam_entry_q.offset;
+      arm_q.entry.bin <= exam_entry_q.fields.bin;
+      arm_q.entry.rate <= exam_entry_q.fields.rate;
+      arm_q.entry.modulation <= exam_entry_q.fields.modulation;
+      arm_q.entry.length <= exam_entry_q.fields.length;
+      arm_q.sched_tick <= exam_sched_tick;
+      arm_q.open_tick <= exam_open_base_q + TICK_W'(exam_entry_q.tick);
+      arm_q.close_tick <= exam_close_base_q + TICK_W'(exam_entry_q.tick) +
+          TICK_W'(exam_entry_q.fields.duration);
+      arm_q.guard <= exam_guard_q;
     end
   end
 
   assign plan_all_arm_valid = arm_valid_q;
   assign plan_all_arm = arm_q;
+
+  // DRAIN TIME PER RATE
+  logic [7:0] search_q;
+  logic [3:0][DRAIN_EXTRA_W-1:0] drain_extra_q;  // signed steps term less the credit
+  logic [3:0][DRAIN_TICK_W-1:0] drain_ticks_q;
+  logic [DRAIN_EXTRA_W-1:0] drain_steps;  // 21 x search steps
+
+  assign drain_steps = (DRAIN_EXTRA_W'(search_q) << 4) + (DRAIN_EXTRA_W'(search_q) << 2) +
+      DRAIN_EXTRA_W'(search_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_q <= '0;
+      drain_extra_q <= '0;
+      drain_ticks_q <= '0;
+    end else begin
+      search_q <= host_plan_search;
+      for (int r = 0; r < 4; r++) begin
+        drain_extra_q[r] <= drain_steps - {DRAIN_CREDIT[r][DRAIN_W], DRAIN_CREDIT[r]};
+        drain_ticks_q[r] <= (DRAIN_TICK_W'(DRAIN_BASE[r]) +
+            (drain_extra_q[r][DRAIN_EXTRA_W-1] ? '0 : DRAIN_TICK_W'(drain_extra_q[r]))) >>
+            DRAIN_SHIFT;
+      end
+    end
+  end
+
+  // CONTEXTS HELD AND THEIR RELEASE
+  // Every context compares its own drain tick with the timebase, and the lowest-numbered
+  // drained context is released, so contexts that drain together leave one per cycle.
+  logic [NUM_CONTEXTS-1:0][DRAIN_CMP_W-1:0] drain_tick_q;
+  logic [NUM_CONTEXTS-1:0] drained_q;
+  logic [NUM_CONTEXTS-1:0] release_ready;
+  logic release_any;
+  logic [CTX_W-1:0] release_pick;
+  logic release_valid_q;
+  logic [CTX_W-1:0] release_ctx_q;
+  logic [DRAIN_CMP_W-1:0] drain_look;
+
+  assign release_ready = drained_q & held_q;
+  assign drain_look = tick_q[DRAIN_CMP_W-1:0] + DRAIN_LOOK;
+
+  always_comb begin
+    release_any  = |release_ready;
+    release_pick = '0;
+    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
+      if (release_ready[c]) begin
+        release_pick = CTX_W'($unsigned(c));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arm_valid_q) begin
+      drain_tick_q[arm_q.ctx] <= arm_q.close_tick[DRAIN_CMP_W-1:0] +
+          DRAIN_CMP_W'(drain_ticks_q[arm_q.entry.rate]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained_q <= '0;
+      release_valid_q <= 1'b0;
+      release_ctx_q <= '0;
+      held_q <= '0;
+    end else begin
+      release_valid_q <= release_any;
+      if (release_any) begin
+        release_ctx_q <= release_pick;
+      end
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        logic [DRAIN_CMP_W-1:0] drain_diff;
+        drain_diff = drain_look - drain_tick_q[c];
+        // A drain tick being written is still the old one, so it counts as not drained.
+        if ((arm_now && (free_ctx == CTX_W'($unsigned(
+                c
+            )))) || (exam_valid_q && exam_has_ctx_q && (exam_ctx_q == CTX_W'($unsigned(
+                c
+            )))) || (arm_valid_q && (arm_q.ctx == CTX_W'($unsigned(
+                c
+            ))))) begin
+          drained_q[c] <= 1'b0;
+        end else begin
+          drained_q[c] <= !drain_diff[DRAIN_CMP_W-1];
+        end
+        if (arm_now && (free_ctx == CTX_W'($unsigned(c)))) begin
+          held_q[c] <= 1'b1;
+        end else if (release_any && (release_pick == CTX_W'($unsigned(c)))) begin
+          held_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign plan_all_release_valid = release_valid_q;
+  assign plan_all_release_ctx   = release_ctx_q;
+
+  // RECORD SLOTS IN USE
+  logic [SLOT_COUNT_W-1:0] slots_used_q;
+
+  assign no_slot = slots_used_q == SLOTS_ALL;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_used_q <= '0;
+    end else begin
+      slots_used_q <= slots_used_q + SLOT_COUNT_W'(arm_now) - SLOT_COUNT_W'(report_plan_slot_valid);
+    end
+  end
 
   // FRAME-ENDED RANGES
   range_t [RANGE_DEPTH-1:0] range_q;
@@ -370,7 +530,18 @@ module jh_plan
   logic [PLAN_IDX_W-1:0] cur_last;
   logic cur_remaining;
 
-  assign job_start = tick_q + FRAME_LEAD_T;
+  // The frame start of a strobe in this cycle, registered from the timebase a cycle ahead.
+  logic [TICK_W-1:0] job_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_start_q <= TICK_RESET + FRAME_LEAD_T;
+    end else begin
+      job_start_q <= tick_q + TICK_STEP + FRAME_LEAD_T;
+    end
+  end
+
+  assign job_start = job_start_q;
   assign job_bank = pending_q ? !active_q : active_q;
   assign job_count = bank_valid_q[job_bank] ? bank_count_q[job_bank] : '0;
   assign delta_full = job_start - cur_start_q;
@@ -406,6 +577,51 @@ module jh_plan
     end
   end
 
+  // WALK LIMITS
+  logic walk_defer;
+  logic walk_restart;
+  logic walk_switch;
+  logic signed [REL_W-1:0] cur_rel_step;
+  logic signed [REL_W-1:0] switch_rel;
+
+  assign walk_defer = strobe_accept && cur_remaining && !nxt_valid_q && !cur_blocked_q && dp_rst_n;
+  assign walk_restart = strobe_accept && !walk_defer;
+  assign walk_switch = !strobe_accept && drain_stop;
+  assign cur_rel_step = (cur_rel_q >= REL_MAX) ? cur_rel_q : cur_rel_q + REL_STEP;
+  assign switch_rel = nxt_rel_q + REL_STEP;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_open_lead_q <= '0;
+      rel_open_min_q <= '0;
+      next_open_limit_q <= '0;
+    end else begin
+      logic signed [REL_W-1:0] lead_step;
+      logic signed [REL_W-1:0] lead_start;
+      logic signed [REL_W-1:0] lead_switch;
+      logic signed [REL_W-1:0] min_step;
+      logic signed [REL_W-1:0] min_start;
+      logic signed [REL_W-1:0] min_switch;
+      lead_step = cur_rel_step + $signed(REL_W'(guard_lead_q));
+      lead_start = REL_START + $signed(REL_W'(guard_lead_q));
+      lead_switch = switch_rel + $signed(REL_W'(guard_lead_q));
+      min_step = cur_rel_step + $signed(REL_W'(guard_min_q));
+      min_start = REL_START + $signed(REL_W'(guard_min_q));
+      min_switch = switch_rel + $signed(REL_W'(guard_min_q));
+      if (walk_restart) begin
+        rel_open_lead_q <= lead_start;
+        rel_open_min_q  <= min_start;
+      end else if (walk_switch) begin
+        rel_open_lead_q <= lead_switch;
+        rel_open_min_q  <= min_switch;
+      end else begin
+        rel_open_lead_q <= lead_step;
+        rel_open_min_q  <= min_step;
+      end
+      next_open_limit_q <= (walk_defer ? job_delta : nxt_delta_q) + $signed(REL_W'(guard_q));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid_q <= 1'b0;
@@ -425,13 +641,13 @@ module jh_plan
       nxt_blocked_q <= 1'b0;
       nxt_delta_q <= '0;
     end else begin
-      cur_rel_q <= (cur_rel_q >= REL_MAX) ? cur_rel_q : cur_rel_q + REL_STEP;
+      cur_rel_q <= cur_rel_step;
       nxt_rel_q <= (nxt_rel_q >= REL_MAX) ? nxt_rel_q : nxt_rel_q + REL_STEP;
       cur_blocked_q <= cur_blocked_q || !dp_rst_n;
       nxt_blocked_q <= nxt_blocked_q || !dp_rst_n;
       cur_idx_q <= idx_next;
 
-      if (strobe_accept && cur_remaining && !nxt_valid_q && !cur_blocked_q && dp_rst_n) begin
+      if (walk_defer) begin
         // The old walk drains while the new one waits.
         nxt_valid_q <= 1'b1;
         nxt_bank_q <= job_bank;
@@ -455,7 +671,7 @@ module jh_plan
         cur_bank_q <= nxt_bank_q;
         cur_frame_q <= nxt_frame_q;
         cur_start_q <= nxt_start_q;
-        cur_rel_q <= nxt_rel_q + REL_STEP;
+        cur_rel_q <= switch_rel;
         cur_count_q <= nxt_count_q;
         cur_idx_q <= '0;
         cur_blocked_q <= nxt_blocked_q || !dp_rst_n;
@@ -512,25 +728,25 @@ module jh_plan
   range_t range_head;
 
   assign range_head = range_q[range_rd_q];
-  assign range_pop  = !exam_valid_q && (range_count_q != '0);
+  assign range_pop  = !sched_entry_valid_q && (range_count_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_valid_q <= 1'b0;
     end else begin
-      sched_valid_q <= exam_valid_q || range_pop;
+      sched_valid_q <= sched_entry_valid_q || range_pop;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (exam_valid_q) begin
+    if (sched_entry_valid_q) begin
       sched_q.frame <= arm_q.frame;
       sched_q.index <= arm_q.index;
       sched_q.last_index <= arm_q.index;
-      sched_q.has_ctx <= exam_has_ctx_q;
+      sched_q.has_ctx <= sched_has_ctx_q;
       sched_q.ctx <= arm_q.ctx;
-      sched_q.status <= exam_status_q;
-      sched_q.due_tick <= exam_has_ctx_q ? arm_q.close_tick + DUE_LEAD : exam_reject_due_q;
+      sched_q.status <= sched_status_q;
+      sched_q.due_tick <= sched_has_ctx_q ? arm_q.close_tick + DUE_LEAD : sched_reject_due_q;
     end else if (range_pop) begin
       sched_q.frame <= range_head.frame;
       sched_q.index <= range_head.first;

@@ -30,11 +30,12 @@ module jh_plan_store
     output logic        [       1:0] first_ready
 );
 
-  localparam int Z_W = 23;
-  localparam logic [Z_W-1:0] THIRD = 23'h555556;  // ceil(2^24 / 3)
+  localparam int Y_W = 17;  // five times Y, Y below 8,216
+  localparam int N333_W = 22;
+  localparam int SUM_W = 38;
   localparam logic [IDX_W-1:0] ENTRIES_N = IDX_W'($unsigned(NUM_ENTRIES));
-  localparam logic [Z_W-1:0] Z_THREE = Z_W'(3);
-  localparam logic [Z_W-1:0] Z_ONE = Z_W'(1);
+  localparam logic [Y_W-1:0] Y_THREE = Y_W'(3);
+  localparam logic [Y_W-1:0] Y_FIVE = Y_W'(5);
 
   // WINDOW REQUEST
   logic win_read;
@@ -44,7 +45,9 @@ module jh_plan_store
   logic [IDX_W-1:0] win_count;
   logic [LEN_W-1:0] win_length;
   logic [RATE_W-1:0] win_rate;
-  logic [Z_W-1:0] win_z;
+  logic [Y_W-1:0] win_y3;
+  logic [Y_W-1:0] win_y5;
+  logic [N333_W-1:0] win_n333;
 
   assign win_read = host_plan_win_valid && !host_plan_win_req.commit && !host_plan_win_req.write;
   assign win_write = host_plan_win_valid && !host_plan_win_req.commit && host_plan_win_req.write;
@@ -53,11 +56,18 @@ module jh_plan_store
   assign win_error = (win_write && win_protect) ||
       (win_commit && (win_protect || (win_count > ENTRIES_N)));
 
-  // Duration numerator N x 1000 + 3 x 2^r - 1, divided by 3 in the next stage.
+  // DURATION
+  // floor((1000 N + 3 x 2^r - 1) / 3) is 333 N + floor(Y / 3) with Y = N + 3 x 2^r - 1, and
+  // floor(Y / 3) is Y x 21,846 / 2^16 for Y below 2^15. 21,846 is 2 x 3 + 16 x 5 x 273, so
+  // three and five times Y are formed here and the sum in the next stage.
   assign win_length = host_plan_win_req.wdata[LEN_W-1:0];
   assign win_rate = host_plan_win_req.wdata[17:16];
-  assign win_z = (Z_W'(win_length) << 10) - (Z_W'(win_length) << 4) - (Z_W'(win_length) << 3) +
-      (Z_THREE << win_rate) - Z_ONE;
+  assign win_y3 = (Y_W'(win_length) << 1) + Y_W'(win_length) + ((Y_THREE + (Y_THREE << 1)) << win_rate) -
+      Y_THREE;
+  assign win_y5 = (Y_W'(win_length) << 2) + Y_W'(win_length) + ((Y_THREE + (Y_THREE << 2)) << win_rate) -
+      Y_FIVE;
+  assign win_n333 = (N333_W'(win_length) << 8) + (N333_W'(win_length) << 6) +
+      (N333_W'(win_length) << 3) + (N333_W'(win_length) << 2) + N333_W'(win_length);
 
   logic                   win1_valid_q;
   logic                   win1_read_q;
@@ -67,7 +77,9 @@ module jh_plan_store
   logic [            1:0] win1_word_q;
   logic [     ADDR_W-1:0] win1_entry_q;
   logic [AXIL_DATA_W-1:0] win1_wdata_q;
-  logic [        Z_W-1:0] win1_z_q;
+  logic [        Y_W-1:0] win1_y3_q;
+  logic [        Y_W-1:0] win1_y5_q;
+  logic [     N333_W-1:0] win1_n333_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,7 +91,9 @@ module jh_plan_store
       win1_word_q   <= '0;
       win1_entry_q  <= '0;
       win1_wdata_q  <= '0;
-      win1_z_q      <= '0;
+      win1_y3_q     <= '0;
+      win1_y5_q     <= '0;
+      win1_n333_q   <= '0;
     end else begin
       win1_valid_q  <= host_plan_win_valid;
       win1_read_q   <= win_read;
@@ -90,21 +104,22 @@ module jh_plan_store
         win1_word_q  <= host_plan_win_req.addr[1:0];
         win1_entry_q <= host_plan_win_req.addr[ADDR_W+1:2];
         win1_wdata_q <= host_plan_win_req.wdata;
-        win1_z_q     <= win_z;
+        win1_y3_q    <= win_y3;
+        win1_y5_q    <= win_y5;
+        win1_n333_q  <= win_n333;
       end
     end
   end
 
   // WINDOW ACCESS
-  // verilator lint_off UNUSEDSIGNAL
-  logic    [(2*Z_W)-1:0] win1_product;  // low 24 bits are the fraction of Z / 3
-  // verilator lint_on UNUSEDSIGNAL
-  logic    [  DUR_W-1:0] win1_duration;
-  fields_t               win1_fields;
-  logic    [        2:0] win1_write_word;
+  logic    [N333_W-1:0] win1_quotient;
+  logic    [ DUR_W-1:0] win1_duration;
+  fields_t              win1_fields;
+  logic    [       2:0] win1_write_word;
 
-  assign win1_product = (2 * Z_W)'(win1_z_q) * (2 * Z_W)'(THIRD);
-  assign win1_duration = DUR_W'((win1_product[2*Z_W-1:24] >> DURATION_SHIFT) >> win1_wdata_q[17:16]);
+  assign win1_quotient = N333_W'(((SUM_W'(win1_y3_q) << 1) + (SUM_W'(win1_y5_q) << 4) +
+      (SUM_W'(win1_y5_q) << 8) + (SUM_W'(win1_y5_q) << 12) + (SUM_W'(win1_n333_q) << 16)) >> 16);
+  assign win1_duration = DUR_W'((win1_quotient >> DURATION_SHIFT) >> win1_wdata_q[17:16]);
 
   always_comb begin
     win1_fields.bin = win1_wdata_q[28:24];

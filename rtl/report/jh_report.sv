@@ -1,10 +1,13 @@
-// Record scheduler: due-ordered departures, record assembly and the record stream.
+// Record scheduler: due-ordered departures, the record store and the record stream.
 module jh_report
   import jh_pkg::*;
 #(
     parameter int NUM_CONTEXTS = NUM_CTX,
     parameter int REJECT_DEPTH = 8192,
-    parameter int RECORD_DEPTH = RECORD_FIFO_DEPTH
+    parameter int RECORD_DEPTH = RECORD_FIFO_DEPTH,
+    parameter int NUM_SLOTS = RECORD_SLOTS,  // a power of two
+    parameter int ORDER_DEPTH = NUM_CONTEXTS,
+    parameter int MOVE_LEAD_CYCLES = MOVE_LEAD
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -15,7 +18,9 @@ module jh_report
     // SCHEDULE AND TIMEBASE
     input logic                   plan_report_sched_valid,
     input jh_sched_t              plan_report_sched,
-    input logic      [TICK_W-1:0] plan_all_tick,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic      [TICK_W-1:0] plan_all_tick,            // only the low bits order due ticks
+    // verilator lint_on UNUSEDSIGNAL
 
     // BURST EVENTS
     input logic [NUM_PIPES-1:0] sob_all_outcome_valid,
@@ -31,9 +36,12 @@ module jh_report
     input logic out_report_valid,
     input jh_reserve_t out_report_reserve,
 
-    // RELEASE, STATUS AND RECORD STREAM
-    output logic                           report_plan_release_valid,
-    output logic              [ CTX_W-1:0] report_plan_release_ctx,
+    // CONTEXT RELEASE AND RECORD SLOTS
+    input  logic             plan_all_release_valid,
+    input  logic [CTX_W-1:0] plan_all_release_ctx,
+    output logic             report_plan_slot_valid,
+
+    // STATUS AND RECORD STREAM
     output jh_report_status_t              report_host_status,
     output logic                           m_axis_rec_tvalid,
     input  logic                           m_axis_rec_tready,
@@ -43,43 +51,64 @@ module jh_report
 
   // Departures are decided this many cycles before they show on the stream.
   localparam int DECIDE_LEAD = 2;
-  localparam logic [TICK_W-1:0] LOOK_LEAD = TICK_W'($unsigned(TICKS_PER_CYCLE * (DECIDE_LEAD + 1)));
+  // Due ticks are compared by their modular difference on the low bits, which is exact while
+  // every due tick lies within 2^21 ticks of the timebase.
+  localparam int DUE_W = 22;
+  localparam int STORE_SLOT_W = $clog2(NUM_SLOTS);
+  localparam logic [DUE_W-1:0] LOOK_LEAD = DUE_W'($unsigned(TICKS_PER_CYCLE * (DECIDE_LEAD + 1)));
+  localparam logic [DUE_W-1:0] MOVE_AHEAD = DUE_W'($unsigned(TICKS_PER_CYCLE * MOVE_LEAD_CYCLES));
   localparam logic [2:0] RANGE_ONE = 3'd1;
   localparam int RANGE_DEPTH = 4;
   localparam int RANGE_PTR_W = 2;
-  localparam int ORDER_DATA_W = FRAME_NUM_W + PLAN_IDX_W + CTX_W;
-  localparam int REJECT_W = TICK_W + FRAME_NUM_W + PLAN_IDX_W + 4;
+  localparam int REJECT_W = DUE_W + FRAME_NUM_W + PLAN_IDX_W + 4;
+  localparam logic [STORE_SLOT_W:0] SLOTS_ALL = (STORE_SLOT_W + 1)'($unsigned(NUM_SLOTS));
 
   typedef struct packed {
     logic [FRAME_NUM_W-1:0] frame;
     logic [PLAN_IDX_W-1:0] index;
     logic [CTX_W-1:0] ctx;
-  } order_data_t;
+    logic [STORE_SLOT_W-1:0] slot;
+  } armed_t;
 
   typedef struct packed {
-    logic [TICK_W-1:0] due_tick;
+    logic [DUE_W-1:0] due;
+    armed_t armed;
+  } armed_due_t;
+
+  typedef struct packed {
+    logic [DUE_W-1:0] due;
     logic [FRAME_NUM_W-1:0] frame;
     logic [PLAN_IDX_W-1:0] index;
     jh_status_e status;
   } reject_t;
 
   typedef struct packed {
-    logic [TICK_W-1:0] due_tick;
+    logic [DUE_W-1:0] due;
     logic [FRAME_NUM_W-1:0] frame;
     logic [PLAN_IDX_W-1:0] first;
     logic [PLAN_IDX_W-1:0] last;
   } range_t;
 
+  typedef struct packed {
+    logic detected;
+    logic dropped;
+    logic aborted;
+    logic signed [ARRIVAL_W-1:0] arrival;
+    logic signed [FREQ_W-1:0] freq_error;
+    logic signed [DB_W-1:0] power;
+    logic signed [DB_W-1:0] esn0;
+  } measure_t;
+
   function automatic logic key_before(
-      input logic [TICK_W-1:0] due_a, input logic [FRAME_NUM_W-1:0] frame_a,
-      input logic [PLAN_IDX_W-1:0] index_a, input logic [TICK_W-1:0] due_b,
+      input logic [DUE_W-1:0] due_a, input logic [FRAME_NUM_W-1:0] frame_a,
+      input logic [PLAN_IDX_W-1:0] index_a, input logic [DUE_W-1:0] due_b,
       input logic [FRAME_NUM_W-1:0] frame_b, input logic [PLAN_IDX_W-1:0] index_b);
-    logic [TICK_W-1:0] due_diff;
+    logic [DUE_W-1:0] due_diff;
     logic [FRAME_NUM_W-1:0] frame_diff;
     due_diff   = due_a - due_b;
     frame_diff = frame_a - frame_b;
     if (due_diff != '0) begin
-      return due_diff[TICK_W-1];
+      return due_diff[DUE_W-1];
     end
     if (frame_diff != '0) begin
       return frame_diff[FRAME_NUM_W-1];
@@ -91,47 +120,125 @@ module jh_report
   logic sched_ctx;
   logic sched_reject;
   logic sched_range;
+  logic [DUE_W-1:0] sched_due;
 
   assign sched_ctx = plan_report_sched_valid && plan_report_sched.has_ctx;
   assign sched_range = plan_report_sched_valid && !plan_report_sched.has_ctx &&
       (plan_report_sched.status == STATUS_FRAME_ENDED);
   assign sched_reject = plan_report_sched_valid && !plan_report_sched.has_ctx && !sched_range;
+  assign sched_due = plan_report_sched.due_tick[DUE_W-1:0];
 
   // LOOKAHEAD TIME
-  logic [TICK_W-1:0] look_tick_q;  // timebase of the departure decided now
+  logic [DUE_W-1:0] look_tick_q;  // timebase of the departure decided now
+  logic [DUE_W-1:0] move_tick_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       look_tick_q <= '0;
+      move_tick_q <= '0;
     end else begin
-      look_tick_q <= plan_all_tick + LOOK_LEAD;
+      look_tick_q <= plan_all_tick[DUE_W-1:0] + LOOK_LEAD;
+      move_tick_q <= plan_all_tick[DUE_W-1:0] + LOOK_LEAD + MOVE_AHEAD;
     end
   end
 
-  // CONTEXT DUE LIST
-  logic order_pop;
+  // RECORD SLOTS
+  // Slots are handed out in turn after reset, and from the free list once all have been used.
+  logic [STORE_SLOT_W:0] slot_init_q;
+  logic [NUM_SLOTS-1:0][STORE_SLOT_W-1:0] free_q;
+  logic [STORE_SLOT_W-1:0] free_rd_q;
+  logic [STORE_SLOT_W-1:0] free_wr_q;
+  logic slot_init_done;
+  logic [STORE_SLOT_W-1:0] slot_take;
+  logic slot_return;
+  logic [STORE_SLOT_W-1:0] slot_return_id;
+  logic [NUM_CONTEXTS-1:0][STORE_SLOT_W-1:0] ctx_slot_q;
+
+  assign slot_init_done = slot_init_q == SLOTS_ALL;
+  assign slot_take = slot_init_done ? free_q[free_rd_q] : slot_init_q[STORE_SLOT_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_init_q <= '0;
+      free_rd_q   <= '0;
+      free_wr_q   <= '0;
+    end else begin
+      if (sched_ctx) begin
+        if (slot_init_done) begin
+          free_rd_q <= free_rd_q + 1'b1;
+        end else begin
+          slot_init_q <= slot_init_q + 1'b1;
+        end
+      end
+      if (slot_return) begin
+        free_wr_q <= free_wr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_return) begin
+      free_q[free_wr_q] <= slot_return_id;
+    end
+    if (sched_ctx) begin
+      ctx_slot_q[plan_report_sched.ctx] <= slot_take;
+    end
+  end
+
+  // ARMED RECORDS IN DUE ORDER
+  // A record is sorted among the held contexts and moves to the queue MOVE_LEAD_CYCLES before
+  // it is due, which is before its context can be armed again, so the list needs one entry per
+  // context and the queue, fed in due order, stays in due order.
   logic order_valid;
-  logic [TICK_W-1:0] order_due;
-  order_data_t order_head;
-  order_data_t order_insert;
+  logic [DUE_W-1:0] order_due;
+  armed_t order_head;
+  armed_t order_insert;
+  logic [DUE_W-1:0] move_wait;
+  logic move;
+  armed_due_t armed_push;
+  logic armed_accept;
+  armed_due_t armed_head;
+  logic armed_valid;
+  logic armed_pop;
 
   assign order_insert.frame = plan_report_sched.frame;
   assign order_insert.index = plan_report_sched.index;
   assign order_insert.ctx   = plan_report_sched.ctx;
+  assign order_insert.slot  = slot_take;
 
   jh_report_order #(
-      .DEPTH (NUM_CONTEXTS),
-      .DATA_W(ORDER_DATA_W)
+      .DEPTH (ORDER_DEPTH),
+      .DATA_W($bits(armed_t)),
+      .DUE_W (DUE_W)
   ) u_order (
       .clk         (clk),
       .rst_n       (rst_n),
       .insert_valid(sched_ctx),
-      .insert_due  (plan_report_sched.due_tick),
+      .insert_due  (sched_due),
       .insert_data (order_insert),
-      .pop         (order_pop),
+      .pop         (move),
       .head_valid  (order_valid),
       .head_due    (order_due),
       .head_data   (order_head)
+  );
+
+  assign move_wait = move_tick_q - order_due;
+  assign move = order_valid && !move_wait[DUE_W-1];
+  assign armed_push.due = order_due;
+  assign armed_push.armed = order_head;
+
+  jh_report_fifo #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH($bits(armed_due_t))
+  ) u_armed_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (move),
+      .push_data  (armed_push),
+      .push_accept(armed_accept),  // never refuses, as it holds every slot
+      .pop        (armed_pop),
+      .head_valid (armed_valid),
+      .head_data  (armed_head)
   );
 
   // REJECTED ENTRIES
@@ -143,7 +250,7 @@ module jh_report
   logic reject_pop;
   logic reject_accept;  // sized never to refuse, but a refusal is counted as a lost record
 
-  assign reject_push.due_tick = plan_report_sched.due_tick;
+  assign reject_push.due = sched_due;
   assign reject_push.frame = plan_report_sched.frame;
   assign reject_push.index = plan_report_sched.index;
   assign reject_push.status = plan_report_sched.status;
@@ -206,63 +313,63 @@ module jh_report
 
   always_ff @(posedge clk) begin
     if (sched_range) begin
-      range_q[range_wr_q].due_tick <= plan_report_sched.due_tick;
+      range_q[range_wr_q].due   <= sched_due;
       range_q[range_wr_q].frame <= plan_report_sched.frame;
       range_q[range_wr_q].first <= plan_report_sched.index;
-      range_q[range_wr_q].last <= plan_report_sched.last_index;
+      range_q[range_wr_q].last  <= plan_report_sched.last_index;
     end
   end
 
   // MERGE AND DEPARTURE DECISION
-  logic order_first;
+  logic armed_first;
   logic reject_first;
   logic range_first;
-  logic [TICK_W-1:0] order_wait;
-  logic [TICK_W-1:0] reject_wait;
-  logic [TICK_W-1:0] range_wait;
+  logic [DUE_W-1:0] armed_wait;
+  logic [DUE_W-1:0] reject_wait;
+  logic [DUE_W-1:0] range_wait;
   logic depart;
 
   always_comb begin
-    logic order_before_reject;
-    logic order_before_range;
+    logic armed_before_reject;
+    logic armed_before_range;
     logic reject_before_range;
-    order_before_reject = key_before(
-      order_due,
-      order_head.frame,
-      order_head.index,
-      reject_head.due_tick,
+    armed_before_reject = key_before(
+      armed_head.due,
+      armed_head.armed.frame,
+      armed_head.armed.index,
+      reject_head.due,
       reject_head.frame,
       reject_head.index
     );
-    order_before_range = key_before(
-      order_due,
-      order_head.frame,
-      order_head.index,
-      range_head.due_tick,
+    armed_before_range = key_before(
+      armed_head.due,
+      armed_head.armed.frame,
+      armed_head.armed.index,
+      range_head.due,
       range_head.frame,
       range_index_q
     );
     reject_before_range = key_before(
-      reject_head.due_tick,
+      reject_head.due,
       reject_head.frame,
       reject_head.index,
-      range_head.due_tick,
+      range_head.due,
       range_head.frame,
       range_index_q
     );
-    order_first = order_valid && (!reject_valid || order_before_reject) &&
-        (!range_valid || order_before_range);
-    reject_first = reject_valid && !order_first && (!range_valid || reject_before_range);
-    range_first = range_valid && !order_first && !reject_first;
+    armed_first = armed_valid && (!reject_valid || armed_before_reject) &&
+        (!range_valid || armed_before_range);
+    reject_first = reject_valid && !armed_first && (!range_valid || reject_before_range);
+    range_first = range_valid && !armed_first && !reject_first;
   end
 
-  assign order_wait = look_tick_q - order_due;
-  assign reject_wait = look_tick_q - reject_head.due_tick;
-  assign range_wait = look_tick_q - range_head.due_tick;
-  assign depart = (order_first && !order_wait[TICK_W-1]) ||
-      (reject_first && !reject_wait[TICK_W-1]) || (range_first && !range_wait[TICK_W-1]);
+  assign armed_wait = look_tick_q - armed_head.due;
+  assign reject_wait = look_tick_q - reject_head.due;
+  assign range_wait = look_tick_q - range_head.due;
+  assign depart = (armed_first && !armed_wait[DUE_W-1]) ||
+      (reject_first && !reject_wait[DUE_W-1]) || (range_first && !range_wait[DUE_W-1]);
 
-  assign order_pop = depart && order_first;
+  assign armed_pop = depart && armed_first;
   assign reject_pop = depart && reject_first;
   assign range_step = depart && range_first;
 
@@ -272,6 +379,7 @@ module jh_report
   logic [FRAME_NUM_W-1:0] dep_frame_q;
   logic [PLAN_IDX_W-1:0] dep_index_q;
   logic [CTX_W-1:0] dep_ctx_q;
+  logic [STORE_SLOT_W-1:0] dep_slot_q;
   jh_status_e dep_status_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,11 +392,12 @@ module jh_report
 
   always_ff @(posedge clk) begin
     if (depart) begin
-      dep_has_ctx_q <= order_first;
-      if (order_first) begin
-        dep_frame_q <= order_head.frame;
-        dep_index_q <= order_head.index;
-        dep_ctx_q <= order_head.ctx;
+      dep_has_ctx_q <= armed_first;
+      if (armed_first) begin
+        dep_frame_q <= armed_head.armed.frame;
+        dep_index_q <= armed_head.armed.index;
+        dep_ctx_q <= armed_head.armed.ctx;
+        dep_slot_q <= armed_head.armed.slot;
         dep_status_q <= STATUS_DETECTED;
       end else if (reject_first) begin
         dep_frame_q <= reject_head.frame;
@@ -304,6 +413,9 @@ module jh_report
     end
   end
 
+  assign slot_return = dep_valid_q && dep_has_ctx_q;
+  assign slot_return_id = dep_slot_q;
+
   // CONTEXT MEASUREMENTS
   logic [NUM_CONTEXTS-1:0] held_q;
   logic [NUM_CONTEXTS-1:0] detected_q;
@@ -315,18 +427,18 @@ module jh_report
   logic signed [DB_W-1:0] esn0_q[NUM_CONTEXTS];
   logic dp_reset_q;
   logic dp_rise;
-  logic dp_rise_q;
+  logic [1:0] dp_rise_q;
 
-  // An arm issued in the cycle before the reset rose is scheduled one cycle after it.
+  // Entries examined up to three cycles before the reset rose are scheduled after it.
   assign dp_rise = host_report_dp_reset && !dp_reset_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dp_reset_q <= 1'b0;
-      dp_rise_q  <= 1'b0;
+      dp_rise_q  <= '0;
     end else begin
       dp_reset_q <= host_report_dp_reset;
-      dp_rise_q  <= dp_rise;
+      dp_rise_q  <= {dp_rise_q[0], dp_rise};
     end
   end
 
@@ -341,9 +453,9 @@ module jh_report
         if (dp_rise && held_q[c]) begin
           aborted_q[c] <= 1'b1;
         end
-        if (dep_valid_q && dep_has_ctx_q && (dep_ctx_q == CTX_W'($unsigned(c)))) begin
-          held_q[c] <= 1'b0;
-        end
+      end
+      if (plan_all_release_valid) begin
+        held_q[plan_all_release_ctx] <= 1'b0;
       end
       for (int p = 0; p < NUM_PIPES; p++) begin
         if (sob_all_outcome_valid[p] && sob_all_outcome[p].detected) begin
@@ -357,7 +469,7 @@ module jh_report
         held_q[plan_report_sched.ctx] <= 1'b1;
         detected_q[plan_report_sched.ctx] <= 1'b0;
         dropped_q[plan_report_sched.ctx] <= 1'b0;
-        aborted_q[plan_report_sched.ctx] <= dp_rise || dp_rise_q;
+        aborted_q[plan_report_sched.ctx] <= dp_rise || (|dp_rise_q);
       end
     end
   end
@@ -379,6 +491,47 @@ module jh_report
     end
   end
 
+  // RECORD STORE
+  // At its release a context's measurements are complete and move into its record's slot.
+  logic copy_valid_q;
+  logic [STORE_SLOT_W-1:0] copy_slot_q;
+  measure_t copy_measure_q;
+  measure_t store_rdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_valid_q <= 1'b0;
+    end else begin
+      copy_valid_q <= plan_all_release_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (plan_all_release_valid) begin
+      copy_slot_q <= ctx_slot_q[plan_all_release_ctx];
+      copy_measure_q.detected <= detected_q[plan_all_release_ctx];
+      copy_measure_q.dropped <= dropped_q[plan_all_release_ctx];
+      copy_measure_q.aborted <= aborted_q[plan_all_release_ctx];
+      copy_measure_q.arrival <= arrival_q[plan_all_release_ctx];
+      copy_measure_q.freq_error <= freq_q[plan_all_release_ctx];
+      copy_measure_q.power <= power_q[plan_all_release_ctx];
+      copy_measure_q.esn0 <= esn0_q[plan_all_release_ctx];
+    end
+  end
+
+  jh_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH($bits(measure_t))
+  ) u_store (
+      .clk    (clk),
+      .wr_en  (copy_valid_q),
+      .wr_addr(copy_slot_q),
+      .wr_data(copy_measure_q),
+      .rd_en  (armed_pop),
+      .rd_addr(armed_head.armed.slot),
+      .rd_data(store_rdata)
+  );
+
   // RECORD ASSEMBLY
   jh_record_t record;
 
@@ -389,15 +542,15 @@ module jh_report
     record.ctx = dep_ctx_q;
     record.status = dep_status_q;
     if (dep_has_ctx_q) begin
-      if (aborted_q[dep_ctx_q]) begin
+      if (store_rdata.aborted) begin
         record.status = STATUS_ABORTED;
-      end else if (detected_q[dep_ctx_q]) begin
+      end else if (store_rdata.detected) begin
         record.status = STATUS_DETECTED;
-        record.dropped = dropped_q[dep_ctx_q];
-        record.arrival = arrival_q[dep_ctx_q];
-        record.freq_error = freq_q[dep_ctx_q];
-        record.power = power_q[dep_ctx_q];
-        record.esn0 = esn0_q[dep_ctx_q];
+        record.dropped = store_rdata.dropped;
+        record.arrival = store_rdata.arrival;
+        record.freq_error = store_rdata.freq_error;
+        record.power = store_rdata.power;
+        record.esn0 = store_rdata.esn0;
       end else begin
         record.status = STATUS_MISSED;
       end
@@ -426,26 +579,22 @@ module jh_report
 
   assign m_axis_rec_tlast = 1'b1;
 
-  // RELEASE AND STATUS
-  logic release_valid_q;
-  logic [CTX_W-1:0] release_ctx_q;
+  // SLOT RETURN AND STATUS
+  logic slot_valid_q;
   logic overflow_q;
   logic [15:0] lost_q;
   logic [31:0] sent_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_valid_q <= 1'b0;
-      release_ctx_q <= '0;
+      slot_valid_q <= 1'b0;
       overflow_q <= 1'b0;
       lost_q <= '0;
       sent_q <= '0;
     end else begin
-      release_valid_q <= dep_valid_q && dep_has_ctx_q;
-      if (dep_valid_q && dep_has_ctx_q) begin
-        release_ctx_q <= dep_ctx_q;
-      end
-      if ((dep_valid_q && !record_accept) || (sched_reject && !reject_accept)) begin
+      slot_valid_q <= slot_return;
+      if ((dep_valid_q && !record_accept) || (sched_reject && !reject_accept) ||
+          (move && !armed_accept)) begin
         overflow_q <= 1'b1;
         if (lost_q != '1) begin
           lost_q <= lost_q + 1'b1;
@@ -457,8 +606,7 @@ module jh_report
     end
   end
 
-  assign report_plan_release_valid = release_valid_q;
-  assign report_plan_release_ctx   = release_ctx_q;
+  assign report_plan_slot_valid = slot_valid_q;
 
   always_comb begin
     report_host_status = '0;

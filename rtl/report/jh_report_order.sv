@@ -1,31 +1,32 @@
-// Due list of armed contexts, kept sorted by due tick in flops; equal ticks keep arrival order.
+// Due list of armed records, kept sorted by due tick in flops; equal ticks keep arrival order.
 module jh_report_order
   import jh_pkg::*;
 #(
     parameter  int DEPTH   = NUM_CTX,
     parameter  int DATA_W  = 34,
+    parameter  int DUE_W   = TICK_W,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic              insert_valid,
-    input logic [TICK_W-1:0] insert_due,
+    input logic [ DUE_W-1:0] insert_due,
     input logic [DATA_W-1:0] insert_data,
 
     input  logic              pop,
     output logic              head_valid,
-    output logic [TICK_W-1:0] head_due,
+    output logic [ DUE_W-1:0] head_due,
     output logic [DATA_W-1:0] head_data
 );
 
   logic [COUNT_W-1:0] count_q;
-  logic [DEPTH-1:0][TICK_W-1:0] due_q;
+  logic [DEPTH-1:0][DUE_W-1:0] due_q;
   logic [DEPTH-1:0][DATA_W-1:0] data_q;
 
   // An entry stays ahead of the new one when its due tick is not later, by modular difference.
   logic [DEPTH:0] stays;
-  logic [DEPTH-1:0][TICK_W-1:0] due_next;
+  logic [DEPTH-1:0][DUE_W-1:0] due_next;
   logic [DEPTH-1:0][DATA_W-1:0] data_next;
   logic pop_ok;
 
@@ -34,14 +35,14 @@ module jh_report_order
   always_comb begin
     stays = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      logic [TICK_W-1:0] diff;
+      logic [DUE_W-1:0] diff;
       diff = due_q[i] - insert_due;
-      stays[i] = (COUNT_W'($unsigned(i)) < count_q) && (diff[TICK_W-1] || (diff == '0));
+      stays[i] = (COUNT_W'($unsigned(i)) < count_q) && (diff[DUE_W-1] || (diff == '0));
     end
   end
 
   // Slot k of the list after the insert, for k from 0 to DEPTH
-  logic [DEPTH:0][TICK_W-1:0] due_ins;
+  logic [DEPTH:0][ DUE_W-1:0] due_ins;
   logic [DEPTH:0][DATA_W-1:0] data_ins;
 
   for (genvar k = 0; k <= DEPTH; k++) begin : g_insert
@@ -64,7 +65,7 @@ module jh_report_order
   end
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_next
-    logic [TICK_W-1:0] due_shift;
+    logic [ DUE_W-1:0] due_shift;
     logic [DATA_W-1:0] data_shift;
     if (i == DEPTH - 1) begin : g_last
       assign due_shift  = due_q[i];
