@@ -7,14 +7,15 @@ from collections import defaultdict
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import model as m  # noqa: E402
 
-OP_STROBE, OP_WRITE, OP_COMMIT, OP_READ, OP_DP, OP_GUARD, OP_READY, OP_END = 1, 2, 3, 4, 5, 6, 7, 9
+OP_STROBE, OP_WRITE, OP_COMMIT, OP_READ, OP_DP, OP_GUARD, OP_READY, OP_SEARCH, OP_END = range(1, 10)
 TICK_MOD = m.TICK_MOD
 
 
 class Scenario:
-    def __init__(self, tick0=0, guard=64):
+    def __init__(self, tick0=0, guard=64, slots=m.RECORD_SLOTS):
         self.tick0 = tick0
         self.guard = guard
+        self.slots = slots
         self.events = defaultdict(list)
         self.stalls = []  # (from, to) cycles with the record sink not ready
 
@@ -143,7 +144,7 @@ def dp_reset():
     strobe4 = strobe3 + spacing
     s.at(strobe4, 'S')
     # the first arm of a frame is broadcast at this many cycles after its strobe
-    first_arm = (16384 + 100 - 64 - 1024) // 2 + 1
+    first_arm = (16384 + 100 - 64 - m.ARM_LEAD) // 2 + m.ARM_DELAY
     strobe5 = strobe4 + spacing
     s.at(strobe5, 'S')
     s.at(strobe5 + first_arm + 1, 'D', 1)  # rises one cycle after the arm
@@ -260,14 +261,80 @@ def first_entry():
     return s, strobe3 + 60000
 
 
+def release():
+    """Drain-time release at every rate and search length, lockstep drains and reuse at release."""
+    s = Scenario()
+    spacing = 40000
+    # one burst per rate, at the default search and at the longest
+    plan = [entry(1000 + 6000 * r, rate=r, length=128 + 100 * r, bin_=r) for r in range(4)]
+    c = s.write_plan(0, plan)
+    s.at(c + 1, 'C', len(plan))
+    strobe1 = c + 10
+    s.at(strobe1, 'S')
+    strobe2 = strobe1 + spacing
+    s.at(strobe2 - 100, 'P', 255)
+    s.at(strobe2, 'S')
+    strobe3 = strobe2 + spacing
+    s.at(strobe3 - 100, 'P', 0)
+    s.at(strobe3, 'S')
+    # 64 contexts draining together are released one per cycle, lowest first; the entry
+    # examined in the first release cycle takes that context, the one just before finds none
+    strobe4 = strobe3 + spacing
+    s.at(strobe4 - 100, 'P', 8)
+    t0 = 2000
+    dur = m.duration_ticks(128, 3)
+    drain = t0 + s.guard + dur + m.drain_ticks(3, 8)
+    # open - A on the first tick at or after the drain tick, and one cycle earlier
+    reuse = drain + (drain % 2) + m.ARM_LEAD + s.guard
+    lockstep = [entry(t0, length=128, bin_=k % 32) for k in range(64)]
+    lockstep += [entry(reuse - 2, bin_=7), entry(reuse, bin_=8), entry(reuse, bin_=9)]
+    c = s.write_plan(strobe3 + 10, lockstep)
+    s.at(c + 1, 'C', len(lockstep))
+    s.at(strobe4, 'S')
+    strobe5 = strobe4 + spacing
+    s.at(strobe5, 'S')
+    return s, strobe5 + 30000
+
+
+def lockstep_lone():
+    """32 lockstep closes followed a few cycles later by a lone close."""
+    s = Scenario()
+    plan = [entry(3000, length=128, bin_=k) for k in range(32)]
+    plan += [entry(3000 + 6, length=128, bin_=5), entry(3000 + 40, length=128, bin_=6),
+             entry(3000 + 70, length=128, bin_=7)]
+    c = s.write_plan(0, plan)
+    s.at(c + 1, 'C', len(plan))
+    strobe1 = c + 10
+    s.at(strobe1, 'S')
+    strobe2 = strobe1 + 20000
+    s.at(strobe2, 'S')
+    return s, strobe2 + 20000
+
+
+def store_full():
+    """A record store of 16 slots: entries beyond it are refused while contexts are free."""
+    s = Scenario(slots=16)
+    plan = [entry(3000 + 200 * k, length=128, bin_=k % 32) for k in range(24)]
+    # long after the first records have left, their slots serve again
+    plan += [entry(30000 + 300 * k, length=128, rate=k % 4, bin_=k) for k in range(20)]
+    c = s.write_plan(0, plan)
+    s.at(c + 1, 'C', len(plan))
+    strobe1 = c + 10
+    s.at(strobe1, 'S')
+    strobe2 = strobe1 + 60000
+    s.at(strobe2, 'S')
+    return s, strobe2 + 70000
+
+
 SCENARIOS = {'lockstep': lockstep, 'drain': drain, 'reset': dp_reset, 'wrap': wrap,
              'random1': lambda: random_mix(1), 'random2': lambda: random_mix(2),
-             'overload': overload, 'first': first_entry}
+             'overload': overload, 'first': first_entry, 'release': release,
+             'lockstep_lone': lockstep_lone, 'store_full': store_full}
 
 
 def run(name, outdir):
     s, end = SCENARIOS[name]()
-    mdl = m.Model(tick0=s.tick0, guard=s.guard)
+    mdl = m.Model(tick0=s.tick0, guard=s.guard, slots=s.slots)
     stim = []
     win_expect = []
     stim.append((0, OP_GUARD, s.guard, 0, 0, 0))
@@ -302,6 +369,9 @@ def run(name, outdir):
             elif kind == 'G':
                 mdl.guard_next = ev[1]
                 stim.append((cyc, OP_GUARD, ev[1], 0, 0, 0))
+            elif kind == 'P':
+                mdl.search = ev[1]
+                stim.append((cyc, OP_SEARCH, ev[1], 0, 0, 0))
         mdl.step(strobe)
         # a read reaches the bank one cycle after the request
         for r in [r for r in reads if r[0] == cyc]:
@@ -322,6 +392,9 @@ def run(name, outdir):
             f.write('%d %d %d %d %x %x %x\n' % (cyc, ctx, frame & 0xFFFF, index,
                                                  sched % TICK_MOD, open_ % TICK_MOD,
                                                  close % TICK_MOD))
+    with open(os.path.join(outdir, 'releases.txt'), 'w') as f:
+        for cyc, ctx in mdl.releases:
+            f.write('%d %d\n' % (cyc, ctx))
     kept, lost = fifo_outcome(mdl.departures, stall_windows)
     with open(os.path.join(outdir, 'records.txt'), 'w') as f:
         for cyc, word, ctx, check in kept:
@@ -336,6 +409,7 @@ def run(name, outdir):
             cyc, (word >> 111) & 0xFFFF, (word >> 99) & 0xFFF, (word >> 93) & 0x3F,
             (word >> 89) & 0xF))
     print(name, 'records', len(mdl.departures), 'lost', lost, 'arms', len(mdl.arms),
+          'releases', len(mdl.releases),
           'status counts', dict(statuses))
 
 

@@ -2,12 +2,18 @@ import heapq
 
 TICK_MOD = 1 << 48
 FRAME_LEAD = 16384
-ARM_LEAD = 1024
+ARM_LEAD = 2816
 ARM_MIN_LEAD = 64
 REPORT_LATENCY = 4096
-RELEASE_LATENCY = 2
 NUM_CTX = 64
 RECORD_FIFO_DEPTH = 512
+RECORD_SLOTS = 256
+SEARCH_DEFAULT = 8
+# drain ticks after the close: DRAIN_BASE[r] + max(0, DRAIN_STEP x search - DRAIN_CREDIT[r])
+DRAIN_BASE = (5888, 3216, 1880, 1212)
+DRAIN_CREDIT = (15145, 5772, 1086, -1257)
+DRAIN_STEP = 21
+ARM_DELAY = 2  # examination to arm broadcast, cycles
 
 DETECTED, MISSED, INVALID, LATE, NO_CONTEXT, FRAME_ENDED, ABORTED = range(7)
 
@@ -17,6 +23,10 @@ def duration_ticks(length, rate):
     num = length * 1000
     den = 3 * (1 << rate)
     return -(-num // den)
+
+
+def drain_ticks(rate, search):
+    return DRAIN_BASE[rate] + max(0, DRAIN_STEP * search - DRAIN_CREDIT[rate])
 
 
 def word2(length, rate, modulation, bin_):
@@ -75,8 +85,16 @@ class Walk:
 class Model:
     """Steps one cycle at a time. Ticks are kept unbounded; the RTL sees them modulo 2^48."""
 
-    def __init__(self, tick0=0, guard=64):
+    def __init__(self, tick0=0, guard=64, slots=RECORD_SLOTS):
         self.tick0 = tick0
+        self.slots = slots
+        self.search = SEARCH_DEFAULT
+        self.slot_free_at = []  # cycles from which returned slots may be taken again
+        self.slots_used = 0
+        self.drain = [0] * NUM_CTX  # drain tick of each held context
+        self.exam_cycle = [0] * NUM_CTX
+        self.releases = []  # (cycle, ctx)
+        self.release_of = [[None] for _ in range(NUM_CTX)]
         self.cycle = 0
         self.guard = guard
         self.guard_next = guard
@@ -91,7 +109,6 @@ class Model:
         self.strobe_early = False
         self.cur = None
         self.nxt = None
-        self.free_at = [0] * NUM_CTX
         self.held = [False] * NUM_CTX
         self.held_since = [0] * NUM_CTX
         self.pending_records = []  # heap of (due_cycle, frame, index, seq, payload)
@@ -178,8 +195,10 @@ class Model:
         elif open_ - t < ARM_MIN_LEAD:
             status = LATE
         else:
-            free = [c for c in range(NUM_CTX) if not self.held[c] and self.free_at[c] <= self.cycle]
-            status = DETECTED if free else NO_CONTEXT
+            self.slots_used -= sum(1 for c in self.slot_free_at if c <= self.cycle)
+            self.slot_free_at = [c for c in self.slot_free_at if c > self.cycle]
+            free = [c for c in range(NUM_CTX) if not self.held[c]]
+            status = DETECTED if free and self.slots_used < self.slots else NO_CONTEXT
         if status != DETECTED:
             self.add_record(t + ARM_LEAD + 2 * REPORT_LATENCY, walk.frame, index,
                             ('reject', status))
@@ -187,10 +206,14 @@ class Model:
         ctx = free[0]
         self.held[ctx] = True
         self.held_since[ctx] = self.cycle
+        self.slots_used += 1
         sched = walk.start + e.tick
         close = sched + self.guard + duration_ticks(e.length, e.rate)
-        self.arms.append((self.cycle + 1, ctx, walk.frame, index, sched, open_, close))
-        self.add_record(close + 2 * REPORT_LATENCY, walk.frame, index, ('ctx', ctx, self.cycle))
+        self.drain[ctx] = close + drain_ticks(e.rate, self.search)
+        self.arms.append((self.cycle + ARM_DELAY, ctx, walk.frame, index, sched, open_, close))
+        self.release_of[ctx] = [None]  # filled in with the release cycle
+        self.add_record(close + 2 * REPORT_LATENCY, walk.frame, index,
+                        ('ctx', ctx, self.cycle, self.release_of[ctx]))
 
     def end_range(self, walk, first, due_tick):
         for i in range(first, len(walk.entries)):
@@ -202,6 +225,14 @@ class Model:
         dp_low = self.dp_low()
         examined = False
         drain_stop = False
+
+        # release: the lowest-numbered held context whose drain tick has come, free from now
+        drained = [c for c in range(NUM_CTX) if self.held[c] and t >= self.drain[c]]
+        if drained:
+            c = drained[0]
+            self.held[c] = False
+            self.release_of[c][0] = self.cycle
+            self.releases.append((self.cycle, c))
 
         # walk
         cur = self.cur
@@ -284,8 +315,11 @@ class Model:
             word = record_word(frame, index, 0, FRAME_ENDED)
             ctx = None
         else:
-            ctx, w = payload[1], payload[2]
-            aborted = any(w < a and d >= a + 2 for a in self.rises)
+            ctx, w, released = payload[1], payload[2], payload[3][0]
+            if released is None or released > d - 4:
+                raise SystemExit('record of context %d departs before its release' % ctx)
+            # held from the examination up to the cycle before the release
+            aborted = any(w < a < released for a in self.rises)
             det, drop, arr, freq, pwr, esn0 = stub_measurements(frame & 0xFFFF, index)
             if aborted:
                 word = record_word(frame, index, ctx, ABORTED)
@@ -293,8 +327,7 @@ class Model:
                 word = record_word(frame, index, ctx, DETECTED, int(drop), arr, freq, pwr, esn0)
             else:
                 word = record_word(frame, index, ctx, MISSED)
-            self.held[ctx] = False
-            self.free_at[ctx] = d + RELEASE_LATENCY
+            self.slot_free_at.append(d + 1)
         self.departures.append((d, word, ctx))
 
 

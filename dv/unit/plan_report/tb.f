@@ -7,3 +7,4 @@ rtl/lib/jh_ram_1r1w.sv
 dv/checkers/jh_control_checker.sv
 dv/unit/plan_report/tb_plan_report.sv
 dv/unit/plan_report/tb_plan_report_wrap.sv
+dv/unit/plan_report/tb_plan_report_slots.sv

@@ -2,7 +2,8 @@
 module tb_plan_report
   import jh_pkg::*;
 #(
-    parameter logic [TICK_W-1:0] TICK_RESET = '0
+    parameter logic [TICK_W-1:0] TICK_RESET = '0,
+    parameter int NUM_SLOTS = RECORD_SLOTS
 );
 
   localparam int OP_STROBE = 1;
@@ -12,6 +13,7 @@ module tb_plan_report
   localparam int OP_DP = 5;
   localparam int OP_GUARD = 6;
   localparam int OP_READY = 7;
+  localparam int OP_SEARCH = 8;
   localparam int OP_END = 9;
   localparam int SOB_DELAY = 30;
   localparam int ACQ_DELAY = 40;
@@ -27,6 +29,8 @@ module tb_plan_report
   logic dp_rst_n;
   logic frame_strobe;
   jh_cfg_plan_t plan_cfg;
+  logic [7:0] search;
+  jh_cfg_t all_cfg;
   logic win_valid;
   jh_plan_win_req_t win_req;
   logic win_rsp_valid;
@@ -39,8 +43,7 @@ module tb_plan_report
   logic [CTX_W-1:0] release_ctx;
   logic sched_valid;
   jh_sched_t sched;
-  logic report_release_valid;
-  logic [CTX_W-1:0] report_release_ctx;
+  logic slot_valid;
   logic [NUM_PIPES-1:0] sob_valid;
   jh_outcome_t [NUM_PIPES-1:0] sob_outcome;
   logic acq_valid;
@@ -64,94 +67,105 @@ module tb_plan_report
   );
 
   jh_plan #(
-      .TICK_RESET(TICK_RESET)
+      .TICK_RESET(TICK_RESET),
+      .NUM_SLOTS (NUM_SLOTS)
   ) u_plan (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .dp_rst_n                 (dp_rst_n),
-      .frame_plan_strobe        (frame_strobe),
-      .host_plan_cfg            (plan_cfg),
-      .host_plan_win_valid      (win_valid),
-      .host_plan_win_req        (win_req),
-      .plan_host_win_valid      (win_rsp_valid),
-      .plan_host_win_rsp        (win_rsp),
-      .plan_host_status         (plan_status),
-      .plan_all_tick            (tick),
-      .plan_all_arm_valid       (arm_valid),
-      .plan_all_arm             (arm),
-      .plan_all_release_valid   (release_valid),
-      .plan_all_release_ctx     (release_ctx),
-      .plan_report_sched_valid  (sched_valid),
-      .plan_report_sched        (sched),
-      .report_plan_release_valid(report_release_valid),
-      .report_plan_release_ctx  (report_release_ctx)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .dp_rst_n               (dp_rst_n),
+      .frame_plan_strobe      (frame_strobe),
+      .host_plan_cfg          (plan_cfg),
+      .host_plan_search       (search),
+      .host_plan_win_valid    (win_valid),
+      .host_plan_win_req      (win_req),
+      .plan_host_win_valid    (win_rsp_valid),
+      .plan_host_win_rsp      (win_rsp),
+      .plan_host_status       (plan_status),
+      .plan_all_tick          (tick),
+      .plan_all_arm_valid     (arm_valid),
+      .plan_all_arm           (arm),
+      .plan_all_release_valid (release_valid),
+      .plan_all_release_ctx   (release_ctx),
+      .plan_report_sched_valid(sched_valid),
+      .plan_report_sched      (sched),
+      .report_plan_slot_valid (slot_valid)
   );
 
-  jh_report u_report (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .host_report_dp_reset     (dp_reset_bit),
-      .plan_report_sched_valid  (sched_valid),
-      .plan_report_sched        (sched),
-      .plan_all_tick            (tick),
-      .sob_all_outcome_valid    (sob_valid),
-      .sob_all_outcome          (sob_outcome),
-      .acq_all_valid            (acq_valid),
-      .acq_all_result           (acq_result),
-      .loops_report_valid       (loops_valid),
-      .loops_report_end         (loops_end),
-      .demap_report_valid       (demap_valid),
-      .demap_report_end         (demap_end),
-      .out_report_valid         (out_valid),
-      .out_report_reserve       (out_reserve),
-      .report_plan_release_valid(report_release_valid),
-      .report_plan_release_ctx  (report_release_ctx),
-      .report_host_status       (report_status),
-      .m_axis_rec_tvalid        (rec_tvalid),
-      .m_axis_rec_tready        (rec_tready),
-      .m_axis_rec_tdata         (rec_tdata),
-      .m_axis_rec_tlast         (rec_tlast)
+  jh_report #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_report (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .host_report_dp_reset   (dp_reset_bit),
+      .plan_report_sched_valid(sched_valid),
+      .plan_report_sched      (sched),
+      .plan_all_tick          (tick),
+      .sob_all_outcome_valid  (sob_valid),
+      .sob_all_outcome        (sob_outcome),
+      .acq_all_valid          (acq_valid),
+      .acq_all_result         (acq_result),
+      .loops_report_valid     (loops_valid),
+      .loops_report_end       (loops_end),
+      .demap_report_valid     (demap_valid),
+      .demap_report_end       (demap_end),
+      .out_report_valid       (out_valid),
+      .out_report_reserve     (out_reserve),
+      .plan_all_release_valid (release_valid),
+      .plan_all_release_ctx   (release_ctx),
+      .report_plan_slot_valid (slot_valid),
+      .report_host_status     (report_status),
+      .m_axis_rec_tvalid      (rec_tvalid),
+      .m_axis_rec_tready      (rec_tready),
+      .m_axis_rec_tdata       (rec_tdata),
+      .m_axis_rec_tlast       (rec_tlast)
   );
+
+  always_comb begin
+    all_cfg = '0;
+    all_cfg.plan = plan_cfg;
+    all_cfg.sob.search_steps = search;
+  end
 
   // CONTROL PROPERTIES ON THE UNIT PAIR
   jh_control_checker u_checker (
-      .clk                      (clk),
-      .sys_rst_n                (rst_n),
-      .frame_strobe             (frame_strobe),
-      .host_plan_win_valid      (win_valid),
-      .host_plan_win_req        (win_req),
-      .plan_host_win_valid      (win_rsp_valid),
-      .plan_host_win_rsp        (win_rsp),
-      .plan_host_status         (plan_status),
-      .plan_all_arm_valid       (arm_valid),
-      .plan_all_arm             (arm),
-      .plan_all_release_valid   (release_valid),
-      .plan_all_release_ctx     (release_ctx),
-      .plan_report_sched_valid  (sched_valid),
-      .plan_report_sched        (sched),
-      .report_plan_release_valid(report_release_valid),
-      .report_plan_release_ctx  (report_release_ctx),
-      .report_host_status       (report_status),
-      .sob_all_outcome_valid    (sob_valid),
-      .sob_all_outcome          (sob_outcome),
-      .acq_all_valid            (acq_valid),
-      .acq_all_result           (acq_result),
-      .loops_report_valid       (loops_valid),
-      .loops_report_end         (loops_end),
-      .demap_report_valid       (demap_valid),
-      .demap_report_end         (demap_end),
-      .out_report_valid         (out_valid),
-      .out_report_reserve       (out_reserve),
-      .m_axis_rec_tvalid        (rec_tvalid),
-      .m_axis_rec_tready        (rec_tready),
-      .m_axis_rec_tdata         (rec_tdata),
-      .m_axis_rec_tlast         (rec_tlast),
-      .m_axis_llr_tvalid        (1'b0),
-      .m_axis_llr_tready        (1'b1),
-      .m_axis_llr_tdata         ('0),
-      .m_axis_llr_tkeep         ('0),
-      .m_axis_llr_tlast         (1'b0),
-      .m_axis_llr_tuser         (1'b0)
+      .clk                    (clk),
+      .sys_rst_n              (rst_n),
+      .frame_strobe           (frame_strobe),
+      .host_plan_win_valid    (win_valid),
+      .host_plan_win_req      (win_req),
+      .plan_host_win_valid    (win_rsp_valid),
+      .plan_host_win_rsp      (win_rsp),
+      .plan_host_status       (plan_status),
+      .plan_all_arm_valid     (arm_valid),
+      .plan_all_arm           (arm),
+      .plan_all_release_valid (release_valid),
+      .plan_all_release_ctx   (release_ctx),
+      .plan_report_sched_valid(sched_valid),
+      .plan_report_sched      (sched),
+      .plan_all_tick          (tick),
+      .host_all_cfg           (all_cfg),
+      .out_ctx_active         ('0),
+      .report_host_status     (report_status),
+      .sob_all_outcome_valid  (sob_valid),
+      .sob_all_outcome        (sob_outcome),
+      .acq_all_valid          (acq_valid),
+      .acq_all_result         (acq_result),
+      .loops_report_valid     (loops_valid),
+      .loops_report_end       (loops_end),
+      .demap_report_valid     (demap_valid),
+      .demap_report_end       (demap_end),
+      .out_report_valid       (out_valid),
+      .out_report_reserve     (out_reserve),
+      .m_axis_rec_tvalid      (rec_tvalid),
+      .m_axis_rec_tready      (rec_tready),
+      .m_axis_rec_tdata       (rec_tdata),
+      .m_axis_rec_tlast       (rec_tlast),
+      .m_axis_llr_tvalid      (1'b0),
+      .m_axis_llr_tready      (1'b1),
+      .m_axis_llr_tdata       ('0),
+      .m_axis_llr_tkeep       ('0),
+      .m_axis_llr_tlast       (1'b0),
+      .m_axis_llr_tuser       (1'b0)
   );
 
   // STUB MEASUREMENTS, the same function as the model's
@@ -206,6 +220,7 @@ module tb_plan_report
   int win_fd;
   int arm_fd;
   int rec_fd;
+  int rel_fd;
 
   task automatic fail(string msg);
     errors++;
@@ -242,10 +257,12 @@ module tb_plan_report
     win_fd  = $fopen({outdir, "/window.txt"}, "r");
     arm_fd  = $fopen({outdir, "/arms.txt"}, "r");
     rec_fd  = $fopen({outdir, "/records.txt"}, "r");
+    rel_fd  = $fopen({outdir, "/releases.txt"}, "r");
     begin
       int sum_fd;
       sum_fd = $fopen({outdir, "/summary.txt"}, "r");
-      if (stim_fd == 0 || win_fd == 0 || arm_fd == 0 || rec_fd == 0 || sum_fd == 0) begin
+      if (stim_fd == 0 || win_fd == 0 || arm_fd == 0 || rec_fd == 0 || rel_fd == 0 ||
+          sum_fd == 0) begin
         $fatal(1, "missing vector files in %s", outdir);
       end
       void'($fscanf(sum_fd, "%d %d %d", records_expected, lost_expected, early_expected));
@@ -258,6 +275,7 @@ module tb_plan_report
     dp_reset_bit = 1'b0;
     frame_strobe = 1'b0;
     plan_cfg = '0;
+    search = 8'(8);
     win_valid = 1'b0;
     win_req = '0;
     rec_tready = 1'b1;
@@ -310,6 +328,7 @@ module tb_plan_report
         OP_DP: dp_reset_bit = next_a[0];
         OP_GUARD: plan_cfg.guard = next_a[GUARD_W-1:0];
         OP_READY: rec_tready = next_a[0];
+        OP_SEARCH: search = next_a[7:0];
         OP_END: end_cycle = cycle;
         default: $fatal(1, "bad stimulus op %0d", next_op);
       endcase
@@ -376,6 +395,7 @@ module tb_plan_report
     if (rst_n) begin
       check_window();
       check_arm();
+      check_release();
       check_record();
     end
   end
@@ -470,18 +490,31 @@ module tb_plan_report
     end
   endtask
 
-  int last_release_cycle = -1;
-  int last_release_ctx = -1;
+  task automatic check_release();
+    int exp_cycle;
+    int exp_ctx;
+    if (release_valid && trace) begin
+      $display("%8d release ctx %0d", cycle, release_ctx);
+    end
+    if (release_valid) begin
+      if ($fscanf(rel_fd, "%d %d\n", exp_cycle, exp_ctx) != 2) begin
+        fail($sformatf("unexpected release of context %0d", release_ctx));
+      end else if (exp_cycle != cycle || exp_ctx != int'(release_ctx)) begin
+        fail($sformatf(
+             "release of context %0d, expected context %0d in cycle %0d",
+             release_ctx,
+             exp_ctx,
+             exp_cycle
+             ));
+      end
+    end
+  endtask
 
   task automatic check_record();
     int exp_cycle;
     logic [127:0] exp_word;
     int exp_ctx;
     int exp_check;
-    if (report_release_valid) begin
-      last_release_cycle = cycle;
-      last_release_ctx   = int'(report_release_ctx);
-    end
     if (rec_tvalid && !rec_tlast) begin
       fail("record beat without tlast");
     end
@@ -500,9 +533,8 @@ module tb_plan_report
         if (exp_check != 0 && exp_cycle != cycle) begin
           fail($sformatf("record %h left in cycle %0d, expected %0d", rec_tdata, cycle, exp_cycle));
         end
-        if (exp_check != 0 && exp_ctx >= 0 &&
-            (last_release_cycle != cycle || last_release_ctx != exp_ctx)) begin
-          fail($sformatf("context %0d not released in its departure cycle", exp_ctx));
+        if (exp_ctx >= 0 && exp_ctx != int'(rec_tdata[98:93])) begin
+          fail($sformatf("record %h carries the wrong context", rec_tdata));
         end
       end
     end
@@ -516,6 +548,9 @@ module tb_plan_report
     end
     if ($fscanf(arm_fd, "%d", dummy) == 1) begin
       fail("an expected arm never came");
+    end
+    if ($fscanf(rel_fd, "%d", dummy) == 1) begin
+      fail("an expected release never came");
     end
     if (records_seen != records_expected) begin
       fail($sformatf("%0d records, expected %0d", records_seen, records_expected));

@@ -6,3 +6,6 @@ $(eval $(call sim_test,plan_report_random1,tb_plan_report,dv/unit/plan_report/tb
 $(eval $(call sim_test,plan_report_random2,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py random2))
 $(eval $(call sim_test,plan_report_overload,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py overload))
 $(eval $(call sim_test,plan_report_first,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py first))
+$(eval $(call sim_test,plan_report_release,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py release))
+$(eval $(call sim_test,plan_report_lockstep_lone,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py lockstep_lone))
+$(eval $(call sim_test,plan_report_store_full,tb_plan_report_slots,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py store_full))
