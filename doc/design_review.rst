@@ -157,3 +157,50 @@ Second reading
      - An entry with fewer than ``ARM_MIN_LEAD`` ticks left before its open
        tick is rejected as late.
      - Top-level ``arm_lead`` and ``plan_report_lockstep``.
+
+Review of the matched-filter change
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The matched filter's half span was taken as 500 cycles at 2 Msym/s.
+       It is 16 wideband samples, about 1,000 cycles, plus the fine
+       interpolator's samples, so a 2 Msym/s burst at the late edge was
+       released about 800 cycles before its tail was processed.
+     - critical
+     - A context is released at a drain time per rate and max-search length,
+       worked out from the feed, select, the matched filter's delay behind
+       real time and the tail of the chain. Every unit asserts that it has
+       nothing of a context in flight at its release.
+     - Top-level ``edge_late_2m`` with the release assertions bound,
+       ``plan_report_release`` (releases at every rate and at max searches
+       of 0, 8 and 255, cycle by cycle against the model), and the proof
+       ``context_once`` (no record leaves before its context's release).
+   * - With the record holding its context until departure, 32 carriers of
+       back-to-back 128-symbol bursts at 16 Msym/s needed about three
+       contexts per carrier at each seam.
+     - critical
+     - The context is released at its drain time and the report keeps the
+       measurements in a record store of 256 slots until the record
+       departs. The hold is ``A + 2 G + N + DRAIN``. At 16 Msym/s with the
+       default configuration the shortest back-to-back length this admits is
+       134 symbols, not 128, as the specification states.
+     - Top-level ``capacity_min`` and ``capacity_short``,
+       ``plan_report_release`` (a context taken in its release cycle and an
+       entry refused one cycle earlier), ``plan_report_store_full`` (a
+       16-slot store refusing entries while contexts are free).
+   * - The plan said a record that shares its due cycle with no other always
+       leaves exactly ``L`` after its close, but a record due a few cycles
+       after 32 same-cycle records still waits for them.
+     - minor
+     - The specification states the true rule: a record leaves ``L`` after
+       its close unless records due earlier or in the same cycle are still
+       leaving, and software computes every departure from the plan.
+     - Top-level ``lockstep_lone`` and the control model's departure check
+       in every top-level case, ``plan_report_lockstep_lone``.

@@ -164,8 +164,8 @@ half-symbol steps, it is
    :header-rows: 1
 
    * - Rate code
-     - ``DRAIN_BASE``
-     - ``DRAIN_CREDIT``
+     - ``DRAIN_BASE`` (ticks)
+     - ``DRAIN_CREDIT`` (ticks)
      - Drain at ``S`` = 8
      - Drain at ``S`` = 255
    * - 0 (2 Msym/s)
@@ -194,9 +194,9 @@ and at 16 Msym/s the matched filter behind the search never gains on real
 time. At the lower rates the filter reads faster than samples arrive and
 works the delay off before the close, which ``DRAIN_CREDIT`` accounts for.
 An entry examined 8 or more cycles after a write of ``SOB_SEARCH`` takes
-its drain from the new value. The search of a context in flight follows the register as it
-changes, so the host must change ``SOB_SEARCH`` only while no context is
-held (``CTX_BUSY_LO`` and ``CTX_BUSY_HI`` read zero).
+its drain from the new value. The search of a context in flight follows the
+register as it changes, so the host must change ``SOB_SEARCH`` only while
+no context is held (``CTX_BUSY_LO`` and ``CTX_BUSY_HI`` read zero).
 
 The largest drain, 3,912 cycles at 16 Msym/s with ``S`` = 255, leaves 184
 cycles of ``L`` for the release queue and the record's formation, which
@@ -296,11 +296,12 @@ due tick is that tick plus ``2 L``. Frame-ended entries are due at
 While ``DATAPATH_RESET`` is set the walk examines nothing, so every
 remaining entry of the frame becomes frame ended.
 
-A context is held from the cycle it is taken until its release. In every
-cycle, of the held contexts whose drain cycle has come, the lowest-numbered
-is released, so contexts that drain in the same cycle are released on
-consecutive cycles in context order. An entry examined in the release
-cycle or later may take the context. A record slot is taken in the cycle
+A context is held from the cycle it is taken until the cycle before its
+release, and is free in the release cycle. In every cycle, of the held
+contexts whose drain cycle has come, the lowest-numbered is released, so
+contexts that drain in the same cycle are released on consecutive cycles
+in context order. An entry examined in the release cycle or later may take
+the context. A record slot is taken in the cycle
 the entry is examined and returned in the cycle after its record departs.
 An entry examined in that cycle or later may take the slot. The store is
 sized so that legal plans never find it full.

@@ -18,9 +18,10 @@ A context number is ``{lane, pipe, slot}`` (2, 1 and 3 bits), so pipe
 per cycle. Every unit keeps its own copy of what it needs from the arm
 command. ``plan_all_release_valid`` with ``plan_all_release_ctx`` releases
 a context at its drain time, and the context is free from that cycle. A
-context is never armed again before its release, the arm comes at least
-one cycle after the release, and its aperture opens at least
-``ARM_MIN_LEAD - 2`` ticks after the arm cycle. Every unit must have
+context is never armed again before its release, the arm comes two cycles
+after the examination and so at least two cycles after the release, and
+its aperture opens at least ``ARM_MIN_LEAD - 4`` ticks after the arm
+cycle. Every unit must have
 finished a context, with nothing of it in flight, by its release. The
 drain time guarantees that when every latency budget in "Plan to report"
 is met, and each unit's checker asserts it.
