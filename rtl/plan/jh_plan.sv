@@ -64,7 +64,9 @@ module jh_plan
   localparam logic [LEN_W-1:0] LEN_HIGH = LEN_W'($unsigned(LEN_MAX));
   localparam int DRAIN_TICK_W = 15;
   localparam int DRAIN_EXTRA_W = 16;
-  localparam int DRAIN_CMP_W = 22;  // drain ticks are compared by their modular difference
+  // Drain ticks are compared by their modular difference on the low bits. Any 21-bit duration
+  // keeps a drain tick within 2^22 ticks of the timebase, which makes the comparison exact.
+  localparam int DRAIN_CMP_W = 23;
   localparam int SLOT_COUNT_W = $clog2(NUM_SLOTS + 1);
   localparam logic [SLOT_COUNT_W-1:0] SLOTS_ALL = SLOT_COUNT_W'($unsigned(NUM_SLOTS));
   localparam logic [DRAIN_CMP_W-1:0] DRAIN_LOOK = DRAIN_CMP_W'(2 * TICKS_PER_CYCLE);
@@ -438,8 +440,23 @@ module jh_plan
   logic release_valid_q;
   logic [CTX_W-1:0] release_ctx_q;
   logic [DRAIN_CMP_W-1:0] drain_look;
+  logic [NUM_CONTEXTS-1:0] drain_stale;
 
   assign release_ready = drained_q & held_q;
+
+  // A context on its way from examination to arm still has its old drain tick.
+  always_comb begin
+    drain_stale = '0;
+    if (arm_now) begin
+      drain_stale[free_ctx] = 1'b1;
+    end
+    if (exam_valid_q && exam_has_ctx_q) begin
+      drain_stale[exam_ctx_q] = 1'b1;
+    end
+    if (arm_valid_q) begin
+      drain_stale[arm_q.ctx] = 1'b1;
+    end
+  end
   assign drain_look = tick_q[DRAIN_CMP_W-1:0] + DRAIN_LOOK;
 
   always_comb begin
@@ -473,14 +490,7 @@ module jh_plan
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
         logic [DRAIN_CMP_W-1:0] drain_diff;
         drain_diff = drain_look - drain_tick_q[c];
-        // A drain tick being written is still the old one, so it counts as not drained.
-        if ((arm_now && (free_ctx == CTX_W'($unsigned(
-                c
-            )))) || (exam_valid_q && exam_has_ctx_q && (exam_ctx_q == CTX_W'($unsigned(
-                c
-            )))) || (arm_valid_q && (arm_q.ctx == CTX_W'($unsigned(
-                c
-            ))))) begin
+        if (drain_stale[c]) begin
           drained_q[c] <= 1'b0;
         end else begin
           drained_q[c] <= !drain_diff[DRAIN_CMP_W-1];

@@ -52,8 +52,8 @@ module jh_report
   // Departures are decided this many cycles before they show on the stream.
   localparam int DECIDE_LEAD = 2;
   // Due ticks are compared by their modular difference on the low bits, which is exact while
-  // every due tick lies within 2^21 ticks of the timebase.
-  localparam int DUE_W = 22;
+  // every due tick lies within 2^22 ticks of the timebase, as it does for any 21-bit duration.
+  localparam int DUE_W = 23;
   localparam int STORE_SLOT_W = $clog2(NUM_SLOTS);
   localparam logic [DUE_W-1:0] LOOK_LEAD = DUE_W'($unsigned(TICKS_PER_CYCLE * (DECIDE_LEAD + 1)));
   localparam logic [DUE_W-1:0] MOVE_AHEAD = DUE_W'($unsigned(TICKS_PER_CYCLE * MOVE_LEAD_CYCLES));
