@@ -181,7 +181,7 @@ Review of the matched-filter change
      - Top-level ``edge_late_2m`` with the release assertions bound,
        ``plan_report_release`` (releases at every rate and at max searches
        of 0, 8 and 255, cycle by cycle against the model), and the proof
-       ``context_once`` (no record leaves before its context's release).
+       ``record_order`` (no record leaves before its context's release).
    * - With the record holding its context until departure, 32 carriers of
        back-to-back 128-symbol bursts at 16 Msym/s needed about three
        contexts per carrier at each seam.
