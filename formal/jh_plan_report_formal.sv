@@ -7,6 +7,7 @@ module jh_plan_report_formal
     input logic                           frame_strobe,
     input logic                           dp_reset_bit,
     input logic             [GUARD_W-1:0] guard,
+    input logic             [        7:0] search,
     input logic                           win_valid,
     input jh_plan_win_req_t               win_req,
     input logic                           rec_tready
@@ -14,6 +15,7 @@ module jh_plan_report_formal
 
   localparam int NUM_ENTRIES = 2;
   localparam int NUM_CONTEXTS = 2;
+  localparam int NUM_SLOTS = 4;
   localparam int FRAME_SLOTS = 8;  // frames told apart by their low three bits
   localparam int STALE_TICKS = 64;
 
@@ -31,8 +33,7 @@ module jh_plan_report_formal
   logic [CTX_W-1:0] release_ctx;
   logic sched_valid;
   jh_sched_t sched;
-  logic report_release_valid;
-  logic [CTX_W-1:0] report_release_ctx;
+  logic slot_valid;
   jh_report_status_t report_status;
   logic rec_tvalid;
   logic [AXIS_W-1:0] rec_tdata;
@@ -82,6 +83,8 @@ module jh_plan_report_formal
       .REPORT_LATENCY_CYCLES(8),
       .ARM_MIN_LEAD_TICKS   (2),
       .DURATION_SHIFT       (12),
+      .DRAIN_SHIFT          (12),
+      .NUM_SLOTS            (NUM_SLOTS),
       .TICK_RESET           (48'hFFFF_FFFF_FFF0)
   ) u_plan (
       .clk                      (clk),
@@ -89,6 +92,7 @@ module jh_plan_report_formal
       .dp_rst_n                 (dp_rst_n),
       .frame_plan_strobe        (frame_strobe),
       .host_plan_cfg            (plan_cfg),
+      .host_plan_search         (search),
       .host_plan_win_valid      (win_valid),
       .host_plan_win_req        (win_req),
       .plan_host_win_valid      (win_rsp_valid),
@@ -101,14 +105,17 @@ module jh_plan_report_formal
       .plan_all_release_ctx     (release_ctx),
       .plan_report_sched_valid  (sched_valid),
       .plan_report_sched        (sched),
-      .report_plan_release_valid(report_release_valid),
-      .report_plan_release_ctx  (report_release_ctx)
+      .report_plan_slot_valid   (slot_valid)
   );
 
+  // Every slot fits in the due list, and records move to the queue one cycle ahead.
   jh_report #(
-      .NUM_CONTEXTS(NUM_CONTEXTS),
-      .REJECT_DEPTH(8),
-      .RECORD_DEPTH(4)
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .REJECT_DEPTH    (8),
+      .RECORD_DEPTH    (4),
+      .NUM_SLOTS       (NUM_SLOTS),
+      .ORDER_DEPTH     (NUM_SLOTS),
+      .MOVE_LEAD_CYCLES(1)
   ) u_report (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -126,8 +133,9 @@ module jh_plan_report_formal
       .demap_report_end         ('0),
       .out_report_valid         (1'b0),
       .out_report_reserve       ('0),
-      .report_plan_release_valid(report_release_valid),
-      .report_plan_release_ctx  (report_release_ctx),
+      .plan_all_release_valid   (release_valid),
+      .plan_all_release_ctx     (release_ctx),
+      .report_plan_slot_valid   (slot_valid),
       .report_host_status       (report_status),
       .m_axis_rec_tvalid        (rec_tvalid),
       .m_axis_rec_tready        (rec_tready),
@@ -265,6 +273,49 @@ module jh_plan_report_formal
 
 `ifdef JH_PROVE_RECORD_ORDER
   // ONE RECORD PER ANNOUNCED ENTRY, IN DUE ORDER, WITHIN A BOUND OF ITS DUE TICK
+  // A record of an armed entry leaves only after its context is released, because the
+  // release fills its slot of the record store.
+  logic [NUM_CONTEXTS-1:0][FRAME_NUM_W+PLAN_IDX_W-1:0] armed_key_q;
+  jh_record_t context_record;
+  logic context_record_pop;
+
+  assign context_record = rec_tdata;
+  assign context_record_pop = rec_tvalid && rec_tready &&
+      (context_record.status inside {STATUS_DETECTED, STATUS_MISSED, STATUS_ABORTED});
+
+  always_ff @(posedge clk) begin
+    if (arm_valid) begin
+      armed_key_q[arm.ctx[0]] <= {arm.frame, arm.index};
+    end
+  end
+
+  logic [NUM_CONTEXTS-1:0] held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (arm_valid && arm.ctx == CTX_W'(c)) begin
+          held_q[c] <= 1'b1;
+        end else if (release_valid && release_ctx == CTX_W'(c)) begin
+          held_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && context_record_pop) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        assert (!(held_q[c] && armed_key_q[c] == {context_record.frame, context_record.index}));
+      end
+    end
+    if (rst_n) begin
+      cover (context_record_pop && context_record.ctx == CTX_W'(1));
+    end
+  end
+
   localparam int SLOTS = FRAME_SLOTS * NUM_ENTRIES;
   logic [SLOTS-1:0] announced_q;
   logic [SLOTS-1:0][TICK_W-1:0] due_q;
