@@ -223,6 +223,7 @@ module jh_control_checker
   logic [TICK_W-1:0] drain_of[NUM_CTX];
   int unsigned armed_key[NUM_CTX];
   logic [NUM_CTX-1:0] draining;
+  logic [NUM_CTX-1:0] aborted;  // held during a datapath reset, closed later by the buffer's sweep
   bit released_key[int unsigned];
 
   function automatic logic [TICK_W-1:0] drain_ticks(input jh_rate_e rate, input logic [7:0] steps);
@@ -234,6 +235,7 @@ module jh_control_checker
   always @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       draining = '0;
+      aborted  = '0;
       released_key.delete();
       release_wrong_q <= 1'b0;
       record_before_release_q <= 1'b0;
@@ -250,7 +252,11 @@ module jh_control_checker
       end
       release_wrong_q <= (expected < 0) ? plan_all_release_valid :
           !(plan_all_release_valid && int'(plan_all_release_ctx) == expected);
-      out_busy_at_release_q <= plan_all_release_valid && out_ctx_active[plan_all_release_ctx];
+      if (host_all_cfg.datapath_reset) begin
+        aborted |= draining;
+      end
+      out_busy_at_release_q <= plan_all_release_valid && out_ctx_active[plan_all_release_ctx] &&
+          !aborted[plan_all_release_ctx];
       record_before_release_q <= 1'b0;
       if (plan_all_release_valid) begin
         draining[plan_all_release_ctx] = 1'b0;
@@ -258,6 +264,7 @@ module jh_control_checker
       end
       if (plan_all_arm_valid) begin
         draining[plan_all_arm.ctx] = 1'b1;
+        aborted[plan_all_arm.ctx] = 1'b0;
         drain_of[plan_all_arm.ctx] = plan_all_arm.close_tick +
             drain_ticks(plan_all_arm.entry.rate, host_all_cfg.sob.search_steps);
         armed_key[plan_all_arm.ctx] = entry_key(plan_all_arm.frame, plan_all_arm.index);
