@@ -204,7 +204,7 @@ measurements by context while it is held. At the release it copies them
 into a slot of its record store, which was taken when the entry was
 scheduled and is found through a context-to-slot map that lives until the
 release. The record leaves from that slot, and the report returns the slot
-on ``report_plan_slot_valid`` in the cycle after the departure. The plan
+on ``report_plan_slot_valid`` in the cycle the record departs. The plan
 counts the slots in use and rejects an entry as no free context while all
 ``RECORD_SLOTS`` are taken.
 
