@@ -4,7 +4,7 @@ import numpy as np
 
 import channelizer
 import waveform
-from waveform import F_TICK, FULL_SCALE, PREAMBLE_DEFAULT, preamble_symbols, raised_cosine, rrc
+from waveform import F_TICK, FULL_SCALE, PREAMBLE_DEFAULT, preamble_symbols, raised_cosine, rrc, rrc_spectrum
 
 PREAMBLE_LEN = 64
 SEGMENTS = 8
@@ -98,16 +98,23 @@ def select_bins(bin_samples, bin_ticks, offset, first_tick, period, count, spaci
 
 
 class Source:
-    """Matched-filter outputs of one carrier, from the wideband samples or through the channelizer."""
+    """Matched-filter outputs of one carrier, from the wideband samples or through the channelizer.
+
+    The carrier is removed as exp(-j (2 pi frequency tick / f_tick + phase)). The channel path keeps
+    the bin of the planned carrier, so a residual added to the frequency never moves it to another bin.
+    """
 
     _bins = {}  # channelized bins of the last sample array
 
-    def __init__(self, samples, frequency, path="wideband"):
+    def __init__(self, samples, frequency, path="wideband", phase=0.0, bin=None):
         self.samples = samples
         self.frequency = frequency
         self.path = path
+        self.phase = phase
         if path == "channel":
-            self.bin = int(np.round(frequency / (F_TICK / channelizer.NUM_BINS))) % channelizer.NUM_BINS
+            if bin is None:
+                bin = int(np.round(frequency / (F_TICK / channelizer.NUM_BINS))) % channelizer.NUM_BINS
+            self.bin = bin
             self.offset = frequency - channelizer.bin_centre(self.bin)
             if Source._bins.get("samples") is not samples:
                 Source._bins = {"samples": samples}
@@ -115,10 +122,18 @@ class Source:
                 Source._bins[self.bin] = channelizer.channelize(samples, self.bin)
             self.bin_samples, self.bin_ticks = Source._bins[self.bin]
 
+    def shifted(self, residual, phase, reference_tick):
+        """The same input with the carrier moved by residual Hz, at carrier phase phase on reference_tick."""
+        frequency = self.frequency + residual
+        start = phase - 2 * np.pi * residual / F_TICK * reference_tick
+        return Source(self.samples, frequency, self.path, self.phase + start, getattr(self, "bin", None))
+
     def __call__(self, first_tick, period, count, spacing=None):
         if self.path == "channel":
-            return select_bins(self.bin_samples, self.bin_ticks, self.offset, first_tick, period, count, spacing)
-        return select(self.samples, self.frequency, first_tick, period, count, spacing)
+            out = select_bins(self.bin_samples, self.bin_ticks, self.offset, first_tick, period, count, spacing)
+        else:
+            out = select(self.samples, self.frequency, first_tick, period, count, spacing)
+        return out * np.exp(-1j * self.phase) if self.phase else out
 
 
 class Grid:
@@ -196,25 +211,27 @@ def search(y, eligible_last, settings):
 
 
 # ACQUISITION
+OFFSET_STEPS = 512  # tables per cycle per symbol of carrier residual
+LAG_STEPS = 256  # pulse samples per symbol
+LAG_SPAN = 512  # symbols, the period of the computed pulse
+_PULSES = {}
 _TIMING_TABLES = {}
 
 
-def timing_table(preamble_word):
-    """Ratio of the mid-symbol to the on-time sum against the timing offset, noiseless."""
-    if preamble_word in _TIMING_TABLES:
-        return _TIMING_TABLES[preamble_word]
-    preamble = preamble_symbols(preamble_word)
-    offsets = np.linspace(-0.75, 0.75, 601)
-    k = np.arange(PREAMBLE_LEN)
-    weights = np.conj(preamble[:-1] - preamble[1:]) / 2
-    lag_on = k[None, :, None] - k[None, None, :] - offsets[:, None, None]
-    on = np.einsum("tkj,j->tk", raised_cosine(lag_on), preamble)
-    lag_mid = k[None, :-1, None] + 0.5 - k[None, None, :] - offsets[:, None, None]
-    mid = np.einsum("tkj,j->tk", raised_cosine(lag_mid), preamble)
-    on_sums = np.real(on @ np.conj(preamble))
-    ratios = np.real(mid @ weights) / on_sums
-    _TIMING_TABLES[preamble_word] = (np.array(ratios), offsets, np.array(on_sums))
-    return _TIMING_TABLES[preamble_word]
+def offset_pulse(freq):
+    """Lags and response of the matched filter to one symbol on a carrier freq cycles per symbol off.
+
+    A symbol centred on t_j with carrier phase 2 pi freq t_j gives exp(2j pi freq t_j) g(t - t_j) at
+    the filter output. g is the raised cosine for freq 0; off the carrier it is narrower in the
+    spectrum and turns with half the residual.
+    """
+    if freq not in _PULSES:
+        count = LAG_SPAN * LAG_STEPS
+        frequencies = np.fft.fftfreq(count, d=1.0 / LAG_STEPS)
+        spectrum = rrc_spectrum(frequencies) * rrc_spectrum(frequencies - freq)
+        lags = np.fft.fftshift(np.fft.fftfreq(count) * count) / LAG_STEPS
+        _PULSES[freq] = (lags, np.fft.fftshift(np.fft.ifft(spectrum)) * count / LAG_SPAN)
+    return _PULSES[freq]
 
 
 def kay_weights(count):
@@ -223,11 +240,12 @@ def kay_weights(count):
     return w
 
 
-def acquire(y, step, cell, settings):
-    """The 1997 open-loop estimates from the on-time and mid-symbol sums of the winning step."""
-    preamble = preamble_symbols(settings.preamble)
-    on = y[step:step + 2 * PREAMBLE_LEN:2]
-    mid = y[step + 1:step + 2 * PREAMBLE_LEN - 1:2]
+def preamble_sums(on, mid, preamble, cell):
+    """The 1997 estimator on the on-time and mid-symbol samples of one preamble.
+
+    Returns the frequency in cycles per symbol, the phase of the derotated sum, and the
+    on-time and mid-symbol sums.
+    """
     z = on * np.conj(preamble)
     k = np.arange(PREAMBLE_LEN)
 
@@ -238,23 +256,79 @@ def acquire(y, step, cell, settings):
     fine = np.sum(kay_weights(SEGMENTS) * np.angle(steps)) / (2 * np.pi * SEGMENT_LEN)
     freq = coarse + fine
 
-    # phase and amplitude of symbol 0
+    # phase and on-time sum
     total = np.sum(z * np.exp(-2j * np.pi * freq * k))
     phase = np.angle(total)
-    derotate = np.exp(-1j * (phase + 2 * np.pi * freq * k))
-    on_sum = np.real(np.sum(z * derotate))
+    on_sum = np.real(total * np.exp(-1j * phase))
 
-    # fractional timing from the mid-symbol sum over the preamble transitions
+    # mid-symbol sum over the preamble transitions
     weights = np.conj(preamble[:-1] - preamble[1:]) / 2
     mid_sum = np.real(np.sum(mid * weights * np.exp(-1j * (phase + 2 * np.pi * freq * (k[:-1] + 0.5)))))
-    ratios, offsets, on_sums = timing_table(settings.preamble)
-    order = np.argsort(ratios)
-    tau = float(np.interp(mid_sum / on_sum, ratios[order], offsets[order])) if on_sum > 0 else 0.0
-    amplitude = on_sum / float(np.interp(tau, offsets, on_sums))
+    return freq, phase, on_sum, mid_sum
 
-    residual = z * derotate - on_sum / PREAMBLE_LEN
+
+def timing_table(preamble_word, freq=0.0):
+    """The estimator's noiseless outcome against the timing offset, on a carrier freq off the filter.
+
+    For offsets of the first on-time sample from preamble symbol 0 it gives the ratio of the
+    mid-symbol to the on-time sum, the on-time sum, the frequency estimate's error and the phase
+    estimate's offset from the carrier phase at symbol 0. Off the filter's carrier the pulse is
+    narrower and turns with half the residual, so every one of them moves with the offset.
+    """
+    freq = round(freq * OFFSET_STEPS) / OFFSET_STEPS
+    key = (preamble_word, freq)
+    if key in _TIMING_TABLES:
+        return _TIMING_TABLES[key]
+    pulse_lags, response = offset_pulse(freq)
+    pulse = lambda t: (np.interp(t, pulse_lags, response.real, left=0, right=0)
+                       + 1j * np.interp(t, pulse_lags, response.imag, left=0, right=0))
+    preamble = preamble_symbols(preamble_word)
+    offsets = np.linspace(-0.75, 0.75, 301)
+    k = np.arange(PREAMBLE_LEN)
+    lags = np.arange(-PREAMBLE_LEN + 1, PREAMBLE_LEN)[None, :] - offsets[:, None]
+    spread = k[:, None] - k[None, :] + PREAMBLE_LEN - 1
+    symbols = preamble * np.exp(2j * np.pi * freq * (k[None, :] + offsets[:, None]))
+    on = np.einsum("tkj,tj->tk", pulse(lags)[:, spread], symbols)
+    mid = np.einsum("tkj,tj->tk", pulse(lags + 0.5)[:, spread[:-1]], symbols)
+
+    cell = int(np.clip(np.round(freq * 128), CELL_OFFSETS[0] - 8, CELL_OFFSETS[-1] + 8))
+    table = np.zeros((4, len(offsets)))
+    for n in range(len(offsets)):
+        estimate, phase, on_sum, mid_sum = preamble_sums(on[n], mid[n], preamble, cell)
+        carrier = 2 * np.pi * freq * offsets[n]
+        table[:, n] = (mid_sum / on_sum, on_sum, estimate - freq, np.angle(np.exp(1j * (phase - carrier))))
+
+    # Keep the span around zero offset where the ratio rises. Near three quarters of a symbol the
+    # two sample phases swap roles and the frequency estimate fails.
+    centre = len(offsets) // 2
+    rising = np.diff(table[0]) > 0
+    first = centre - int(np.argmin(rising[centre - 1::-1])) if not rising[:centre].all() else 0
+    last = centre + int(np.argmin(rising[centre:])) if not rising[centre:].all() else len(offsets) - 1
+    _TIMING_TABLES[key] = (offsets[first:last + 1],) + tuple(table[:, first:last + 1])
+    return _TIMING_TABLES[key]
+
+
+def acquire(y, step, cell, settings):
+    """Open-loop estimates from the on-time and mid-symbol samples of the winning step.
+
+    The table of the acquired frequency turns the ratio of the sums into the timing offset and
+    removes the estimator's own error at that offset from the amplitude, frequency and phase.
+    """
+    preamble = preamble_symbols(settings.preamble)
+    on = y[step:step + 2 * PREAMBLE_LEN:2]
+    mid = y[step + 1:step + 2 * PREAMBLE_LEN - 1:2]
+    estimate, phase, on_sum, mid_sum = preamble_sums(on, mid, preamble, cell)
+    offsets, ratios, on_sums, freq_errors, phase_errors = timing_table(settings.preamble, estimate)
+    tau = float(np.interp(mid_sum / on_sum, ratios, offsets)) if on_sum > 0 else 0.0
+    amplitude = on_sum / float(np.interp(tau, offsets, on_sums))
+    freq = estimate - float(np.interp(tau, offsets, freq_errors))
+    carrier = phase - float(np.interp(tau, offsets, phase_errors))
+
+    k = np.arange(PREAMBLE_LEN)
+    residual = on * np.conj(preamble) * np.exp(-1j * (phase + 2 * np.pi * estimate * k)) - on_sum / PREAMBLE_LEN
     noise = np.mean(np.abs(residual) ** 2) / amplitude ** 2 if amplitude > 0 else np.inf
-    return {"tau": tau, "phase": phase, "freq": freq, "amplitude": amplitude, "noise": noise}
+    return {"tau": tau, "phase": phase, "freq": freq, "amplitude": amplitude, "noise": noise,
+            "carrier_phase": carrier}
 
 
 # LOOPS AND DEMAPPER
@@ -277,10 +351,12 @@ def stage(symbol, settings):
 
 
 def track(grid, start_tick, period, acq, data_symbols, settings):
-    """Carrier and timing loops over the data symbols; returns unit-power symbols and the
-    carrier integrator in cycles per symbol."""
-    phase = acq["phase"] + 2 * np.pi * acq["freq"] * PREAMBLE_LEN
-    rate = 2 * np.pi * acq["freq"]
+    """Carrier and timing loops over the data symbols of a grid already on the acquired carrier.
+
+    Both loops start from zero residual. Returns unit-power symbols and the carrier integrator in
+    cycles per symbol.
+    """
+    phase = 0.0
     integrator = 0.0
     timing = 0.0
     timing_integrator = 0.0
@@ -293,14 +369,14 @@ def track(grid, start_tick, period, acq, data_symbols, settings):
         mid = grid(tick - 0.5 * period) * scale
         on = grid(tick) * scale
         rotation = np.exp(-1j * phase)
-        mid = mid * np.exp(-1j * (phase - 0.5 * (rate + integrator)))
+        mid = mid * np.exp(-1j * (phase - 0.5 * integrator))
         on = on * rotation
         out[n] = on
         decision = (np.sign(on.real) + 1j * np.sign(on.imag)) / np.sqrt(2)
         error = np.imag(on * np.conj(decision))
         index = stage(n, settings)
         integrator += error * 2.0 ** -settings.carrier_ki[index]
-        phase += rate + integrator + error * 2.0 ** -settings.carrier_kp[index]
+        phase += integrator + error * 2.0 ** -settings.carrier_kp[index]
         if previous is not None:
             late = np.real((previous - on) * np.conj(mid)) / GARDNER_SLOPE
             timing_integrator -= late * 2.0 ** -(settings.timing_ki[index] + TIMING_KI_EXTRA)
@@ -365,7 +441,9 @@ def demodulate(samples, entry, frame_start, guard, settings=None, loops=True, pa
     result["freq_error"] = acq["freq"] * waveform.symbol_rate(entry.rate) / F_TICK * 2 ** 32
     if loops:
         data_symbols = entry.length - PREAMBLE_LEN
-        grid = Grid(source, arrival_tick + (PREAMBLE_LEN - 2) * period, period, data_symbols + 4)
+        residual = acq["freq"] * waveform.symbol_rate(entry.rate)
+        centred = source.shifted(residual, acq["carrier_phase"], arrival_tick)
+        grid = Grid(centred, arrival_tick + (PREAMBLE_LEN - 2) * period, period, data_symbols + 4)
         symbols, integrator = track(grid, arrival_tick, period, acq, data_symbols, settings)
         result["freq_cycles"] = acq["freq"] + integrator
         result["freq_error"] = result["freq_cycles"] * waveform.symbol_rate(entry.rate) / F_TICK * 2 ** 32

@@ -46,6 +46,14 @@ def raised_cosine(t, alpha=ROLLOFF):
     return out
 
 
+def rrc_spectrum(f, alpha=ROLLOFF):
+    """Fourier transform of rrc, f in symbol rates; 1 in the passband."""
+    f = np.abs(np.asarray(f, dtype=float))
+    edge = (1 - alpha) / 2
+    roll = np.cos(np.pi / (2 * alpha) * np.clip(f - edge, 0, alpha))
+    return np.where(f <= edge, 1.0, np.where(f < (1 + alpha) / 2, roll, 0.0))
+
+
 def preamble_symbols(preamble=PREAMBLE_DEFAULT):
     bits = np.array([(preamble >> k) & 1 for k in range(64)])
     return (1 - 2 * bits) * (1 + 1j) / np.sqrt(2)
