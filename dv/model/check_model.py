@@ -99,18 +99,91 @@ def check_contexts():
     guard = 64
     entries = [Entry(tick=2000 + 2 * k, length=128, rate=3) for k in range(control.NUM_CTX)]
     close0 = frame_start + 2000 + guard + 5334
-    departure0 = (close0 + 2 * control.REPORT_LATENCY + 1) // 2
+    drain0 = (close0 + control.drain_ticks(3) + 1) // 2
     to_tick = lambda walk: 2 * walk + control.ARM_LEAD - frame_start + guard
-    for walk in (departure0 + 1, departure0 + 2, departure0 + 3, departure0 + 4):
+    for walk in (drain0 - 1, drain0, drain0 + 1, drain0 + 2):
         entries.append(Entry(tick=to_tick(walk), length=128, rate=3))
     model = control.run(plan_actions(entries, [strobe], guard))
     records = by_index(model)
     ctx = [records[(1, k)].ctx for k in range(control.NUM_CTX)]
     check("lowest free contexts in order", ctx == list(range(control.NUM_CTX)))
-    check("first departure", records[(1, 0)].departure == departure0, records[(1, 0)].departure)
+    check("drain of 2,637 ticks at 16 Msym/s and the default search", control.drain_ticks(3) == 2637)
+    check("first release at the drain cycle", records[(1, 0)].release_cycle == drain0,
+          (records[(1, 0)].release_cycle, drain0))
     tail = [(records[(1, k)].status, records[(1, k)].ctx) for k in range(64, 68)]
     expected = [(control.NO_CONTEXT, 0), (control.MISSED, 0), (control.MISSED, 1), (control.MISSED, 2)]
-    check("release latency of two cycles", tail == expected, tail)
+    check("context taken in its release cycle", tail == expected, tail)
+    check("release independent of the record", records[(1, 0)].release_cycle < records[(1, 0)].due_cycle)
+
+
+def check_drain_table():
+    # drains in cycles at S = 8 and S = 255, from the specification's table
+    expected = {(0, 8): 2944, (0, 255): 2944, (1, 8): 1608, (1, 255): 1608,
+                (2, 8): 940, (2, 255): 3074.5, (3, 8): 1318.5, (3, 255): 3912}
+    got = {key: control.drain_ticks(*key) / 2 for key in expected}
+    check("drain table", got == expected, got)
+
+
+def check_release_queue():
+    """Ten contexts draining in one cycle leave one per cycle, lowest first; a datapath reset
+    in mid-queue aborts the entries whose contexts are still held."""
+    strobe = 100
+    frame_start = 2 * strobe + control.FRAME_LEAD
+    guard = 64
+    entries = [Entry(tick=2000, length=128, rate=3, bin=k) for k in range(10)]
+    close = frame_start + 2000 + guard + 5334
+    drain = (close + control.drain_ticks(3) + 1) // 2
+    model = control.run(plan_actions(entries, [strobe], guard))
+    records = by_index(model)
+    releases = [records[(1, k)].release_cycle - drain for k in range(10)]
+    check("contexts draining together release in context order", releases == list(range(10)), releases)
+
+    extra = [(drain + 5, "write", control.REG_CTRL, 1)]
+    model = control.run(plan_actions(entries, [strobe], guard, extra=extra))
+    records = by_index(model)
+    status = [records[(1, k)].status for k in range(10)]
+    expected = [control.MISSED] * 6 + [control.ABORTED] * 4
+    check("datapath reset aborts the contexts still queued for release", status == expected, status)
+
+
+def check_search_drain():
+    """A SOB_SEARCH write reaches the drain of entries examined 8 cycles later."""
+    strobe = 100
+    frame_start = 2 * strobe + control.FRAME_LEAD
+    guard = 64
+    entries = [Entry(tick=2000 + 2 * k, length=128, rate=3, bin=k) for k in range(3)]
+    walk0 = -(-(frame_start + 2000 - guard - control.ARM_LEAD) // 2)
+    extra = [(walk0 - 7, "write", control.REG_SOB_SEARCH, 255)]
+    model = control.run(plan_actions(entries, [strobe], guard, extra=extra))
+    records = by_index(model)
+    walks = [records[(1, k)].walk_cycle - walk0 for k in range(3)]
+    drains = [records[(1, k)].drain_cycle - control.ceil_div(records[(1, k)].close_tick + ticks, 2)
+              for k, ticks in enumerate((2637, 7824, 7824))]
+    check("search length reaches entries examined 8 cycles after the write",
+          walks == [0, 1, 2] and drains == [0, 0, 0], (walks, drains))
+
+
+def check_record_store():
+    """An entry finding all record slots taken is rejected as no free context."""
+    strobe = 100
+    frame_start = 2 * strobe + control.FRAME_LEAD
+    guard = 64
+    entries = [Entry(tick=2000, length=128, rate=3)]
+    walk0 = -(-(frame_start + 2000 - guard - control.ARM_LEAD) // 2)
+    for slots, status in ((control.RECORD_SLOTS - 1, control.MISSED), (control.RECORD_SLOTS, control.NO_CONTEXT)):
+        model = control.ControlModel()
+        for n in range(slots):
+            model.armed.append(control.Record(frame=0, index=n, status=control.MISSED, due_cycle=walk0 + 1 + n))
+        model.records += model.armed
+        for action in sorted(plan_actions(entries, [strobe], guard), key=lambda a: a[0]):
+            model.run_walk(action[0])
+            if action[1] == "write":
+                model.write(action[0], action[2], action[3])
+            else:
+                model.strobe(action[0])
+        model.run_walk()
+        got = [r.status for r in model.records if r.frame == 1]
+        check("record store with %d slots taken" % slots, got == [status], got)
 
 
 def check_record_order():
@@ -178,7 +251,8 @@ def check_datapath_reset():
     model = control.run(plan_actions(entries, [first, second], guard, extra=extra))
     records = by_index(model)
     status = [records[(1, k)].status for k in range(3)] + [records[(2, k)].status for k in range(3)]
-    expected = [control.MISSED, control.ABORTED, control.FRAME_ENDED] + [control.MISSED] * 3
+    # entry 0 has closed but still holds its context, so it is aborted too
+    expected = [control.ABORTED, control.ABORTED, control.FRAME_ENDED] + [control.MISSED] * 3
     check("datapath reset aborts and ends the frame", status == expected, status)
     frame2 = 2 * second + control.FRAME_LEAD
     check("frame ended after a datapath reset is due at the next frame",
@@ -204,6 +278,9 @@ def cycle_by_cycle(actions, detector, end_cycle):
     guard, frame, last_strobe = 64, 0, None
     walk, queued = None, None
     waiting, departed, held = [], {}, {}
+    search, search_writes = control.SEARCH_DEFAULT, []
+    armed = set()
+    slots, slot_returns = 0, {}
     by_cycle = {}
     for action in actions:
         by_cycle.setdefault(action[0], []).append(action)
@@ -219,6 +296,8 @@ def cycle_by_cycle(actions, detector, end_cycle):
                 banks[shadow][(action[2] - control.PLAN_WINDOW) >> 2] = action[3]
             elif action[1] == "write" and action[2] == control.REG_GUARD:
                 guard = action[3] & 0x3FFF
+            elif action[1] == "write" and action[2] == control.REG_SOB_SEARCH:
+                search_writes.append((cycle + 8, action[3] & 0xFF))
             elif action[1] == "write" and action[2] == control.REG_PLAN_COMMIT:
                 count[shadow] = action[3]
                 pending = (shadow, cycle)
@@ -239,6 +318,15 @@ def cycle_by_cycle(actions, detector, end_cycle):
             else:
                 walk = fresh
 
+        # one release per cycle, lowest drained context first
+        for effective, value in search_writes:
+            if effective == cycle:
+                search = value
+        drained = sorted(ctx for ctx, drain in held.items() if drain <= cycle)
+        if drained:
+            del held[drained[0]]
+        slots -= slot_returns.pop(cycle, 0)
+
         # one examination or drain stop per cycle
         if walk is not None and cycle >= walk["start"] and walk["next"] < count[walk["bank"]]:
             entry = entry_of(walk["bank"], walk["next"])
@@ -257,8 +345,9 @@ def cycle_by_cycle(actions, detector, end_cycle):
                                         entry=entry, frame_start=walk["F"])
                 entry_valid = (entry.modulation == 0 and control.LEN_MIN <= entry.length <= control.LEN_MAX
                                and entry.tick >= guard)
-                free = [ctx for ctx in range(control.NUM_CTX)
-                        if ctx not in held or (held[ctx] in departed and departed[held[ctx]] + 2 <= cycle)]
+                free = [ctx for ctx in range(control.NUM_CTX) if ctx not in held]
+                if slots >= control.RECORD_SLOTS:
+                    free = []
                 if not entry_valid:
                     status = control.INVALID
                 elif open_tick - tick < control.ARM_MIN_LEAD:
@@ -268,7 +357,9 @@ def cycle_by_cycle(actions, detector, end_cycle):
                 else:
                     status = control.DETECTED if detector(record) is not None else control.MISSED
                 if status in (control.DETECTED, control.MISSED):
-                    held[free[0]] = (walk["frame"], index)
+                    held[free[0]] = (close_tick + control.drain_ticks(entry.rate, search) + 1) // 2
+                    slots += 1
+                    armed.add((walk["frame"], index))
                     due = (close_tick + 2 * control.REPORT_LATENCY + 1) // 2
                 else:
                     due = (max(open_tick, tick + control.ARM_LEAD) + 2 * control.REPORT_LATENCY + 1) // 2
@@ -286,6 +377,8 @@ def cycle_by_cycle(actions, detector, end_cycle):
             waiting.remove(item)
             departed[(item[1], item[2])] = cycle
             departed[("status", item[1], item[2])] = item[3]
+            if (item[1], item[2]) in armed:
+                slot_returns[cycle + 1] = slot_returns.get(cycle + 1, 0) + 1
     return {(key[0], key[1]): (departed[("status",) + key], departed[key])
             for key in departed if key[0] != "status"}
 
@@ -376,7 +469,11 @@ def check_channelizer():
 
 
 def estimator_errors(esn0_db, trials, rate, length, seed):
-    """Open-loop estimates of random bursts over plus and minus half a symbol and 10% offset."""
+    """Estimates of random bursts over plus and minus half a symbol and 10% offset.
+
+    Each row holds the arrival error in symbols, the open-loop and the reported frequency
+    errors in cycles per symbol, and the frequency error the burst was built with.
+    """
     rng = np.random.default_rng(seed)
     period = waveform.symbol_ticks(rate)
     guard, frame_start, noise = 256, 4000, 100.0
@@ -392,29 +489,43 @@ def estimator_errors(esn0_db, trials, rate, length, seed):
                                bits=rng.integers(0, 2, 2 * (length - 64)))
         cycles = int(burst.end_tick() + 30 * period) // 2
         samples, _ = waveform.quantize(waveform.synthesize(cycles, [burst], noise, rng))
-        result = receiver.demodulate(samples, entry, frame_start, guard, loops=False)
+        result = receiver.demodulate(samples, entry, frame_start, guard)
         if result is None:
             missed += 1
             continue
-        errors.append(((result["arrival_tick"] - burst.arrival) / period, result["freq_cycles"] - freq))
+        errors.append(((result["arrival_tick"] - burst.arrival) / period, result["acq"]["freq"] - freq,
+                       result["freq_cycles"] - freq, freq))
     return np.array(errors), missed
 
 
+BOUND_BURSTS = 300
+BOUND_LENGTH = 240
+
+
 def check_bounds():
+    """RMS errors within twice the square root of the bound at Es/N0 10 dB.
+
+    Arrival and the open-loop frequency are held to the bound over the preamble, and the
+    reported frequency, which adds the carrier loop's integrator, to the bound over the burst.
+    """
     esn0 = 10.0
-    errors, missed = estimator_errors(esn0, 120, 3, 128, 21)
+    errors, missed = estimator_errors(esn0, BOUND_BURSTS, 3, BOUND_LENGTH, 21)
     ratio = 10 ** (esn0 / 10)
-    timing_rms = np.sqrt(np.mean(errors[:, 0] ** 2))
-    freq_rms = np.sqrt(np.mean(errors[:, 1] ** 2))
-    timing_bound = np.sqrt(bounds.crb_timing(ratio, 64))
-    freq_bound = np.sqrt(bounds.crb_frequency(ratio, 64))
+    measures = [("arrival", 0, bounds.crb_timing(ratio, 64)),
+                ("open-loop frequency", 1, bounds.crb_frequency(ratio, 64)),
+                ("reported frequency", 2, bounds.crb_frequency(ratio, BOUND_LENGTH))]
     check("no miss at Es/N0 10 dB", missed == 0, missed)
-    check("arrival RMS within 2x the bound at Es/N0 10 dB", timing_rms <= 2 * timing_bound,
-          "%.4f against %.4f symbol" % (timing_rms, timing_bound))
-    check("frequency RMS within 2x the bound at Es/N0 10 dB", freq_rms <= 2 * freq_bound,
-          "%.2e against %.2e cycles per symbol" % (freq_rms, freq_bound))
-    print("arrival RMS %.2f, frequency RMS %.2f times the bound" % (timing_rms / timing_bound,
-                                                                     freq_rms / freq_bound))
+    for name, column, bound in measures:
+        mse = np.mean(errors[:, column] ** 2)
+        check("%s RMS within 2x the bound at Es/N0 10 dB" % name, mse <= 4 * bound,
+              "%.3e against %.3e" % (np.sqrt(mse), np.sqrt(bound)))
+        ratios = []
+        for low, high in ((0, 0.1), (0, 0.05), (0.05, 0.1)):
+            band = (np.abs(errors[:, 3]) >= low) & (np.abs(errors[:, 3]) < high)
+            ratios.append(np.sqrt(np.mean(errors[band, column] ** 2) / bound))
+        print("%s RMS %.3f times the square root of the bound over %d bursts, variance %.3f times "
+              "(offsets under 5%%: %.3f, 5 to 10%%: %.3f)" % (name, ratios[0], len(errors), ratios[0] ** 2,
+                                                              ratios[1], ratios[2]))
 
 
 def read_case(folder):
@@ -476,7 +587,8 @@ def main():
         return 2
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
-    steps = [check_walk_and_due, check_rejects, check_contexts, check_record_order, check_swap,
+    steps = [check_walk_and_due, check_rejects, check_contexts, check_drain_table, check_release_queue,
+             check_search_drain, check_record_store, check_record_order, check_swap,
              check_early_strobe, check_datapath_reset, check_cycle_rendering, check_waveform, check_metric_scale, check_channelizer, check_bounds]
     # Cases without signal model results are only run on the block; the detection shards and the
     # capacity and reset cases are judged by status and hard decisions there.

@@ -2,11 +2,16 @@ from dataclasses import dataclass, field
 
 # SPECIFICATION CONSTANTS
 FRAME_LEAD = 16384
-ARM_LEAD = 1024
+ARM_LEAD = 2816
 ARM_MIN_LEAD = 64
 REPORT_LATENCY = 4096
-RELEASE_LATENCY = 2
 NUM_CTX = 64
+RECORD_SLOTS = 256
+SEARCH_DEFAULT = 8
+SEARCH_SETTLE = 8  # cycles from a SOB_SEARCH write to the first entry whose drain uses it
+DRAIN_BASE = (5888, 3216, 1880, 1212)  # ticks by rate code
+DRAIN_CREDIT = (15145, 5772, 1086, -1257)
+DRAIN_TICKS_PER_STEP = 21
 PLAN_ENTRIES = 4096
 LEN_MIN = 128
 LEN_MAX = 4096
@@ -20,6 +25,7 @@ PLAN_WINDOW = 0x10000
 REG_GUARD = 0x0030
 REG_PLAN_COMMIT = 0x0034
 REG_CTRL = 0x0004
+REG_SOB_SEARCH = 0x008C
 
 
 def symbol_ticks(rate):
@@ -33,6 +39,11 @@ def burst_ticks_ceil(length, rate):
 
 def ceil_div(a, b):
     return -(-a // b)
+
+
+def drain_ticks(rate, search=SEARCH_DEFAULT):
+    """Aperture close to context release, DRAIN(r, S)."""
+    return DRAIN_BASE[rate] + max(0, DRAIN_TICKS_PER_STEP * search - DRAIN_CREDIT[rate])
 
 
 @dataclass
@@ -70,6 +81,8 @@ class Record:
     open_tick: int = 0
     close_tick: int = 0
     walk_cycle: int = 0
+    drain_cycle: int = None
+    release_cycle: int = None
     departure: int = None
     measurement: dict = field(default_factory=dict)
 
@@ -99,7 +112,10 @@ class ControlModel:
         self.last_strobe = None
         self.strobe_early = False
         self.records = []
-        self.ctx_record = [None] * NUM_CTX
+        self.armed = []  # records that took a context and a record slot
+        self.ctx_record = [None] * NUM_CTX  # holder of each context until its release
+        self.released_to = -1  # last cycle the release process has been run for
+        self.search_writes = []  # (cycle, SOB_SEARCH)
         self.walk = None  # current walk state
         self.pending_walks = []
         self.slverr = []
@@ -132,6 +148,8 @@ class ControlModel:
             self.banks[self.shadow][entry] = Entry.from_words(words)
         elif addr == REG_GUARD:
             self.guard = data & 0x3FFF
+        elif addr == REG_SOB_SEARCH:
+            self.search_writes.append((cycle, data & 0xFF))
         elif addr == REG_CTRL:
             if data & 1 and not self.datapath_reset:
                 self._abort(cycle)
@@ -145,9 +163,10 @@ class ControlModel:
             self.pending = (self.shadow, cycle)
 
     def _abort(self, cycle):
-        """Datapath reset: entries whose aperture has not closed are aborted and the walk stops."""
-        for record in self.records:
-            if record.status in (DETECTED, MISSED) and record.close_tick > self.tick(cycle):
+        """Datapath reset: entries whose context is still held are aborted and the walk stops."""
+        self._run_release(cycle)
+        for record in self.ctx_record:
+            if record is not None and record.status in (DETECTED, MISSED):
                 record.status = ABORTED
                 record.measurement = {}
         for walk in [self.walk] + self.pending_walks:
@@ -275,11 +294,47 @@ class ControlModel:
             last = record.departure
         return ordered
 
-    def _free_context(self, w):
+    # CONTEXTS AND RECORD SLOTS
+    def search_length(self, w):
+        """SOB_SEARCH as seen by an entry examined in cycle w."""
+        value = SEARCH_DEFAULT
+        for cycle, data in self.search_writes:
+            if cycle + SEARCH_SETTLE <= w:
+                value = data
+        return value
+
+    def _run_release(self, until):
+        """Release contexts up to and including cycle until, the lowest drained one each cycle."""
+        cycle = self.released_to + 1
+        while cycle <= until:
+            drained = [ctx for ctx, record in enumerate(self.ctx_record)
+                       if record is not None and record.drain_cycle <= cycle]
+            if not drained:
+                waiting = [record.drain_cycle for record in self.ctx_record if record is not None]
+                if not waiting or min(waiting) > until:
+                    break
+                cycle = min(waiting)
+                continue
+            self.ctx_record[drained[0]].release_cycle = cycle
+            self.ctx_record[drained[0]] = None
+            cycle += 1
+        self.released_to = max(self.released_to, until)
+
+    def _store_full(self, w):
+        """A slot is taken at examination and returned in the cycle after the record departs."""
+        # a record departs at most one cycle per record before it after its due cycle
+        recent = [r for r in self.armed if r.due_cycle + len(self.records) >= w]
+        if len(recent) < RECORD_SLOTS:
+            return False
         self.departures()
+        return sum(1 for r in recent if r.departure + 1 > w) >= RECORD_SLOTS
+
+    def _free_context(self, w):
+        self._run_release(w)
+        if self._store_full(w):
+            return None
         for ctx in range(NUM_CTX):
-            record = self.ctx_record[ctx]
-            if record is None or record.departure + RELEASE_LATENCY <= w:
+            if self.ctx_record[ctx] is None:
                 return ctx
         return None
 
@@ -303,6 +358,7 @@ class ControlModel:
         else:
             record.ctx = ctx
             record.due_cycle = self.first_cycle_at(close_tick + 2 * REPORT_LATENCY)
+            record.drain_cycle = self.first_cycle_at(close_tick + drain_ticks(entry.rate, self.search_length(w)))
             measurement = self.detector(record)
             if measurement is None:
                 record.status = MISSED
@@ -310,7 +366,14 @@ class ControlModel:
                 record.status = DETECTED
                 record.measurement = measurement
             self.ctx_record[ctx] = record
+            self.armed.append(record)
         self.records.append(record)
+
+    def release_all(self):
+        """Run the release process until every held context is free."""
+        waiting = [record.drain_cycle for record in self.ctx_record if record is not None]
+        if waiting:
+            self._run_release(max(waiting) + NUM_CTX)
 
     # PACKETS
     def packets(self):
@@ -334,4 +397,5 @@ def run(actions, detector=None, end_cycle=None):
         elif kind == "strobe":
             model.strobe(cycle)
     model.run_walk(end_cycle)
+    model.release_all()
     return model
