@@ -214,7 +214,6 @@ def search(y, eligible_last, settings):
 OFFSET_STEPS = 512  # tables per cycle per symbol of carrier residual
 LAG_STEPS = 256  # pulse samples per symbol
 LAG_SPAN = 512  # symbols, the period of the computed pulse
-_PULSES = {}
 _TIMING_TABLES = {}
 
 
@@ -225,13 +224,11 @@ def offset_pulse(freq):
     the filter output. g is the raised cosine for freq 0; off the carrier it is narrower in the
     spectrum and turns with half the residual.
     """
-    if freq not in _PULSES:
-        count = LAG_SPAN * LAG_STEPS
-        frequencies = np.fft.fftfreq(count, d=1.0 / LAG_STEPS)
-        spectrum = rrc_spectrum(frequencies) * rrc_spectrum(frequencies - freq)
-        lags = np.fft.fftshift(np.fft.fftfreq(count) * count) / LAG_STEPS
-        _PULSES[freq] = (lags, np.fft.fftshift(np.fft.ifft(spectrum)) * count / LAG_SPAN)
-    return _PULSES[freq]
+    count = LAG_SPAN * LAG_STEPS
+    frequencies = np.fft.fftfreq(count, d=1.0 / LAG_STEPS)
+    spectrum = rrc_spectrum(frequencies) * rrc_spectrum(frequencies - freq)
+    lags = np.fft.fftshift(np.fft.fftfreq(count) * count) / LAG_STEPS
+    return lags, np.fft.fftshift(np.fft.ifft(spectrum)) * count / LAG_SPAN
 
 
 def kay_weights(count):
