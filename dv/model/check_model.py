@@ -436,6 +436,64 @@ def check_metric_scale():
     check("half-symbol-off metric lower", value < 0.7, value)
 
 
+def check_offset_pulse():
+    """The filter's response off its carrier, and the estimator's table built from it."""
+    lags, response = receiver.offset_pulse(0.0)
+    t = np.linspace(-20, 20, 801)
+    error = np.max(np.abs(np.interp(t, lags, response.real) - waveform.raised_cosine(t)))
+    check("pulse on the carrier is the raised cosine", error < 1e-4 and np.max(np.abs(response.imag)) < 1e-9, error)
+
+    # a narrower spectrum lowers the on-time sum; the table holds no error at zero timing offset
+    for freq in (0.0, 0.1, -0.1):
+        offsets, ratios, on_sums, freq_errors, phase_errors = receiver.timing_table(waveform.PREAMBLE_DEFAULT, freq)
+        centre = int(np.argmin(np.abs(offsets)))
+        rising = bool(np.all(np.diff(ratios) > 0)) and offsets[0] <= -0.55 and offsets[-1] >= 0.55
+        check("table at offset %.1f rises over at least plus and minus 0.55 symbol" % freq, rising,
+              (offsets[0], offsets[-1]))
+        expected = 64.0 if freq == 0 else 61.0
+        check("table at offset %.1f: on-time sum, frequency and phase at zero timing" % freq,
+              abs(on_sums[centre] - expected) < 0.05 and abs(freq_errors[centre]) < 2e-5
+              and abs(phase_errors[centre]) < 2e-3,
+              (on_sums[centre], freq_errors[centre], phase_errors[centre]))
+
+
+def check_offset_mer():
+    """Soft-bit symbols 10% off the planned carrier are as good as on it.
+
+    The noise differs from burst to burst once the carrier moves, and the mean of eight readings
+    spreads by about 0.05 dB, so the offset figures are held to 0.2 dB of the on-carrier ones.
+    """
+    rate, length, noise, esn0 = 3, 1024, 60.0, 20.0
+    period = waveform.symbol_ticks(rate)
+    amplitude = waveform.amplitude_for_esn0(esn0, rate, noise)
+    built = waveform.esn0_db(waveform.Burst(bin=5, offset=0, rate=rate, length=length, arrival=0,
+                                            amplitude=amplitude), noise)
+    readings = {}
+    for freq in (0.0, 0.1, -0.1):
+        rng = np.random.default_rng(31)
+        values = []
+        for timing in np.linspace(-0.45, 0.45, 8):
+            entry = Entry(tick=2000, rate=rate, length=length, bin=5)
+            burst = waveform.Burst(bin=5, offset=0, rate=rate, length=length, arrival=6000 + timing * period,
+                                   amplitude=amplitude, freq_error=freq * waveform.symbol_rate(rate),
+                                   phase=rng.uniform(0, 2 * np.pi), bits=rng.integers(0, 2, 2 * (length - 64)))
+            cycles = int(burst.end_tick() + 30 * period) // 2
+            samples, _ = waveform.quantize(waveform.synthesize(cycles, [burst], noise, rng))
+            result = receiver.demodulate(samples, entry, 4000, 512, path="channel")
+            symbols = burst.symbols()[64:]
+            mer = 10 * np.log10(1 / np.mean(np.abs(result["symbols"] - symbols) ** 2))
+            values.append((result["esn0"] / 16, mer))
+        readings[freq] = np.mean(values, axis=0)
+    for freq in (0.1, -0.1):
+        gap = readings[0.0] - readings[freq]
+        check("offset %.1f: Es/N0 reading and MER within 0.2 dB of the on-carrier figures" % freq,
+              np.all(np.abs(gap) <= 0.2), (readings[freq], readings[0.0]))
+    check("on-carrier Es/N0 reading and MER within 0.2 dB of the built value", np.all(built - readings[0.0] <= 0.2),
+          (readings[0.0], built))
+    print("Es/N0 reading and MER at %.2f dB: %s" % (built, ", ".join(
+        "%+.0f%% %.2f and %.2f dB" % (100 * freq, *readings[freq]) for freq in readings)))
+
+
 def check_channelizer():
     passband = channelizer.frequency_response(np.linspace(0, 11.2e6, 64))
     stopband = channelizer.frequency_response(np.linspace(waveform.F_TICK / 32 + 10e6, waveform.F_TICK / 2, 2048))
@@ -589,7 +647,8 @@ def main():
     os.makedirs(outdir, exist_ok=True)
     steps = [check_walk_and_due, check_rejects, check_contexts, check_drain_table, check_release_queue,
              check_search_drain, check_record_store, check_record_order, check_swap,
-             check_early_strobe, check_datapath_reset, check_cycle_rendering, check_waveform, check_metric_scale, check_channelizer, check_bounds]
+             check_early_strobe, check_datapath_reset, check_cycle_rendering, check_waveform, check_metric_scale, check_offset_pulse, check_channelizer, check_offset_mer,
+             check_bounds]
     # Cases without signal model results are only run on the block; the detection shards and the
     # capacity and reset cases are judged by status and hard decisions there.
     modelled = [name for name in generate.CASES if generate.CASES[name]().model_results]
