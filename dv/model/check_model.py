@@ -647,8 +647,8 @@ def main():
     os.makedirs(outdir, exist_ok=True)
     steps = [check_walk_and_due, check_rejects, check_contexts, check_drain_table, check_release_queue,
              check_search_drain, check_record_store, check_record_order, check_swap,
-             check_early_strobe, check_datapath_reset, check_cycle_rendering, check_waveform, check_metric_scale, check_offset_pulse, check_channelizer, check_offset_mer,
-             check_bounds]
+             check_early_strobe, check_datapath_reset, check_cycle_rendering, check_waveform, check_metric_scale,
+             check_offset_pulse, check_channelizer, check_offset_mer, check_bounds]
     # Cases without signal model results are only run on the block; the detection shards and the
     # capacity and reset cases are judged by status and hard decisions there.
     modelled = [name for name in generate.CASES if generate.CASES[name]().model_results]
