@@ -104,8 +104,11 @@ modular difference.
 
 The host sees time as the timebase plus an offset. Writing ``TIME_LO`` and
 then ``TIME_HI`` sets the offset so that host time reads the written value
-in the cycle of the ``TIME_HI`` write. The offset changes nothing that is
-scheduled.
+in the cycle of the ``TIME_HI`` write, which is the cycle before its write
+response is first presented. The new offset is in force from the second
+cycle after that one, and a ``TIME_LO`` read whose address is accepted
+before the write response is presented may still return time on the old
+offset. The offset changes nothing that is scheduled.
 
 Frames and apertures
 --------------------
@@ -424,6 +427,157 @@ serve 32 carriers of back-to-back bursts when every burst lasts at least
 symbols. 64 carriers need a gap of that length between bursts. Soft-bit
 reservations fit 64 bursts of 4,096 16QAM symbols.
 
+Configuration readback and refresh
+----------------------------------
+
+The host holds the golden copy of every configuration register. The
+front, the start-of-burst search, the loops and the plan each work from an
+operational copy of their own fields, a register stage placed at the unit's
+configuration input, and acquisition takes ``GAIN_REF`` from the front's
+copy. A read of a configuration register returns the operational copy, not
+the golden one, so a corrupted copy is seen by software. This follows the
+configuration refresh of the multicarrier payload paper (section
+Hardware), where configuration registers are refreshed in the running phase
+for radiation tolerance.
+
+.. list-table:: Configuration entries, in refresh order
+   :header-rows: 1
+
+   * - Entry
+     - Copy
+   * - ``CTRL`` bit 1 (``AGC_ENABLE``)
+     - front
+   * - ``GUARD``
+     - plan
+   * - ``GAIN_MANUAL`` to ``AGC_TARGET``
+     - front
+   * - ``PREAMBLE_LO`` to ``SOB_SEARCH``
+     - search
+   * - ``LOOP_STAGE0`` to ``LOOP_MISC``
+     - loops
+   * - host time offset
+     - plan
+
+Every other RW register (``CTRL`` bit 0, ``IRQ_ENABLE``, ``REFRESH_PERIOD``
+and the generator's registers) exists in the host alone and reads back from
+there. The operational copies are cleared to the reset values of the
+register table by ``rst_n`` and are not touched by ``DATAPATH_RESET``.
+
+A host write to a configuration register changes the golden and the
+operational copy at the same clock edge, so a read accepted after the write
+response returns the written value. The time offset reaches both copies in
+the cycle after the ``TIME_HI`` write (see Time).
+
+The refresh runs in passes. A pass visits the 21 entries in the order of the
+table above (the registers in address order, then the time offset), one
+entry per cycle. A visit compares the operational copy of the entry's
+fields with the golden copy and then rewrites the operational copy from the
+golden one at the end of the cycle. When they differed, ``REFRESH_FIXES``
+counts one, ``REFRESH_LAST`` takes the entry's address, and bit 4 of
+``IRQ_STATUS`` is set. ``REFRESH_PASSES`` counts each completed pass.
+
+Passes are separated by ``REFRESH_PERIOD`` idle cycles, counted from the
+cycle after the last visit of a pass, from the release of ``rst_n`` and from
+a write to ``REFRESH_PERIOD``. A period of zero stops the refresh after the
+pass in progress. A visit is held off for one cycle in every cycle in which
+a host write changes an operational copy, so a pass lasts 21 cycles plus one
+for every such write.
+
+Test burst generator
+--------------------
+
+The generator builds one QPSK burst at a time and adds it into one bin of
+the bin frame between the channelizer and select, so the burst passes the
+search, acquisition, loops, demapper, soft-bit buffer and report like a
+received one. A checker follows the context that carries it and counts the
+bit errors of its soft-bit signs. It takes the built-in test circuit of the
+1997 burst modem (Burst Mode ASIC-Based Modem, section 3.1), which makes
+test bursts of selectable length and data pattern.
+
+Writing ``START`` to ``TBG_CTRL`` takes a copy of ``TBG_START_LO/HI``,
+``TBG_FORMAT``, ``TBG_OFFSET``, ``TBG_LEVEL``, ``TBG_PATTERN`` and
+``PREAMBLE_LO/HI``, so later writes to them do not touch the burst in
+hand. It clears ``TBG_BITS``, ``TBG_ERRORS`` and the status bits 2 to 6.
+A format with a reserved modulation (8PSK, 16QAM or code 3) or a length
+outside 128 to 4,096 is refused as the plan refuses such an entry: the
+write answers OKAY, ``REJECTED`` is set and nothing is armed. A ``START``
+while ``ARMED`` or ``SENDING`` is set answers SLVERR and changes nothing.
+``ABORT`` stops the burst and the checker at once, sets ``STOPPED`` if a
+burst was armed or being sent, and leaves the counts as they are.
+
+Symbols
+^^^^^^^
+
+Let ``N`` be ``LENGTH``. Symbols 0 to 63 are the preamble, symbol ``k``
+being ``(1 - 2 p_k)(1 + j)`` with ``p_k`` bit ``k`` of the preamble.
+Symbols 64 to ``N - 1`` carry the payload bits ``b_0, b_1, ...``, two per
+symbol in the soft-bit mapping: symbol ``64 + m`` is
+``(1 - 2 b_2m) + j (1 - 2 b_2m+1)``. With ``FIXED`` clear the payload is
+the PRBS of polynomial ``x^15 + x^14 + 1``,
+``b_n = b_(n-15) XOR b_(n-14)`` with ``b_-15`` to ``b_-1`` all one. With
+``FIXED`` set, ``b_n`` is bit ``n mod 32`` of ``TBG_PATTERN``.
+
+Timing
+^^^^^^
+
+The start tick ``S`` on the free timebase is the host time in
+``TBG_START_LO/HI`` minus the time offset in force when ``START`` is
+written, so a later ``TIME_HI`` write does not move the burst. Symbol ``k``
+is centred on tick ``S + k T``, with ``T = 125 D / 3`` ticks and ``D`` from
+``RATE`` as for a plan entry, so a plan entry with ``F + T`` equal to ``S``
+sees the burst with arrival zero. A bin sample of frame ``f`` stands for
+tick ``t_f = 16 f - 240.5`` (the channelizer's delay). The generator adds a
+sample to bin ``BIN`` of every frame with ``S - 6 T <= t_f < S + (N + 5)
+T`` and to no other, ``f_0`` being the first of them.
+
+Shaping
+^^^^^^^
+
+For frame ``f``, with ``P = 6 (t_f - S) + 1500 D`` in sixths of a tick,
+``k_0 = floor(P / (250 D)) - 6`` and ``a = P mod 250 D``, the generator
+takes the phase ``p = floor((64 a + 125 D) / (250 D))`` (0 to 64) and
+forms per rail
+
+``s = sum over i = 0 to 11 of c(p, i) x(k_0 + 6 - i)``
+
+where ``x(k)`` is symbol ``k`` for ``0 <= k < N`` and zero otherwise, and
+``c(p, i) = round(2048 g(i - 6 + p / 64))``. ``g`` is the root raised
+cosine pulse of roll-off 0.2 and unit symbol period, scaled to
+``g(0) = 1``. The sample is then scaled and turned to the carrier:
+
+* ``v = (L s + 2^10) >> 11`` per rail, ``L`` from ``TBG_LEVEL``;
+* the carrier phase is ``OFFSET x (f - f_0)`` modulo ``2^32``, and
+  ``q`` is that phase plus ``2^21``, shifted right by 22, modulo 1,024;
+* ``e = C_q + j S_q`` with ``C_q = round(32767 cos(2 pi q / 1024))`` and
+  ``S_q = round(32767 sin(2 pi q / 1024))``;
+* ``y = (v e + 2^14) >> 15`` per rail, saturated to 18 bits.
+
+Shifts are arithmetic, and round takes the nearest integer with halves away
+from zero. The channelizer's sample of bin ``BIN`` in frame ``f`` leaves to
+select as its sum with ``y``, saturated to 18 bits. Every other sample, and
+the bin and frame tags, pass unchanged and without delay. ``L`` is the
+peak rail amplitude of a lone symbol in bin sample steps.
+
+The burst ends after its last sample (``SENT``). When the channelizer
+presents a frame of ``BIN`` later than the burst's next sample, because the
+start tick had already passed or the datapath reset stopped the
+channelizer, the burst stops there with ``STOPPED`` set and adds nothing
+more. While ``DATAPATH_RESET`` is set the generator adds nothing, and a
+burst armed or in progress when it is set stops with ``STOPPED``.
+
+Checker
+^^^^^^^
+
+After ``START`` the checker follows the first context armed with bin
+``BIN`` whose aperture (open to close tick) contains ``S``, shown in
+``CHECK_CTX`` while ``CHECKING`` is set. It takes each LLR of that context
+from the demapper, with a negative LLR read as bit 1 and any other as bit
+0, compares them in order with ``b_0, b_1, ...`` and counts the bits in
+``TBG_BITS`` and the mismatches in ``TBG_ERRORS``. It finishes at the
+context's LLR flagged last or at the context's release, sets ``CHECKED``
+and bit 5 of ``IRQ_STATUS``. A missed burst gives no LLRs, so it is checked
+with ``TBG_BITS`` zero.
+
 Where requests meet
 -------------------
 
@@ -447,6 +601,18 @@ Where requests meet
    * - Context release and examination in one cycle
      - The context is free only ``RELEASE_LATENCY`` cycles after the
        departure.
+   * - Host write and refresh visit in one cycle
+     - The write changes both copies and the visit waits one cycle, so it
+       then finds them equal and counts nothing.
+   * - Refresh while ``DATAPATH_RESET`` is set
+     - The refresh runs as usual, since the operational copies are outside
+       the datapath reset.
+   * - ``START`` while a burst is armed or being sent
+     - SLVERR, nothing changes.
+   * - Generator sample and channelizer sample of one bin and frame
+     - Added and saturated to 18 bits.
+   * - Two contexts armed on ``BIN`` with apertures containing ``S``
+     - The checker follows the first armed.
 
 Registers
 ---------
@@ -488,7 +654,8 @@ registers; a write with a partial ``wstrb`` to ``TIME_HI`` or
      - RW1C
      - 0
      - 0 record overflow, 1 early strobe, 2 burst dropped, 3 frame
-       started; each set on the event, cleared by writing one
+       started, 4 configuration copy corrected, 5 test burst checked;
+       each set on the event, cleared by writing one
    * - 0x0014
      - ``IRQ_ENABLE``
      - RW
@@ -675,6 +842,79 @@ registers; a write with a partial ``wstrb`` to ``TIME_HI`` or
      - RO
      - 0
      - contexts 63 to 32 held
+   * - 0x0100
+     - ``REFRESH_PERIOD``
+     - RW
+     - 0x00010000
+     - 23:0 idle cycles between refresh passes, 0 stops the refresh
+   * - 0x0104
+     - ``REFRESH_FIXES``
+     - RO
+     - 0
+     - operational copies found different and rewritten, wrapping
+   * - 0x0108
+     - ``REFRESH_PASSES``
+     - RO
+     - 0
+     - refresh passes completed, wrapping
+   * - 0x010C
+     - ``REFRESH_LAST``
+     - RO
+     - 0
+     - 11:0 address of the register last corrected (``TIME_HI`` for the
+       time offset)
+   * - 0x0140
+     - ``TBG_CTRL``
+     - WO
+     - 
+     - 0 ``START``, 1 ``ABORT``
+   * - 0x0144
+     - ``TBG_STATUS``
+     - RO
+     - 0
+     - 0 ``ARMED``, 1 ``SENDING``, 2 ``SENT``, 3 ``REJECTED``, 4 ``STOPPED``,
+       5 ``CHECKING``, 6 ``CHECKED``, 13:8 ``CHECK_CTX``
+   * - 0x0148
+     - ``TBG_START_LO``
+     - RW
+     - 0
+     - host time of the centre of preamble symbol 0, 31:0
+   * - 0x014C
+     - ``TBG_START_HI``
+     - RW
+     - 0
+     - 15:0, bits 47:32 of the same
+   * - 0x0150
+     - ``TBG_FORMAT``
+     - RW
+     - 0x00030080
+     - 12:0 ``LENGTH``, 17:16 ``RATE``, 21:20 ``MODULATION``, 28:24 ``BIN``,
+       31 ``FIXED``
+   * - 0x0154
+     - ``TBG_OFFSET``
+     - RW
+     - 0
+     - carrier offset from the bin centre, ``f_bin / 2^32``, two's complement
+   * - 0x0158
+     - ``TBG_LEVEL``
+     - RW
+     - 512
+     - 15:0 level ``L``
+   * - 0x015C
+     - ``TBG_PATTERN``
+     - RW
+     - 0
+     - fixed payload pattern, bit 0 first
+   * - 0x0160
+     - ``TBG_BITS``
+     - RO
+     - 0
+     - bits compared by the checker
+   * - 0x0164
+     - ``TBG_ERRORS``
+     - RO
+     - 0
+     - bit errors found by the checker
    * - 0x10000
      - plan window
      - RW
