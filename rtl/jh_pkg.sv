@@ -97,6 +97,10 @@ package jh_pkg;
   localparam int AXIL_DATA_W = 32;
   localparam int PLAN_WIN_ADDR_W = 14;  // entry index and word
   localparam int PLAN_WIN_LATENCY = 2;
+  localparam int REFRESH_PERIOD_W = 24;  // idle cycles between refresh passes
+
+  // TEST BURST GENERATOR
+  localparam int TBG_LEVEL_W = 16;
 
   // ENCODINGS
   typedef enum logic [RATE_W-1:0] {
@@ -344,6 +348,45 @@ package jh_pkg;
     logic datapath_reset;
   } jh_cfg_t;
 
+  // Reset values of the operational copies, as in the register table.
+  localparam jh_cfg_front_t CFG_FRONT_RESET = '{
+      agc_enable: 1'b0,
+      gain_manual: 10'd512,
+      gain_min: 10'd0,
+      gain_max: 10'd1023,
+      gain_ref: 10'd512,
+      amp_latency: 6'd4,
+      dc_shift: 4'd12,
+      window_log2: 5'd6,
+      attack_power: 16'h0060,
+      attack_clips: 8'd4,
+      attack_step: 8'h60,
+      decay_step: 4'd1,
+      decay_interval: 16'h0400,
+      hold_cycles: 16'h1000,
+      target_power: 16'd320
+  };
+
+  localparam jh_cfg_sob_t CFG_SOB_RESET = '{
+      preamble: PREAMBLE_DEFAULT,
+      threshold_low: 16'h1800,
+      threshold_high: 16'h2000,
+      search_steps: 8'd8
+  };
+
+  localparam jh_cfg_loops_t CFG_LOOPS_RESET = '{
+      carrier_kp_shift: '{5'd6, 5'd5, 5'd4},
+      carrier_ki_shift: '{5'd13, 5'd11, 5'd9},
+      timing_kp_shift: '{5'd9, 5'd8, 5'd7},
+      timing_ki_shift: '{5'd19, 5'd18, 5'd17},
+      stage_symbols: '{12'd128, 12'd32},
+      quad_shift: 5'd6,
+      quad_enable: 1'b1,
+      gain_shift: 5'd6
+  };
+
+  localparam jh_cfg_plan_t CFG_PLAN_RESET = '{guard: GUARD_W'(64), time_offset: '0};
+
   // PLAN TO REPORT
   typedef struct packed {
     logic [FRAME_NUM_W-1:0] frame;
@@ -393,6 +436,31 @@ package jh_pkg;
     logic [15:0] lost_records;
     logic [31:0] records_sent;
   } jh_report_status_t;
+
+  // TEST BURST GENERATOR
+  typedef struct packed {
+    logic [TICK_W-1:0] start_tick;  // centre of preamble symbol 0, free timebase
+    logic [LEN_W-1:0] length;
+    jh_rate_e rate;
+    logic [BIN_IDX_W-1:0] bin;
+    logic signed [OFFSET_W-1:0] offset;
+    logic [TBG_LEVEL_W-1:0] level;
+    logic fixed;  // payload from pattern, else PRBS
+    logic [31:0] pattern;
+    logic [PREAMBLE_LEN-1:0] preamble;
+  } jh_tbg_burst_t;
+
+  typedef struct packed {
+    logic armed;
+    logic sending;
+    logic sent;
+    logic stopped;
+    logic checking;
+    logic checked;
+    logic [CTX_W-1:0] check_ctx;
+    logic [31:0] bits;
+    logic [31:0] errors;
+  } jh_tbg_status_t;
 
   typedef struct packed {
     logic [15:0] free_pages;

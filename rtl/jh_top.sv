@@ -51,7 +51,7 @@ module jh_top
   logic sys_rst_n;
   logic dp_rst_n;
   logic dp_rst_in_n;
-  jh_cfg_t host_all_cfg;
+  logic host_all_dp_reset;
 
   jh_rst_sync u_sys_rst_sync (
       .clk      (clk),
@@ -59,7 +59,7 @@ module jh_top
       .rst_out_n(sys_rst_n)
   );
 
-  assign dp_rst_in_n = rst_n && !host_all_cfg.datapath_reset;
+  assign dp_rst_in_n = rst_n && !host_all_dp_reset;
 
   jh_rst_sync u_dp_rst_sync (
       .clk      (clk),
@@ -125,6 +125,29 @@ module jh_top
   logic [CTX_W-1:0] report_plan_release_ctx;
   jh_report_status_t report_host_status;
 
+  logic host_front_copy_valid;
+  jh_cfg_front_t host_front_copy_mask;
+  jh_cfg_front_t host_front_copy_data;
+  jh_cfg_front_t front_cfg_copy;
+  logic host_sob_copy_valid;
+  jh_cfg_sob_t host_sob_copy_mask;
+  jh_cfg_sob_t host_sob_copy_data;
+  jh_cfg_sob_t sob_cfg_copy;
+  logic host_loops_copy_valid;
+  jh_cfg_loops_t host_loops_copy_mask;
+  jh_cfg_loops_t host_loops_copy_data;
+  jh_cfg_loops_t loops_cfg_copy;
+  logic host_plan_copy_valid;
+  jh_cfg_plan_t host_plan_copy_mask;
+  jh_cfg_plan_t host_plan_copy_data;
+  jh_cfg_plan_t plan_cfg_copy;
+
+  logic host_tbg_start;
+  logic host_tbg_clear;
+  logic host_tbg_abort;
+  jh_tbg_burst_t host_tbg_burst;
+  jh_tbg_status_t tbg_host_status;
+
   // HOST
   jh_host u_host (
       .clk                (clk),
@@ -149,7 +172,29 @@ module jh_top
       .s_axil_rdata       (s_axil_rdata),
       .s_axil_rresp       (s_axil_rresp),
       .host_irq           (irq),
-      .host_all_cfg       (host_all_cfg),
+      .host_all_dp_reset  (host_all_dp_reset),
+      .host_front_copy_valid(host_front_copy_valid),
+      .host_front_copy_mask(host_front_copy_mask),
+      .host_front_copy_data(host_front_copy_data),
+      .host_sob_copy_valid(host_sob_copy_valid),
+      .host_sob_copy_mask (host_sob_copy_mask),
+      .host_sob_copy_data (host_sob_copy_data),
+      .host_loops_copy_valid(host_loops_copy_valid),
+      .host_loops_copy_mask(host_loops_copy_mask),
+      .host_loops_copy_data(host_loops_copy_data),
+      .host_plan_copy_valid(host_plan_copy_valid),
+      .host_plan_copy_mask(host_plan_copy_mask),
+      .host_plan_copy_data(host_plan_copy_data),
+      .copy_host_front    (front_cfg_copy),
+      .copy_host_sob      (sob_cfg_copy),
+      .copy_host_loops    (loops_cfg_copy),
+      .copy_host_plan     (plan_cfg_copy),
+      .plan_host_tick     (plan_all_tick),
+      .host_tbg_start     (host_tbg_start),
+      .host_tbg_clear     (host_tbg_clear),
+      .host_tbg_abort     (host_tbg_abort),
+      .host_tbg_burst     (host_tbg_burst),
+      .tbg_host_status    (tbg_host_status),
       .host_plan_win_valid(host_plan_win_valid),
       .host_plan_win_req  (host_plan_win_req),
       .plan_host_win_valid(plan_host_win_valid),
@@ -160,13 +205,65 @@ module jh_top
       .out_host_status    (out_host_status)
   );
 
+  // The test burst generator is not connected yet: its status reads as idle.
+  assign tbg_host_status = '0;
+
+  // OPERATIONAL CONFIGURATION COPIES
+  jh_host_cfg_copy #(
+      .WIDTH      ($bits(jh_cfg_front_t)),
+      .RESET_VALUE(CFG_FRONT_RESET)
+  ) u_front_cfg_copy (
+      .clk            (clk),
+      .rst_n          (sys_rst_n),
+      .host_copy_valid(host_front_copy_valid),
+      .host_copy_mask (host_front_copy_mask),
+      .host_copy_data (host_front_copy_data),
+      .copy_all_cfg   (front_cfg_copy)
+  );
+
+  jh_host_cfg_copy #(
+      .WIDTH      ($bits(jh_cfg_sob_t)),
+      .RESET_VALUE(CFG_SOB_RESET)
+  ) u_sob_cfg_copy (
+      .clk            (clk),
+      .rst_n          (sys_rst_n),
+      .host_copy_valid(host_sob_copy_valid),
+      .host_copy_mask (host_sob_copy_mask),
+      .host_copy_data (host_sob_copy_data),
+      .copy_all_cfg   (sob_cfg_copy)
+  );
+
+  jh_host_cfg_copy #(
+      .WIDTH      ($bits(jh_cfg_loops_t)),
+      .RESET_VALUE(CFG_LOOPS_RESET)
+  ) u_loops_cfg_copy (
+      .clk            (clk),
+      .rst_n          (sys_rst_n),
+      .host_copy_valid(host_loops_copy_valid),
+      .host_copy_mask (host_loops_copy_mask),
+      .host_copy_data (host_loops_copy_data),
+      .copy_all_cfg   (loops_cfg_copy)
+  );
+
+  jh_host_cfg_copy #(
+      .WIDTH      ($bits(jh_cfg_plan_t)),
+      .RESET_VALUE(CFG_PLAN_RESET)
+  ) u_plan_cfg_copy (
+      .clk            (clk),
+      .rst_n          (sys_rst_n),
+      .host_copy_valid(host_plan_copy_valid),
+      .host_copy_mask (host_plan_copy_mask),
+      .host_copy_data (host_plan_copy_data),
+      .copy_all_cfg   (plan_cfg_copy)
+  );
+
   // PLAN AND TIMEBASE
   jh_plan u_plan (
       .clk                      (clk),
       .rst_n                    (sys_rst_n),
       .dp_rst_n                 (dp_rst_n),
       .frame_plan_strobe        (frame_strobe),
-      .host_plan_cfg            (host_all_cfg.plan),
+      .host_plan_cfg            (plan_cfg_copy),
       .host_plan_win_valid      (host_plan_win_valid),
       .host_plan_win_req        (host_plan_win_req),
       .plan_host_win_valid      (plan_host_win_valid),
@@ -191,7 +288,7 @@ module jh_top
       .adc_front_pair     (adc_pair),
       .plan_front_tick    (plan_all_tick),
       .select_front_active(select_front_active),
-      .host_front_cfg     (host_all_cfg.front),
+      .host_front_cfg     (front_cfg_copy),
       .front_chan_valid   (front_chan_valid),
       .front_chan_pair    (front_chan_pair),
       .front_amp_gain     (amp_gain),
@@ -232,7 +329,7 @@ module jh_top
       .plan_all_arm          (plan_all_arm),
       .plan_all_release_valid(plan_all_release_valid),
       .plan_all_release_ctx  (plan_all_release_ctx),
-      .host_sob_cfg          (host_all_cfg.sob),
+      .host_sob_cfg          (sob_cfg_copy),
       .sob_acq_valid         (sob_acq_valid),
       .sob_acq_sums          (sob_acq_sums),
       .acq_sob_ready         (acq_sob_ready),
@@ -264,7 +361,7 @@ module jh_top
       .acq_sob_ready     (acq_sob_ready),
       .plan_all_arm_valid(plan_all_arm_valid),
       .plan_all_arm      (plan_all_arm),
-      .host_acq_gain_ref (host_all_cfg.front.gain_ref),
+      .host_acq_gain_ref (front_cfg_copy.gain_ref),
       .acq_all_valid     (acq_all_valid),
       .acq_all_result    (acq_all_result)
   );
@@ -283,7 +380,7 @@ module jh_top
       .plan_all_arm          (plan_all_arm),
       .plan_all_release_valid(plan_all_release_valid),
       .plan_all_release_ctx  (plan_all_release_ctx),
-      .host_loops_cfg        (host_all_cfg.loops),
+      .host_loops_cfg        (loops_cfg_copy),
       .loops_demap_valid     (loops_demap_valid),
       .loops_demap_symbol    (loops_demap_symbol),
       .loops_report_valid    (loops_report_valid),
@@ -330,7 +427,7 @@ module jh_top
   jh_report u_report (
       .clk                      (clk),
       .rst_n                    (sys_rst_n),
-      .host_report_dp_reset     (host_all_cfg.datapath_reset),
+      .host_report_dp_reset     (host_all_dp_reset),
       .plan_report_sched_valid  (plan_report_sched_valid),
       .plan_report_sched        (plan_report_sched),
       .plan_all_tick            (plan_all_tick),

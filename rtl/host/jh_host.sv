@@ -40,7 +40,32 @@ module jh_host
     output logic [              1:0] s_axil_rresp,
     output logic                     host_irq,
 
-    output jh_cfg_t host_all_cfg,
+    output logic host_all_dp_reset,
+
+    output logic          host_front_copy_valid,
+    output jh_cfg_front_t host_front_copy_mask,
+    output jh_cfg_front_t host_front_copy_data,
+    output logic          host_sob_copy_valid,
+    output jh_cfg_sob_t   host_sob_copy_mask,
+    output jh_cfg_sob_t   host_sob_copy_data,
+    output logic          host_loops_copy_valid,
+    output jh_cfg_loops_t host_loops_copy_mask,
+    output jh_cfg_loops_t host_loops_copy_data,
+    output logic          host_plan_copy_valid,
+    output jh_cfg_plan_t  host_plan_copy_mask,
+    output jh_cfg_plan_t  host_plan_copy_data,
+    input  jh_cfg_front_t copy_host_front,
+    input  jh_cfg_sob_t   copy_host_sob,
+    input  jh_cfg_loops_t copy_host_loops,
+    input  jh_cfg_plan_t  copy_host_plan,
+
+    input logic [TICK_W-1:0] plan_host_tick,
+
+    output logic           host_tbg_start,
+    output logic           host_tbg_clear,
+    output logic           host_tbg_abort,
+    output jh_tbg_burst_t  host_tbg_burst,
+    input  jh_tbg_status_t tbg_host_status,
 
     output logic             host_plan_win_valid,
     output jh_plan_win_req_t host_plan_win_req,
@@ -57,7 +82,7 @@ module jh_host
   localparam int STRB_W = AXIL_DATA_W / 8;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam int IRQ_W = 4;
+  localparam int IRQ_W = 6;
 
   // REGISTER MAP
   localparam logic [AXIL_ADDR_W-1:0] ADDR_ID = 18'h00000;
@@ -81,6 +106,13 @@ module jh_host
   localparam logic [AXIL_ADDR_W-1:0] ADDR_OUT_FREE_PAGES = 18'h000D0;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_CTX_BUSY_LO = 18'h000E0;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_CTX_BUSY_HI = 18'h000E4;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_REFRESH_FIXES = 18'h00104;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_REFRESH_PASSES = 18'h00108;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_REFRESH_LAST = 18'h0010C;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_TBG_CTRL = 18'h00140;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_TBG_STATUS = 18'h00144;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_TBG_BITS = 18'h00160;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_TBG_ERRORS = 18'h00164;
   localparam logic [DATA_W-1:0] BLOCK_ID = 32'h4A48_0001;
 
   // Plain read-write registers, with their reset values and writable fields.
@@ -103,9 +135,31 @@ module jh_host
   localparam int RW_LOOP_STAGE0 = 16;
   localparam int RW_LOOP_STAGE_SYMBOLS = 19;
   localparam int RW_LOOP_MISC = 20;
-  localparam int NUM_RW = 21;
+  localparam int RW_REFRESH_PERIOD = 21;
+  localparam int RW_TBG_START_LO = 22;
+  localparam int RW_TBG_START_HI = 23;
+  localparam int RW_TBG_FORMAT = 24;
+  localparam int RW_TBG_OFFSET = 25;
+  localparam int RW_TBG_LEVEL = 26;
+  localparam int RW_TBG_PATTERN = 27;
+  localparam int NUM_RW = 28;
+
+  // Registers whose fields live in an operational copy: CTRL for AGC_ENABLE, then GUARD to
+  // LOOP_MISC. The time offset is one more refresh item after the registers.
+  localparam logic [NUM_RW-1:0] RW_IS_CFG = NUM_RW'(32'h001F_FFFD);
+  localparam int ITEM_W = 5;
+  localparam logic [ITEM_W-1:0] ITEM_FIRST = ITEM_W'(RW_CTRL);
+  localparam logic [ITEM_W-1:0] ITEM_LAST_REG = ITEM_W'(RW_LOOP_MISC);
+  localparam logic [ITEM_W-1:0] ITEM_TIME = ITEM_W'(NUM_RW);
 
   localparam logic [NUM_RW-1:0][AXIL_ADDR_W-1:0] RW_ADDR = {
+    18'h0015C,
+    18'h00158,
+    18'h00154,
+    18'h00150,
+    18'h0014C,
+    18'h00148,
+    18'h00100,
     18'h000B0,
     18'h000AC,
     18'h000A8,
@@ -130,6 +184,13 @@ module jh_host
   };
 
   localparam logic [NUM_RW-1:0][DATA_W-1:0] RW_RESET = {
+    32'h0000_0000,
+    32'h0000_0200,
+    32'h0000_0000,
+    32'h0003_0080,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0001_0000,
     32'h0006_0106,
     32'h0080_0020,
     32'h1309_0D06,
@@ -154,6 +215,13 @@ module jh_host
   };
 
   localparam logic [NUM_RW-1:0][DATA_W-1:0] RW_MASK = {
+    32'hFFFF_FFFF,
+    32'h0000_FFFF,
+    32'hFFFF_FFFF,
+    32'h9F33_1FFF,
+    32'h0000_FFFF,
+    32'hFFFF_FFFF,
+    32'h00FF_FFFF,
     32'h001F_011F,
     32'h0FFF_0FFF,
     32'h1F1F_1F1F,
@@ -173,7 +241,7 @@ module jh_host
     32'h03FF_03FF,
     32'h0000_03FF,
     32'h0000_3FFF,
-    32'h0000_000F,
+    32'h0000_003F,
     32'h0000_0003
   };
 
@@ -260,6 +328,8 @@ module jh_host
   logic wr_is_time_lo;
   logic wr_is_time_hi;
   logic wr_is_ro;
+  logic wr_is_tbg_ctrl;
+  logic tbg_start_refused;
   logic wr_is_rw;
   logic [NUM_RW-1:0] wr_rw_hit;
   logic wr_ready;
@@ -293,7 +363,10 @@ module jh_host
                                       ADDR_STROBE_TIME_HI, ADDR_FRONT_GAIN, ADDR_FRONT_POWER,
                                       ADDR_FRONT_EVENTS, ADDR_REC_SENT, ADDR_REC_LOST,
                                       ADDR_OUT_PACKETS, ADDR_OUT_DROPPED, ADDR_OUT_FREE_PAGES,
-                                      ADDR_CTX_BUSY_LO, ADDR_CTX_BUSY_HI};
+                                      ADDR_CTX_BUSY_LO, ADDR_CTX_BUSY_HI, ADDR_REFRESH_FIXES,
+                                      ADDR_REFRESH_PASSES, ADDR_REFRESH_LAST, ADDR_TBG_STATUS,
+                                      ADDR_TBG_BITS, ADDR_TBG_ERRORS};
+  assign wr_is_tbg_ctrl = aw_addr_q == ADDR_TBG_CTRL;
   assign commit_count = w_data_masked[PLAN_COUNT_W-1:0];
   assign commit_too_big = commit_count > PLAN_COUNT_W'(unsigned'(PLAN_ENTRIES));
   assign wr_win_full = &w_strb_q;
@@ -310,6 +383,12 @@ module jh_host
   logic rd_hit;
   logic [DATA_W-1:0] rd_value;
   logic [DATA_W-1:0] status_word;
+  logic [DATA_W-1:0] tbg_status_word;
+  logic [NUM_RW-1:0][DATA_W-1:0] readback_words;
+  logic [DATA_W-1:0] refresh_fixes_q;
+  logic [DATA_W-1:0] refresh_passes_q;
+  logic [11:0] refresh_last_q;
+  logic tbg_rejected_q;
   logic win_issue_write;
   logic win_issue_read;
   logic merge_issue;
@@ -333,6 +412,19 @@ module jh_host
     plan_host_status.bank_valid
   };
 
+  assign tbg_status_word = {
+    18'd0,
+    tbg_host_status.check_ctx,
+    1'b0,
+    tbg_host_status.checked,
+    tbg_host_status.checking,
+    tbg_host_status.stopped,
+    tbg_rejected_q,
+    tbg_host_status.sent,
+    tbg_host_status.sending,
+    tbg_host_status.armed
+  };
+
   always_comb begin
     rd_value = '0;
     rd_hit   = 1'b1;
@@ -346,6 +438,7 @@ module jh_host
       ADDR_STROBE_TIME_LO: rd_value = plan_host_status.strobe_time[31:0];
       ADDR_STROBE_TIME_HI: rd_value = DATA_W'(plan_host_status.strobe_time[TICK_W-1:32]);
       ADDR_PLAN_COMMIT: rd_value = '0;
+      ADDR_TBG_CTRL: rd_value = '0;
       ADDR_FRONT_GAIN: rd_value = DATA_W'(front_host_status.gain);
       ADDR_FRONT_POWER: rd_value = DATA_W'(front_host_status.window_power);
       ADDR_FRONT_EVENTS: rd_value = {front_host_status.attack_count, front_host_status.clip_count};
@@ -356,11 +449,17 @@ module jh_host
       ADDR_OUT_FREE_PAGES: rd_value = DATA_W'(out_host_status.free_pages);
       ADDR_CTX_BUSY_LO: rd_value = plan_host_status.ctx_busy[31:0];
       ADDR_CTX_BUSY_HI: rd_value = plan_host_status.ctx_busy[63:32];
+      ADDR_REFRESH_FIXES: rd_value = refresh_fixes_q;
+      ADDR_REFRESH_PASSES: rd_value = refresh_passes_q;
+      ADDR_REFRESH_LAST: rd_value = DATA_W'(refresh_last_q);
+      ADDR_TBG_STATUS: rd_value = tbg_status_word;
+      ADDR_TBG_BITS: rd_value = tbg_host_status.bits;
+      ADDR_TBG_ERRORS: rd_value = tbg_host_status.errors;
       default: begin
         rd_hit = 1'b0;
         for (int r = 0; r < NUM_RW; r++) begin
           if (ar_addr_q == RW_ADDR[r]) begin
-            rd_value = rw_q[r];
+            rd_value = readback_words[r];
             rd_hit   = 1'b1;
           end
         end
@@ -464,8 +563,9 @@ module jh_host
             aw_held_q <= 1'b0;
             w_held_q <= 1'b0;
             b_valid_q <= 1'b1;
-            b_resp_q  <= (wr_is_rw || wr_is_ro || wr_is_irq_status || wr_is_time_lo
-                          || wr_is_time_hi) ? RESP_OKAY : RESP_SLVERR;
+            b_resp_q  <= ((wr_is_rw || wr_is_ro || wr_is_irq_status || wr_is_time_lo
+                          || wr_is_time_hi || wr_is_tbg_ctrl) && !tbg_start_refused)
+                ? RESP_OKAY : RESP_SLVERR;
           end
         end
         WR_MERGE_WAIT: begin
@@ -531,37 +631,161 @@ module jh_host
     end
   end
 
+  // CONFIGURATION FIELDS
+  function automatic jh_cfg_t cfg_from_words(input logic [NUM_RW-1:0][DATA_W-1:0] words,
+                                             input logic [TICK_W-1:0] time_offset);
+    jh_cfg_t cfg;
+    cfg                      = '0;
+    cfg.datapath_reset       = words[RW_CTRL][0];
+    cfg.front.agc_enable     = words[RW_CTRL][1];
+    cfg.front.gain_manual    = words[RW_GAIN_MANUAL][GAIN_W-1:0];
+    cfg.front.gain_min       = words[RW_GAIN_LIMITS][GAIN_W-1:0];
+    cfg.front.gain_max       = words[RW_GAIN_LIMITS][16+:GAIN_W];
+    cfg.front.gain_ref       = words[RW_GAIN_REF][GAIN_W-1:0];
+    cfg.front.amp_latency    = words[RW_AMP_LATENCY][5:0];
+    cfg.front.dc_shift       = words[RW_FRONT_FILTER][3:0];
+    cfg.front.window_log2    = words[RW_FRONT_FILTER][12:8];
+    cfg.front.attack_power   = words[RW_ATTACK][15:0];
+    cfg.front.attack_clips   = words[RW_ATTACK][23:16];
+    cfg.front.attack_step    = words[RW_AGC_STEPS][7:0];
+    cfg.front.decay_step     = words[RW_AGC_STEPS][11:8];
+    cfg.front.decay_interval = words[RW_AGC_TIMES][15:0];
+    cfg.front.hold_cycles    = words[RW_AGC_TIMES][31:16];
+    cfg.front.target_power   = words[RW_AGC_TARGET][15:0];
+    cfg.sob.preamble         = {words[RW_PREAMBLE_HI], words[RW_PREAMBLE_LO]};
+    cfg.sob.threshold_low    = words[RW_SOB_THRESHOLD][15:0];
+    cfg.sob.threshold_high   = words[RW_SOB_THRESHOLD][31:16];
+    cfg.sob.search_steps     = words[RW_SOB_SEARCH][7:0];
+    for (int s = 0; s < 3; s++) begin
+      cfg.loops.carrier_kp_shift[s] = words[RW_LOOP_STAGE0+s][4:0];
+      cfg.loops.carrier_ki_shift[s] = words[RW_LOOP_STAGE0+s][12:8];
+      cfg.loops.timing_kp_shift[s]  = words[RW_LOOP_STAGE0+s][20:16];
+      cfg.loops.timing_ki_shift[s]  = words[RW_LOOP_STAGE0+s][28:24];
+    end
+    cfg.loops.stage_symbols[0] = words[RW_LOOP_STAGE_SYMBOLS][11:0];
+    cfg.loops.stage_symbols[1] = words[RW_LOOP_STAGE_SYMBOLS][27:16];
+    cfg.loops.quad_shift       = words[RW_LOOP_MISC][4:0];
+    cfg.loops.quad_enable      = words[RW_LOOP_MISC][8];
+    cfg.loops.gain_shift       = words[RW_LOOP_MISC][20:16];
+    cfg.plan.guard             = words[RW_GUARD][GUARD_W-1:0];
+    cfg.plan.time_offset       = time_offset;
+    return cfg;
+  endfunction
+
+  // Register words as read back: the fields of a configuration register come from the
+  // operational copies, every other bit from the host's own registers.
+  function automatic logic [NUM_RW-1:0][DATA_W-1:0] words_from_cfg(
+      input jh_cfg_t cfg, input logic [NUM_RW-1:0][DATA_W-1:0] host_words);
+    logic [NUM_RW-1:0][DATA_W-1:0] words;
+    words = host_words;
+    words[RW_CTRL][0] = cfg.datapath_reset;
+    words[RW_CTRL][1] = cfg.front.agc_enable;
+    words[RW_GUARD] = DATA_W'(cfg.plan.guard);
+    words[RW_GAIN_MANUAL] = DATA_W'(cfg.front.gain_manual);
+    words[RW_GAIN_LIMITS] = {6'd0, cfg.front.gain_max, 6'd0, cfg.front.gain_min};
+    words[RW_GAIN_REF] = DATA_W'(cfg.front.gain_ref);
+    words[RW_AMP_LATENCY] = DATA_W'(cfg.front.amp_latency);
+    words[RW_FRONT_FILTER] = {19'd0, cfg.front.window_log2, 4'd0, cfg.front.dc_shift};
+    words[RW_ATTACK] = {8'd0, cfg.front.attack_clips, cfg.front.attack_power};
+    words[RW_AGC_STEPS] = {20'd0, cfg.front.decay_step, cfg.front.attack_step};
+    words[RW_AGC_TIMES] = {cfg.front.hold_cycles, cfg.front.decay_interval};
+    words[RW_AGC_TARGET] = DATA_W'(cfg.front.target_power);
+    words[RW_PREAMBLE_LO] = cfg.sob.preamble[31:0];
+    words[RW_PREAMBLE_HI] = cfg.sob.preamble[63:32];
+    words[RW_SOB_THRESHOLD] = {cfg.sob.threshold_high, cfg.sob.threshold_low};
+    words[RW_SOB_SEARCH] = DATA_W'(cfg.sob.search_steps);
+    for (int s = 0; s < 3; s++) begin
+      words[RW_LOOP_STAGE0+s] = {
+        3'd0,
+        cfg.loops.timing_ki_shift[s],
+        3'd0,
+        cfg.loops.timing_kp_shift[s],
+        3'd0,
+        cfg.loops.carrier_ki_shift[s],
+        3'd0,
+        cfg.loops.carrier_kp_shift[s]
+      };
+    end
+    words[RW_LOOP_STAGE_SYMBOLS] = {
+      4'd0, cfg.loops.stage_symbols[1], 4'd0, cfg.loops.stage_symbols[0]
+    };
+    words[RW_LOOP_MISC] = {
+      11'd0, cfg.loops.gain_shift, 7'd0, cfg.loops.quad_enable, 3'd0, cfg.loops.quad_shift
+    };
+    return words;
+  endfunction
+
+  // Fields of one refresh item, a register or the time offset.
+  function automatic jh_cfg_t item_mask(input logic [ITEM_W-1:0] item);
+    logic [NUM_RW-1:0][DATA_W-1:0] words;
+    words = '0;
+    for (int r = 0; r < NUM_RW; r++) begin
+      if (RW_IS_CFG[r] && (item == ITEM_W'(r))) begin
+        words[r] = '1;
+      end
+    end
+    return cfg_from_words(words, (item == ITEM_TIME) ? '1 : '0);
+  endfunction
+
   // READ-WRITE REGISTERS
+  // The next value of every register is formed here so that a write reaches the golden and
+  // the operational copy at the same edge.
   logic reg_write;
+  logic [NUM_RW-1:0][DATA_W-1:0] rw_d;
+  logic [TICK_W-1:0] time_offset_d;
+  logic time_apply_q;  // TIME_HI written in the previous cycle
+  logic [TICK_W-1:0] time_target_q;
+  logic [TICK_W-1:0] time_tick_q;
+
   assign reg_write = wr_do_reg;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RW; r++) begin
+      rw_d[r] = rw_q[r];
+      if (reg_write && wr_rw_hit[r]) begin
+        rw_d[r] = (rw_q[r] & ~(w_strb_bits & RW_MASK[r])) | (w_data_q & w_strb_bits & RW_MASK[r]);
+      end
+    end
+  end
 
   for (genvar r = 0; r < NUM_RW; r++) begin : g_rw
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rw_q[r] <= RW_RESET[r];
       end else if (reg_write && wr_rw_hit[r]) begin
-        rw_q[r] <= (rw_q[r] & ~(w_strb_bits & RW_MASK[r])) | (w_data_q & w_strb_bits & RW_MASK[r]);
+        rw_q[r] <= rw_d[r];
       end
     end
   end
 
   // HOST TIME
-  // The new offset makes host time read the written value in the cycle of
-  // the TIME_HI write: the free timebase is host time minus the old offset.
+  // The offset that makes host time read the written value in the cycle of the TIME_HI write
+  // is the written value minus the timebase of that cycle. Both are registered first and the
+  // subtraction is made in the next cycle, to keep the 48-bit arithmetic off the register
+  // decode path.
   logic [TICK_W-1:0] time_written;
-  assign time_written = {w_data_masked[15:0], time_lo_wr_q};
+  assign time_written  = {w_data_masked[15:0], time_lo_wr_q};
+  assign time_offset_d = time_apply_q ? time_target_q - time_tick_q : time_offset_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_lo_wr_q    <= '0;
       time_hi_latch_q <= '0;
       time_offset_q   <= '0;
+      time_apply_q    <= 1'b0;
+      time_target_q   <= '0;
+      time_tick_q     <= '0;
     end else begin
+      time_apply_q <= reg_write && wr_is_time_hi;
       if (reg_write && wr_is_time_lo) begin
         time_lo_wr_q <= (time_lo_wr_q & ~w_strb_bits) | w_data_masked;
       end
       if (reg_write && wr_is_time_hi) begin
-        time_offset_q <= time_written - plan_host_status.time_now + time_offset_q;
+        time_target_q <= time_written;
+        time_tick_q   <= plan_host_tick;
+      end
+      if (time_apply_q) begin
+        time_offset_q <= time_offset_d;
       end
       if (rd_do_reg && (ar_addr_q == ADDR_TIME_LO)) begin
         time_hi_latch_q <= plan_host_status.time_now[TICK_W-1:32];
@@ -569,15 +793,199 @@ module jh_host
     end
   end
 
+  // OPERATIONAL COPIES
+  // DATAPATH_RESET has no operational copy, so that bit of the next golden value and of the
+  // item mask is left unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  jh_cfg_t golden_next;
+  jh_cfg_t copy_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+  jh_cfg_t copy_cfg;
+  logic host_copy_write;
+  logic copy_write;
+  logic [ITEM_W-1:0] copy_item;
+  logic [ITEM_W-1:0] write_item;
+
+  assign golden_next = cfg_from_words(rw_d, time_offset_d);
+
+  always_comb begin
+    copy_cfg                = '0;
+    copy_cfg.front          = copy_host_front;
+    copy_cfg.sob            = copy_host_sob;
+    copy_cfg.loops          = copy_host_loops;
+    copy_cfg.plan           = copy_host_plan;
+    copy_cfg.datapath_reset = rw_q[RW_CTRL][0];
+  end
+
+  assign readback_words = words_from_cfg(copy_cfg, rw_q);
+
+  always_comb begin
+    write_item = ITEM_TIME;
+    for (int r = 0; r < NUM_RW; r++) begin
+      if (wr_rw_hit[r]) begin
+        write_item = ITEM_W'(r);
+      end
+    end
+  end
+
+  // REFRESH SEQUENCER
+  logic refresh_active_q;
+  logic [ITEM_W-1:0] refresh_item_q;
+  logic [REFRESH_PERIOD_W-1:0] refresh_idle_q;
+  logic [REFRESH_PERIOD_W-1:0] refresh_period;
+  logic refresh_visit;
+  logic refresh_differs;
+  logic refresh_fix_q;
+  logic [ITEM_W-1:0] refresh_fix_item_q;
+  logic period_write;
+  logic [ITEM_W-1:0] refresh_next_item;
+
+  assign host_copy_write = (reg_write && |(wr_rw_hit & RW_IS_CFG)) || time_apply_q;
+  assign refresh_visit = refresh_active_q && !host_copy_write;
+  assign copy_write = host_copy_write || refresh_visit;
+  assign copy_item = time_apply_q ? ITEM_TIME : (host_copy_write ? write_item : refresh_item_q);
+  assign copy_mask = item_mask(copy_item);
+  assign refresh_period = rw_q[RW_REFRESH_PERIOD][REFRESH_PERIOD_W-1:0];
+  assign period_write = reg_write && wr_rw_hit[RW_REFRESH_PERIOD];
+
+  always_comb begin
+    refresh_differs = 1'b0;
+    if (refresh_item_q == ITEM_TIME) begin
+      refresh_differs = copy_host_plan.time_offset != time_offset_q;
+    end else begin
+      for (int r = 0; r < NUM_RW; r++) begin
+        if (RW_IS_CFG[r] && (refresh_item_q == ITEM_W'(r))) begin
+          refresh_differs = readback_words[r] != rw_q[r];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (refresh_item_q == ITEM_FIRST) begin
+      refresh_next_item = ITEM_W'(RW_GUARD);
+    end else if (refresh_item_q == ITEM_LAST_REG) begin
+      refresh_next_item = ITEM_TIME;
+    end else begin
+      refresh_next_item = refresh_item_q + 1'b1;
+    end
+  end
+
+  assign host_front_copy_valid = copy_write && (|copy_mask.front);
+  assign host_front_copy_mask  = copy_mask.front;
+  assign host_front_copy_data  = golden_next.front;
+  assign host_sob_copy_valid   = copy_write && (|copy_mask.sob);
+  assign host_sob_copy_mask    = copy_mask.sob;
+  assign host_sob_copy_data    = golden_next.sob;
+  assign host_loops_copy_valid = copy_write && (|copy_mask.loops);
+  assign host_loops_copy_mask  = copy_mask.loops;
+  assign host_loops_copy_data  = golden_next.loops;
+  assign host_plan_copy_valid  = copy_write && (|copy_mask.plan);
+  assign host_plan_copy_mask   = copy_mask.plan;
+  assign host_plan_copy_data   = golden_next.plan;
+  assign host_all_dp_reset     = rw_q[RW_CTRL][0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_active_q   <= 1'b0;
+      refresh_item_q     <= ITEM_FIRST;
+      refresh_idle_q     <= '0;
+      refresh_fix_q      <= 1'b0;
+      refresh_fix_item_q <= '0;
+      refresh_fixes_q    <= '0;
+      refresh_passes_q   <= '0;
+      refresh_last_q     <= '0;
+    end else begin
+      refresh_fix_q <= refresh_visit && refresh_differs;
+      if (refresh_visit) begin
+        refresh_fix_item_q <= refresh_item_q;
+      end
+
+      if (refresh_active_q) begin
+        if (refresh_visit) begin
+          refresh_item_q <= refresh_next_item;
+          if (refresh_item_q == ITEM_TIME) begin
+            refresh_active_q <= 1'b0;
+            refresh_passes_q <= refresh_passes_q + 1'b1;
+            refresh_idle_q   <= '0;
+          end
+        end
+      end else if (period_write) begin
+        refresh_idle_q <= '0;
+      end else if (refresh_period != '0) begin
+        if (refresh_idle_q == refresh_period - 1'b1) begin
+          refresh_active_q <= 1'b1;
+          refresh_item_q   <= ITEM_FIRST;
+          refresh_idle_q   <= '0;
+        end else begin
+          refresh_idle_q <= refresh_idle_q + 1'b1;
+        end
+      end
+
+      if (refresh_fix_q) begin
+        refresh_fixes_q <= refresh_fixes_q + 1'b1;
+        refresh_last_q  <= (refresh_fix_item_q == ITEM_TIME) ? ADDR_TIME_HI[11:0]
+            : RW_ADDR[refresh_fix_item_q][11:0];
+      end
+    end
+  end
+
+  // TEST BURST GENERATOR
+  logic tbg_busy;
+  logic tbg_start_write;
+  logic tbg_abort_write;
+  logic tbg_format_bad;
+  logic [LEN_W-1:0] tbg_length;
+
+  assign tbg_busy = tbg_host_status.armed || tbg_host_status.sending;
+  assign tbg_abort_write = wr_is_tbg_ctrl && w_data_masked[1];
+  assign tbg_start_write = wr_is_tbg_ctrl && w_data_masked[0] && !w_data_masked[1];
+  assign tbg_start_refused = tbg_start_write && tbg_busy;
+  assign tbg_length = rw_q[RW_TBG_FORMAT][LEN_W-1:0];
+  assign tbg_format_bad = (rw_q[RW_TBG_FORMAT][21:20] != MOD_QPSK)
+      || (tbg_length < LEN_W'(LEN_MIN)) || (tbg_length > LEN_W'(LEN_MAX));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_tbg_start <= 1'b0;
+      host_tbg_clear <= 1'b0;
+      host_tbg_abort <= 1'b0;
+      host_tbg_burst <= '0;
+      tbg_rejected_q <= 1'b0;
+    end else begin
+      host_tbg_start <= 1'b0;
+      host_tbg_clear <= 1'b0;
+      host_tbg_abort <= reg_write && tbg_abort_write;
+      if (reg_write && tbg_start_write && !tbg_busy) begin
+        host_tbg_clear <= 1'b1;
+        host_tbg_start <= !tbg_format_bad;
+        tbg_rejected_q <= tbg_format_bad;
+        host_tbg_burst.start_tick <= {rw_q[RW_TBG_START_HI][15:0], rw_q[RW_TBG_START_LO]}
+            - time_offset_q;
+        host_tbg_burst.length <= tbg_length;
+        host_tbg_burst.rate <= jh_rate_e'(rw_q[RW_TBG_FORMAT][17:16]);
+        host_tbg_burst.bin <= rw_q[RW_TBG_FORMAT][28:24];
+        host_tbg_burst.fixed <= rw_q[RW_TBG_FORMAT][31];
+        host_tbg_burst.offset <= rw_q[RW_TBG_OFFSET];
+        host_tbg_burst.level <= rw_q[RW_TBG_LEVEL][TBG_LEVEL_W-1:0];
+        host_tbg_burst.pattern <= rw_q[RW_TBG_PATTERN];
+        host_tbg_burst.preamble <= {rw_q[RW_PREAMBLE_HI], rw_q[RW_PREAMBLE_LO]};
+      end
+    end
+  end
+
   // INTERRUPTS
   logic [IRQ_W-1:0] irq_event;
   logic [IRQ_W-1:0] irq_clear;
+  logic checked_prev_q;
 
   assign irq_event[0] = (report_host_status.overflow && !overflow_prev_q)
       || (report_host_status.lost_records != lost_prev_q);
   assign irq_event[1] = plan_host_status.strobe_early && !early_prev_q;
   assign irq_event[2] = out_host_status.bursts_dropped != dropped_prev_q;
   assign irq_event[3] = plan_host_status.frame != frame_prev_q;
+  assign irq_event[4] = refresh_fix_q;
+  assign irq_event[5] = tbg_host_status.checked && !checked_prev_q;
   assign irq_clear = (reg_write && wr_is_irq_status) ? w_data_masked[IRQ_W-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -588,6 +996,7 @@ module jh_host
       early_prev_q    <= 1'b0;
       dropped_prev_q  <= '0;
       frame_prev_q    <= '0;
+      checked_prev_q  <= 1'b0;
       host_irq        <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
@@ -596,48 +1005,10 @@ module jh_host
       early_prev_q <= plan_host_status.strobe_early;
       dropped_prev_q <= out_host_status.bursts_dropped;
       frame_prev_q <= plan_host_status.frame;
+      checked_prev_q <= tbg_host_status.checked;
       host_irq <= |(((irq_status_q & ~irq_clear) | irq_event) & rw_q[RW_IRQ_ENABLE][IRQ_W-1:0]);
     end
   end
-
-  // CONFIGURATION
-  always_comb begin
-    host_all_cfg                      = '0;
-    host_all_cfg.datapath_reset       = rw_q[RW_CTRL][0];
-    host_all_cfg.front.agc_enable     = rw_q[RW_CTRL][1];
-    host_all_cfg.front.gain_manual    = rw_q[RW_GAIN_MANUAL][GAIN_W-1:0];
-    host_all_cfg.front.gain_min       = rw_q[RW_GAIN_LIMITS][GAIN_W-1:0];
-    host_all_cfg.front.gain_max       = rw_q[RW_GAIN_LIMITS][16+:GAIN_W];
-    host_all_cfg.front.gain_ref       = rw_q[RW_GAIN_REF][GAIN_W-1:0];
-    host_all_cfg.front.amp_latency    = rw_q[RW_AMP_LATENCY][5:0];
-    host_all_cfg.front.dc_shift       = rw_q[RW_FRONT_FILTER][3:0];
-    host_all_cfg.front.window_log2    = rw_q[RW_FRONT_FILTER][12:8];
-    host_all_cfg.front.attack_power   = rw_q[RW_ATTACK][15:0];
-    host_all_cfg.front.attack_clips   = rw_q[RW_ATTACK][23:16];
-    host_all_cfg.front.attack_step    = rw_q[RW_AGC_STEPS][7:0];
-    host_all_cfg.front.decay_step     = rw_q[RW_AGC_STEPS][11:8];
-    host_all_cfg.front.decay_interval = rw_q[RW_AGC_TIMES][15:0];
-    host_all_cfg.front.hold_cycles    = rw_q[RW_AGC_TIMES][31:16];
-    host_all_cfg.front.target_power   = rw_q[RW_AGC_TARGET][15:0];
-    host_all_cfg.sob.preamble         = {rw_q[RW_PREAMBLE_HI], rw_q[RW_PREAMBLE_LO]};
-    host_all_cfg.sob.threshold_low    = rw_q[RW_SOB_THRESHOLD][15:0];
-    host_all_cfg.sob.threshold_high   = rw_q[RW_SOB_THRESHOLD][31:16];
-    host_all_cfg.sob.search_steps     = rw_q[RW_SOB_SEARCH][7:0];
-    for (int s = 0; s < 3; s++) begin
-      host_all_cfg.loops.carrier_kp_shift[s] = rw_q[RW_LOOP_STAGE0+s][4:0];
-      host_all_cfg.loops.carrier_ki_shift[s] = rw_q[RW_LOOP_STAGE0+s][12:8];
-      host_all_cfg.loops.timing_kp_shift[s]  = rw_q[RW_LOOP_STAGE0+s][20:16];
-      host_all_cfg.loops.timing_ki_shift[s]  = rw_q[RW_LOOP_STAGE0+s][28:24];
-    end
-    host_all_cfg.loops.stage_symbols[0] = rw_q[RW_LOOP_STAGE_SYMBOLS][11:0];
-    host_all_cfg.loops.stage_symbols[1] = rw_q[RW_LOOP_STAGE_SYMBOLS][27:16];
-    host_all_cfg.loops.quad_shift       = rw_q[RW_LOOP_MISC][4:0];
-    host_all_cfg.loops.quad_enable      = rw_q[RW_LOOP_MISC][8];
-    host_all_cfg.loops.gain_shift       = rw_q[RW_LOOP_MISC][20:16];
-    host_all_cfg.plan.guard             = rw_q[RW_GUARD][GUARD_W-1:0];
-    host_all_cfg.plan.time_offset       = time_offset_q;
-  end
-
 
 endmodule
 // verilog_format: off

@@ -18,7 +18,9 @@ module jh_host_checker
     input logic [AXIL_DATA_W-1:0] s_axil_rdata,
     input logic [1:0] s_axil_rresp,
     input logic host_plan_win_valid,
-    input logic plan_host_win_valid
+    input logic plan_host_win_valid,
+    input logic reg_write,
+    input logic time_apply_q
 );
 
   logic [PLAN_WIN_LATENCY-1:0] win_issued_q;
@@ -59,6 +61,12 @@ module jh_host_checker
   a_win_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       plan_host_win_valid == win_issued_q[PLAN_WIN_LATENCY-1]);
+
+  // HOST TIME
+  // The offset is applied in the cycle after the TIME_HI write, which must not carry a second
+  // register write, because the copy port serves one item per cycle.
+  a_time_apply_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) time_apply_q |-> !reg_write);
 
 endmodule
 

@@ -31,6 +31,15 @@ module tb_host;
   logic [1:0] bresp, rresp;
   logic irq;
   jh_cfg_t cfg;
+  logic dp_reset;
+  logic front_copy_valid, sob_copy_valid, loops_copy_valid, plan_copy_valid;
+  jh_cfg_front_t front_copy_mask, front_copy_data, front_copy;
+  jh_cfg_sob_t sob_copy_mask, sob_copy_data, sob_copy;
+  jh_cfg_loops_t loops_copy_mask, loops_copy_data, loops_copy;
+  jh_cfg_plan_t plan_copy_mask, plan_copy_data, plan_copy;
+  logic tbg_start, tbg_clear, tbg_abort;
+  jh_tbg_burst_t tbg_burst;
+  jh_tbg_status_t tbg_status = '0;
   logic win_valid;
   jh_plan_win_req_t win_req;
   logic win_rsp_valid;
@@ -63,7 +72,29 @@ module tb_host;
       .s_axil_rdata       (rdata),
       .s_axil_rresp       (rresp),
       .host_irq           (irq),
-      .host_all_cfg       (cfg),
+      .host_all_dp_reset  (dp_reset),
+      .host_front_copy_valid(front_copy_valid),
+      .host_front_copy_mask(front_copy_mask),
+      .host_front_copy_data(front_copy_data),
+      .host_sob_copy_valid(sob_copy_valid),
+      .host_sob_copy_mask (sob_copy_mask),
+      .host_sob_copy_data (sob_copy_data),
+      .host_loops_copy_valid(loops_copy_valid),
+      .host_loops_copy_mask(loops_copy_mask),
+      .host_loops_copy_data(loops_copy_data),
+      .host_plan_copy_valid(plan_copy_valid),
+      .host_plan_copy_mask(plan_copy_mask),
+      .host_plan_copy_data(plan_copy_data),
+      .copy_host_front    (front_copy),
+      .copy_host_sob      (sob_copy),
+      .copy_host_loops    (loops_copy),
+      .copy_host_plan     (plan_copy),
+      .plan_host_tick     (free_tick),
+      .host_tbg_start     (tbg_start),
+      .host_tbg_clear     (tbg_clear),
+      .host_tbg_abort     (tbg_abort),
+      .host_tbg_burst     (tbg_burst),
+      .tbg_host_status    (tbg_status),
       .host_plan_win_valid(win_valid),
       .host_plan_win_req  (win_req),
       .plan_host_win_valid(win_rsp_valid),
@@ -73,6 +104,67 @@ module tb_host;
       .report_host_status (report_status),
       .out_host_status    (out_status)
   );
+
+  // OPERATIONAL COPIES
+  // Each copy is written by the host, except in a cycle where the testbench upsets it.
+  logic upset_front = 0, upset_sob = 0, upset_loops = 0, upset_plan = 0;
+  jh_cfg_t upset_value;
+
+  jh_host_cfg_copy #(
+      .WIDTH      ($bits(jh_cfg_front_t)),
+      .RESET_VALUE(CFG_FRONT_RESET)
+  ) u_front_copy (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .host_copy_valid(front_copy_valid || upset_front),
+      .host_copy_mask (upset_front ? '1 : front_copy_mask),
+      .host_copy_data (upset_front ? upset_value.front : front_copy_data),
+      .copy_all_cfg   (front_copy)
+  );
+
+  jh_host_cfg_copy #(
+      .WIDTH      ($bits(jh_cfg_sob_t)),
+      .RESET_VALUE(CFG_SOB_RESET)
+  ) u_sob_copy (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .host_copy_valid(sob_copy_valid || upset_sob),
+      .host_copy_mask (upset_sob ? '1 : sob_copy_mask),
+      .host_copy_data (upset_sob ? upset_value.sob : sob_copy_data),
+      .copy_all_cfg   (sob_copy)
+  );
+
+  jh_host_cfg_copy #(
+      .WIDTH      ($bits(jh_cfg_loops_t)),
+      .RESET_VALUE(CFG_LOOPS_RESET)
+  ) u_loops_copy (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .host_copy_valid(loops_copy_valid || upset_loops),
+      .host_copy_mask (upset_loops ? '1 : loops_copy_mask),
+      .host_copy_data (upset_loops ? upset_value.loops : loops_copy_data),
+      .copy_all_cfg   (loops_copy)
+  );
+
+  jh_host_cfg_copy #(
+      .WIDTH      ($bits(jh_cfg_plan_t)),
+      .RESET_VALUE(CFG_PLAN_RESET)
+  ) u_plan_copy (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .host_copy_valid(plan_copy_valid || upset_plan),
+      .host_copy_mask (upset_plan ? '1 : plan_copy_mask),
+      .host_copy_data (upset_plan ? upset_value.plan : plan_copy_data),
+      .copy_all_cfg   (plan_copy)
+  );
+
+  always_comb begin
+    cfg.front = front_copy;
+    cfg.sob = sob_copy;
+    cfg.loops = loops_copy;
+    cfg.plan = plan_copy;
+    cfg.datapath_reset = dp_reset;
+  end
 
   // TIMEBASE AND PLAN STATUS
   logic [TICK_W-1:0] free_tick;
@@ -94,7 +186,7 @@ module tb_host;
     plan_status.draining = draining;
     plan_status.strobe_early = strobe_early;
     plan_status.frame = frame;
-    plan_status.time_now = free_tick + cfg.plan.time_offset;
+    plan_status.time_now = free_tick + plan_copy.time_offset;
     plan_status.strobe_time = strobe_time;
     plan_status.ctx_busy = ctx_busy;
   end
@@ -294,6 +386,7 @@ module tb_host;
   endfunction
 
   // EXPECTED READ VALUES OF STATUS REGISTERS
+  logic tbg_rejected_expect = 0;
   function automatic logic [31:0] status_value(string name);
     case (name)
       "ID": return 32'h4A48_0001;
@@ -320,6 +413,21 @@ module tb_host;
       "OUT_FREE_PAGES": return 32'(out_status.free_pages);
       "CTX_BUSY_LO": return ctx_busy[31:0];
       "CTX_BUSY_HI": return ctx_busy[63:32];
+      "TBG_STATUS":
+      return {
+        18'd0,
+        tbg_status.check_ctx,
+        1'b0,
+        tbg_status.checked,
+        tbg_status.checking,
+        tbg_status.stopped,
+        tbg_rejected_expect,
+        tbg_status.sent,
+        tbg_status.sending,
+        tbg_status.armed
+      };
+      "TBG_BITS": return tbg_status.bits;
+      "TBG_ERRORS": return tbg_status.errors;
       default: return 32'hDEAD_BEEF;
     endcase
   endfunction
@@ -396,22 +504,91 @@ module tb_host;
   endtask
 
   // HOST TIME CHECK
+  // The write cycle is the one before the write response first shows. The new offset must
+  // be in force two cycles after it and make host time of the write cycle the written value.
   logic [TICK_W-1:0] time_expect;
   bit time_check_armed = 0;
   int time_checks = 0;
-  logic [TICK_W-1:0] offset_prev, tick_prev;
+  logic [TICK_W-1:0] offset_prev, tick_prev, write_tick;
+  logic bvalid_prev = 0;
+  int since_response = 99;
   always @(negedge clk) begin
+    if (bvalid && !bvalid_prev) begin
+      write_tick = tick_prev;
+      since_response = 0;
+    end else if (since_response < 99) begin
+      since_response++;
+    end
     if (rst_n && time_check_armed && cfg.plan.time_offset != offset_prev) begin
       time_checks++;
-      if (tick_prev + cfg.plan.time_offset != time_expect)
+      if (since_response != 1)
+        fail($sformatf("time offset changed %0d cycles after the response", since_response));
+      if (write_tick + cfg.plan.time_offset != time_expect)
         fail($sformatf(
              "host time %h in the write cycle, expected %h",
-             tick_prev + cfg.plan.time_offset,
+             write_tick + cfg.plan.time_offset,
              time_expect
              ));
     end
     offset_prev = cfg.plan.time_offset;
     tick_prev   = free_tick;
+    bvalid_prev = bvalid;
+  end
+
+  // REFRESH MONITOR
+  // With no host traffic every copy write is a refresh visit. A pass is 21 visits in the
+  // order of the refresh table, and passes are REFRESH_PERIOD idle cycles apart.
+  localparam string GROUP_ORDER = "FPFFFFFFFFFSSSSLLLLLP";
+  bit monitor_on = 0;
+  bit monitor_strict = 0;
+  int monitor_period;
+  int run_len = 0, gap_len = 0, runs_seen = 0, copy_write_cycles = 0;
+  always @(negedge clk) begin
+    if (monitor_on && rst_n) begin
+      string group;
+      int writes;
+      writes = int'(front_copy_valid) + int'(sob_copy_valid) + int'(loops_copy_valid)
+          + int'(plan_copy_valid);
+      group = front_copy_valid ? "F" : sob_copy_valid ? "S" : loops_copy_valid ? "L"
+          : plan_copy_valid ? "P" : "-";
+      if (writes > 1) fail("two copies written in one cycle");
+      if (writes != 0) begin
+        copy_write_cycles++;
+        if (monitor_strict && run_len == 0 && runs_seen > 0 && gap_len != monitor_period)
+          fail($sformatf("refresh passes %0d cycles apart, expected %0d", gap_len, monitor_period));
+        if (monitor_strict && (run_len > 20 || group != GROUP_ORDER.substr(run_len, run_len)))
+          fail($sformatf("refresh visit %0d wrote copy %s", run_len, group));
+        gap_len = 0;
+        run_len++;
+      end else begin
+        if (run_len != 0) begin
+          runs_seen++;
+          if (monitor_strict && run_len != 21)
+            fail($sformatf("refresh pass of %0d visits", run_len));
+        end
+        run_len = 0;
+        gap_len++;
+      end
+    end else begin
+      run_len = 0;
+      gap_len = 0;
+      runs_seen = 0;
+    end
+  end
+
+  int write_meets_visit = 0;
+  always @(negedge clk) begin
+    if (rst_n && dut.reg_write && dut.refresh_active_q) write_meets_visit++;
+  end
+
+  // HOST TO GENERATOR PULSES
+  int tbg_starts = 0, tbg_clears = 0, tbg_aborts = 0;
+  always @(negedge clk) begin
+    if (rst_n) begin
+      tbg_starts += int'(tbg_start);
+      tbg_clears += int'(tbg_clear);
+      tbg_aborts += int'(tbg_abort);
+    end
   end
 
   // NOTHING ACCEPTED IN RESET
@@ -422,6 +599,164 @@ module tb_host;
       if (awready || wready || arready) fail("a channel is ready in reset");
     end
   end
+
+  // CONFIGURATION UPSETS
+  // The testbench flips bits of an operational copy through the copy's own write port, as a
+  // single-event upset would, and keeps its own image of what the copies hold.
+  string cfg_names[20] = '{
+      "CTRL",
+      "GUARD",
+      "GAIN_MANUAL",
+      "GAIN_LIMITS",
+      "GAIN_REF",
+      "AMP_LATENCY",
+      "FRONT_FILTER",
+      "ATTACK",
+      "AGC_STEPS",
+      "AGC_TIMES",
+      "AGC_TARGET",
+      "PREAMBLE_LO",
+      "PREAMBLE_HI",
+      "SOB_THRESHOLD",
+      "SOB_SEARCH",
+      "LOOP_STAGE0",
+      "LOOP_STAGE1",
+      "LOOP_STAGE2",
+      "LOOP_STAGE_SYMBOLS",
+      "LOOP_MISC"
+  };
+  localparam int TIME_ITEM = 20;
+  logic [31:0] copy_word[int];
+  logic [TICK_W-1:0] copy_offset;
+  logic [TICK_W-1:0] golden_offset;
+
+  function automatic logic [31:0] cw(string name);
+    return copy_word[addr_of(name)];
+  endfunction
+
+  function automatic jh_cfg_t pack_copy();
+    jh_cfg_t c;
+    logic [31:0] stage;
+    c = '0;
+    c.datapath_reset = cw("CTRL")[0];
+    c.front.agc_enable = cw("CTRL")[1];
+    c.front.gain_manual = cw("GAIN_MANUAL")[9:0];
+    c.front.gain_min = cw("GAIN_LIMITS")[9:0];
+    c.front.gain_max = cw("GAIN_LIMITS")[25:16];
+    c.front.gain_ref = cw("GAIN_REF")[9:0];
+    c.front.amp_latency = cw("AMP_LATENCY")[5:0];
+    c.front.dc_shift = cw("FRONT_FILTER")[3:0];
+    c.front.window_log2 = cw("FRONT_FILTER")[12:8];
+    c.front.attack_power = cw("ATTACK")[15:0];
+    c.front.attack_clips = cw("ATTACK")[23:16];
+    c.front.attack_step = cw("AGC_STEPS")[7:0];
+    c.front.decay_step = cw("AGC_STEPS")[11:8];
+    c.front.decay_interval = cw("AGC_TIMES")[15:0];
+    c.front.hold_cycles = cw("AGC_TIMES")[31:16];
+    c.front.target_power = cw("AGC_TARGET")[15:0];
+    c.sob.preamble = {cw("PREAMBLE_HI"), cw("PREAMBLE_LO")};
+    c.sob.threshold_low = cw("SOB_THRESHOLD")[15:0];
+    c.sob.threshold_high = cw("SOB_THRESHOLD")[31:16];
+    c.sob.search_steps = cw("SOB_SEARCH")[7:0];
+    for (int s = 0; s < 3; s++) begin
+      stage = cw($sformatf("LOOP_STAGE%0d", s));
+      c.loops.carrier_kp_shift[s] = stage[4:0];
+      c.loops.carrier_ki_shift[s] = stage[12:8];
+      c.loops.timing_kp_shift[s] = stage[20:16];
+      c.loops.timing_ki_shift[s] = stage[28:24];
+    end
+    c.loops.stage_symbols[0] = cw("LOOP_STAGE_SYMBOLS")[11:0];
+    c.loops.stage_symbols[1] = cw("LOOP_STAGE_SYMBOLS")[27:16];
+    c.loops.quad_shift = cw("LOOP_MISC")[4:0];
+    c.loops.quad_enable = cw("LOOP_MISC")[8];
+    c.loops.gain_shift = cw("LOOP_MISC")[20:16];
+    c.plan.guard = cw("GUARD")[13:0];
+    c.plan.time_offset = copy_offset;
+    return c;
+  endfunction
+
+  task automatic sync_copy();
+    foreach (cfg_names[i]) copy_word[addr_of(cfg_names[i])] = expected[addr_of(cfg_names[i])];
+    golden_offset = plan_copy.time_offset;
+    copy_offset = golden_offset;
+  endtask
+
+  task automatic upset(int item);
+    int a, b;
+    @(negedge clk);
+    if (item == TIME_ITEM) begin
+      copy_offset[$urandom_range(TICK_W-1)] ^= 1'b1;
+    end else begin
+      a = addr_of(cfg_names[item]);
+      do b = $urandom_range(31); while (!reg_mask[a][b] || (cfg_names[item] == "CTRL" && b == 0));
+      copy_word[a][b] ^= 1'b1;
+    end
+    upset_value = pack_copy();
+    case (GROUP_ORDER[item])
+      "F": upset_front = 1;
+      "S": upset_sob = 1;
+      "L": upset_loops = 1;
+      default: upset_plan = 1;
+    endcase
+    @(negedge clk);
+    upset_front = 0;
+    upset_sob   = 0;
+    upset_loops = 0;
+    upset_plan  = 0;
+  endtask
+
+  function automatic logic [31:0] item_addr(int item);
+    return item == TIME_ITEM ? 32'h024 : 32'(addr_of(cfg_names[item]));
+  endfunction
+
+  task automatic read_value(string name, output logic [31:0] data);
+    logic [1:0] resp;
+    axi_read(18'(addr_of(name)), data, resp);
+    if (resp !== OKAY) fail($sformatf("read of %s answered %0d", name, resp));
+  endtask
+
+  task automatic write_reg(string name, logic [31:0] value);
+    write_expect(18'(addr_of(name)), value, 4'hF, OKAY);
+    expected[addr_of(name)] = value & reg_mask[addr_of(name)];
+  endtask
+
+  task automatic set_refresh_period(int period);
+    write_expect(18'(addr_of("REFRESH_PERIOD")), period, 4'hF, OKAY);
+    expected[addr_of("REFRESH_PERIOD")] = period;
+    if (period == 0) repeat (30) @(negedge clk);
+  endtask
+
+  task automatic check_readback();
+    foreach (cfg_names[i]) read_expect(18'(addr_of(cfg_names[i])), expected[addr_of(cfg_names[i])], OKAY);
+    check_cfg();
+  endtask
+
+  // INTERRUPT SOURCES
+  task automatic raise_irq(int source);
+    case (source)
+      0: report_status.lost_records = report_status.lost_records + 1;
+      1: begin
+        strobe_early = 0;
+        @(negedge clk);
+        strobe_early = 1;
+      end
+      2: out_status.bursts_dropped = out_status.bursts_dropped + 1;
+      3: frame = frame + 1;
+      4: begin
+        sync_copy();
+        upset($urandom_range(TIME_ITEM));
+        set_refresh_period(3);
+        repeat (40) @(negedge clk);
+        set_refresh_period(0);
+      end
+      default: begin
+        tbg_status.checked = 0;
+        @(negedge clk);
+        tbg_status.checked = 1;
+      end
+    endcase
+    repeat (3) @(negedge clk);
+  endtask
 
   // TEST SEQUENCE
   logic [31:0] data, value;
@@ -438,7 +773,10 @@ module tb_host;
       'h000D4,
       'h000E8,
       'h000FC,
-      'h00100,
+      'h00110,
+      'h0013C,
+      'h00168,
+      'h001FC,
       'h0FFFC,
       'h20000,
       'h3FFFC
@@ -504,13 +842,21 @@ module tb_host;
     commit_pending = 1;
     draining = 0;
     strobe_early = 1;
-    @(negedge clk);
+    tbg_status = {$urandom, $urandom, $urandom};
+    set_refresh_period(0);
     foreach (reg_access[addr]) begin
       if (reg_access[addr] == ACC_RO) begin
-        write_expect(18'(addr), $urandom, 4'hF, OKAY);
-        read_expect(18'(addr), status_value(reg_name[addr]) & reg_mask[addr], OKAY);
+        if (reg_name[addr].substr(0, 7) == "REFRESH_") begin
+          axi_read(18'(addr), value, resp);
+          write_expect(18'(addr), $urandom, 4'hF, OKAY);
+          read_expect(18'(addr), value, OKAY);
+        end else begin
+          write_expect(18'(addr), $urandom, 4'hF, OKAY);
+          read_expect(18'(addr), status_value(reg_name[addr]) & reg_mask[addr], OKAY);
+        end
       end
     end
+    tbg_status = '0;
 
     // holes
     foreach (holes[i]) begin
@@ -521,7 +867,7 @@ module tb_host;
     check_cfg();
 
     // interrupts
-    write_expect(18'(addr_of("IRQ_STATUS")), 32'hF, 4'hF, OKAY);
+    write_expect(18'(addr_of("IRQ_STATUS")), 32'h3F, 4'hF, OKAY);
     read_expect(18'(addr_of("IRQ_STATUS")), 32'h0, OKAY);
     write_expect(18'(addr_of("IRQ_ENABLE")), 32'h4, 4'hF, OKAY);
     expected[addr_of("IRQ_ENABLE")] = 32'h4;
@@ -616,6 +962,7 @@ module tb_host;
     write_expect(18'(addr_of("TIME_LO")), 32'hFFFF_FFF0, 4'hF, OKAY);
     time_check_armed = 1;
     write_expect(18'(addr_of("TIME_HI")), 32'hABCD_1234, 4'hF, OKAY);
+    repeat (3) @(negedge clk);
     time_check_armed = 0;
     if (time_checks != 1) fail("host time offset did not change once");
     repeat (20) @(negedge clk);
@@ -629,8 +976,217 @@ module tb_host;
     write_expect(18'(addr_of("TIME_LO")), 32'h0000_0100, 4'hF, OKAY);
     time_check_armed = 1;
     write_expect(18'(addr_of("TIME_HI")), 32'h0, 4'hF, OKAY);
+    repeat (3) @(negedge clk);
     time_check_armed = 0;
     if (time_checks != 2) fail("host time offset did not change");
+
+    // readback from the operational copies, and their refresh
+    begin
+      int items[$];
+      int last_item;
+      logic [31:0] fixes0, passes0, fixes1, passes1, value0;
+      set_refresh_period(0);
+      sync_copy();
+      write_expect(18'(addr_of("IRQ_STATUS")), 32'h3F, 4'hF, OKAY);
+      read_value("REFRESH_FIXES", fixes0);
+      read_value("REFRESH_PASSES", passes0);
+      for (int i = 0; i <= TIME_ITEM; i++) items.push_back(i);
+      items.shuffle();
+      items = items[0:8];
+      last_item = 0;
+      foreach (items[i]) begin
+        upset(items[i]);
+        if (items[i] > last_item) last_item = items[i];
+      end
+      foreach (cfg_names[i]) begin
+        a = addr_of(cfg_names[i]);
+        read_expect(18'(a), copy_word[a], OKAY);
+      end
+      if (plan_copy.time_offset !== copy_offset) fail("time offset upset not held");
+      read_value("REFRESH_FIXES", value);
+      if (value !== fixes0) fail("mismatches counted with the refresh stopped");
+
+      monitor_period = 5;
+      monitor_strict = 1;
+      monitor_on = 1;
+      set_refresh_period(5);
+      while (runs_seen < 4) @(negedge clk);
+      set_refresh_period(0);
+      monitor_on = 0;
+      read_value("REFRESH_FIXES", value);
+      if (value !== fixes0 + 32'(items.size()))
+        fail($sformatf("%0d mismatches counted, %0d upsets", value - fixes0, items.size()));
+      read_value("REFRESH_PASSES", value);
+      if (value < passes0 + 4) fail("fewer passes counted than seen");
+      read_expect(18'(addr_of("REFRESH_LAST")), item_addr(last_item), OKAY);
+      read_expect(18'(addr_of("IRQ_STATUS")), 32'h10, OKAY);
+      check_readback();
+      if (plan_copy.time_offset !== golden_offset) fail("time offset copy not restored");
+
+      // host writes meeting refresh visits
+      read_value("REFRESH_FIXES", fixes1);
+      read_value("REFRESH_PASSES", passes1);
+      copy_write_cycles = 0;
+      monitor_strict = 0;
+      monitor_on = 1;
+      set_refresh_period(1);
+      for (int k = 0; k < 60; k++) begin
+        a = addr_of(cfg_names[$urandom_range(1, 19)]);
+        data = $urandom;
+        write_expect(18'(a), data, 4'hF, OKAY);
+        expected[a] = data & reg_mask[a];
+        if ($urandom_range(1)) read_expect(18'(a), expected[a], OKAY);
+      end
+      set_refresh_period(0);
+      monitor_on = 0;
+      read_value("REFRESH_FIXES", value);
+      if (value !== fixes1) fail("a host write beside a refresh visit was counted as a mismatch");
+      read_value("REFRESH_PASSES", value0);
+      if (copy_write_cycles != 21 * int'(value0 - passes1) + 60)
+        fail($sformatf(
+             "%0d copy writes for %0d passes and 60 host writes",
+             copy_write_cycles,
+             value0 - passes1
+             ));
+      if (write_meets_visit == 0) fail("no host write met a refresh visit");
+      check_readback();
+
+      // the refresh runs on while the datapath reset is set
+      write_expect(18'(addr_of("CTRL")), expected[addr_of("CTRL")] | 32'h1, 4'hF, OKAY);
+      expected[addr_of("CTRL")] |= 32'h1;
+      sync_copy();
+      upset(3);
+      read_value("REFRESH_FIXES", fixes1);
+      read_value("REFRESH_PASSES", passes1);
+      set_refresh_period(4);
+      repeat (120) @(negedge clk);
+      set_refresh_period(0);
+      read_value("REFRESH_PASSES", value);
+      if (value < passes1 + 3) fail("refresh stopped under the datapath reset");
+      read_value("REFRESH_FIXES", value);
+      if (value !== fixes1 + 1) fail("upset under the datapath reset not corrected once");
+      check_readback();
+      write_expect(18'(addr_of("CTRL")), expected[addr_of("CTRL")] & ~32'h1, 4'hF, OKAY);
+      expected[addr_of("CTRL")] &= ~32'h1;
+      check_cfg();
+    end
+
+    // every interrupt source: raised, masked, unmasked, cleared
+    write_expect(18'(addr_of("IRQ_STATUS")), 32'h3F, 4'hF, OKAY);
+    for (int source = 0; source < 6; source++) begin
+      logic [31:0] bit_value;
+      bit_value = 32'h1 << source;
+      write_expect(18'(addr_of("IRQ_ENABLE")), bit_value, 4'hF, OKAY);
+      expected[addr_of("IRQ_ENABLE")] = bit_value;
+      raise_irq((source + 1) % 6);
+      if (irq !== 1'b0) fail($sformatf("irq for source %0d raised by another", source));
+      write_expect(18'(addr_of("IRQ_STATUS")), 32'h3F, 4'hF, OKAY);
+      raise_irq(source);
+      if (irq !== 1'b1) fail($sformatf("irq low with source %0d pending", source));
+      read_expect(18'(addr_of("IRQ_STATUS")), bit_value, OKAY);
+      write_expect(18'(addr_of("IRQ_ENABLE")), 32'h0, 4'hF, OKAY);
+      repeat (2) @(negedge clk);
+      if (irq !== 1'b0) fail($sformatf("irq high with source %0d masked", source));
+      read_expect(18'(addr_of("IRQ_STATUS")), bit_value, OKAY);
+      write_expect(18'(addr_of("IRQ_ENABLE")), bit_value, 4'hF, OKAY);
+      repeat (2) @(negedge clk);
+      if (irq !== 1'b1) fail($sformatf("irq low with source %0d unmasked", source));
+      write_expect(18'(addr_of("IRQ_STATUS")), bit_value, 4'hF, OKAY);
+      repeat (2) @(negedge clk);
+      if (irq !== 1'b0) fail($sformatf("irq high after source %0d was cleared", source));
+      read_expect(18'(addr_of("IRQ_STATUS")), 32'h0, OKAY);
+    end
+    write_expect(18'(addr_of("IRQ_ENABLE")), 32'h0, 4'hF, OKAY);
+    expected[addr_of("IRQ_ENABLE")] = 0;
+    tbg_status = '0;
+
+    // generator settings, start, refusal and abort
+    begin
+      logic [47:0] start_host;
+      int starts0, clears0, aborts0;
+      start_host = {$urandom, $urandom};
+      write_reg("TBG_START_LO", start_host[31:0]);
+      write_reg("TBG_START_HI", 32'(start_host[47:32]));
+      write_reg("TBG_FORMAT", 32'h8502_0200);
+      write_reg("TBG_OFFSET", 32'hFFF0_1234);
+      write_reg("TBG_LEVEL", 32'h0000_0321);
+      write_reg("TBG_PATTERN", 32'hC0FF_EE01);
+      starts0 = tbg_starts;
+      clears0 = tbg_clears;
+      aborts0 = tbg_aborts;
+      write_expect(18'(addr_of("TBG_CTRL")), 32'h1, 4'hF, OKAY);
+      @(negedge clk);
+      if (tbg_starts != starts0 + 1 || tbg_clears != clears0 + 1)
+        fail("START did not clear and arm the generator once");
+      if (tbg_burst.start_tick !== start_host - plan_copy.time_offset
+          || tbg_burst.length !== 13'h200 || tbg_burst.rate !== RATE_8M || tbg_burst.bin !== 5
+          || tbg_burst.fixed !== 1'b1 || tbg_burst.offset !== 32'hFFF0_1234
+          || tbg_burst.level !== 16'h0321 || tbg_burst.pattern !== 32'hC0FF_EE01
+          || tbg_burst.preamble !== {expected[addr_of("PREAMBLE_HI")],
+                                     expected[addr_of("PREAMBLE_LO")]})
+        fail("burst settings not taken at START");
+      tbg_rejected_expect = 0;
+      read_expect(18'(addr_of("TBG_STATUS")), status_value("TBG_STATUS"), OKAY);
+
+      // reserved modulation and lengths out of range
+      foreach (holes[i]) begin
+        logic [31:0] format;
+        if (i >= 4) break;
+        format = i == 0 ? 32'h0013_0200 : i == 1 ? 32'h0033_0200 : i == 2 ? 32'h0003_007F
+            : 32'h0003_1001;
+        write_reg("TBG_FORMAT", format);
+        starts0 = tbg_starts;
+        clears0 = tbg_clears;
+        write_expect(18'(addr_of("TBG_CTRL")), 32'h1, 4'hF, OKAY);
+        @(negedge clk);
+        if (tbg_starts != starts0 || tbg_clears != clears0 + 1)
+          fail($sformatf("format 0x%08x not refused", format));
+        tbg_rejected_expect = 1;
+        read_expect(18'(addr_of("TBG_STATUS")), status_value("TBG_STATUS"), OKAY);
+      end
+      write_reg("TBG_FORMAT", 32'h0003_1000);
+
+      // busy generator
+      for (int k = 0; k < 2; k++) begin
+        tbg_status.armed = k == 0;
+        tbg_status.sending = k == 1;
+        starts0 = tbg_starts;
+        clears0 = tbg_clears;
+        write_expect(18'(addr_of("TBG_CTRL")), 32'h1, 4'hF, SLVERR);
+        @(negedge clk);
+        if (tbg_starts != starts0 || tbg_clears != clears0) fail("START while busy acted");
+        read_expect(18'(addr_of("TBG_STATUS")), status_value("TBG_STATUS"), OKAY);
+        aborts0 = tbg_aborts;
+        write_expect(18'(addr_of("TBG_CTRL")), 32'h3, 4'hF, OKAY);
+        @(negedge clk);
+        if (tbg_starts != starts0 || tbg_aborts != aborts0 + 1)
+          fail("START with ABORT did not abort alone");
+      end
+      tbg_status = '0;
+      starts0 = tbg_starts;
+      write_expect(18'(addr_of("TBG_CTRL")), 32'h1, 4'hF, OKAY);
+      @(negedge clk);
+      if (tbg_starts != starts0 + 1 || tbg_burst.length !== 13'h1000) fail("longest burst refused");
+      tbg_rejected_expect = 0;
+      read_expect(18'(addr_of("TBG_CTRL")), 32'h0, OKAY);
+    end
+
+    // unmapped, read-only and protected writes change nothing
+    set_refresh_period(0);
+    copy_write_cycles = 0;
+    monitor_strict = 0;
+    monitor_on = 1;
+    foreach (holes[i]) write_expect(18'(holes[i]), $urandom, 4'hF, SLVERR);
+    foreach (reg_access[addr]) begin
+      if (reg_access[addr] == ACC_RO) write_expect(18'(addr), $urandom, 4'hF, OKAY);
+    end
+    monitor_on = 0;
+    if (copy_write_cycles != 0) fail("an unmapped or read-only write reached a copy");
+    foreach (reg_access[addr]) begin
+      if (reg_access[addr] == ACC_RW && !(reg_name[addr] inside {"TIME_LO", "TIME_HI"}))
+        read_expect(18'(addr), expected[addr], OKAY);
+    end
+    check_cfg();
 
     // datapath reset bit
     write_expect(18'(addr_of("CTRL")), 32'h1, 4'hF, OKAY);
