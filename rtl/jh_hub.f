@@ -12,5 +12,6 @@ rtl/lib/jh_ram_1r1w.sv
 -F rtl/out/out.f
 -F rtl/plan/plan.f
 -F rtl/report/report.f
+-F rtl/tbg/tbg.f
 -F rtl/host/host.f
 rtl/jh_top.sv

@@ -85,8 +85,10 @@ module jh_top
   jh_front_pair_t front_chan_pair;
   jh_front_status_t front_host_status;
 
-  logic chan_select_valid;
-  jh_bin_sample_t [BINS_PER_CYCLE-1:0] chan_select_bins;
+  logic chan_tbg_valid;
+  jh_bin_sample_t [BINS_PER_CYCLE-1:0] chan_tbg_bins;
+  logic tbg_select_valid;
+  jh_bin_sample_t [BINS_PER_CYCLE-1:0] tbg_select_bins;
 
   logic [NUM_PIPES-1:0] select_all_valid;
   jh_sel_sample_t [NUM_PIPES-1:0] select_all_sample;
@@ -205,9 +207,6 @@ module jh_top
       .out_host_status    (out_host_status)
   );
 
-  // The test burst generator is not connected yet: its status reads as idle.
-  assign tbg_host_status = '0;
-
   // OPERATIONAL CONFIGURATION COPIES
   jh_host_cfg_copy #(
       .WIDTH      ($bits(jh_cfg_front_t)),
@@ -300,15 +299,36 @@ module jh_top
       .rst_n            (dp_rst_n),
       .front_chan_valid (front_chan_valid),
       .front_chan_pair  (front_chan_pair),
-      .chan_select_valid(chan_select_valid),
-      .chan_select_bins (chan_select_bins)
+      .chan_select_valid(chan_tbg_valid),
+      .chan_select_bins (chan_tbg_bins)
+  );
+
+  jh_tbg u_tbg (
+      .clk                   (clk),
+      .rst_n                 (sys_rst_n),
+      .dp_rst_n              (dp_rst_n),
+      .host_tbg_start        (host_tbg_start),
+      .host_tbg_clear        (host_tbg_clear),
+      .host_tbg_abort        (host_tbg_abort),
+      .host_tbg_burst        (host_tbg_burst),
+      .tbg_host_status       (tbg_host_status),
+      .chan_tbg_valid        (chan_tbg_valid),
+      .chan_tbg_bins         (chan_tbg_bins),
+      .tbg_select_valid      (tbg_select_valid),
+      .tbg_select_bins       (tbg_select_bins),
+      .plan_all_arm_valid    (plan_all_arm_valid),
+      .plan_all_arm          (plan_all_arm),
+      .plan_all_release_valid(plan_all_release_valid),
+      .plan_all_release_ctx  (plan_all_release_ctx),
+      .demap_all_valid       (demap_out_valid),
+      .demap_all_llr         (demap_out_llr)
   );
 
   jh_select u_select (
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
-      .chan_select_valid     (chan_select_valid),
-      .chan_select_bins      (chan_select_bins),
+      .chan_select_valid     (tbg_select_valid),
+      .chan_select_bins      (tbg_select_bins),
       .plan_all_tick         (plan_all_tick),
       .plan_all_arm_valid    (plan_all_arm_valid),
       .plan_all_arm          (plan_all_arm),

@@ -720,7 +720,7 @@ module jh_host
     logic [NUM_RW-1:0][DATA_W-1:0] words;
     words = '0;
     for (int r = 0; r < NUM_RW; r++) begin
-      if (RW_IS_CFG[r] && (item == ITEM_W'(r))) begin
+      if (RW_IS_CFG[r] && (item == ITEM_W'(unsigned'(r)))) begin
         words[r] = '1;
       end
     end
@@ -823,7 +823,7 @@ module jh_host
     write_item = ITEM_TIME;
     for (int r = 0; r < NUM_RW; r++) begin
       if (wr_rw_hit[r]) begin
-        write_item = ITEM_W'(r);
+        write_item = ITEM_W'(unsigned'(r));
       end
     end
   end
@@ -854,7 +854,7 @@ module jh_host
       refresh_differs = copy_host_plan.time_offset != time_offset_q;
     end else begin
       for (int r = 0; r < NUM_RW; r++) begin
-        if (RW_IS_CFG[r] && (refresh_item_q == ITEM_W'(r))) begin
+        if (RW_IS_CFG[r] && (refresh_item_q == ITEM_W'(unsigned'(r)))) begin
           refresh_differs = readback_words[r] != rw_q[r];
         end
       end
@@ -943,7 +943,7 @@ module jh_host
   assign tbg_start_refused = tbg_start_write && tbg_busy;
   assign tbg_length = rw_q[RW_TBG_FORMAT][LEN_W-1:0];
   assign tbg_format_bad = (rw_q[RW_TBG_FORMAT][21:20] != MOD_QPSK)
-      || (tbg_length < LEN_W'(LEN_MIN)) || (tbg_length > LEN_W'(LEN_MAX));
+      || (tbg_length < LEN_W'(unsigned'(LEN_MIN))) || (tbg_length > LEN_W'(unsigned'(LEN_MAX)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -966,7 +966,7 @@ module jh_host
         host_tbg_burst.rate <= jh_rate_e'(rw_q[RW_TBG_FORMAT][17:16]);
         host_tbg_burst.bin <= rw_q[RW_TBG_FORMAT][28:24];
         host_tbg_burst.fixed <= rw_q[RW_TBG_FORMAT][31];
-        host_tbg_burst.offset <= rw_q[RW_TBG_OFFSET];
+        host_tbg_burst.offset <= signed'(rw_q[RW_TBG_OFFSET]);
         host_tbg_burst.level <= rw_q[RW_TBG_LEVEL][TBG_LEVEL_W-1:0];
         host_tbg_burst.pattern <= rw_q[RW_TBG_PATTERN];
         host_tbg_burst.preamble <= {rw_q[RW_PREAMBLE_HI], rw_q[RW_PREAMBLE_LO]};

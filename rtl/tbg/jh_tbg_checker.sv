@@ -1,0 +1,32 @@
+// Rules of the test burst adder, bound to jh_tbg.
+// The checker samples the reset in disable clauses, which the lint reads as
+// synchronous use of an asynchronous net.
+/* verilator lint_off SYNCASYNCNET */
+module jh_tbg_checker
+  import jh_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      dp_rst_n,
+    input logic [BINS_PER_CYCLE-1:0] hit,
+    input logic                      late,
+    input logic                      running_q,
+    input logic                      added_q
+);
+
+  // ONE SAMPLE PER FRAME
+  a_one_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit));
+
+  // NOTHING ADDED UNDER THE DATAPATH RESET
+  a_quiet_in_dp_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !dp_rst_n |-> hit == '0);
+
+  // The shaper runs ahead of the channelizer, so once a burst is being added its next sample
+  // is ready before its bin comes round again.
+  a_never_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && added_q && dp_rst_n |-> !late);
+
+endmodule
+
+bind jh_tbg jh_tbg_checker u_jh_tbg_checker (.*);
