@@ -497,13 +497,15 @@ test bursts of selectable length and data pattern.
 Writing ``START`` to ``TBG_CTRL`` takes a copy of ``TBG_START_LO/HI``,
 ``TBG_FORMAT``, ``TBG_OFFSET``, ``TBG_LEVEL``, ``TBG_PATTERN`` and
 ``PREAMBLE_LO/HI``, so later writes to them do not touch the burst in
-hand. It clears ``TBG_BITS``, ``TBG_ERRORS`` and the status bits 2 to 6.
+hand. It clears ``TBG_BITS``, ``TBG_ERRORS`` and the status bits 2 to 6,
+and restarts the checker.
 A format with a reserved modulation (8PSK, 16QAM or code 3) or a length
 outside 128 to 4,096 is refused as the plan refuses such an entry: the
 write answers OKAY, ``REJECTED`` is set and nothing is armed. A ``START``
 while ``ARMED`` or ``SENDING`` is set answers SLVERR and changes nothing.
 ``ABORT`` stops the burst and the checker at once, sets ``STOPPED`` if a
-burst was armed or being sent, and leaves the counts as they are.
+burst was armed or being sent, and leaves the counts as they are. A write
+with both bits set aborts and starts nothing.
 
 Symbols
 ^^^^^^^
@@ -569,11 +571,13 @@ Checker
 ^^^^^^^
 
 After ``START`` the checker follows the first context armed with bin
-``BIN`` whose aperture (open to close tick) contains ``S``, shown in
-``CHECK_CTX`` while ``CHECKING`` is set. It takes each LLR of that context
-from the demapper, with a negative LLR read as bit 1 and any other as bit
-0, compares them in order with ``b_0, b_1, ...`` and counts the bits in
-``TBG_BITS`` and the mismatches in ``TBG_ERRORS``. It finishes at the
+``BIN`` whose aperture (open to close tick) contains ``S``, and shows it in
+``CHECK_CTX``. ``CHECKING`` is set from ``START`` until the checker
+finishes or is aborted. The checker takes each LLR of that context from the
+demapper, with a negative LLR read as bit 1 and any other as bit 0,
+compares them in order with ``b_0, b_1, ...`` and counts the bits in
+``TBG_BITS`` and the mismatches in ``TBG_ERRORS``. LLRs beyond the burst's
+payload count as errors. It finishes at the
 context's LLR flagged last or at the context's release, sets ``CHECKED``
 and bit 5 of ``IRQ_STATUS``. A missed burst gives no LLRs, so it is checked
 with ``TBG_BITS`` zero.
@@ -613,6 +617,10 @@ Where requests meet
      - Added and saturated to 18 bits.
    * - Two contexts armed on ``BIN`` with apertures containing ``S``
      - The checker follows the first armed.
+   * - ``START`` and ``ABORT`` in one write
+     - The burst in hand is aborted and nothing is started.
+   * - ``ABORT`` and the generator's sample in one cycle
+     - The sample is not added.
 
 Registers
 ---------
@@ -621,8 +629,9 @@ All registers are 32 bits wide at word-aligned byte addresses. Reserved
 bits read as zero and ignore writes. An access to an address that is
 neither a register nor the plan window answers SLVERR; a write there
 changes nothing and a read returns zero. ``wstrb`` is honoured on RW
-registers; a write with a partial ``wstrb`` to ``TIME_HI`` or
-``PLAN_COMMIT`` acts on the bytes given, zero elsewhere.
+registers; a write with a partial ``wstrb`` to ``TIME_HI``, ``PLAN_COMMIT``
+or ``TBG_CTRL`` acts on the bytes given, zero elsewhere. WO registers read
+as zero with OKAY.
 
 .. list-table::
    :header-rows: 1

@@ -55,6 +55,23 @@ gap in ``front_chan_valid``, no frame is delivered until 512 consecutive
 samples have entered. The first bins of frame ``f`` leave 32 cycles after
 the pair that carries tick ``16 f + 14``.
 
+Test burst adder
+----------------
+
+The bin frame reaches select through the test burst generator's adder,
+which adds the generator's sample into one bin with saturation and passes
+every other sample, the bin and frame tags and ``chan_select_valid``
+unchanged and without delay. Select sees the channelizer's timing exactly.
+
+Configuration
+-------------
+
+The ``host_*_cfg`` input of the front, search, loops and plan, and the
+``GAIN_REF`` input of acquisition, come from the host's operational copies.
+A copy changes only on a host write or a refresh visit that found it
+different, so a unit sees no change of configuration that the host did not
+make.
+
 Select outputs
 --------------
 

@@ -721,6 +721,45 @@ into ``build/tb_coverage``, and each run writes ``coverage.dat`` into its
 folder. A unit testbench is built once per top module and file list into
 ``build/unit`` and shared by the unit tests that use it.
 
+Host and generator unit tests
+-----------------------------
+
+``make test-host`` drives ``jh_host`` through its AXI4-Lite port with the
+four operational copies beside it, as the top places them, and the
+testbench upsets the copies through their own write ports. Besides the
+register, plan-window and host-time checks it covers:
+
+* readback of every configuration register from its operational copy, with
+  up to nine registers and the time offset upset at once;
+* refresh passes of 21 visits in the table's order, exactly
+  ``REFRESH_PERIOD`` idle cycles apart, ``REFRESH_FIXES``, ``REFRESH_LAST``
+  and the interrupt after them;
+* 60 host writes under back-to-back passes, with no mismatch counted and one
+  extra copy-write cycle per host write;
+* the refresh under ``DATAPATH_RESET``;
+* every interrupt source raised, masked, unmasked and cleared, with another
+  source raised while it is the only one enabled;
+* unmapped reads and writes, writes to read-only registers and to the
+  protected plan window, with their responses and no change to any
+  register or copy;
+* ``TBG_CTRL``: the burst settings taken at ``START``, the refused formats,
+  SLVERR while busy, and ``ABORT``.
+
+``make test-tbg`` runs ``jh_tbg`` alone on a channelizer stream of random
+samples, some at full scale. ``dv/unit/tbg/gen.py`` builds eight bursts
+from the specification in floating point (the pulse taps, sine and rounding
+of the Test burst generator section) at all four rates, with PRBS and fixed
+payloads, positive and negative offsets and levels up to 65,535. The
+testbench compares every output sample of every bin with the channelizer's
+sample plus the model's, the symbol source's symbols with the model's, and
+the sample and symbol counts. It also runs a late start, an ``ABORT`` and a
+datapath reset in mid-burst, and feeds the checker soft bits with five
+known flips among groups of other contexts, ending once at the last LLR and
+once at the context's release.
+
+The coverage figures below were measured before the refresh and the
+generator were added; ``make coverage`` has not been run on them.
+
 Coverage
 --------
 

@@ -839,6 +839,16 @@ module jh_host
   logic [ITEM_W-1:0] refresh_fix_item_q;
   logic period_write;
   logic [ITEM_W-1:0] refresh_next_item;
+  logic [11:0] fix_address;
+
+  always_comb begin
+    fix_address = ADDR_TIME_HI[11:0];
+    for (int r = 0; r < NUM_RW; r++) begin
+      if (refresh_fix_item_q == ITEM_W'(unsigned'(r))) begin
+        fix_address = RW_ADDR[r][11:0];
+      end
+    end
+  end
 
   assign host_copy_write = (reg_write && |(wr_rw_hit & RW_IS_CFG)) || time_apply_q;
   assign refresh_visit = refresh_active_q && !host_copy_write;
@@ -924,8 +934,7 @@ module jh_host
 
       if (refresh_fix_q) begin
         refresh_fixes_q <= refresh_fixes_q + 1'b1;
-        refresh_last_q  <= (refresh_fix_item_q == ITEM_TIME) ? ADDR_TIME_HI[11:0]
-            : RW_ADDR[refresh_fix_item_q][11:0];
+        refresh_last_q  <= fix_address;
       end
     end
   end

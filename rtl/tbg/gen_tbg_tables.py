@@ -70,8 +70,8 @@ def main():
     ]
     rows = []
     for row in reversed(pulse):
-        items = ", ".join(literal(c, COEF_W) for c in reversed(row))
-        rows.append("      '{" + items + "}")
+        items = ",\n".join("          " + literal(c, COEF_W) for c in reversed(row))
+        rows.append("      '{\n" + items + "\n      }")
     lines.append(",\n".join(rows))
     lines.append("  };")
     lines.append("")

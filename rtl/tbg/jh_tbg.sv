@@ -17,10 +17,10 @@ module jh_tbg
     output logic                                tbg_select_valid,
     output jh_bin_sample_t [BINS_PER_CYCLE-1:0] tbg_select_bins,
 
-    input logic             plan_all_arm_valid,
-    input jh_arm_t          plan_all_arm,
-    input logic             plan_all_release_valid,
-    input logic [CTX_W-1:0] plan_all_release_ctx,
+    input logic                plan_all_arm_valid,
+    input jh_arm_t             plan_all_arm,
+    input logic                plan_all_release_valid,
+    input logic    [CTX_W-1:0] plan_all_release_ctx,
 
     input logic          [NUM_LANES-1:0] demap_all_valid,
     input jh_llr_group_t [NUM_LANES-1:0] demap_all_llr

@@ -12,10 +12,10 @@ module jh_tbg_ber
 
     // Broadcast commands and soft-bit groups, of which the checker takes a few fields.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic             plan_all_arm_valid,
-    input jh_arm_t          plan_all_arm,
-    input logic             plan_all_release_valid,
-    input logic [CTX_W-1:0] plan_all_release_ctx,
+    input logic                plan_all_arm_valid,
+    input jh_arm_t             plan_all_arm,
+    input logic                plan_all_release_valid,
+    input logic    [CTX_W-1:0] plan_all_release_ctx,
 
     input logic          [NUM_LANES-1:0] demap_all_valid,
     input jh_llr_group_t [NUM_LANES-1:0] demap_all_llr,

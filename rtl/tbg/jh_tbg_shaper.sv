@@ -18,11 +18,11 @@ module jh_tbg_shaper
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                        shaper_symbols_advance,
 
-    output logic                   shaper_tbg_valid,
-    output logic [BIN_FRAME_W-1:0] shaper_tbg_frame,
-    output logic                   shaper_tbg_last,
-    output jh_bin_cplx_t           shaper_tbg_data,
-    input  logic                   tbg_shaper_pop
+    output logic                           shaper_tbg_valid,
+    output logic         [BIN_FRAME_W-1:0] shaper_tbg_frame,
+    output logic                           shaper_tbg_last,
+    output jh_bin_cplx_t                   shaper_tbg_data,
+    input  logic                           tbg_shaper_pop
 );
 
   localparam int ACC_W = 11;  // sixths of a tick inside one symbol, below 250 D
@@ -192,7 +192,7 @@ module jh_tbg_shaper
 
   logic [SCALED_ACC_W-1:0] scaled_acc;
   logic [RECIP_PROD_W-1:0] reciprocal_product;
-  logic [TRIG_IDX_W-1:0] trig_index;
+  logic [  TRIG_IDX_W-1:0] trig_index;
 
   assign scaled_acc = (SCALED_ACC_W'(s1_acc_q) << (3'd6 - {1'b0, s1_rate_log_q})) + SCALED_ACC_W'(unsigned'(125));
   assign reciprocal_product = RECIP_PROD_W'(scaled_acc) * RECIP_PROD_W'(unsigned'(RECIPROCAL_250));
@@ -224,6 +224,18 @@ module jh_tbg_shaper
   end
 
   // STAGE 3: TABLE READS
+  // The phase never exceeds 64, and the last row stands for any larger index so that the
+  // read stays inside the table.
+  function automatic logic [TBG_TAPS-1:0][TBG_COEF_W-1:0] pulse_row(
+      input logic [PHASE_IDX_W-1:0] phase);
+    pulse_row = PULSE[TBG_PHASES-1];
+    for (int p = 0; p < TBG_PHASES - 1; p++) begin
+      if (phase == PHASE_IDX_W'(unsigned'(p))) begin
+        pulse_row = PULSE[p];
+      end
+    end
+  endfunction
+
   function automatic logic signed [TBG_TRIG_W-1:0] sine(input logic [TRIG_IDX_W-1:0] angle);
     logic [8:0] address;
     logic [TBG_TRIG_W-1:0] magnitude;
@@ -252,7 +264,7 @@ module jh_tbg_shaper
     if (s2_valid_q) begin
       s3_last_q   <= s2_last_q;
       s3_frame_q  <= s2_frame_q;
-      s3_row_q    <= PULSE[s2_phase_q];
+      s3_row_q    <= pulse_row(s2_phase_q);
       s3_window_q <= s2_window_q;
       s3_cos_q    <= sine(s2_trig_q + TRIG_IDX_W'(unsigned'(256)));
       s3_sin_q    <= sine(s2_trig_q);
@@ -507,8 +519,8 @@ module jh_tbg_shaper
 
   assign push_index = 1'(fifo_count_q - 2'(fifo_pop));
 
-  assign fifo_push = s10_valid_q && !tbg_shaper_stop;
-  assign fifo_pop = tbg_shaper_pop && (fifo_count_q != '0);
+  assign fifo_push  = s10_valid_q && !tbg_shaper_stop;
+  assign fifo_pop   = tbg_shaper_pop && (fifo_count_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -525,11 +537,7 @@ module jh_tbg_shaper
       fifo_q[0] <= fifo_q[1];
     end
     if (fifo_push) begin
-      fifo_q[push_index] <= '{
-          frame: s10_frame_q,
-          last: s10_last_q,
-          data: s10_data_q
-      };
+      fifo_q[push_index] <= '{frame: s10_frame_q, last: s10_last_q, data: s10_data_q};
     end
   end
 

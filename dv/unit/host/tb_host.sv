@@ -50,59 +50,59 @@ module tb_host;
   jh_out_status_t out_status = '0;
 
   jh_host dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .s_axil_awvalid     (awvalid),
-      .s_axil_awready     (awready),
-      .s_axil_awaddr      (awaddr),
-      .s_axil_awprot      (3'b000),
-      .s_axil_wvalid      (wvalid),
-      .s_axil_wready      (wready),
-      .s_axil_wdata       (wdata),
-      .s_axil_wstrb       (wstrb),
-      .s_axil_bvalid      (bvalid),
-      .s_axil_bready      (bready),
-      .s_axil_bresp       (bresp),
-      .s_axil_arvalid     (arvalid),
-      .s_axil_arready     (arready),
-      .s_axil_araddr      (araddr),
-      .s_axil_arprot      (3'b000),
-      .s_axil_rvalid      (rvalid),
-      .s_axil_rready      (rready),
-      .s_axil_rdata       (rdata),
-      .s_axil_rresp       (rresp),
-      .host_irq           (irq),
-      .host_all_dp_reset  (dp_reset),
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axil_awvalid       (awvalid),
+      .s_axil_awready       (awready),
+      .s_axil_awaddr        (awaddr),
+      .s_axil_awprot        (3'b000),
+      .s_axil_wvalid        (wvalid),
+      .s_axil_wready        (wready),
+      .s_axil_wdata         (wdata),
+      .s_axil_wstrb         (wstrb),
+      .s_axil_bvalid        (bvalid),
+      .s_axil_bready        (bready),
+      .s_axil_bresp         (bresp),
+      .s_axil_arvalid       (arvalid),
+      .s_axil_arready       (arready),
+      .s_axil_araddr        (araddr),
+      .s_axil_arprot        (3'b000),
+      .s_axil_rvalid        (rvalid),
+      .s_axil_rready        (rready),
+      .s_axil_rdata         (rdata),
+      .s_axil_rresp         (rresp),
+      .host_irq             (irq),
+      .host_all_dp_reset    (dp_reset),
       .host_front_copy_valid(front_copy_valid),
-      .host_front_copy_mask(front_copy_mask),
-      .host_front_copy_data(front_copy_data),
-      .host_sob_copy_valid(sob_copy_valid),
-      .host_sob_copy_mask (sob_copy_mask),
-      .host_sob_copy_data (sob_copy_data),
+      .host_front_copy_mask (front_copy_mask),
+      .host_front_copy_data (front_copy_data),
+      .host_sob_copy_valid  (sob_copy_valid),
+      .host_sob_copy_mask   (sob_copy_mask),
+      .host_sob_copy_data   (sob_copy_data),
       .host_loops_copy_valid(loops_copy_valid),
-      .host_loops_copy_mask(loops_copy_mask),
-      .host_loops_copy_data(loops_copy_data),
-      .host_plan_copy_valid(plan_copy_valid),
-      .host_plan_copy_mask(plan_copy_mask),
-      .host_plan_copy_data(plan_copy_data),
-      .copy_host_front    (front_copy),
-      .copy_host_sob      (sob_copy),
-      .copy_host_loops    (loops_copy),
-      .copy_host_plan     (plan_copy),
-      .plan_host_tick     (free_tick),
-      .host_tbg_start     (tbg_start),
-      .host_tbg_clear     (tbg_clear),
-      .host_tbg_abort     (tbg_abort),
-      .host_tbg_burst     (tbg_burst),
-      .tbg_host_status    (tbg_status),
-      .host_plan_win_valid(win_valid),
-      .host_plan_win_req  (win_req),
-      .plan_host_win_valid(win_rsp_valid),
-      .plan_host_win_rsp  (win_rsp),
-      .front_host_status  (front_status),
-      .plan_host_status   (plan_status),
-      .report_host_status (report_status),
-      .out_host_status    (out_status)
+      .host_loops_copy_mask (loops_copy_mask),
+      .host_loops_copy_data (loops_copy_data),
+      .host_plan_copy_valid (plan_copy_valid),
+      .host_plan_copy_mask  (plan_copy_mask),
+      .host_plan_copy_data  (plan_copy_data),
+      .copy_host_front      (front_copy),
+      .copy_host_sob        (sob_copy),
+      .copy_host_loops      (loops_copy),
+      .copy_host_plan       (plan_copy),
+      .plan_host_tick       (free_tick),
+      .host_tbg_start       (tbg_start),
+      .host_tbg_clear       (tbg_clear),
+      .host_tbg_abort       (tbg_abort),
+      .host_tbg_burst       (tbg_burst),
+      .tbg_host_status      (tbg_status),
+      .host_plan_win_valid  (win_valid),
+      .host_plan_win_req    (win_req),
+      .plan_host_win_valid  (win_rsp_valid),
+      .plan_host_win_rsp    (win_rsp),
+      .front_host_status    (front_status),
+      .plan_host_status     (plan_status),
+      .report_host_status   (report_status),
+      .out_host_status      (out_status)
   );
 
   // OPERATIONAL COPIES
@@ -511,7 +511,7 @@ module tb_host;
   int time_checks = 0;
   logic [TICK_W-1:0] offset_prev, tick_prev, write_tick;
   logic bvalid_prev = 0;
-  int since_response = 99;
+  int   since_response = 99;
   always @(negedge clk) begin
     if (bvalid && !bvalid_prev) begin
       write_tick = tick_prev;
@@ -570,8 +570,8 @@ module tb_host;
         gap_len++;
       end
     end else begin
-      run_len = 0;
-      gap_len = 0;
+      run_len   = 0;
+      gap_len   = 0;
       runs_seen = 0;
     end
   end
@@ -638,26 +638,26 @@ module tb_host;
     jh_cfg_t c;
     logic [31:0] stage;
     c = '0;
-    c.datapath_reset = cw("CTRL")[0];
-    c.front.agc_enable = cw("CTRL")[1];
-    c.front.gain_manual = cw("GAIN_MANUAL")[9:0];
-    c.front.gain_min = cw("GAIN_LIMITS")[9:0];
-    c.front.gain_max = cw("GAIN_LIMITS")[25:16];
-    c.front.gain_ref = cw("GAIN_REF")[9:0];
-    c.front.amp_latency = cw("AMP_LATENCY")[5:0];
-    c.front.dc_shift = cw("FRONT_FILTER")[3:0];
-    c.front.window_log2 = cw("FRONT_FILTER")[12:8];
-    c.front.attack_power = cw("ATTACK")[15:0];
-    c.front.attack_clips = cw("ATTACK")[23:16];
-    c.front.attack_step = cw("AGC_STEPS")[7:0];
-    c.front.decay_step = cw("AGC_STEPS")[11:8];
-    c.front.decay_interval = cw("AGC_TIMES")[15:0];
-    c.front.hold_cycles = cw("AGC_TIMES")[31:16];
-    c.front.target_power = cw("AGC_TARGET")[15:0];
+    c.datapath_reset = cw("CTRL") [0];
+    c.front.agc_enable = cw("CTRL") [1];
+    c.front.gain_manual = cw("GAIN_MANUAL") [9:0];
+    c.front.gain_min = cw("GAIN_LIMITS") [9:0];
+    c.front.gain_max = cw("GAIN_LIMITS") [25:16];
+    c.front.gain_ref = cw("GAIN_REF") [9:0];
+    c.front.amp_latency = cw("AMP_LATENCY") [5:0];
+    c.front.dc_shift = cw("FRONT_FILTER") [3:0];
+    c.front.window_log2 = cw("FRONT_FILTER") [12:8];
+    c.front.attack_power = cw("ATTACK") [15:0];
+    c.front.attack_clips = cw("ATTACK") [23:16];
+    c.front.attack_step = cw("AGC_STEPS") [7:0];
+    c.front.decay_step = cw("AGC_STEPS") [11:8];
+    c.front.decay_interval = cw("AGC_TIMES") [15:0];
+    c.front.hold_cycles = cw("AGC_TIMES") [31:16];
+    c.front.target_power = cw("AGC_TARGET") [15:0];
     c.sob.preamble = {cw("PREAMBLE_HI"), cw("PREAMBLE_LO")};
-    c.sob.threshold_low = cw("SOB_THRESHOLD")[15:0];
-    c.sob.threshold_high = cw("SOB_THRESHOLD")[31:16];
-    c.sob.search_steps = cw("SOB_SEARCH")[7:0];
+    c.sob.threshold_low = cw("SOB_THRESHOLD") [15:0];
+    c.sob.threshold_high = cw("SOB_THRESHOLD") [31:16];
+    c.sob.search_steps = cw("SOB_SEARCH") [7:0];
     for (int s = 0; s < 3; s++) begin
       stage = cw($sformatf("LOOP_STAGE%0d", s));
       c.loops.carrier_kp_shift[s] = stage[4:0];
@@ -665,12 +665,12 @@ module tb_host;
       c.loops.timing_kp_shift[s] = stage[20:16];
       c.loops.timing_ki_shift[s] = stage[28:24];
     end
-    c.loops.stage_symbols[0] = cw("LOOP_STAGE_SYMBOLS")[11:0];
-    c.loops.stage_symbols[1] = cw("LOOP_STAGE_SYMBOLS")[27:16];
-    c.loops.quad_shift = cw("LOOP_MISC")[4:0];
-    c.loops.quad_enable = cw("LOOP_MISC")[8];
-    c.loops.gain_shift = cw("LOOP_MISC")[20:16];
-    c.plan.guard = cw("GUARD")[13:0];
+    c.loops.stage_symbols[0] = cw("LOOP_STAGE_SYMBOLS") [11:0];
+    c.loops.stage_symbols[1] = cw("LOOP_STAGE_SYMBOLS") [27:16];
+    c.loops.quad_shift = cw("LOOP_MISC") [4:0];
+    c.loops.quad_enable = cw("LOOP_MISC") [8];
+    c.loops.gain_shift = cw("LOOP_MISC") [20:16];
+    c.plan.guard = cw("GUARD") [13:0];
     c.plan.time_offset = copy_offset;
     return c;
   endfunction
@@ -678,7 +678,7 @@ module tb_host;
   task automatic sync_copy();
     foreach (cfg_names[i]) copy_word[addr_of(cfg_names[i])] = expected[addr_of(cfg_names[i])];
     golden_offset = plan_copy.time_offset;
-    copy_offset = golden_offset;
+    copy_offset   = golden_offset;
   endtask
 
   task automatic upset(int item);
@@ -727,7 +727,8 @@ module tb_host;
   endtask
 
   task automatic check_readback();
-    foreach (cfg_names[i]) read_expect(18'(addr_of(cfg_names[i])), expected[addr_of(cfg_names[i])], OKAY);
+    foreach (cfg_names[i])
+      read_expect(18'(addr_of(cfg_names[i])), expected[addr_of(cfg_names[i])], OKAY);
     check_cfg();
   endtask
 
@@ -1043,11 +1044,10 @@ module tb_host;
       if (value !== fixes1) fail("a host write beside a refresh visit was counted as a mismatch");
       read_value("REFRESH_PASSES", value0);
       if (copy_write_cycles != 21 * int'(value0 - passes1) + 60)
-        fail($sformatf(
-             "%0d copy writes for %0d passes and 60 host writes",
-             copy_write_cycles,
-             value0 - passes1
-             ));
+        fail(
+            $sformatf(
+            "%0d copy writes for %0d passes and 60 host writes", copy_write_cycles, value0 - passes1
+            ));
       if (write_meets_visit == 0) fail("no host write met a refresh visit");
       check_readback();
 
@@ -1122,8 +1122,11 @@ module tb_host;
           || tbg_burst.length !== 13'h200 || tbg_burst.rate !== RATE_8M || tbg_burst.bin !== 5
           || tbg_burst.fixed !== 1'b1 || tbg_burst.offset !== 32'hFFF0_1234
           || tbg_burst.level !== 16'h0321 || tbg_burst.pattern !== 32'hC0FF_EE01
-          || tbg_burst.preamble !== {expected[addr_of("PREAMBLE_HI")],
-                                     expected[addr_of("PREAMBLE_LO")]})
+          || tbg_burst.preamble !== {expected[addr_of(
+              "PREAMBLE_HI"
+          )], expected[addr_of(
+              "PREAMBLE_LO"
+          )]})
         fail("burst settings not taken at START");
       tbg_rejected_expect = 0;
       read_expect(18'(addr_of("TBG_STATUS")), status_value("TBG_STATUS"), OKAY);

@@ -82,9 +82,24 @@ module tb_tbg;
     int n;
     logic [BIN_FRAME_W-1:0] f;
     int re, im, value;
-    n = $fscanf(fd, "%d %h %d %d %d %h %d %d %h %h %d %d %d %d\n", kind, start_tick, length, rate,
-                bin, offset, level, fixed, pattern, preamble, n_samples, n_symbols, n_bits,
-                n_flips);
+    n = $fscanf(
+        fd,
+        "%d %h %d %d %d %h %d %d %h %h %d %d %d %d\n",
+        kind,
+        start_tick,
+        length,
+        rate,
+        bin,
+        offset,
+        level,
+        fixed,
+        pattern,
+        preamble,
+        n_samples,
+        n_symbols,
+        n_bits,
+        n_flips
+    );
     if (n != 14) return 0;
     model_re.delete();
     model_im.delete();
@@ -118,7 +133,8 @@ module tb_tbg;
   bit chan_full_scale = 0;
 
   function automatic logic signed [BIN_W-1:0] chan_value();
-    if (chan_full_scale && $urandom_range(3) == 0) return $urandom_range(1) ? BIN_MAX : -BIN_MAX - 1;
+    if (chan_full_scale && $urandom_range(3) == 0)
+      return $urandom_range(1) ? BIN_MAX : -BIN_MAX - 1;
     return BIN_W'($signed($urandom_range(4000)) - 2000);
   endfunction
 
@@ -159,7 +175,9 @@ module tb_tbg;
         jh_bin_sample_t want;
         want = chan_bins[lane];
         if (chan_valid && adding_allowed && chan_bins[lane].bin == BIN_IDX_W'(bin)
-            && model_re.exists(chan_bins[lane].frame)) begin
+            && model_re.exists(
+                chan_bins[lane].frame
+            )) begin
           want.data.re = saturate(int'(chan_bins[lane].data.re) + model_re[chan_bins[lane].frame]);
           want.data.im = saturate(int'(chan_bins[lane].data.im) + model_im[chan_bins[lane].frame]);
           added++;
@@ -172,10 +190,18 @@ module tb_tbg;
                  "bin %0d frame %h: %0d %0d, expected %0d %0d",
                  chan_bins[lane].bin,
                  chan_bins[lane].frame,
-                 int'($signed(out_bins[lane].data.re)),
-                 int'($signed(out_bins[lane].data.im)),
-                 int'($signed(want.data.re)),
-                 int'($signed(want.data.im))
+                 int'($signed(
+                     out_bins[lane].data.re
+                 )),
+                 int'($signed(
+                     out_bins[lane].data.im
+                 )),
+                 int'($signed(
+                     want.data.re
+                 )),
+                 int'($signed(
+                     want.data.im
+                 ))
                  ));
         end
       end
@@ -239,7 +265,7 @@ module tb_tbg;
           llr[lane] = '0;
           llr[lane].ctx = {2'(lane), 4'($urandom_range(15))};
           if (llr[lane].ctx == ctx) llr[lane].ctx[0] = ~ctx[0];
-          llr[lane].count = 3'd2;
+          llr[lane].count  = 3'd2;
           llr[lane].llr[0] = 6'($urandom_range(63));
           llr[lane].llr[1] = 6'($urandom_range(63));
         end
