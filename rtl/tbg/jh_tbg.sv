@@ -35,6 +35,7 @@ module jh_tbg
   logic stopped_q;
   logic stop;
   logic late;
+  logic late_q;
   logic [BINS_PER_CYCLE-1:0] hit;
 
   logic symbols_valid;
@@ -47,7 +48,17 @@ module jh_tbg
   logic shaper_pop;
 
   // A burst stops on ABORT, under the datapath reset, or when its next frame has passed.
-  assign stop = running_q && (host_tbg_abort || !dp_rst_n || late);
+  assign stop = running_q && (host_tbg_abort || !dp_rst_n || late_q);
+
+  // A passed frame is acted on one cycle later, which cannot add a sample because the burst's
+  // bin comes round only once in eight cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q <= 1'b0;
+    end else begin
+      late_q <= late && running_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -9,7 +9,7 @@ module jh_tbg_checker
     input logic                      rst_n,
     input logic                      dp_rst_n,
     input logic [BINS_PER_CYCLE-1:0] hit,
-    input logic                      late,
+    input logic                      late_q,
     input logic                      running_q,
     input logic                      added_q
 );
@@ -25,7 +25,7 @@ module jh_tbg_checker
   // The shaper runs ahead of the channelizer, so once a burst is being added its next sample
   // is ready before its bin comes round again.
   a_never_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) running_q && added_q && dp_rst_n |-> !late);
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && added_q && dp_rst_n |-> !late_q);
 
 endmodule
 

@@ -30,8 +30,10 @@ module jh_tbg_shaper
   localparam int PHASE_IDX_W = 7;
   localparam int TRIG_IDX_W = 10;
   localparam int SUM_W = 14;
-  localparam int LEVEL_PROD_W = SUM_W + TBG_LEVEL_W + 1;
-  localparam int SCALED_W = LEVEL_PROD_W - 11;
+  // A pulse row sums to at most 4,095 in magnitude, so the level product stays within 29 bits
+  // and the scaled sample within 18.
+  localparam int LEVEL_PROD_W = 29;
+  localparam int SCALED_W = 18;
   localparam int ROT_W = SCALED_W + TBG_TRIG_W;
   localparam int OUT_MAX = (1 << (BIN_W - 1)) - 1;
   localparam int FIFO_DEPTH = 2;
@@ -43,23 +45,23 @@ module jh_tbg_shaper
     logic [1:0] bits;
   } window_entry_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     IDLE,
+    LOAD,
     SETUP,
     ISSUE,
     DRAIN
   } state_e;
 
   // BURST TIMING
-  logic [1:0] rate_log_d;  // log2 D
-  logic [ACC_W-1:0] symbol_sixths;  // 250 D
+  logic [1:0] rate_log_q;  // log2 D
+  logic [ACC_W-1:0] symbol_sixths_q;  // 250 D
   logic [TICK_W-1:0] first_tick_reach;
 
-  assign rate_log_d = 2'd3 - 2'(tbg_shaper_burst.rate);
-  assign symbol_sixths = ACC_W'(unsigned'(250)) << rate_log_d;
 
   // ISSUE STATE
   state_e state_q;
+  logic [TICK_W-1:0] start_q;
   logic [TICK_W-1:0] reach_q;  // S + 241 - 250 D
   logic [ACC_W-1:0] acc_q;
   logic [INDEX_W-1:0] newest_q;  // symbol index of window entry 0
@@ -76,10 +78,10 @@ module jh_tbg_shaper
 
   logic [3:0] reach_remainder;  // ticks from the reach up to the first frame's tick
 
-  assign first_tick_reach = tbg_shaper_burst.start_tick + TICK_W'(unsigned'(241)) - TICK_W'(symbol_sixths);
+  assign first_tick_reach = start_q + TICK_W'(unsigned'(241)) - TICK_W'(symbol_sixths_q);
   assign reach_remainder = 4'd0 - reach_q[3:0];
   assign acc_step = {1'b0, acc_q} + {1'b0, FRAME_STEP};
-  assign symbol_step = acc_step >= {1'b0, symbol_sixths};
+  assign symbol_step = acc_step >= {1'b0, symbol_sixths_q};
   assign newest_end = INDEX_W'(tbg_shaper_burst.length) + INDEX_W'(unsigned'(10));
   assign issue = (state_q == ISSUE) && (occupancy_q < 2'(unsigned'(FIFO_DEPTH))) && !tbg_shaper_stop;
   assign issue_last = symbol_step && (newest_q == newest_end);
@@ -90,22 +92,31 @@ module jh_tbg_shaper
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= IDLE;
-      reach_q   <= '0;
-      acc_q     <= '0;
-      newest_q  <= '0;
-      window_q  <= '0;
-      frame_q   <= '0;
-      carrier_q <= '0;
+      state_q         <= IDLE;
+      start_q         <= '0;
+      rate_log_q      <= '0;
+      symbol_sixths_q <= '0;
+      reach_q         <= '0;
+      acc_q           <= '0;
+      newest_q        <= '0;
+      window_q        <= '0;
+      frame_q         <= '0;
+      carrier_q       <= '0;
     end else if (tbg_shaper_stop) begin
       state_q <= IDLE;
     end else begin
       case (state_q)
         IDLE: begin
           if (tbg_shaper_start) begin
-            state_q <= SETUP;
-            reach_q <= first_tick_reach;
+            state_q <= LOAD;
+            start_q <= tbg_shaper_burst.start_tick;
+            rate_log_q <= 2'd3 - 2'(tbg_shaper_burst.rate);
+            symbol_sixths_q <= ACC_W'(unsigned'(250)) << (2'd3 - 2'(tbg_shaper_burst.rate));
           end
+        end
+        LOAD: begin
+          state_q <= SETUP;
+          reach_q <= first_tick_reach;
         end
         SETUP: begin
           // First frame with its tick at or after S - 6 T, symbol 0 alone in the window.
@@ -122,7 +133,7 @@ module jh_tbg_shaper
             frame_q   <= frame_q + 1'b1;
             carrier_q <= carrier_q + unsigned'(tbg_shaper_burst.offset);
             if (symbol_step) begin
-              acc_q <= ACC_W'(acc_step - {1'b0, symbol_sixths});
+              acc_q <= ACC_W'(acc_step - {1'b0, symbol_sixths_q});
               newest_q <= newest_q + 1'b1;
               window_q[0] <= '{valid: symbols_shaper_valid, bits: symbols_shaper_bits[1:0]};
               for (int i = 1; i < TBG_TAPS; i++) begin
@@ -178,7 +189,7 @@ module jh_tbg_shaper
       s1_last_q     <= issue_last;
       s1_frame_q    <= frame_q;
       s1_acc_q      <= acc_q;
-      s1_rate_log_q <= rate_log_d;
+      s1_rate_log_q <= rate_log_q;
       s1_carrier_q  <= carrier_q;
       s1_window_q   <= window_q;
     end
