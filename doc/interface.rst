@@ -465,8 +465,9 @@ register table by ``rst_n`` and are not touched by ``DATAPATH_RESET``.
 
 A host write to a configuration register changes the golden and the
 operational copy at the same clock edge, so a read accepted after the write
-response returns the written value. The time offset reaches both copies in
-the cycle after the ``TIME_HI`` write (see Time).
+response returns the written value. A new time offset reaches the golden
+copy and the plan's copy together, in force from the second cycle after the
+``TIME_HI`` write (see Time).
 
 The refresh runs in passes. A pass visits the 21 entries in the order of the
 table above (the registers in address order, then the time offset), one
@@ -490,7 +491,7 @@ The generator builds one QPSK burst at a time and adds it into one bin of
 the bin frame between the channelizer and select, so the burst passes the
 search, acquisition, loops, demapper, soft-bit buffer and report like a
 received one. A checker follows the context that carries it and counts the
-bit errors of its soft-bit signs. It takes the built-in test circuit of the
+bit errors of its soft-bit signs. It follows the built-in test circuit of the
 1997 burst modem (Burst Mode ASIC-Based Modem, section 3.1), which makes
 test bursts of selectable length and data pattern.
 
@@ -498,10 +499,10 @@ Writing ``START`` to ``TBG_CTRL`` takes a copy of ``TBG_START_LO/HI``,
 ``TBG_FORMAT``, ``TBG_OFFSET``, ``TBG_LEVEL``, ``TBG_PATTERN`` and
 ``PREAMBLE_LO/HI``, so later writes to them do not touch the burst in
 hand. It clears ``TBG_BITS``, ``TBG_ERRORS`` and the status bits 2 to 6,
-and restarts the checker.
-A format with a reserved modulation (8PSK, 16QAM or code 3) or a length
-outside 128 to 4,096 is refused as the plan refuses such an entry: the
-write answers OKAY, ``REJECTED`` is set and nothing is armed. A ``START``
+and restarts the checker. A format with a reserved modulation (8PSK, 16QAM
+or code 3) or a length outside 128 to 4,096 is refused as the plan refuses
+such an entry: the write answers OKAY, ``REJECTED`` is set and nothing is
+armed. A ``START``
 while ``ARMED`` or ``SENDING`` is set answers SLVERR and changes nothing.
 ``ABORT`` stops the burst and the checker at once, sets ``STOPPED`` if a
 burst was armed or being sent, and leaves the counts as they are. A write
@@ -514,7 +515,7 @@ Let ``N`` be ``LENGTH``. Symbols 0 to 63 are the preamble, symbol ``k``
 being ``(1 - 2 p_k)(1 + j)`` with ``p_k`` bit ``k`` of the preamble.
 Symbols 64 to ``N - 1`` carry the payload bits ``b_0, b_1, ...``, two per
 symbol in the soft-bit mapping: symbol ``64 + m`` is
-``(1 - 2 b_2m) + j (1 - 2 b_2m+1)``. With ``FIXED`` clear the payload is
+``(1 - 2 b_(2m)) + j (1 - 2 b_(2m+1))``. With ``FIXED`` clear the payload is
 the PRBS of polynomial ``x^15 + x^14 + 1``,
 ``b_n = b_(n-15) XOR b_(n-14)`` with ``b_-15`` to ``b_-1`` all one. With
 ``FIXED`` set, ``b_n`` is bit ``n mod 32`` of ``TBG_PATTERN``.
@@ -577,9 +578,9 @@ finishes or is aborted. The checker takes each LLR of that context from the
 demapper, with a negative LLR read as bit 1 and any other as bit 0,
 compares them in order with ``b_0, b_1, ...`` and counts the bits in
 ``TBG_BITS`` and the mismatches in ``TBG_ERRORS``. LLRs beyond the burst's
-payload count as errors. It finishes at the
-context's LLR flagged last or at the context's release, sets ``CHECKED``
-and bit 5 of ``IRQ_STATUS``. A missed burst gives no LLRs, so it is checked
+payload count as errors. It finishes at the context's LLR flagged last or
+at the context's release, and sets ``CHECKED`` and bit 5 of
+``IRQ_STATUS``. A missed burst gives no LLRs, so it is checked
 with ``TBG_BITS`` zero.
 
 Where requests meet
