@@ -581,7 +581,8 @@ compares them in order with ``b_0, b_1, ...`` and counts the bits in
 payload count as errors. It finishes at the context's LLR flagged last or
 at the context's release, and sets ``CHECKED`` and bit 5 of
 ``IRQ_STATUS``. A missed burst gives no LLRs, so it is checked
-with ``TBG_BITS`` zero.
+with ``TBG_BITS`` zero. When no such context is armed, ``CHECKING`` stays
+set until the next ``START`` or ``ABORT``.
 
 Where requests meet
 -------------------

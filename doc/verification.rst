@@ -730,7 +730,8 @@ testbench upsets the copies through their own write ports. Besides the
 register, plan-window and host-time checks it covers:
 
 * readback of every configuration register from its operational copy, with
-  up to nine registers and the time offset upset at once;
+  eight registers (``CTRL`` always among them) and the time offset upset at
+  once;
 * refresh passes of 21 visits in the table's order, exactly
   ``REFRESH_PERIOD`` idle cycles apart, ``REFRESH_FIXES``, ``REFRESH_LAST``
   and the interrupt after them;

@@ -991,9 +991,12 @@ module tb_host;
       write_expect(18'(addr_of("IRQ_STATUS")), 32'h3F, 4'hF, OKAY);
       read_value("REFRESH_FIXES", fixes0);
       read_value("REFRESH_PASSES", passes0);
-      for (int i = 0; i <= TIME_ITEM; i++) items.push_back(i);
+      // CTRL and the time offset are always among the upsets, with seven others
+      for (int i = 1; i < TIME_ITEM; i++) items.push_back(i);
       items.shuffle();
-      items = items[0:8];
+      items = items[0:6];
+      items.push_back(0);
+      items.push_back(TIME_ITEM);
       last_item = 0;
       foreach (items[i]) begin
         upset(items[i]);
@@ -1065,6 +1068,7 @@ module tb_host;
       if (value < passes1 + 3) fail("refresh stopped under the datapath reset");
       read_value("REFRESH_FIXES", value);
       if (value !== fixes1 + 1) fail("upset under the datapath reset not corrected once");
+      read_expect(18'(addr_of("REFRESH_LAST")), item_addr(3), OKAY);
       check_readback();
       write_expect(18'(addr_of("CTRL")), expected[addr_of("CTRL")] & ~32'h1, 4'hF, OKAY);
       expected[addr_of("CTRL")] &= ~32'h1;
