@@ -105,10 +105,11 @@ modular difference.
 The host sees time as the timebase plus an offset. Writing ``TIME_LO`` and
 then ``TIME_HI`` sets the offset so that host time reads the written value
 in the cycle of the ``TIME_HI`` write, which is the cycle before its write
-response is first presented. The new offset is in force from the second
-cycle after that one, and a ``TIME_LO`` read whose address is accepted
-before the write response is presented may still return time on the old
-offset. The offset changes nothing that is scheduled.
+response is first presented. The new offset is in force from the third
+cycle after that one, and a ``TIME_LO`` read whose address is accepted in
+or before the cycle in which the write response is first presented may
+still return time on the old offset. The next register write is held off
+until the new offset is in force. The offset changes nothing that is scheduled.
 
 Frames and apertures
 --------------------
@@ -466,8 +467,9 @@ register table by ``rst_n`` and are not touched by ``DATAPATH_RESET``.
 A host write to a configuration register changes the golden and the
 operational copy at the same clock edge, so a read accepted after the write
 response returns the written value. A new time offset reaches the golden
-copy and the plan's copy together, in force from the second cycle after the
-``TIME_HI`` write (see Time).
+copy one cycle before the plan's copy, which puts it in force from the third
+cycle after the ``TIME_HI`` write (see Time); a refresh visit is held off
+in the cycle in which the plan's copy takes it.
 
 The refresh runs in passes. A pass visits the 21 entries in the order of the
 table above (the registers in address order, then the time offset), one

@@ -320,6 +320,8 @@ module jh_host
   assign r_fire = r_valid_q && s_axil_rready;
 
   // WRITE DECODE
+  logic time_load_q;  // TIME_HI written in the previous cycle
+  logic time_apply_q;  // new offset in the golden register, due in the plan's copy
   logic [DATA_W-1:0] w_strb_bits;
   logic [DATA_W-1:0] w_data_masked;
   logic wr_is_win;
@@ -371,7 +373,10 @@ module jh_host
   assign commit_too_big = commit_count > PLAN_COUNT_W'(unsigned'(PLAN_ENTRIES));
   assign wr_win_full = &w_strb_q;
 
-  assign wr_ready = aw_held_q && w_held_q && !b_valid_q && (wr_state_q == WR_IDLE);
+  // A write waits while a new time offset is on its way to the plan's copy, because the copy
+  // port takes one item per cycle.
+  assign wr_ready = aw_held_q && w_held_q && !b_valid_q && (wr_state_q == WR_IDLE)
+      && !time_load_q && !time_apply_q;
   assign wr_do_win = wr_ready && ((wr_is_win) || (wr_is_commit && !commit_too_big));
   assign wr_do_reg = wr_ready && !wr_do_win;
 
@@ -732,8 +737,6 @@ module jh_host
   // the operational copy at the same edge.
   logic reg_write;
   logic [NUM_RW-1:0][DATA_W-1:0] rw_d;
-  logic [TICK_W-1:0] time_offset_d;
-  logic time_apply_q;  // TIME_HI written in the previous cycle
   logic [TICK_W-1:0] time_target_q;
   logic [TICK_W-1:0] time_tick_q;
 
@@ -760,23 +763,24 @@ module jh_host
 
   // HOST TIME
   // The offset that makes host time read the written value in the cycle of the TIME_HI write
-  // is the written value minus the timebase of that cycle. Both are registered first and the
-  // subtraction is made in the next cycle, to keep the 48-bit arithmetic off the register
-  // decode path.
+  // is the written value minus the free timebase of that cycle. Both are registered in that
+  // cycle, the subtraction fills the golden register in the next, and the plan's copy takes
+  // the golden value one cycle later, so the 48-bit arithmetic sits between registers alone.
   logic [TICK_W-1:0] time_written;
-  assign time_written  = {w_data_masked[15:0], time_lo_wr_q};
-  assign time_offset_d = time_apply_q ? time_target_q - time_tick_q : time_offset_q;
+  assign time_written = {w_data_masked[15:0], time_lo_wr_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_lo_wr_q    <= '0;
       time_hi_latch_q <= '0;
       time_offset_q   <= '0;
+      time_load_q     <= 1'b0;
       time_apply_q    <= 1'b0;
       time_target_q   <= '0;
       time_tick_q     <= '0;
     end else begin
-      time_apply_q <= reg_write && wr_is_time_hi;
+      time_load_q  <= reg_write && wr_is_time_hi;
+      time_apply_q <= time_load_q;
       if (reg_write && wr_is_time_lo) begin
         time_lo_wr_q <= (time_lo_wr_q & ~w_strb_bits) | w_data_masked;
       end
@@ -784,8 +788,8 @@ module jh_host
         time_target_q <= time_written;
         time_tick_q   <= plan_host_tick;
       end
-      if (time_apply_q) begin
-        time_offset_q <= time_offset_d;
+      if (time_load_q) begin
+        time_offset_q <= time_target_q - time_tick_q;
       end
       if (rd_do_reg && (ar_addr_q == ADDR_TIME_LO)) begin
         time_hi_latch_q <= plan_host_status.time_now[TICK_W-1:32];
@@ -806,7 +810,7 @@ module jh_host
   logic [ITEM_W-1:0] copy_item;
   logic [ITEM_W-1:0] write_item;
 
-  assign golden_next = cfg_from_words(rw_d, time_offset_d);
+  assign golden_next = cfg_from_words(rw_d, time_offset_q);
 
   always_comb begin
     copy_cfg                = '0;
@@ -946,7 +950,12 @@ module jh_host
   logic tbg_format_bad;
   logic [LEN_W-1:0] tbg_length;
 
-  assign tbg_busy = tbg_host_status.armed || tbg_host_status.sending;
+  logic tbg_pending_q;  // START accepted, the generator commanded in the next cycle
+  logic tbg_pending_arm_q;
+  logic [TICK_W-1:0] tbg_start_host_q;
+
+  assign tbg_busy = tbg_host_status.armed || tbg_host_status.sending || tbg_pending_q
+      || host_tbg_start;
   assign tbg_abort_write = wr_is_tbg_ctrl && w_data_masked[1];
   assign tbg_start_write = wr_is_tbg_ctrl && w_data_masked[0] && !w_data_masked[1];
   assign tbg_start_refused = tbg_start_write && tbg_busy;
@@ -961,16 +970,24 @@ module jh_host
       host_tbg_abort <= 1'b0;
       host_tbg_burst <= '0;
       tbg_rejected_q <= 1'b0;
+      tbg_pending_q <= 1'b0;
+      tbg_pending_arm_q <= 1'b0;
+      tbg_start_host_q <= '0;
     end else begin
-      host_tbg_start <= 1'b0;
-      host_tbg_clear <= 1'b0;
       host_tbg_abort <= reg_write && tbg_abort_write;
+      host_tbg_clear <= tbg_pending_q;
+      host_tbg_start <= tbg_pending_q && tbg_pending_arm_q;
+      tbg_pending_q  <= reg_write && tbg_start_write && !tbg_busy;
+
+      // The start tick is converted to the free timebase in the cycle after the write, so
+      // the subtraction starts from registers.
+      if (tbg_pending_q) begin
+        host_tbg_burst.start_tick <= tbg_start_host_q - time_offset_q;
+      end
       if (reg_write && tbg_start_write && !tbg_busy) begin
-        host_tbg_clear <= 1'b1;
-        host_tbg_start <= !tbg_format_bad;
+        tbg_pending_arm_q <= !tbg_format_bad;
         tbg_rejected_q <= tbg_format_bad;
-        host_tbg_burst.start_tick <= {rw_q[RW_TBG_START_HI][15:0], rw_q[RW_TBG_START_LO]}
-            - time_offset_q;
+        tbg_start_host_q <= {rw_q[RW_TBG_START_HI][15:0], rw_q[RW_TBG_START_LO]};
         host_tbg_burst.length <= tbg_length;
         host_tbg_burst.rate <= jh_rate_e'(rw_q[RW_TBG_FORMAT][17:16]);
         host_tbg_burst.bin <= rw_q[RW_TBG_FORMAT][28:24];

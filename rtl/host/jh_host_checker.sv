@@ -63,8 +63,8 @@ module jh_host_checker
       plan_host_win_valid == win_issued_q[PLAN_WIN_LATENCY-1]);
 
   // HOST TIME
-  // The offset is applied in the cycle after the TIME_HI write, which must not carry a second
-  // register write, because the copy port serves one item per cycle.
+  // The new offset goes to the plan's copy two cycles after the TIME_HI write, and no register
+  // write may take the copy port in that cycle.
   a_time_apply_alone :
   assert property (@(posedge clk) disable iff (!rst_n) time_apply_q |-> !reg_write);
 

@@ -505,7 +505,7 @@ module tb_host;
 
   // HOST TIME CHECK
   // The write cycle is the one before the write response first shows. The new offset must
-  // be in force two cycles after it and make host time of the write cycle the written value.
+  // be in force three cycles after it and make host time of the write cycle the written value.
   logic [TICK_W-1:0] time_expect;
   bit time_check_armed = 0;
   int time_checks = 0;
@@ -521,7 +521,7 @@ module tb_host;
     end
     if (rst_n && time_check_armed && cfg.plan.time_offset != offset_prev) begin
       time_checks++;
-      if (since_response != 1)
+      if (since_response != 2)
         fail($sformatf("time offset changed %0d cycles after the response", since_response));
       if (write_tick + cfg.plan.time_offset != time_expect)
         fail($sformatf(
@@ -1119,7 +1119,7 @@ module tb_host;
       clears0 = tbg_clears;
       aborts0 = tbg_aborts;
       write_expect(18'(addr_of("TBG_CTRL")), 32'h1, 4'hF, OKAY);
-      @(negedge clk);
+      repeat (2) @(negedge clk);
       if (tbg_starts != starts0 + 1 || tbg_clears != clears0 + 1)
         fail("START did not clear and arm the generator once");
       if (tbg_burst.start_tick !== start_host - plan_copy.time_offset
@@ -1145,7 +1145,7 @@ module tb_host;
         starts0 = tbg_starts;
         clears0 = tbg_clears;
         write_expect(18'(addr_of("TBG_CTRL")), 32'h1, 4'hF, OKAY);
-        @(negedge clk);
+        repeat (2) @(negedge clk);
         if (tbg_starts != starts0 || tbg_clears != clears0 + 1)
           fail($sformatf("format 0x%08x not refused", format));
         tbg_rejected_expect = 1;
@@ -1160,19 +1160,19 @@ module tb_host;
         starts0 = tbg_starts;
         clears0 = tbg_clears;
         write_expect(18'(addr_of("TBG_CTRL")), 32'h1, 4'hF, SLVERR);
-        @(negedge clk);
+        repeat (2) @(negedge clk);
         if (tbg_starts != starts0 || tbg_clears != clears0) fail("START while busy acted");
         read_expect(18'(addr_of("TBG_STATUS")), status_value("TBG_STATUS"), OKAY);
         aborts0 = tbg_aborts;
         write_expect(18'(addr_of("TBG_CTRL")), 32'h3, 4'hF, OKAY);
-        @(negedge clk);
+        repeat (2) @(negedge clk);
         if (tbg_starts != starts0 || tbg_aborts != aborts0 + 1)
           fail("START with ABORT did not abort alone");
       end
       tbg_status = '0;
       starts0 = tbg_starts;
       write_expect(18'(addr_of("TBG_CTRL")), 32'h1, 4'hF, OKAY);
-      @(negedge clk);
+      repeat (2) @(negedge clk);
       if (tbg_starts != starts0 + 1 || tbg_burst.length !== 13'h1000) fail("longest burst refused");
       tbg_rejected_expect = 0;
       read_expect(18'(addr_of("TBG_CTRL")), 32'h0, OKAY);
