@@ -108,8 +108,9 @@ in the cycle of the ``TIME_HI`` write, which is the cycle before its write
 response is first presented. The new offset is in force from the third
 cycle after that one, and a ``TIME_LO`` read whose address is accepted in
 or before the cycle in which the write response is first presented may
-still return time on the old offset. The next register write is held off
-until the new offset is in force. The offset changes nothing that is scheduled.
+still return time on the old offset. The next write, to any address, is
+held off until the new offset is in force. The offset changes nothing that
+is scheduled.
 
 Frames and apertures
 --------------------
