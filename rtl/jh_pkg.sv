@@ -62,6 +62,7 @@ package jh_pkg;
   // HOLD BUFFER
   localparam int HOLD_DEPTH = 128;  // samples per context
   localparam int HOLD_HISTORY = 8;  // samples handed to the loops before the first data symbol
+  localparam int MF_HISTORY = 20;  // wideband samples before the matched filter's first window
   localparam int HOLD_READ_LATENCY = 2;  // pop to data, cycles
   localparam int LOOP_ISSUE_CYCLES = 10;  // minimum spacing of one context's samples
 
@@ -168,6 +169,13 @@ package jh_pkg;
     logic [SEL_EXP_W-1:0] exponent;
     jh_sel_cplx_t data;
   } jh_sel_sample_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [SAMPLE_IDX_W-1:0] index;  // wideband samples since the aperture open
+    logic last;
+    jh_bin_cplx_t data;
+  } jh_wide_sample_t;
 
   typedef struct packed {
     logic signed [ACQ_SUM_W-1:0] im;
