@@ -1,6 +1,7 @@
-// Tracking loops of all pipes, one engine of eight contexts per pipe.
+// Tracking loops of all pipes, a matched filter and a loop engine of eight contexts per pipe.
 module jh_loops
   import jh_pkg::*;
+  import jh_loops_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -8,11 +9,11 @@ module jh_loops
     input logic           acq_all_valid,
     input jh_acq_result_t acq_all_result,
 
-    input  logic           [NUM_PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready,
-    input  logic           [NUM_PIPES-1:0]                     hold_loops_valid,
-    input  jh_sel_sample_t [NUM_PIPES-1:0]                     hold_loops_sample,
-    output logic           [NUM_PIPES-1:0]                     loops_hold_pop_valid,
-    output logic           [NUM_PIPES-1:0][        SLOT_W-1:0] loops_hold_pop_slot,
+    input  logic            [NUM_PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready,
+    input  logic            [NUM_PIPES-1:0]                     hold_loops_valid,
+    input  jh_wide_sample_t [NUM_PIPES-1:0]                     hold_loops_sample,
+    output logic            [NUM_PIPES-1:0]                     loops_hold_pop_valid,
+    output logic            [NUM_PIPES-1:0][        SLOT_W-1:0] loops_hold_pop_slot,
 
     input logic                plan_all_arm_valid,
     // only the context, length and rate of an arm command are kept
@@ -30,15 +31,75 @@ module jh_loops
     output jh_loop_end_t [NUM_PIPES-1:0] loops_report_end
 );
 
+  // MATCHED FILTER START STATE
+  logic load_mf_valid;
+  logic [CTX_W-1:0] load_mf_ctx;
+  logic [31:0] load_mf_theta;
+  logic [31:0] load_mf_step;
+  logic [SAMPLE_IDX_W-1:0] load_mf_first;
+  logic [SAMPLE_IDX_W-1:0] load_mf_target;
+  logic [MF_FRAC_W-1:0] load_mf_frac;
+
+  jh_loops_mf_load u_load (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .acq_all_valid (acq_all_valid),
+      .acq_all_result(acq_all_result),
+      .load_mf_valid (load_mf_valid),
+      .load_mf_ctx   (load_mf_ctx),
+      .load_mf_theta (load_mf_theta),
+      .load_mf_step  (load_mf_step),
+      .load_mf_first (load_mf_first),
+      .load_mf_target(load_mf_target),
+      .load_mf_frac  (load_mf_frac)
+  );
+
+  // PIPES
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe
     localparam logic [PIPE_W-1:0] PIPE_ID = p;
     logic acq_valid;
+    logic load_valid;
     logic arm_valid;
     logic release_valid;
+    logic [SLOTS_PER_PIPE-1:0] mf_engine_ready;
+    logic mf_engine_valid;
+    jh_sel_sample_t mf_engine_sample;
+    logic engine_mf_pop_valid;
+    logic [SLOT_W-1:0] engine_mf_pop_slot;
 
     assign acq_valid = acq_all_valid && acq_all_result.ctx[CTX_W-1:SLOT_W] == PIPE_ID;
+    assign load_valid = load_mf_valid && load_mf_ctx[CTX_W-1:SLOT_W] == PIPE_ID;
     assign arm_valid = plan_all_arm_valid && plan_all_arm.ctx[CTX_W-1:SLOT_W] == PIPE_ID;
     assign release_valid = plan_all_release_valid && plan_all_release_ctx[CTX_W-1:SLOT_W] == PIPE_ID;
+
+    jh_loops_mf #(
+        .PIPE(PIPE_ID)
+    ) u_mf (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .load_mf_valid        (load_valid),
+        .load_mf_slot         (load_mf_ctx[SLOT_W-1:0]),
+        .load_mf_theta        (load_mf_theta),
+        .load_mf_step         (load_mf_step),
+        .load_mf_first        (load_mf_first),
+        .load_mf_target       (load_mf_target),
+        .load_mf_frac         (load_mf_frac),
+        .plan_mf_arm_valid    (arm_valid),
+        .plan_mf_arm_slot     (plan_all_arm.ctx[SLOT_W-1:0]),
+        .plan_mf_arm_length   (plan_all_arm.entry.length),
+        .plan_mf_release_valid(release_valid),
+        .plan_mf_release_slot (plan_all_release_ctx[SLOT_W-1:0]),
+        .hold_loops_ready     (hold_loops_ready[p]),
+        .hold_loops_valid     (hold_loops_valid[p]),
+        .hold_loops_sample    (hold_loops_sample[p]),
+        .loops_hold_pop_valid (loops_hold_pop_valid[p]),
+        .loops_hold_pop_slot  (loops_hold_pop_slot[p]),
+        .engine_mf_pop_valid  (engine_mf_pop_valid),
+        .engine_mf_pop_slot   (engine_mf_pop_slot),
+        .mf_engine_ready      (mf_engine_ready),
+        .mf_engine_valid      (mf_engine_valid),
+        .mf_engine_sample     (mf_engine_sample)
+    );
 
     jh_loops_engine #(
         .PIPE(PIPE_ID)
@@ -47,11 +108,11 @@ module jh_loops
         .rst_n                   (rst_n),
         .acq_loops_valid         (acq_valid),
         .acq_loops_result        (acq_all_result),
-        .hold_loops_ready        (hold_loops_ready[p]),
-        .hold_loops_valid        (hold_loops_valid[p]),
-        .hold_loops_sample       (hold_loops_sample[p]),
-        .loops_hold_pop_valid    (loops_hold_pop_valid[p]),
-        .loops_hold_pop_slot     (loops_hold_pop_slot[p]),
+        .mf_engine_ready         (mf_engine_ready),
+        .mf_engine_valid         (mf_engine_valid),
+        .mf_engine_sample        (mf_engine_sample),
+        .engine_mf_pop_valid     (engine_mf_pop_valid),
+        .engine_mf_pop_slot      (engine_mf_pop_slot),
         .plan_loops_arm_valid    (arm_valid),
         .plan_loops_arm_slot     (plan_all_arm.ctx[SLOT_W-1:0]),
         .plan_loops_arm_length   (plan_all_arm.entry.length),

@@ -8,17 +8,20 @@ module jh_loops_engine
     input logic rst_n,
 
     input logic           acq_loops_valid,  // result for a context of this pipe
-    input jh_acq_result_t acq_loops_result,
-
-    input logic           [SLOTS_PER_PIPE-1:0] hold_loops_ready,
-    input logic                                hold_loops_valid,
-    // only the data and last flag of a sample are used
+    // the engine takes the context number, frequency and gain of a result
     // verilator lint_off UNUSEDSIGNAL
-    input jh_sel_sample_t                      hold_loops_sample,
+    input jh_acq_result_t acq_loops_result,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic              loops_hold_pop_valid,
-    output logic [SLOT_W-1:0] loops_hold_pop_slot,
+    input logic           [SLOTS_PER_PIPE-1:0] mf_engine_ready,
+    input logic                                mf_engine_valid,
+    // only the data and last flag of a sample are used
+    // verilator lint_off UNUSEDSIGNAL
+    input jh_sel_sample_t                      mf_engine_sample,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic              engine_mf_pop_valid,
+    output logic [SLOT_W-1:0] engine_mf_pop_slot,
 
     input logic                  plan_loops_arm_valid,   // arm for a context of this pipe
     input logic     [SLOT_W-1:0] plan_loops_arm_slot,
@@ -119,9 +122,9 @@ module jh_loops_engine
       .stop_slot(plan_loops_release_slot),
       .feed_end_valid(feed_end_valid),
       .feed_end_slot(tag_q[1].slot),
-      .hold_loops_ready(hold_loops_ready),
-      .loops_hold_pop_valid(loops_hold_pop_valid),
-      .loops_hold_pop_slot(loops_hold_pop_slot),
+      .mf_engine_ready(mf_engine_ready),
+      .engine_mf_pop_valid(engine_mf_pop_valid),
+      .engine_mf_pop_slot(engine_mf_pop_slot),
       .issue_valid(issue_valid),
       .issue_pad(issue_pad),
       .pop_index(pop_index),
@@ -134,19 +137,19 @@ module jh_loops_engine
     else valid_q <= {valid_q[10:0], issue_valid};
   end
 
-  assign feed_end_valid = valid_q[1] && !tag_q[1].pad && hold_loops_sample.last;
+  assign feed_end_valid = valid_q[1] && !tag_q[1].pad && mf_engine_sample.last;
 
   tag_t tag_in;
   jh_sel_cplx_t arrival;  // sample of the issue, zero for padding
 
-  assign arrival = tag_q[1].pad ? '0 : hold_loops_sample.data;
+  assign arrival = tag_q[1].pad ? '0 : mf_engine_sample.data;
 
   logic [COUNT_W-1:0] symbol_index;
 
   assign symbol_index = (pop_index - FIRST_DATA) >> 1;
 
   always_comb begin
-    tag_in.slot   = loops_hold_pop_slot;
+    tag_in.slot   = engine_mf_pop_slot;
     tag_in.index  = pop_index;
     tag_in.strobe = pop_index[0];
     tag_in.update = pop_index[0] && pop_index >= FIRST_DATA;
@@ -180,16 +183,16 @@ module jh_loops_engine
 
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      theta_s0 <= theta_q[loops_hold_pop_slot];
-      freq_s0 <= freq_q[loops_hold_pop_slot];
-      tau_s0 <= tau_q[loops_hold_pop_slot];
-      drift_s0 <= drift_q[loops_hold_pop_slot];
-      gm_s0 <= gm_q[loops_hold_pop_slot];
-      gexp_s0 <= gexp_q[loops_hold_pop_slot];
-      eprev_s0 <= eprev_q[loops_hold_pop_slot];
-      line_s0 <= line_q[loops_hold_pop_slot];
-      yprev_s0 <= yprev_q[loops_hold_pop_slot];
-      ymid_s0 <= ymid_q[loops_hold_pop_slot];
+      theta_s0 <= theta_q[engine_mf_pop_slot];
+      freq_s0 <= freq_q[engine_mf_pop_slot];
+      tau_s0 <= tau_q[engine_mf_pop_slot];
+      drift_s0 <= drift_q[engine_mf_pop_slot];
+      gm_s0 <= gm_q[engine_mf_pop_slot];
+      gexp_s0 <= gexp_q[engine_mf_pop_slot];
+      eprev_s0 <= eprev_q[engine_mf_pop_slot];
+      line_s0 <= line_q[engine_mf_pop_slot];
+      yprev_s0 <= yprev_q[engine_mf_pop_slot];
+      ymid_s0 <= ymid_q[engine_mf_pop_slot];
     end
   end
 
@@ -631,12 +634,9 @@ module jh_loops_engine
   end
 
   // CONTEXT STATE WRITES
-  logic [31:0] load_theta;
-  logic [31:0] load_freq;
-
-  assign load_freq = unsigned'(acq_loops_result.freq);
-  assign load_theta = {acq_loops_result.phase, 16'd0} + (load_freq << 7) - (load_freq << 4) +
-      (load_freq << 1) + load_freq;
+  // The matched filter has removed acquisition's phase, frequency and fractional timing, so
+  // the carrier NCO and the interpolator start from zero and only the gain comes from acq.
+  logic [SLOTS-1:0][31:0] acq_freq_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -645,9 +645,10 @@ module jh_loops_engine
         rate_q[s]   <= plan_loops_arm_rate;
       end
       if (acq_loops_valid && load_slot == SLOT_W'(s)) begin
-        theta_q[s] <= load_theta;
-        freq_q[s] <= load_freq;
-        tau_q[s] <= TAUS_W'(acq_loops_result.tau) <<< (TAU_FRAC - 7);
+        acq_freq_q[s] <= unsigned'(acq_loops_result.freq);
+        theta_q[s] <= '0;
+        freq_q[s] <= '0;
+        tau_q[s] <= '0;
         drift_q[s] <= '0;
         gm_q[s] <= {1'b0, acq_loops_result.gain.mant, 3'd0};
         gexp_q[s] <= acq_loops_result.gain.exponent;
@@ -680,6 +681,11 @@ module jh_loops_engine
   end
 
   // FREQUENCY REPORT
+  // acquisition's frequency plus the carrier integrator
+  logic [31:0] report_freq;
+
+  assign report_freq = acq_freq_q[tag_q[8].slot] + freq_next;
+
   jh_loops_report #(
       .PIPE(PIPE)
   ) u_report (
@@ -687,7 +693,7 @@ module jh_loops_engine
       .rst_n             (rst_n),
       .in_valid          (valid_q[8] && tag_q[8].last),
       .in_slot           (tag_q[8].slot),
-      .in_freq           (freq_next),
+      .in_freq           (report_freq),
       .in_rate           (rate_q[tag_q[8].slot]),
       .loops_report_valid(loops_report_valid),
       .loops_report_end  (loops_report_end)

@@ -17,10 +17,10 @@ module jh_loops_sched
     input logic              feed_end_valid,  // sample flagged last has arrived
     input logic [SLOT_W-1:0] feed_end_slot,
 
-    input logic [SLOTS_PER_PIPE-1:0] hold_loops_ready,
+    input logic [SLOTS_PER_PIPE-1:0] mf_engine_ready,
 
-    output logic               loops_hold_pop_valid,
-    output logic [ SLOT_W-1:0] loops_hold_pop_slot,
+    output logic               engine_mf_pop_valid,
+    output logic [ SLOT_W-1:0] engine_mf_pop_slot,
     output logic               issue_valid,           // pop or padding
     output logic               issue_pad,
     output logic [COUNT_W-1:0] pop_index,             // sample number within the burst
@@ -51,7 +51,7 @@ module jh_loops_sched
   // Pops go ahead of padding, so an ended context never delays a live one.
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      pop_eligible[s] = hold_loops_ready[s] && !ended_q[s] && (issued_q[s] != total_q[s]) &&
+      pop_eligible[s] = mf_engine_ready[s] && !ended_q[s] && (issued_q[s] != total_q[s]) &&
           (cool_q[s] == '0);
       pad_eligible[s] = ended_q[s] && (issued_q[s] != total_q[s]) && (cool_q[s] == '0);
     end
@@ -111,17 +111,17 @@ module jh_loops_sched
   // REGISTERED ISSUE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loops_hold_pop_valid <= 1'b0;
-      loops_hold_pop_slot <= '0;
+      engine_mf_pop_valid <= 1'b0;
+      engine_mf_pop_slot <= '0;
       issue_valid <= 1'b0;
       issue_pad <= 1'b0;
       pop_index <= '0;
       pop_last <= 1'b0;
     end else begin
-      loops_hold_pop_valid <= grant && !grant_pad;
+      engine_mf_pop_valid <= grant && !grant_pad;
       issue_valid <= grant;
       if (grant) begin
-        loops_hold_pop_slot <= grant_slot;
+        engine_mf_pop_slot <= grant_slot;
         issue_pad <= grant_pad;
         pop_index <= grant_index;
         pop_last <= grant_next == total_q[grant_slot];
