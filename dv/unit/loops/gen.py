@@ -1,94 +1,159 @@
 #!/usr/bin/env python3
-"""Two-sample-per-symbol QPSK bursts with residual offsets for the loop engines."""
+"""Wideband QPSK bursts at 125/48 samples per symbol with acquisition results for the loops."""
+import argparse
 import math
-import sys
 
 import numpy as np
 
-SEED = 77
 ROLLOFF = 0.2
 PREAMBLE = 0xF63035966FCBD51F
-LENGTH = 600
-HISTORY = 8
-SPAN = 12
+PREAMBLE_LEN = 64
+HOLD_HISTORY = 8
+MF_HISTORY = 20
+WINDOW_LEAD = 16  # newest window sample past an output's base sample
+SPAN = 12  # symbols of transmit pulse either side
+SPS = 125 / 48
 RATE = 3  # 16 Msym/s
 AMP = 2000.0
-# pipe and slot of every burst, eight on pipe 0 and two on pipe 5
-CONTEXTS = [(0, s) for s in range(8)] + [(5, 2), (5, 6)]
-ROUNDS = 2  # the second round reuses every context
+SAMPLE_UNITS = 98304
+STEP_UNITS = 128000
+TAU_UNITS = 1000
+FLUSH = 24  # wideband samples fed past the last output window
+
+# Per case: contexts as (pipe, slot), rounds, burst length, and how the bursts are drawn.
+CASES = {
+    # mixed levels, small and full offsets, two short feeds, a reset round
+    "mixed": dict(contexts=[(0, s) for s in range(8)] + [(5, 2), (5, 6)], rounds=2, length=600, seed=77),
+    # 20 dB bursts at the full offset and across it, timing anywhere in half a symbol
+    "offset": dict(contexts=[(2, s) for s in range(8)] + [(6, 1), (6, 4)], rounds=2, length=800, seed=91),
+    # eight contexts of one pipe with equal timing, all emitting in the same frames
+    "peak": dict(contexts=[(3, s) for s in range(8)], rounds=1, length=1000, seed=5),
+}
 
 
-def rc_pulse(t):
+def rrc_pulse(t):
+    """Unit-energy root raised cosine, t in symbols."""
+    b = ROLLOFF
     t = np.asarray(t, dtype=float)
-    den = 1 - (2 * ROLLOFF * t) ** 2
-    near = np.abs(den) < 1e-9
-    out = np.sinc(t) * np.cos(np.pi * ROLLOFF * t) / np.where(near, 1.0, den)
-    return np.where(near, np.pi / 4 * np.sinc(1 / (2 * ROLLOFF)), out)
+    out = np.empty_like(t)
+    zero = np.abs(t) < 1e-9
+    edge = np.abs(np.abs(t) - 1 / (4 * b)) < 1e-9
+    rest = ~(zero | edge)
+    x = t[rest]
+    out[rest] = (np.sin(np.pi * x * (1 - b)) + 4 * b * x * np.cos(np.pi * x * (1 + b))) / (
+        np.pi * x * (1 - (4 * b * x) ** 2)
+    )
+    out[zero] = 1 - b + 4 * b / np.pi
+    out[edge] = (b / math.sqrt(2)) * (
+        (1 + 2 / np.pi) * math.sin(np.pi / (4 * b)) + (1 - 2 / np.pi) * math.cos(np.pi / (4 * b))
+    )
+    return out
+
+
+def draw(case, number, count, rng):
+    """True burst parameters and their class: 2 pull-in at 30 dB, 1 at 20 dB, 0 at 10 dB."""
+    first_round = number < count
+    if case == "mixed":
+        pull_in = number % count == 0
+        esn0 = 30.0 if pull_in else 20.0 if number % 3 != 2 else 10.0
+        span = 0.002 if first_round else 0.1
+        freq = rng.uniform(-span, span)
+        cls = 2 if pull_in else 1 if esn0 >= 20 else 0
+    elif case == "offset":
+        pull_in = False
+        esn0 = 20.0
+        # half the bursts exactly at plus or minus 10 percent, the rest spread over the range
+        freq = 0.1 * (1 if number % 2 == 0 else -1) if number % 4 < 2 else rng.uniform(-0.1, 0.1)
+        cls = 3
+    else:
+        pull_in = False
+        esn0 = 20.0
+        freq = rng.uniform(-0.1, 0.1)
+        cls = 1
+    return pull_in, esn0, freq, cls
 
 
 def main():
-    out = sys.argv[1]
-    rng = np.random.default_rng(SEED)
-    signs = np.array([-1.0 if (PREAMBLE >> k) & 1 else 1.0 for k in range(64)])
-    pops = 2 * LENGTH - 116
-    lines = [f"{ROUNDS * len(CONTEXTS):x} {pops:x} {LENGTH:x}"]
-    for number, (pipe, slot) in enumerate(CONTEXTS * ROUNDS):
-        pull_in = number % len(CONTEXTS) == 0  # large initial errors for the loops to remove
-        esn0_db = 30.0 if pull_in else 20.0 if number % 3 != 2 else 10.0
-        # residual after select, up to the full offset of the specification in the second round
-        span = 0.002 if number < len(CONTEXTS) else 0.1
-        freq = rng.uniform(-span, span)  # cycles per symbol
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", default="mixed", choices=sorted(CASES))
+    parser.add_argument("outdir")
+    args = parser.parse_args()
+    setup = CASES[args.case]
+    rng = np.random.default_rng(setup["seed"])
+    length = setup["length"]
+    contexts = setup["contexts"] * setup["rounds"]
+    count = len(setup["contexts"])
+    signs = np.array([-1.0 if (PREAMBLE >> k) & 1 else 1.0 for k in range(PREAMBLE_LEN)])
+    outputs = 2 * length - (2 * PREAMBLE_LEN - 12)
+    lines = [f"{len(contexts):x} {length:x} {count:x}"]
+    shared_start = int(rng.integers(200, 400))
+    shared_offset = rng.uniform(-1.0, 1.0)
+    for number, (pipe, slot) in enumerate(contexts):
+        pull_in, esn0_db, freq, cls = draw(args.case, number, count, rng)
         phase = rng.uniform(-np.pi, np.pi)
-        delta = rng.uniform(-0.2, 0.2)  # symbols
         drift = rng.uniform(-2e-5, 2e-5)
         amp = AMP * 10 ** (rng.uniform(-2, 2) / 20)
+        # true position of preamble symbol 0 in output samples, anywhere within half a symbol
+        if args.case == "peak":
+            start, offset = shared_start, shared_offset
+        else:
+            start, offset = int(rng.integers(200, 400)), rng.uniform(-1.0, 1.0)
 
-        # acquisition estimates with errors
-        # about three times the rms error of the acquisition estimates
+        # acquisition estimates with errors about three times their rms
         est_phase = phase + rng.uniform(-0.15, 0.15)
         est_freq = freq + rng.uniform(-0.0006, 0.0006)
-        est_delta = delta + rng.uniform(-0.04, 0.04)
+        est_offset = offset + rng.uniform(-0.08, 0.08)
         est_amp = amp * 10 ** (rng.uniform(-1, 1) / 20)
         if pull_in:
             est_phase = phase + 0.2
             est_freq = freq + 0.0006
-            est_delta = delta + 0.15
+            est_offset = offset + 0.3
+        if args.case == "peak":
+            est_offset = offset
+        tau = int(round(est_offset * 128))
 
-        data_bits = rng.integers(0, 4, LENGTH - 64)
+        # wideband samples the hold gives, from the first one the filter needs
+        first = (start + 2 * PREAMBLE_LEN - HOLD_HISTORY) * 125 // 96 - MF_HISTORY
+        last_pos = (start + 2 * PREAMBLE_LEN - HOLD_HISTORY + outputs - 1) * STEP_UNITS + tau * TAU_UNITS
+        feed = last_pos // SAMPLE_UNITS + WINDOW_LEAD + FLUSH - first + 1
+        m = first + np.arange(feed)
+
+        data_bits = rng.integers(0, 4, length - PREAMBLE_LEN)
         data = ((1 - 2 * (data_bits & 1)) + 1j * (1 - 2 * (data_bits >> 1))) / math.sqrt(2)
         symbols = np.concatenate([signs * (1 + 1j) / math.sqrt(2), data])
-        i = np.arange(pops + 4)
-        t = (i + 128 - HISTORY) / 2 * (1 + drift) - delta
+        ref = (start + offset) * 125 / 96  # preamble symbol 0 in wideband samples
+        t = (m - ref) / SPS / (1 + drift)  # symbols since preamble symbol 0
         near = np.round(t).astype(int)
         x = np.zeros(len(t), dtype=complex)
-        for offset in range(-SPAN, SPAN + 1):
-            k = near + offset
-            ok = (k >= 0) & (k < LENGTH)
-            x[ok] += symbols[k[ok]] * rc_pulse(t[ok] - k[ok])
-        sigma = amp / math.sqrt(10 ** (esn0_db / 10))
+        for shift in range(-SPAN, SPAN + 1):
+            k = near + shift
+            ok = (k >= 0) & (k < length)
+            x[ok] += symbols[k[ok]] * rrc_pulse(t[ok] - k[ok])
+        # Es/N0 after a matched filter, white noise at the wideband rate
+        sigma = amp * math.sqrt(SPS / 10 ** (esn0_db / 10))
         noise = sigma * (rng.standard_normal(len(t)) + 1j * rng.standard_normal(len(t))) / math.sqrt(2)
-        x = amp * np.exp(1j * (phase + 2 * np.pi * freq * t)) * x + noise
+        # the carrier turns freq cycles per symbol
+        x = amp * np.exp(1j * (phase + 2 * np.pi * freq * (m - ref) / SPS)) * x + noise
 
         gain = 512 / est_amp
         exponent = math.floor(math.log2(gain))
         mant = min(4095, round(gain / 2**exponent * 2048))
-        tau = round(est_delta * 256)
         acq_phase = round(est_phase / (2 * np.pi) * 65536) % 65536
         acq_freq = round(est_freq / 2 * 2**32)
         d = 8 >> RATE
         report = round(freq / 2 * 2**32 * 6 / (125 * d))
         report_tol = round(0.0005 / 2 * 2**32 * 6 / (125 * d))  # 0.05 percent of the symbol rate
         ctx = pipe * 8 + slot
-        head = [ctx, tau & 0x1FF, acq_phase, acq_freq & 0xFFFFFFFF, mant, exponent & 0x3F]
-        head += [report & 0xFFFFFFFF, report_tol, 2 if pull_in else 1 if esn0_db >= 20 else 0]
+        head = [ctx, start, tau & 0x1FF, acq_phase, acq_freq & 0xFFFFFFFF, mant, exponent & 0x3F]
+        head += [report & 0xFFFFFFFF, report_tol, cls, first, feed]
         lines.append(" ".join(f"{v:x}" for v in head))
-        re = np.clip(np.round(x.real), -32768, 32767).astype(int)
-        im = np.clip(np.round(x.imag), -32768, 32767).astype(int)
-        lines.append(" ".join(f"{(a & 0xFFFF):x} {(b & 0xFFFF):x}" for a, b in zip(re, im)))
+        re = np.clip(np.round(x.real), -(1 << 17), (1 << 17) - 1).astype(int)
+        im = np.clip(np.round(x.imag), -(1 << 17), (1 << 17) - 1).astype(int)
+        lines.append(" ".join(f"{(a & 0x3FFFF):x} {(b & 0x3FFFF):x}" for a, b in zip(re, im)))
         lines.append(" ".join(f"{b:x}" for b in data_bits))
-    with open(f"{out}/bursts.txt", "w") as handle:
+    with open(f"{args.outdir}/bursts.txt", "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    print(f"{ROUNDS * len(CONTEXTS)} bursts of {LENGTH} symbols, {pops} samples each")
+    print(f"{args.case}: {len(contexts)} bursts of {length} symbols")
 
 
 if __name__ == "__main__":

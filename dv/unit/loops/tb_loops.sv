@@ -1,25 +1,31 @@
-// Testbench of the loop engines with a hold-buffer model.
+// Testbench of the matched filters and loop engines with a hold-buffer model.
 module tb_loops;
   import jh_pkg::*;
 
   localparam int MAX_BURSTS = 32;
   localparam int RESET_AFTER = 4000;  // cycles into the second round
   localparam int QUIET = 200;  // cycles checked for silence after the reset
-  localparam int MAX_SAMPLES = 8300;
+  localparam int MAX_SAMPLES = 4096;  // wideband samples of one burst
   localparam int MAX_SYMBOLS = 4096;
-  localparam int BACKLOG = 24;  // samples waiting when a context starts
-  localparam int SAMPLE_PERIOD_X10 = 104;  // cycles per sample at 16 Msym/s, times 10
+  localparam int BACKLOG = 40;  // wideband samples waiting when a context starts
+  localparam int WIDE_PERIOD = 8;  // cycles per wideband sample at 16 Msym/s
   localparam int SETTLE = 150;  // symbols before SER and MER are counted
   localparam real MER_MIN_HIGH = 18.5;  // dB, bursts at Es/N0 20 dB
   localparam real MER_MIN_LOW = 9.0;  // dB, bursts at Es/N0 10 dB
   localparam real SER_MAX_LOW = 0.01;
   localparam real MER_MIN_PULL = 22.0;  // dB, Es/N0 30 dB after large initial errors
+  localparam real MER_MIN_OFFSET = 19.5;  // dB, Es/N0 20 dB at up to 10 percent offset
   localparam int WATCHDOG = 60000;
-  // feeds that end early, by burst and samples missing from the end
+  // feeds that end early, by burst and wideband samples missing from the end
   localparam int NUM_SHORT = 2;
   localparam int SHORT_BURST[NUM_SHORT] = '{3, 14};
-  localparam int SHORT_MISSING[NUM_SHORT] = '{40, 17};
-  localparam int FIRST_DATA_SAMPLE = 13;  // sample at which data symbol 0 is taken
+  localparam int SHORT_MISSING[NUM_SHORT] = '{60, 31};
+  localparam int FIRST_DATA_SAMPLE = 13;  // engine issue at which data symbol 0 is taken
+  localparam int FIRST_OUTPUT = 2 * PREAMBLE_LEN - HOLD_HISTORY;
+  localparam longint SAMPLE_UNITS = 98304;  // filter positions, per wideband sample
+  localparam longint STEP_UNITS = 128000;
+  localparam longint TAU_UNITS = 1000;
+  localparam int WINDOW_LEAD = 16;
   // loop settings, the reset values of the loop registers
   localparam logic [31:0] LOOP_STAGE_RESET[3] = '{32'h1107_0904, 32'h1208_0B05, 32'h1309_0D06};
   localparam logic [31:0] LOOP_STAGE_SYMBOLS_RESET = 32'h0080_0020;
@@ -33,7 +39,7 @@ module tb_loops;
   jh_acq_result_t acq_all_result;
   logic [NUM_PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready;
   logic [NUM_PIPES-1:0] hold_loops_valid;
-  jh_sel_sample_t [NUM_PIPES-1:0] hold_loops_sample;
+  jh_wide_sample_t [NUM_PIPES-1:0] hold_loops_sample;
   logic [NUM_PIPES-1:0] loops_hold_pop_valid;
   logic [NUM_PIPES-1:0][SLOT_W-1:0] loops_hold_pop_slot;
   logic plan_all_arm_valid;
@@ -68,13 +74,16 @@ module tb_loops;
   );
 
   // BURSTS
+  // acq_fields: ctx, start, tau, phase, freq, mantissa, exponent, report, tolerance, class,
+  // first wideband index, feed length
+  localparam int FIELDS = 12;
   int num_bursts;
-  int pops;
+  int per_round;
   int length;
   int burst_ctx[MAX_BURSTS];
-  int acq_fields[MAX_BURSTS][9];
-  logic [15:0] sample_re[MAX_BURSTS][MAX_SAMPLES];
-  logic [15:0] sample_im[MAX_BURSTS][MAX_SAMPLES];
+  int acq_fields[MAX_BURSTS][FIELDS];
+  logic [17:0] sample_re[MAX_BURSTS][MAX_SAMPLES];
+  logic [17:0] sample_im[MAX_BURSTS][MAX_SAMPLES];
   logic [1:0] data_bits[MAX_BURSTS][MAX_SYMBOLS];
   int burst_of_ctx[NUM_CTX];
 
@@ -84,15 +93,16 @@ module tb_loops;
     int value;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    n = $fscanf(fd, "%h %h %h", num_bursts, pops, length);
-    if (n != 3 || num_bursts > MAX_BURSTS || pops + 4 > MAX_SAMPLES) $fatal(1, "bad header");
+    n = $fscanf(fd, "%h %h %h", num_bursts, length, per_round);
+    if (n != 3 || num_bursts > MAX_BURSTS || length > MAX_SYMBOLS) $fatal(1, "bad header");
     for (int b = 0; b < num_bursts; b++) begin
-      for (int f = 0; f < 9; f++) begin
+      for (int f = 0; f < FIELDS; f++) begin
         n = $fscanf(fd, "%h", acq_fields[b][f]);
         if (n != 1) $fatal(1, "short burst header %0d", b);
       end
       burst_ctx[b] = acq_fields[b][0];
-      for (int i = 0; i < pops + 4; i++) begin
+      if (acq_fields[b][11] > MAX_SAMPLES) $fatal(1, "burst %0d: feed too long", b);
+      for (int i = 0; i < acq_fields[b][11]; i++) begin
         n = $fscanf(fd, "%h %h", sample_re[b][i], sample_im[b][i]);
         if (n != 2) $fatal(1, "short samples %0d", b);
       end
@@ -106,21 +116,23 @@ module tb_loops;
   endtask
 
   // HOLD BUFFER MODEL
+  // Wideband samples arrive at one per WIDE_PERIOD cycles after a backlog, as at 16 Msym/s.
   longint cycle = 0;
   longint start_cycle[MAX_BURSTS];
   int popped[MAX_BURSTS];
   int available[MAX_BURSTS];
   int feed[MAX_BURSTS];  // samples the hold model gives, the last one flagged
-  longint last_pop[MAX_BURSTS];
   bit started[MAX_BURSTS];
-  int max_backlog = 0;
+  int max_growth = 0;  // backlog above its start, which a filter stall at 16 Msym/s leaves
+  int stop_pops[MAX_BURSTS];  // pops up to the one that ends the final window
   int errors = 0;
-  bit quiet = 1'b0;  // nothing may leave the engines
+  bit quiet = 1'b0;  // nothing may leave the loops
+  bit common_start;  // every context of a round starts its feed in the same cycle
   logic [NUM_PIPES-1:0] pend_valid[2];
-  jh_sel_sample_t [NUM_PIPES-1:0] pend_sample[2];
-  jh_sel_sample_t [NUM_PIPES-1:0] pend_next;
+  jh_wide_sample_t [NUM_PIPES-1:0] pend_sample[2];
+  jh_wide_sample_t [NUM_PIPES-1:0] pend_next;
   logic [NUM_PIPES-1:0] out_valid;
-  jh_sel_sample_t [NUM_PIPES-1:0] out_sample;
+  jh_wide_sample_t [NUM_PIPES-1:0] out_sample;
 
   always_comb begin
     hold_loops_ready = '0;
@@ -131,41 +143,30 @@ module tb_loops;
     end
   end
 
-  // a slot the engine could have issued in the previous cycle
-  logic [NUM_PIPES-1:0] could_issue;
-
-  // The model runs at the falling edge, where every output of the engines is settled.
+  // The model runs at the falling edge, where every output of the loops is settled.
   always @(negedge clk) begin
     cycle = cycle + 1;
     if (rst_n) begin
-      // issue rules, checked against the pop visible in this cycle
       for (int p = 0; p < NUM_PIPES; p++) begin
-        if (could_issue[p] && !loops_hold_pop_valid[p]) begin
-          $error("pipe %0d left a ready context idle at cycle %0d", p, cycle);
-          errors++;
-        end
         if (quiet && loops_hold_pop_valid[p]) begin
           $error("pop on pipe %0d after the reset", p);
           errors++;
         end
         if (loops_hold_pop_valid[p] && !quiet) begin
           automatic int b = burst_of_ctx[p*8+loops_hold_pop_slot[p]];
-          if (!hold_loops_ready[p][loops_hold_pop_slot[p]]) begin
+          if (!hold_loops_ready[p][loops_hold_pop_slot[p]] || popped[b] >= feed[b]) begin
             $error("pop of slot %0d of pipe %0d without ready", loops_hold_pop_slot[p], p);
             errors++;
           end
-          if (cycle - last_pop[b] < LOOP_ISSUE_CYCLES) begin
-            $error("ctx %0d issued %0d cycles after its last issue", burst_ctx[b],
-                   cycle - last_pop[b]);
-            errors++;
-          end
-          last_pop[b] = cycle;
           pend_next[p].ctx = CTX_W'(burst_ctx[b]);
-          pend_next[p].index = SAMPLE_IDX_W'(popped[b]);
+          pend_next[p].index = SAMPLE_IDX_W'(acq_fields[b][10] + popped[b]);
           pend_next[p].last = popped[b] == feed[b] - 1;
-          pend_next[p].exponent = '0;
           pend_next[p].data.re = sample_re[b][popped[b]];
           pend_next[p].data.im = sample_im[b][popped[b]];
+          if (popped[b] == stop_pops[b] - 1) begin
+            final_arrival[b] = start_cycle[b] + longint'((popped[b] - BACKLOG) * WIDE_PERIOD);
+            if (final_arrival[b] < start_cycle[b]) final_arrival[b] = start_cycle[b];
+          end
           popped[b]++;
         end
       end
@@ -179,23 +180,44 @@ module tb_loops;
 
       // arrivals and backlog
       for (int b = 0; b < num_bursts; b++) begin
-        if (started[b]) begin
-          available[b] = BACKLOG + int'((cycle - start_cycle[b]) * 10 / SAMPLE_PERIOD_X10);
-          if (available[b] > feed[b]) available[b] = feed[b];
-          if (available[b] - popped[b] > max_backlog) max_backlog = available[b] - popped[b];
-        end
-      end
-
-      // eligibility for the next cycle's pop
-      for (int p = 0; p < NUM_PIPES; p++) could_issue[p] = 1'b0;
-      for (int b = 0; b < num_bursts; b++) begin
-        if (started[b] && available[b] > popped[b] && popped[b] < feed[b] &&
-            cycle + 1 - last_pop[b] >= LOOP_ISSUE_CYCLES) begin
-          could_issue[burst_ctx[b]/8] = 1'b1;
+        if (started[b] && cycle >= start_cycle[b]) begin
+          automatic int arrived = BACKLOG + int'((cycle - start_cycle[b]) / WIDE_PERIOD);
+          available[b] = (arrived > feed[b]) ? feed[b] : arrived;
+          if (popped[b] > 0 && popped[b] < stop_pops[b] &&
+              available[b] - popped[b] - BACKLOG > max_growth)
+            max_growth = available[b] - popped[b] - BACKLOG;
         end
       end
     end
   end
+
+  // Filter outputs a feed gives: those whose window ends at or before the final sample, and a
+  // zero entry flagged last when the final sample ends no window. Positions are computed here
+  // from the acquisition fields, independently of the design.
+  int entries[MAX_BURSTS];
+  bit marker[MAX_BURSTS];
+
+  function automatic void count_entries(int b);
+    longint tau = longint'(sext(acq_fields[b][2], TAU_W));
+    longint final_index = longint'(acq_fields[b][10] + feed[b] - 1);
+    int total = 2 * length - (2 * PREAMBLE_LEN - 12);
+    entries[b] = 0;
+    marker[b] = 1'b1;
+    for (int k = 0; k < total; k++) begin
+      automatic longint position = longint'(acq_fields[b][1] + FIRST_OUTPUT + k) * STEP_UNITS +
+          tau * TAU_UNITS;
+      automatic longint newest = position / SAMPLE_UNITS + WINDOW_LEAD;
+      if (newest <= final_index) entries[b] = k + 1;
+      if (newest == final_index || k == total - 1 && newest < final_index) marker[b] = 1'b0;
+    end
+    if (entries[b] == total) marker[b] = 1'b0;
+    stop_pops[b] = feed[b];
+    if (entries[b] == total) begin
+      automatic longint position = longint'(acq_fields[b][1] + FIRST_OUTPUT + total - 1) *
+          STEP_UNITS + tau * TAU_UNITS;
+      stop_pops[b] = int'(position / SAMPLE_UNITS + WINDOW_LEAD) - acq_fields[b][10] + 1;
+    end
+  endfunction
 
   assign hold_loops_valid  = out_valid;
   assign hold_loops_sample = out_sample;
@@ -243,7 +265,9 @@ module tb_loops;
           if (n >= length - PREAMBLE_LEN) begin
             $error("ctx %0d: symbol past the burst", sym.ctx);
             errors++;
-          end else if (FIRST_DATA_SAMPLE + 2 * n >= feed[b]) begin
+          end else if (FIRST_DATA_SAMPLE + 2 * n == entries[b] && marker[b]) begin
+            // taken on the zero entry that ends a short feed, neither data nor padding
+          end else if (FIRST_DATA_SAMPLE + 2 * n >= entries[b]) begin
             // taken after the feed ended, so it must be zero
             if (sym.data.re != '0 || sym.data.im != '0) begin
               $error("ctx %0d symbol %0d after the feed is %0d %0d, not zero", sym.ctx, n,
@@ -268,15 +292,15 @@ module tb_loops;
         end
         if (loops_report_valid[p] && !quiet) begin
           automatic int b = burst_of_ctx[loops_report_end[p].ctx];
-          automatic int diff = int'(loops_report_end[p].freq_error) - acq_fields[b][6];
+          automatic int diff = int'(loops_report_end[p].freq_error) - acq_fields[b][7];
           reports[b]++;
           if (lasts[b] != 1) begin
             $error("ctx %0d: report before its last symbol", burst_ctx[b]);
             errors++;
           end
           $display("ctx %0d frequency report %0d, true %0d", burst_ctx[b],
-                   int'(loops_report_end[p].freq_error), acq_fields[b][6]);
-          if (diff > acq_fields[b][7] || diff < -acq_fields[b][7]) begin
+                   int'(loops_report_end[p].freq_error), acq_fields[b][7]);
+          if (diff > acq_fields[b][8] || diff < -acq_fields[b][8]) begin
             $error("ctx %0d: frequency error off by %0d", burst_ctx[b], diff);
             errors++;
           end
@@ -287,13 +311,13 @@ module tb_loops;
 
   // ROUNDS
   task automatic start_round(int round);
-    int first = round * num_bursts / 2;
-    for (int b = first; b < first + num_bursts / 2; b++) begin
+    int first = round * per_round;
+    longint common_cycle;
+    for (int b = first; b < first + per_round; b++) begin
       burst_of_ctx[burst_ctx[b]] = b;
       started[b] = 1'b0;
       popped[b] = 0;
       available[b] = 0;
-      last_pop[b] = -100;
       symbols[b] = 0;
       lasts[b] = 0;
       reports[b] = 0;
@@ -302,7 +326,7 @@ module tb_loops;
       signal_power[b] = 0.0;
       error_power[b] = 0.0;
     end
-    for (int b = first; b < first + num_bursts / 2; b++) begin
+    for (int b = first; b < first + per_round; b++) begin
       @(posedge clk);
       #0.1;
       plan_all_arm_valid = 1'b1;
@@ -312,27 +336,29 @@ module tb_loops;
     end
     @(posedge clk);
     #0.1 plan_all_arm_valid = 1'b0;
-    for (int b = first; b < first + num_bursts / 2; b++) begin
+    common_cycle = cycle + longint'(3 * per_round + 8);
+    for (int b = first; b < first + per_round; b++) begin
       repeat (2) @(posedge clk);
       #0.1;
       acq_all_valid = 1'b1;
       acq_all_result = '0;
       acq_all_result.ctx = CTX_W'(burst_ctx[b]);
-      acq_all_result.tau = TAU_W'(acq_fields[b][1]);
-      acq_all_result.phase = PHASE_W'(acq_fields[b][2]);
-      acq_all_result.freq = FREQ_W'(acq_fields[b][3]);
-      acq_all_result.gain.mant = UF_MANT_W'(acq_fields[b][4]);
-      acq_all_result.gain.exponent = UF_EXP_W'(acq_fields[b][5]);
+      acq_all_result.start_index = SAMPLE_IDX_W'(acq_fields[b][1]);
+      acq_all_result.tau = TAU_W'(acq_fields[b][2]);
+      acq_all_result.phase = PHASE_W'(acq_fields[b][3]);
+      acq_all_result.freq = FREQ_W'(acq_fields[b][4]);
+      acq_all_result.gain.mant = UF_MANT_W'(acq_fields[b][5]);
+      acq_all_result.gain.exponent = UF_EXP_W'(acq_fields[b][6]);
       @(posedge clk);
       #0.1 acq_all_valid = 1'b0;
-      start_cycle[b] = cycle + longint'($urandom_range(8));
+      start_cycle[b] = common_start ? common_cycle : cycle + longint'($urandom_range(8));
       started[b] = 1'b1;
     end
   endtask
 
   // A round runs until every burst has reported, or is cut by a reset after the given cycles.
   task automatic run_round(int round, int reset_after);
-    int first = round * num_bursts / 2;
+    int first = round * per_round;
     start_round(round);
     fork
       begin
@@ -342,7 +368,7 @@ module tb_loops;
           @(posedge clk);
           waited++;
           done = 1'b1;
-          for (int b = first; b < first + num_bursts / 2; b++) if (reports[b] == 0) done = 1'b0;
+          for (int b = first; b < first + per_round; b++) if (reports[b] == 0) done = 1'b0;
           if (reset_after != 0 && waited >= reset_after) done = 1'b1;
         end
       end
@@ -357,11 +383,10 @@ module tb_loops;
       @(negedge clk);
       rst_n = 1'b0;
       quiet = 1'b1;
-      for (int b = first; b < first + num_bursts / 2; b++) started[b] = 1'b0;
+      for (int b = first; b < first + per_round; b++) started[b] = 1'b0;
       pend_valid[0] = '0;
       pend_valid[1] = '0;
       out_valid = '0;
-      could_issue = '0;
       repeat (5) @(posedge clk);
       #0.1 rst_n = 1'b1;
       repeat (QUIET) @(posedge clk);
@@ -369,11 +394,67 @@ module tb_loops;
     end
   endtask
 
+  // LATENCY
+  // From the arrival of the sample that ends the final window to the last symbol
+  longint final_arrival[MAX_BURSTS];
+  longint worst_latency = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && !quiet) begin
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (loops_demap_valid[p] && loops_demap_symbol[p].last) begin
+          automatic int b = burst_of_ctx[loops_demap_symbol[p].ctx];
+          if (entries[b] == 2 * length - (2 * PREAMBLE_LEN - 12) &&
+              cycle - final_arrival[b] > worst_latency)
+            worst_latency = cycle - final_arrival[b];
+        end
+      end
+    end
+  end
+
+  // FILTER OUTPUT RATE
+  // Longest run of consecutive cycles in which one pipe's filter wrote an output
+  int run_length[NUM_PIPES];
+  int longest_run = 0;
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_rate
+    always @(negedge clk) begin
+      if (!rst_n || !u_dut.g_pipe[p].u_mf.write_valid) begin
+        run_length[p] = 0;
+      end else begin
+        run_length[p]++;
+        if (run_length[p] > longest_run) longest_run = run_length[p];
+      end
+    end
+  end
+
   // SEQUENCE
+  // +reset_round cuts the second round with a reset and runs it again, +short ends two feeds
+  // early, +common_start starts every feed of a round in one cycle, +offset_limit applies the
+  // offset MER limit to class 3 bursts.
+  bit reset_round;
+  bit short_feeds;
+  bit offset_limit;
+
+  task automatic release_round(int round);
+    for (int b = round * per_round; b < (round + 1) * per_round; b++) begin
+      @(posedge clk);
+      #0.1;
+      plan_all_release_valid = 1'b1;
+      plan_all_release_ctx   = CTX_W'(burst_ctx[b]);
+    end
+    @(posedge clk);
+    #0.1 plan_all_release_valid = 1'b0;
+  endtask
+
   initial begin
     string outdir;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     quality = $test$plusargs("quality");
+    reset_round = $test$plusargs("reset_round");
+    short_feeds = $test$plusargs("short");
+    common_start = $test$plusargs("common_start");
+    offset_limit = $test$plusargs("offset_limit");
     for (int i = 0; i < NUM_CTX; i++) burst_of_ctx[i] = 0;
     read_bursts({outdir, "/bursts.txt"});
     trace_fd = $fopen({outdir, "/symbols.txt"}, "w");
@@ -381,7 +462,6 @@ module tb_loops;
       started[b] = 1'b0;
       popped[b] = 0;
       available[b] = 0;
-      last_pop[b] = -100;
       symbols[b] = 0;
       lasts[b] = 0;
       reports[b] = 0;
@@ -389,12 +469,18 @@ module tb_loops;
       padded[b] = 0;
       signal_power[b] = 0.0;
       error_power[b] = 0.0;
-      feed[b] = pops;
+      feed[b] = acq_fields[b][11];
     end
-    for (int i = 0; i < NUM_SHORT; i++) begin
-      if (SHORT_BURST[i] >= num_bursts)
-        $fatal(1, "short burst %0d not in the file", SHORT_BURST[i]);
-      feed[SHORT_BURST[i]] = pops - SHORT_MISSING[i];
+    if (short_feeds) begin
+      for (int i = 0; i < NUM_SHORT; i++) begin
+        if (SHORT_BURST[i] >= num_bursts)
+          $fatal(1, "short burst %0d not in the file", SHORT_BURST[i]);
+        feed[SHORT_BURST[i]] = feed[SHORT_BURST[i]] - SHORT_MISSING[i];
+      end
+    end
+    for (int b = 0; b < num_bursts; b++) begin
+      count_entries(b);
+      final_arrival[b] = 0;
     end
     pend_valid[0] = '0;
     pend_valid[1] = '0;
@@ -403,7 +489,6 @@ module tb_loops;
     pend_next = '0;
     out_valid = '0;
     out_sample = '0;
-    could_issue = '0;
     acq_all_valid = 1'b0;
     acq_all_result = '0;
     plan_all_arm_valid = 1'b0;
@@ -426,30 +511,36 @@ module tb_loops;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1'b1;
 
-    // first round, then a second one cut by a reset and run again on the same contexts
-    run_round(0, 0);
-    for (int b = 0; b < num_bursts / 2; b++) begin
-      @(posedge clk);
-      #0.1;
-      plan_all_release_valid = 1'b1;
-      plan_all_release_ctx   = CTX_W'(burst_ctx[b]);
+    // rounds on the same contexts, each released before the next
+    for (int round = 0; round < num_bursts / per_round; round++) begin
+      if (round > 0) release_round(round - 1);
+      if (round == 1 && reset_round) run_round(1, RESET_AFTER);
+      run_round(round, 0);
     end
-    @(posedge clk);
-    #0.1 plan_all_release_valid = 1'b0;
-    run_round(1, RESET_AFTER);
-    run_round(1, 0);
     repeat (50) @(posedge clk);
+    release_round(num_bursts / per_round - 1);
+    repeat (10) @(posedge clk);
 
     // SUMMARY
     for (int b = 0; b < num_bursts; b++) begin
-      automatic int  real_symbols = (feed[b] - FIRST_DATA_SAMPLE + 1) / 2;
-      automatic int  owed_pads = length - PREAMBLE_LEN - real_symbols;
-      automatic int  counted = real_symbols - SETTLE;
+      automatic int real_symbols = 0;
+      automatic int owed_pads = 0;
+      automatic int counted;
       automatic real mer = 10.0 * $log10(signal_power[b] / (error_power[b] + 1.0e-9));
-      automatic real ser = real'(symbol_errors[b]) / real'(counted);
-      automatic bit  high = acq_fields[b][8] != 0;
+      automatic real ser;
+      automatic int cls = acq_fields[b][9];
+      automatic bit high = cls != 0;
+      for (int n = 0; n < length - PREAMBLE_LEN; n++) begin
+        if (FIRST_DATA_SAMPLE + 2 * n < entries[b]) real_symbols++;
+        else if (FIRST_DATA_SAMPLE + 2 * n > entries[b] || !marker[b]) owed_pads++;
+      end
+      counted = real_symbols - SETTLE;
+      ser = real'(symbol_errors[b]) / real'(counted);
       $display("ctx %0d: %0d symbols, %0d zero padded, SER %f, MER %0.2f dB", burst_ctx[b],
                symbols[b], padded[b], ser, mer);
+      if (feed[b] != acq_fields[b][11])
+        $display("ctx %0d: short feed, %0d filter outputs, zero entry %0d", burst_ctx[b],
+                 entries[b], marker[b]);
       if (padded[b] != owed_pads) begin
         $error("ctx %0d: %0d padded symbols, expected %0d", burst_ctx[b], padded[b], owed_pads);
         errors++;
@@ -459,7 +550,7 @@ module tb_loops;
                reports[b]);
         errors++;
       end
-      if (acq_fields[b][8] == 2 && mer < MER_MIN_PULL) begin
+      if (cls == 2 && mer < MER_MIN_PULL) begin
         $error("ctx %0d: MER %0.2f dB after pull-in", burst_ctx[b], mer);
         errors++;
       end
@@ -471,10 +562,22 @@ module tb_loops;
         $error("ctx %0d: SER %f MER %0.2f dB below the limit", burst_ctx[b], ser, mer);
         errors++;
       end
+      if (offset_limit && cls == 3 && mer < MER_MIN_OFFSET) begin
+        $error("ctx %0d: MER %0.2f dB at Es/N0 20 dB, below %0.1f dB", burst_ctx[b], mer,
+               MER_MIN_OFFSET);
+        errors++;
+      end
     end
-    $display("largest backlog %0d samples", max_backlog);
-    if (max_backlog > BACKLOG + 4) begin
-      $error("backlog grew to %0d samples", max_backlog);
+    $display("backlog growth %0d samples, worst final-window sample to last symbol %0d cycles",
+             max_growth, worst_latency);
+    $display("longest run of filter outputs on one pipe %0d cycles", longest_run);
+    if (common_start && longest_run < SLOTS_PER_PIPE) begin
+      $error("the filter never made an output in each of %0d consecutive cycles", SLOTS_PER_PIPE);
+      errors++;
+    end
+    // At 16 Msym/s every stall of a filter leaves the backlog one sample longer for good.
+    if (max_growth > 1) begin
+      $error("backlog grew by %0d samples", max_growth);
       errors++;
     end
     if (errors == 0) $display("TEST PASSED: %0d bursts", num_bursts);
