@@ -156,14 +156,94 @@ result per accepted set, within 64 cycles:
 Loops
 -----
 
-The loops load a context from ``acq_all_result`` and then pop its hold
-samples. Symbols leave on ``loops_demap_symbol[p]`` scaled so that unit
-symbol power is ``SYM_ONE``, flagged ``first`` and ``last``, one burst's
-``length - 64`` data symbols in order. If a context's samples end before its last data symbol, the loops emit the
-remaining symbols as zeros, so the packet is never short and the context
-never waits past its due cycle. ``loops_report_end[p]`` gives the
-frequency error in ``f_tick / 2^32`` in the cycle of the last symbol or
-later, before the due cycle.
+Each pipe has a matched filter and a loop engine, each serving the pipe's
+eight contexts. The filter turns the context's wideband samples into two
+samples per symbol through the same interpolating root-raised-cosine module
+and coefficient table as select, but centred on the acquired carrier and
+placed at the acquired timing. The engine then tracks what acquisition left
+over.
+
+The filter takes its start state from ``acq_all_result`` six cycles after
+``acq_all_valid`` and only then pops the context's hold samples, from index
+``m0`` of the hold buffer. Slot ``s`` may pop only in cycle ``s`` of a
+free-running 8-cycle schedule, so a pipe pops at most one sample per cycle
+and a context one per 8 cycles. It pops when the hold shows the slot ready
+and the slot's output buffer has a free place, counting the pops still in
+the filter. Every popped sample is derotated by a per-context NCO. The NCO
+phase at wideband sample ``m`` is
+
+``phase + freq x 96 / 125 x (m - (start_index + tau / 128) x 125 / 96)``
+
+in the units of ``acq_all_result`` (the step is rounded to 32 bits, the
+derotator uses 1,024 phase steps). The NCO is loaded with its phase at
+``m0`` and advances one step per popped sample.
+
+Output ``k`` lies at wideband position
+
+``P(k) = (start_index + 2 x PREAMBLE_LEN - HOLD_HISTORY + k + tau / 128) x 125 / 96``
+
+so output ``HOLD_HISTORY`` is the on-time sample of the first data symbol.
+It is made when the sample ``floor(P(k)) + 16`` is popped, from a window
+of that sample and the 31 before it, with the coefficient phase
+``floor(64 x frac(P(k)))`` as select takes it. A sample ends at most one
+window, because the output step is longer than a sample. The filter makes
+``2 x length - 116`` outputs, the number the engine takes, and then stops
+popping. Samples left in the hold are emptied at the release. If the
+sample flagged ``last`` ends no window before that, it passes on as a zero
+output flagged ``last`` and the engine pads the remaining symbols.
+
+A pipe's filter makes at most one output per cycle, which eight 16 Msym/s
+contexts of one pipe with equal timing reach in 96 of every 125 schedule
+rounds. Each context has a buffer of ``MF_BUFFER_DEPTH`` (4) outputs
+between the filter and the engine, which absorbs the difference between the
+8-cycle schedule and the engine's 10-cycle window. The engine pops it as it
+popped the hold, with data ``HOLD_READ_LATENCY`` cycles after the pop.
+
+The filter pipeline, counted from the pop:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - 0
+     - pop to the hold, NCO phase read and advanced
+   * - 2
+     - sample arrives, window decision, phase and count updated
+   * - 5
+     - derotated sample, delay line read in cycle 4 and written back
+   * - 11
+     - RRC output written to the context's buffer
+
+The engine starts a context with its carrier NCO, carrier integrator and
+fine interpolator at zero, since the filter has removed acquisition's
+phase, frequency and fractional timing, and with the digital gain from
+acq's ``gain``. Gardner with basepoint slips, the carrier loop stages and
+the quadricorrelator run as before. A context sees at most one sample per
+``LOOP_ISSUE_CYCLES`` cycles.
+
+Symbols leave on ``loops_demap_symbol[p]`` scaled so that unit symbol
+power is ``SYM_ONE``, flagged ``first`` and ``last``, one burst's
+``length - 64`` data symbols in order. If a context's samples end before
+its last data symbol, the remaining symbols are zeros, so the packet is
+never short. ``loops_report_end[p]`` gives acquisition's ``freq`` plus the
+carrier integrator, in ``f_tick / 2^32``, in the cycle of the last symbol
+or later.
+
+The drain time must cover the loops' latency past the close. The last
+symbol leaves at most ``8 b + 70`` cycles after the hold receives the
+sample that ends the final window, ``b`` being the samples of that context
+waiting in the hold ahead of it. The 70 cycles are the filter pipeline, up
+to three buffered outputs at the engine's 10-cycle spacing, the scheduler's
+round robin and the engine pipeline. The frequency report follows the last
+symbol within 4 cycles. Samples arrive every ``8 D`` cycles and the filter
+pops one per 8 cycles, so at 16 Msym/s the backlog ``b`` stays what it
+was when the filter started, and at the lower rates it shrinks by one
+every ``8 D / (D - 1)`` cycles until it is gone. Since ``b`` never
+exceeds ``HOLD_DEPTH``, ``8 x 512 + 70 = 4,166`` cycles bound every rate.
+The sample flagged ``last`` comes after the final window's sample, so the
+same figure bounds the time from ``last`` to the last symbol.
 
 Demapper
 --------
