@@ -69,7 +69,8 @@ synth:
 
 # SYNTHESIS OF ONE UNIT
 # One unit's folder as the top (jh_$(SYNTH_UNIT)), with the same script, libraries and
-# constraints, for quick timing passes. Its ports take the budgets of the top's ports.
+# constraints, for quick timing passes. Its ports take the budgets of the top's ports. Files
+# the unit takes from another unit's folder are listed in its own _deps.f, read first.
 SYNTH_UNIT ?= out
 SYNTH_UNIT_DIR := $(BUILD)/synth_$(SYNTH_UNIT)
 
@@ -79,6 +80,7 @@ synth-unit:
 	@[ -f rtl/$(SYNTH_UNIT)/$(SYNTH_UNIT).f ] || { echo "no file list rtl/$(SYNTH_UNIT)/$(SYNTH_UNIT).f"; exit 1; }
 	@rm -rf $(SYNTH_UNIT_DIR); mkdir -p $(SYNTH_UNIT_DIR)
 	@printf '%s\n' rtl/jh_pkg.sv rtl/lib/jh_rst_sync.sv rtl/lib/jh_ram_sp.sv rtl/lib/jh_ram_1r1w.sv \
+		$(if $(wildcard rtl/$(SYNTH_UNIT)/$(SYNTH_UNIT)_deps.f),'-F rtl/$(SYNTH_UNIT)/$(SYNTH_UNIT)_deps.f') \
 		'-F rtl/$(SYNTH_UNIT)/$(SYNTH_UNIT).f' > $(SYNTH_UNIT_DIR)/files.f
 	@TMPDIR=/tmp $(GATESYN) --run-record $(SYNTH_UNIT_DIR)/run.json tools/synth.tcl jh_$(SYNTH_UNIT) \
 		$(SYNTH_UNIT_DIR)/files.f $(SYNTH_SDC) $(SYNTH_UNIT_DIR) $(SYNTH_THREADS) > $(SYNTH_UNIT_DIR)/synth.log 2>&1; rc=$$?; \
