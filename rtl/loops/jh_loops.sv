@@ -43,6 +43,10 @@ module jh_loops
   jh_loops_mf_load u_load (
       .clk           (clk),
       .rst_n         (rst_n),
+      .plan_all_arm_valid(plan_all_arm_valid),
+      .plan_all_arm_ctx(plan_all_arm.ctx),
+      .plan_all_arm_open_low(plan_all_arm.open_tick[3:0]),
+      .plan_all_arm_rate(plan_all_arm.entry.rate),
       .acq_all_valid (acq_all_valid),
       .acq_all_result(acq_all_result),
       .load_mf_valid (load_mf_valid),
