@@ -683,8 +683,13 @@ module jh_loops_engine
   // FREQUENCY REPORT
   // acquisition's frequency plus the carrier integrator
   logic [31:0] report_freq;
+  logic [31:0] acq_freq_s8;
 
-  assign report_freq = acq_freq_q[tag_q[8].slot] + freq_next;
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) acq_freq_s8 <= acq_freq_q[tag_q[7].slot];
+  end
+
+  assign report_freq = acq_freq_s8 + freq_next;
 
   jh_loops_report #(
       .PIPE(PIPE)
