@@ -51,7 +51,8 @@ def rrc_pulse(t):
 
 
 def draw(case, number, count, rng):
-    """True burst parameters and their class: 2 pull-in at 30 dB, 1 at 20 dB, 0 at 10 dB."""
+    """True burst parameters and their class: 2 pull-in at 30 dB, 1 at 20 dB, 0 at 10 dB, 3 and 4
+    at 20 dB within and at the full offset."""
     first_round = number < count
     if case == "mixed":
         pull_in = number % count == 0
@@ -62,9 +63,11 @@ def draw(case, number, count, rng):
     elif case == "offset":
         pull_in = False
         esn0 = 20.0
-        # half the bursts exactly at plus or minus 10 percent, the rest spread over the range
-        freq = 0.1 * (1 if number % 2 == 0 else -1) if number % 4 < 2 else rng.uniform(-0.1, 0.1)
-        cls = 3
+        # half the bursts exactly at plus or minus 10 percent (class 4), the rest spread over the
+        # range (class 3)
+        exact = number % 4 < 2
+        freq = 0.1 * (1 if number % 2 == 0 else -1) if exact else rng.uniform(-0.1, 0.1)
+        cls = 4 if exact else 3
     else:
         pull_in = False
         esn0 = 20.0
@@ -88,16 +91,19 @@ def main():
     lines = [f"{len(contexts):x} {length:x} {count:x}"]
     shared_start = int(rng.integers(200, 400))
     shared_offset = rng.uniform(-1.0, 1.0)
+    shared_open = int(rng.integers(0, 16))
     for number, (pipe, slot) in enumerate(contexts):
         pull_in, esn0_db, freq, cls = draw(args.case, number, count, rng)
         phase = rng.uniform(-np.pi, np.pi)
         drift = rng.uniform(-2e-5, 2e-5)
         amp = AMP * 10 ** (rng.uniform(-2, 2) / 20)
         # true position of preamble symbol 0 in output samples, anywhere within half a symbol
+        # open tick mod 16, which places select's RRC grid on the wideband samples
         if args.case == "peak":
-            start, offset = shared_start, shared_offset
+            start, offset, open_low = shared_start, shared_offset, shared_open
         else:
-            start, offset = int(rng.integers(200, 400)), rng.uniform(-1.0, 1.0)
+            start, offset, open_low = int(rng.integers(200, 400)), rng.uniform(-1.0, 1.0), int(rng.integers(0, 16))
+        phi = 48 * open_low + 24  # 1/768 wideband sample, at 16 Msym/s
 
         # acquisition estimates with errors about three times their rms
         est_phase = phase + rng.uniform(-0.15, 0.15)
@@ -115,13 +121,14 @@ def main():
         # wideband samples the hold gives, from the first one the filter needs
         first = (start + 2 * PREAMBLE_LEN - HOLD_HISTORY) * 125 // 96 - MF_HISTORY
         last_pos = (start + 2 * PREAMBLE_LEN - HOLD_HISTORY + outputs - 1) * STEP_UNITS + tau * TAU_UNITS
+        last_pos += phi * (SAMPLE_UNITS // 768)
         feed = last_pos // SAMPLE_UNITS + WINDOW_LEAD + FLUSH - first + 1
         m = first + np.arange(feed)
 
         data_bits = rng.integers(0, 4, length - PREAMBLE_LEN)
         data = ((1 - 2 * (data_bits & 1)) + 1j * (1 - 2 * (data_bits >> 1))) / math.sqrt(2)
         symbols = np.concatenate([signs * (1 + 1j) / math.sqrt(2), data])
-        ref = (start + offset) * 125 / 96  # preamble symbol 0 in wideband samples
+        ref = (start + offset) * 125 / 96 + phi / 768  # preamble symbol 0 in wideband samples
         t = (m - ref) / SPS / (1 + drift)  # symbols since preamble symbol 0
         near = np.round(t).astype(int)
         x = np.zeros(len(t), dtype=complex)
@@ -145,7 +152,7 @@ def main():
         report_tol = round(0.0005 / 2 * 2**32 * 6 / (125 * d))  # 0.05 percent of the symbol rate
         ctx = pipe * 8 + slot
         head = [ctx, start, tau & 0x1FF, acq_phase, acq_freq & 0xFFFFFFFF, mant, exponent & 0x3F]
-        head += [report & 0xFFFFFFFF, report_tol, cls, first, feed]
+        head += [report & 0xFFFFFFFF, report_tol, cls, first, feed, open_low]
         lines.append(" ".join(f"{v:x}" for v in head))
         re = np.clip(np.round(x.real), -(1 << 17), (1 << 17) - 1).astype(int)
         im = np.clip(np.round(x.imag), -(1 << 17), (1 << 17) - 1).astype(int)

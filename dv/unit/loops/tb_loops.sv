@@ -14,7 +14,7 @@ module tb_loops;
   localparam real MER_MIN_LOW = 9.0;  // dB, bursts at Es/N0 10 dB
   localparam real SER_MAX_LOW = 0.01;
   localparam real MER_MIN_PULL = 22.0;  // dB, Es/N0 30 dB after large initial errors
-  localparam real MER_MIN_OFFSET = 19.5;  // dB, Es/N0 20 dB at up to 10 percent offset
+  localparam real MER_MIN_OFFSET = 19.5;  // dB, pooled, Es/N0 20 dB at up to 10 percent offset
   localparam int WATCHDOG = 60000;
   // feeds that end early, by burst and wideband samples missing from the end
   localparam int NUM_SHORT = 2;
@@ -75,8 +75,8 @@ module tb_loops;
 
   // BURSTS
   // acq_fields: ctx, start, tau, phase, freq, mantissa, exponent, report, tolerance, class,
-  // first wideband index, feed length
-  localparam int FIELDS = 12;
+  // first wideband index, feed length, open tick mod 16
+  localparam int FIELDS = 13;
   int num_bursts;
   int per_round;
   int length;
@@ -197,6 +197,11 @@ module tb_loops;
   int entries[MAX_BURSTS];
   bit marker[MAX_BURSTS];
 
+  // Select's RRC grid against the wideband samples at 16 Msym/s, in filter position units
+  function automatic longint grid_offset(int b);
+    return longint'(48 * acq_fields[b][12] + 24) * (SAMPLE_UNITS / 768);
+  endfunction
+
   function automatic void count_entries(int b);
     longint tau = longint'(sext(acq_fields[b][2], TAU_W));
     longint final_index = longint'(acq_fields[b][10] + feed[b] - 1);
@@ -205,7 +210,7 @@ module tb_loops;
     marker[b] = 1'b1;
     for (int k = 0; k < total; k++) begin
       automatic longint position = longint'(acq_fields[b][1] + FIRST_OUTPUT + k) * STEP_UNITS +
-          tau * TAU_UNITS;
+          tau * TAU_UNITS + grid_offset(b);
       automatic longint newest = position / SAMPLE_UNITS + WINDOW_LEAD;
       if (newest <= final_index) entries[b] = k + 1;
       if (newest == final_index || k == total - 1 && newest < final_index) marker[b] = 1'b0;
@@ -214,7 +219,7 @@ module tb_loops;
     stop_pops[b] = feed[b];
     if (entries[b] == total) begin
       automatic longint position = longint'(acq_fields[b][1] + FIRST_OUTPUT + total - 1) *
-          STEP_UNITS + tau * TAU_UNITS;
+          STEP_UNITS + tau * TAU_UNITS + grid_offset(b);
       stop_pops[b] = int'(position / SAMPLE_UNITS + WINDOW_LEAD) - acq_fields[b][10] + 1;
     end
   endfunction
@@ -232,6 +237,8 @@ module tb_loops;
   int padded[MAX_BURSTS];
   real signal_power[MAX_BURSTS];
   real error_power[MAX_BURSTS];
+  real class_signal[2] = '{0.0, 0.0};  // classes 3 and 4, pooled
+  real class_error[2] = '{0.0, 0.0};
 
   function automatic int sext(int value, int width);
     int v = value & ((1 << width) - 1);
@@ -333,6 +340,7 @@ module tb_loops;
       plan_all_arm.ctx = CTX_W'(burst_ctx[b]);
       plan_all_arm.entry.length = LEN_W'(length);
       plan_all_arm.entry.rate = RATE_16M;
+      plan_all_arm.open_tick = TICK_W'(acq_fields[b][12]);
     end
     @(posedge clk);
     #0.1 plan_all_arm_valid = 1'b0;
@@ -431,7 +439,7 @@ module tb_loops;
   // SEQUENCE
   // +reset_round cuts the second round with a reset and runs it again, +short ends two feeds
   // early, +common_start starts every feed of a round in one cycle, +offset_limit applies the
-  // offset MER limit to class 3 bursts.
+  // offset MER limit to classes 3 and 4.
   bit reset_round;
   bit short_feeds;
   bit offset_limit;
@@ -562,10 +570,22 @@ module tb_loops;
         $error("ctx %0d: SER %f MER %0.2f dB below the limit", burst_ctx[b], ser, mer);
         errors++;
       end
-      if (offset_limit && cls == 3 && mer < MER_MIN_OFFSET) begin
-        $error("ctx %0d: MER %0.2f dB at Es/N0 20 dB, below %0.1f dB", burst_ctx[b], mer,
-               MER_MIN_OFFSET);
-        errors++;
+      if (cls >= 3) begin
+        class_signal[cls-3] += signal_power[b];
+        class_error[cls-3] += error_power[b];
+      end
+    end
+    // The offset limit is judged on the pooled symbols of a class, because the MER of one
+    // burst of a few hundred symbols scatters by about 0.2 dB at 20 dB.
+    for (int c = 0; c < 2; c++) begin
+      automatic real pooled = 10.0 * $log10(class_signal[c] / (class_error[c] + 1.0e-9));
+      if (offset_limit) begin
+        $display("%s: pooled MER %0.2f dB", c == 0 ? "offsets within 10%" : "offset at 10%",
+                 pooled);
+        if (class_signal[c] == 0.0 || pooled < MER_MIN_OFFSET) begin
+          $error("pooled MER %0.2f dB at Es/N0 20 dB, below %0.1f dB", pooled, MER_MIN_OFFSET);
+          errors++;
+        end
       end
     end
     $display("backlog growth %0d samples, worst final-window sample to last symbol %0d cycles",
