@@ -120,11 +120,9 @@ Second reading
        its offset is removed, so the folded response is not flat and leaves
        ISI near -20 dB.
      - major
-     - Not built yet. The rule is in the specification: the loops must
-       take samples matched-filtered after the acquired frequency is
-       removed.
-     - Top-level ``offset_isi``, which fails and is listed as a known
-       issue.
+     - The loops' own matched filter, listed again in the review of the
+       matched-filter change below.
+     - See that review.
    * - Back-to-back 16QAM bursts of 4,096 symbols on 32 bins reserve the
        whole 32,768-word buffer, so every second burst is dropped.
      - major
@@ -157,3 +155,42 @@ Second reading
      - An entry with fewer than ``ARM_MIN_LEAD`` ticks left before its open
        tick is rejected as late.
      - Top-level ``arm_lead`` and ``plan_report_lockstep``.
+
+Review of the matched-filter change
+-----------------------------------
+
+Moving the soft-bit matched filter behind acquisition changed the
+architecture, so the plan was reviewed again in the same way. These rows
+are the ones the loops answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A 16 Msym/s burst 10% off its planned carrier reaches 0.7 Rs, where
+       the RRC at the planned carrier is falling. After the loops remove
+       the offset the folded response is not flat, and the soft bits keep
+       ISI near -20 dB (MER about 16.4 dB for 20 dB in). A model that
+       copies the chain hides it.
+     - critical
+     - Select also delivers its half-band output before the RRC, the hold
+       buffer keeps it, and each pipe of the loops derotates it with the
+       acquired phase and frequency and applies select's interpolating RRC
+       at the acquired timing before the loop engine.
+     - Unit ``loops_offset`` (20 dB bursts at and across the full offset,
+       every burst's MER at least 19.5 dB). Top-level ``offset_isi``,
+       ``model`` and ``throughput``.
+   * - Eight contexts of one pipe with the same timing all emit in 96 of
+       every 125 frames, one output per cycle, where the filter budget
+       assumed 0.77.
+     - major
+     - The filter is built for one output per cycle per pipe, with one
+       interpolating RRC per pipe (64 real products) and a buffer of four
+       outputs per context in front of the engine.
+     - Unit ``loops_peak`` (outputs on 32 consecutive cycles, no symbol
+       lost, no filter stall). Top-level ``pipe_peak`` and ``throughput``,
+       and ``make synth-unit SYNTH_UNIT=loops``.

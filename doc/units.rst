@@ -269,15 +269,17 @@ and the slot's output buffer has a free place, counting the pops still in
 the filter. Every popped sample is derotated by a per-context NCO. The NCO
 phase at wideband sample ``m`` is
 
-``phase + freq x 96 / 125 x (m - (start_index + tau / 128) x 125 / 96)``
+``phase + freq x 96 / 125 x (m - (start_index + tau / 128) x 125 / 96 - phi)``
 
 in the units of ``acq_all_result`` (the step is rounded to 32 bits, the
-derotator uses 1,024 phase steps). The NCO is loaded with its phase at
-``m0`` and advances one step per popped sample.
+derotator uses 1,024 phase steps), ``phi`` being the offset of select's
+RRC grid against the wideband samples that the select outputs give. The
+loops take it from the arm command's open tick and rate. The NCO is loaded
+with its phase at ``m0`` and advances one step per popped sample.
 
 Output ``k`` lies at wideband position
 
-``P(k) = (start_index + 2 x PREAMBLE_LEN - HOLD_HISTORY + k + tau / 128) x 125 / 96``
+``P(k) = (start_index + 2 x PREAMBLE_LEN - HOLD_HISTORY + k + tau / 128) x 125 / 96 + phi``
 
 so output ``HOLD_HISTORY`` is the on-time sample of the first data symbol.
 It is made when the sample ``floor(P(k)) + 16`` is popped, from a window
