@@ -23,9 +23,9 @@ module jh_sob_decide
     input logic      [CELL_POS_W-1:0] peak_decide_position,
     input logic      [      DB_W-1:0] metric_decide_value,
 
-    input logic                      seg_acq_valid,
-    input logic          [TAG_W-1:0] seg_acq_tag,
-    input sob_acq_pair_t             seg_acq_sums,
+    input logic                                seg_acq_valid,
+    input logic          [  TAG_W-1:0]         seg_acq_tag,
+    input sob_acq_pair_t [NUM_HYP-1:0]         seg_acq_sums,  // h = -1, 0, +1
 
     output logic        sob_all_outcome_valid,
     output jh_outcome_t sob_all_outcome,
@@ -325,13 +325,49 @@ module jh_sob_decide
     end
   end
 
+  // Cell order is hypothesis -1, 0, +1, then plain and half-cell, then DFT bin 0 to 7.
+  function automatic logic signed [CELL_W-1:0] cell_of(logic [CELL_POS_W-1:0] position);
+    logic signed [CELL_W-1:0] hypothesis;
+    logic signed [CELL_W-1:0] bin;
+    logic signed [CELL_W-1:0] half;
+    hypothesis = signed'(CELL_W'(position[5:4])) - CELL_ONE;
+    bin = CELL_W'(signed'(position[2:0]));
+    half = signed'(CELL_W'(position[3]));
+    return (hypothesis <<< 3) + (bin <<< 1) + half;
+  endfunction
+
   // ACQUISITION SUMS OF EVERY STEP, KEPT UNTIL ITS DECISION
-  sob_acq_pair_t delayed_sums;
+  // All three hypotheses are kept. The step records the sums of the hypothesis nearest its
+  // strongest cell, so acquisition can tell the derotation from the cell alone.
+  localparam logic signed [CELL_W-1:0] NEAR_LIMIT = 5;
+
+  sob_acq_pair_t [NUM_HYP-1:0] delayed_sums;
+  sob_acq_pair_t winning_sums;
   sob_acq_pair_t record_sums;
+  logic signed [CELL_W-1:0] step_cell;
+  logic [1:0] nearest_hypothesis_q;  // 0 to 2 for h = -1 to +1
+
+  assign step_cell = cell_of(position_q[DECIDE_STAGE-1]);
+
+  always_ff @(posedge clk) begin
+    if (valid_q[DECIDE_STAGE-1]) begin
+      if (step_cell >= NEAR_LIMIT) nearest_hypothesis_q <= 2'd2;
+      else if (step_cell <= -NEAR_LIMIT) nearest_hypothesis_q <= 2'd0;
+      else nearest_hypothesis_q <= 2'd1;
+    end
+  end
+
+  always_comb begin
+    unique case (nearest_hypothesis_q)
+      2'd0: winning_sums = delayed_sums[0];
+      2'd2: winning_sums = delayed_sums[2];
+      default: winning_sums = delayed_sums[1];
+    endcase
+  end
 
   jh_ram_1r1w #(
       .DEPTH(2 ** TAG_W),
-      .WIDTH($bits(sob_acq_pair_t))
+      .WIDTH(NUM_HYP * $bits(sob_acq_pair_t))
   ) u_delay (
       .clk    (clk),
       .wr_en  (seg_acq_valid),
@@ -363,7 +399,7 @@ module jh_sob_decide
       .clk    (clk),
       .wr_en  (active && take),
       .wr_addr(slot),
-      .wr_data(delayed_sums),
+      .wr_data(winning_sums),
       .rd_en  (issue),
       .rd_addr(issue_slot),
       .rd_data(record_sums)
@@ -378,17 +414,6 @@ module jh_sob_decide
       sob_acq_valid <= 1'b0;
     end
   end
-
-  // Cell order is hypothesis -1, 0, +1, then plain and half-cell, then DFT bin 0 to 7.
-  function automatic logic signed [CELL_W-1:0] cell_of(logic [CELL_POS_W-1:0] position);
-    logic signed [CELL_W-1:0] hypothesis;
-    logic signed [CELL_W-1:0] bin;
-    logic signed [CELL_W-1:0] half;
-    hypothesis = signed'(CELL_W'(position[5:4])) - CELL_ONE;
-    bin = CELL_W'(signed'(position[2:0]));
-    half = signed'(CELL_W'(position[3]));
-    return (hypothesis <<< 3) + (bin <<< 1) + half;
-  endfunction
 
   logic [SLOT_W-1:0] record_slot;
   logic [SAMPLE_IDX_W-1:0] record_start;

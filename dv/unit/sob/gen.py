@@ -186,8 +186,11 @@ def main():
             expect.append("O %d %d %d %d" % (key, ctx, int(detected), start_index))
             if detected:
                 summary["detected"] += 1
-                on = [v for pair in zip(result["on"][0][step], result["on"][1][step]) for v in pair]
-                mid = [v for pair in zip(result["mid"][0][step], result["mid"][1][step]) for v in pair]
+                hyp = model.nearest_hypothesis(model.cell_of(int(result["position"][step]))) + 1
+                on_re, on_im = result["on"][hyp]
+                mid_re, mid_im = result["mid"][hyp]
+                on = [v for pair in zip(on_re[step], on_im[step]) for v in pair]
+                mid = [v for pair in zip(mid_re[step], mid_im[step]) for v in pair]
                 metric = min(65535, (int(result["power"][step]) << 10) // int(result["energy"][step]))
                 expect.append("Q %d %d %d %d %d %d %s" % (
                     key, ctx, start_index, model.cell_of(int(result["position"][step])),

@@ -82,6 +82,11 @@ def cell_of(position):
     return 8 * hypothesis + 2 * m + within // 8
 
 
+def nearest_hypothesis(cell):
+    """Hypothesis whose acquisition sums are recorded for a winning cell."""
+    return -1 if cell <= -5 else (1 if cell >= 5 else 0)
+
+
 def steps(re, im, exponent, preamble):
     """Every step of one context: power, cell position, energy and acquisition sums."""
     exponent = np.minimum(exponent.astype(np.int64), EXP_MAX)
@@ -102,27 +107,29 @@ def steps(re, im, exponent, preamble):
     count = len(re)
     seg = lambda v: v.reshape(count, 8, 8)
 
-    plain_re = seg(y_re).sum(axis=2)
-    plain_im = seg(y_im).sum(axis=2)
-    mid_re = seg(z_re).sum(axis=2)
-    mid_im = seg(z_im).sum(axis=2)
-
     cos8 = np.array(COS[:8], dtype=np.int64)
     sin8 = np.array(SIN[:8], dtype=np.int64)
-    a = seg(y_re)
-    b = seg(y_im)
     odd = np.where(np.arange(8) % 2 == 1, -1, 1)
-    hyps = []
-    # h = -1 multiplies by the twiddle, h = +1 by its conjugate
-    for positive in (False, True):
-        if positive:
-            p_re = (a * cos8 + b * sin8).sum(axis=2)
-            p_im = (b * cos8 - a * sin8).sum(axis=2)
-        else:
-            p_re = (a * cos8 - b * sin8).sum(axis=2)
-            p_im = (b * cos8 + a * sin8).sum(axis=2)
-        hyps.append((round14(p_re) * odd, round14(p_im) * odd))
-    hyps.insert(1, (plain_re, plain_im))
+
+    def hypotheses(v_re, v_im):
+        """Segment sums under h = -1, 0, +1, each derotated by h / 16 of a turn per symbol."""
+        a = seg(v_re)
+        b = seg(v_im)
+        out = []
+        # h = -1 multiplies by the twiddle, h = +1 by its conjugate
+        for positive in (False, True):
+            if positive:
+                p_re = (a * cos8 + b * sin8).sum(axis=2)
+                p_im = (b * cos8 - a * sin8).sum(axis=2)
+            else:
+                p_re = (a * cos8 - b * sin8).sum(axis=2)
+                p_im = (b * cos8 + a * sin8).sum(axis=2)
+            out.append((round14(p_re) * odd, round14(p_im) * odd))
+        out.insert(1, (a.sum(axis=2), b.sum(axis=2)))
+        return out
+
+    hyps = hypotheses(y_re, y_im)
+    mid_hyps = hypotheses(z_re, z_im)
 
     cells_re = []
     cells_im = []
@@ -145,13 +152,13 @@ def steps(re, im, exponent, preamble):
     def rotate(v_re, v_im):
         return (((v_re + v_im) * ROT + (1 << 15)) >> 16, ((v_im - v_re) * ROT + (1 << 15)) >> 16)
 
-    on = rotate(plain_re, plain_im)
-    mid = rotate(mid_re, mid_im)
+    on = [rotate(*h) for h in hyps]
+    mid = [rotate(*h) for h in mid_hyps]
     return {
         "power": best_power,
         "position": position,
         "energy": energy,
-        "on": on,
+        "on": on,  # [hypothesis index][re or im][step][segment]
         "mid": mid,
     }
 
