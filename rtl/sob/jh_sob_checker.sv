@@ -4,7 +4,8 @@
 module jh_sob_checker
   import jh_pkg::*;
 #(
-    parameter int MIN_SPACING = 6  // cycles between two samples of one context
+    parameter int MIN_SPACING = 7,  // cycles between two samples of one context
+    parameter int STEP_LATENCY = 29  // sample to the last state its step writes
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,6 +50,7 @@ module jh_sob_checker
     logic transfer_here;
     logic sample_here;
     logic [3:0] since_sample;
+    logic [7:0] step_in_flight;  // cycles until the slot's newest step is finished
 
     assign arm_here = plan_sob_arm_valid && (plan_sob_arm_slot == SLOT_ID);
     assign release_here = plan_sob_release_valid && (plan_sob_release_slot == SLOT_ID);
@@ -88,6 +90,21 @@ module jh_sob_checker
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        step_in_flight <= '0;
+      end else if (sample_here) begin
+        step_in_flight <= 8'(STEP_LATENCY);
+      end else if (step_in_flight != '0) begin
+        step_in_flight <= step_in_flight - 8'd1;
+      end
+    end
+
+    // NOTHING OF A CONTEXT IN FLIGHT AT ITS RELEASE
+    nothing_in_flight_at_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_here |-> step_in_flight == '0 && !(sob_acq_valid && sob_acq_slot == SLOT_ID));
+
     // ONE OUTCOME PER ARMED CONTEXT
     outcome_once :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,7 +131,9 @@ module jh_sob_checker
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
-bind jh_sob_engine jh_sob_checker u_checker (
+bind jh_sob_engine jh_sob_checker #(
+    .STEP_LATENCY(STEP_LATENCY)
+) u_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .select_sob_valid        (select_sob_valid),

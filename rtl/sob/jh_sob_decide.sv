@@ -34,8 +34,9 @@ module jh_sob_decide
     input  logic        acq_sob_ready
 );
 
-  localparam int MUL_LATENCY = 4;
-  localparam int METRIC_DELAY = 3;  // metric arrives this many cycles after the decision
+  localparam int MUL_LATENCY = 5;  // operand registers and the four product stages
+  localparam int METRIC_LATENCY = 9;
+  localparam int METRIC_DELAY = METRIC_LATENCY - MUL_LATENCY - 1;  // after the decision
   localparam int THRESH_W = 16;
   localparam int SCALED_W = THRESH_W + ENERGY_W;  // |C|^2 x 2^10 against threshold x E in 1.15
   localparam int STEP_W = SAMPLE_IDX_W + 1;
@@ -62,7 +63,7 @@ module jh_sob_decide
 
   // STEP PIPELINE
   // Stage 0 is the peak output. The best of the context is read there and written back
-  // at the end of stage 5, so a context's steps must be at least six cycles apart.
+  // at the end of stage 6, so a context's steps must be at least seven cycles apart.
   localparam int DECIDE_STAGE = MUL_LATENCY + 1;
   logic [DECIDE_STAGE:1] valid_q;
   sob_meta_t meta_q[DECIDE_STAGE+1];
@@ -97,14 +98,35 @@ module jh_sob_decide
     end
   end
 
-  // STAGES 1 TO 4: CROSS PRODUCTS
+  // STAGE 1: OPERANDS
+  // Each product gets registers of its own, so the context's best and the step's energy reach
+  // the multipliers from flops with few loads.
+  logic [ENERGY_W-1:0] energy_low_q1;
+  logic [ENERGY_W-1:0] energy_high_q1;
+  logic [ENERGY_W-1:0] energy_best_q1;
+  logic [ENERGY_W-1:0] best_energy_q1;
+  logic [POWER_W-1:0] power_new_q1;
+  logic [POWER_W-1:0] best_power_q1;
+
+  always_ff @(posedge clk) begin
+    if (peak_decide_valid) begin
+      energy_low_q1 <= peak_decide_meta.energy;
+      energy_high_q1 <= peak_decide_meta.energy;
+      energy_best_q1 <= peak_decide_meta.energy;
+      best_energy_q1 <= slot_best_energy[peak_decide_meta.slot];
+      power_new_q1 <= peak_decide_power;
+      best_power_q1 <= slot_best_power[peak_decide_meta.slot];
+    end
+  end
+
+  // STAGES 2 TO 5: CROSS PRODUCTS
   logic [THRESH_W+ENERGY_W-1:0] low_product;
   logic [THRESH_W+ENERGY_W-1:0] high_product;
   logic [POWER_W+ENERGY_W-1:0] new_product;  // this step's power x best energy
   logic [POWER_W+ENERGY_W-1:0] best_product;  // best power x this step's energy
   logic [3:0] mul_enable;
 
-  assign mul_enable = {valid_q[3], valid_q[2], valid_q[1], peak_decide_valid};
+  assign mul_enable = {valid_q[4], valid_q[3], valid_q[2], valid_q[1]};
 
   jh_sob_wide_mul #(
       .A_W(THRESH_W),
@@ -112,7 +134,7 @@ module jh_sob_decide
   ) u_low_mul (
       .clk    (clk),
       .a      (host_sob_threshold_low),
-      .b      (peak_decide_meta.energy),
+      .b      (energy_low_q1),
       .enable (mul_enable),
       .product(low_product)
   );
@@ -123,7 +145,7 @@ module jh_sob_decide
   ) u_high_mul (
       .clk    (clk),
       .a      (host_sob_threshold_high),
-      .b      (peak_decide_meta.energy),
+      .b      (energy_high_q1),
       .enable (mul_enable),
       .product(high_product)
   );
@@ -133,8 +155,8 @@ module jh_sob_decide
       .B_W(ENERGY_W)
   ) u_new_mul (
       .clk    (clk),
-      .a      (peak_decide_power),
-      .b      (slot_best_energy[peak_decide_meta.slot]),
+      .a      (power_new_q1),
+      .b      (best_energy_q1),
       .enable (mul_enable),
       .product(new_product)
   );
@@ -144,25 +166,25 @@ module jh_sob_decide
       .B_W(ENERGY_W)
   ) u_best_mul (
       .clk    (clk),
-      .a      (slot_best_power[peak_decide_meta.slot]),
-      .b      (peak_decide_meta.energy),
+      .a      (best_power_q1),
+      .b      (energy_best_q1),
       .enable (mul_enable),
       .product(best_product)
   );
 
-  // STAGE 5: COMPARISONS
-  logic above_low_q5;
-  logic above_high_q5;
-  logic better_q5;
+  // STAGE 6: COMPARISONS
+  logic above_low_q6;
+  logic above_high_q6;
+  logic better_q6;
   logic [SCALED_W-1:0] power_scaled;
 
   assign power_scaled = SCALED_W'(power_q[MUL_LATENCY]) << 10;
 
   always_ff @(posedge clk) begin
     if (valid_q[MUL_LATENCY]) begin
-      above_low_q5 <= power_scaled > low_product;
-      above_high_q5 <= power_scaled > high_product;
-      better_q5 <= new_product > best_product;
+      above_low_q6 <= power_scaled > low_product;
+      above_high_q6 <= power_scaled > high_product;
+      better_q6 <= new_product > best_product;
     end
   end
 
@@ -194,13 +216,13 @@ module jh_sob_decide
   assign active = valid_q[DECIDE_STAGE] && slot_armed[slot] && !slot_done[slot];
   assign in_range = (index >= FIRST_INDEX) && (index <= final_index);
   assign final_step = index == final_index;
-  assign opening = in_range && !slot_searching[slot] && above_low_q5;
-  assign take = opening || (in_range && slot_searching[slot] && better_q5);
+  assign opening = in_range && !slot_searching[slot] && above_low_q6;
+  assign take = opening || (in_range && slot_searching[slot] && better_q6);
   assign window_open = in_range && (slot_searching[slot] || opening);
   assign remaining_next = opening ? steps - 8'd1 : slot_remaining[slot] - 8'd1;
   assign window_end = window_open && ((remaining_next == '0) || final_step);
   assign candidate_index = take ? index : STEP_W'(slot_best_index[slot]);
-  assign candidate_high = take ? above_high_q5 : slot_best_high[slot];
+  assign candidate_high = take ? above_high_q6 : slot_best_high[slot];
   assign accept = active && window_end && candidate_high && (candidate_index >= ZERO_INDEX) &&
       (candidate_index <= last_index);
   assign miss = active && !accept && (final_step || meta_q[DECIDE_STAGE].last);
@@ -285,7 +307,7 @@ module jh_sob_decide
         slot_best_energy[ctx_slot] <= meta_q[DECIDE_STAGE].energy;
         slot_best_index[ctx_slot] <= meta_q[DECIDE_STAGE].index;
         slot_best_position[ctx_slot] <= position_q[DECIDE_STAGE];
-        slot_best_high[ctx_slot] <= above_high_q5;
+        slot_best_high[ctx_slot] <= above_high_q6;
       end
     end
 
@@ -341,7 +363,11 @@ module jh_sob_decide
   // strongest cell, so acquisition can tell the derotation from the cell alone.
   localparam logic signed [CELL_W-1:0] NEAR_LIMIT = 5;
 
-  sob_acq_pair_t [NUM_HYP-1:0] delayed_sums;
+  localparam int DELAY_W = NUM_HYP * $bits(sob_acq_pair_t);
+  typedef sob_acq_pair_t [NUM_HYP-1:0] acq_hyps_t;
+
+  acq_hyps_t delayed_sums;
+  logic [DELAY_W-1:0] delayed_word;
   sob_acq_pair_t winning_sums;
   sob_acq_pair_t record_sums;
   logic signed [CELL_W-1:0] step_cell;
@@ -358,7 +384,7 @@ module jh_sob_decide
   end
 
   always_comb begin
-    unique case (nearest_hypothesis_q)
+    case (nearest_hypothesis_q)
       2'd0: winning_sums = delayed_sums[0];
       2'd2: winning_sums = delayed_sums[2];
       default: winning_sums = delayed_sums[1];
@@ -367,16 +393,18 @@ module jh_sob_decide
 
   jh_ram_1r1w #(
       .DEPTH(2 ** TAG_W),
-      .WIDTH(NUM_HYP * $bits(sob_acq_pair_t))
+      .WIDTH(DELAY_W)
   ) u_delay (
       .clk    (clk),
       .wr_en  (seg_acq_valid),
       .wr_addr(seg_acq_tag),
-      .wr_data(seg_acq_sums),
+      .wr_data(DELAY_W'(seg_acq_sums)),
       .rd_en  (valid_q[DECIDE_STAGE-1]),
       .rd_addr(meta_q[DECIDE_STAGE-1].tag),
-      .rd_data(delayed_sums)
+      .rd_data(delayed_word)
   );
+
+  assign delayed_sums = acq_hyps_t'(delayed_word);
 
   // RECORD QUEUE
   // The record of the lowest pending slot is read when the output is free or being taken.

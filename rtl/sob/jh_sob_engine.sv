@@ -29,8 +29,13 @@ module jh_sob_engine
   /*verilator no_inline_module*/
 
   localparam int DFT_LATENCY = 6;
-  localparam int PEAK_LATENCY = 5;
+  localparam int PEAK_LATENCY = 6;
   localparam int CARRY = DFT_LATENCY + PEAK_LATENCY;
+  localparam int WINDOW_LATENCY = 3;
+  localparam int SEG_LATENCY = 5;
+  localparam int DECIDE_LATENCY = 6;
+  localparam int RECORD_LATENCY = 3;  // best metric and pending record after the decision
+  localparam int STEP_LATENCY = WINDOW_LATENCY + SEG_LATENCY + CARRY + DECIDE_LATENCY + RECORD_LATENCY;
 
   // WINDOW
   logic window_valid;

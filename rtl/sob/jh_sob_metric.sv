@@ -13,10 +13,11 @@ module jh_sob_metric
     output logic [DB_W-1:0] metric_decide_value
 );
 
-  localparam int LATENCY = 8;
+  localparam int LATENCY = 9;
   localparam int MANT_W = 18;
   localparam int SEED_INDEX_W = 8;
   localparam int RECIP_W = MANT_W + 1;
+  localparam int LOW_W = RECIP_W / 2;
   localparam int SHIFT_W = 8;
   localparam int PRODUCT_W = MANT_W + RECIP_W;
   localparam int POS_E_W = $clog2(ENERGY_W);
@@ -148,27 +149,40 @@ module jh_sob_metric
     end
   end
 
-  // STAGES 7 AND 8: PRODUCT AND SCALE
-  logic [PRODUCT_W-1:0] product_q7;
+  // STAGES 7 TO 9: PRODUCT IN TWO HALVES AND SCALE
+  logic [MANT_W+LOW_W:0] low_q7;
+  logic [PRODUCT_W-LOW_W-1:0] high_q7;
+  logic [PRODUCT_W-1:0] product_q8;
   logic signed [SHIFT_W-1:0] shift_q7;
+  logic signed [SHIFT_W-1:0] shift_q8;
   logic zero_q7;
+  logic zero_q8;
   logic [PRODUCT_W-1:0] scaled;
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      product_q7 <= {1'b0, power_mant_q[6]} * recip_q6;
+      low_q7 <= (MANT_W + LOW_W + 1)'(power_mant_q[6]) * (MANT_W + LOW_W + 1)'(recip_q6[LOW_W-1:0]);
+      high_q7 <= (PRODUCT_W - LOW_W)'(power_mant_q[6]) * (PRODUCT_W - LOW_W)'(recip_q6[RECIP_W-1:LOW_W]);
       shift_q7 <= shift_q[6];
       zero_q7 <= zero_q[6];
     end
   end
 
-  assign scaled = product_q7 >> shift_q7[SHIFT_W-2:0];
-
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
-      if (zero_q7 || shift_q7 > SHIFT_LIMIT) begin
+      product_q8 <= (PRODUCT_W'(high_q7) << LOW_W) + PRODUCT_W'(low_q7);
+      shift_q8 <= shift_q7;
+      zero_q8 <= zero_q7;
+    end
+  end
+
+  assign scaled = product_q8 >> shift_q8[SHIFT_W-2:0];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[8]) begin
+      if (zero_q8 || shift_q8 > SHIFT_LIMIT) begin
         metric_decide_value <= '0;
-      end else if (shift_q7 <= 0 || scaled > METRIC_MAX) begin
+      end else if (shift_q8 <= 0 || scaled > METRIC_MAX) begin
         metric_decide_value <= '1;
       end else begin
         metric_decide_value <= DB_W'(scaled);

@@ -23,6 +23,18 @@ ROUNDS = 4
 RESET_ROUND = 2  # reset in the middle of this round's feed
 RESET_CYCLES = 2
 DATA_SYMBOLS = 80
+# offset and timing sweep: Es/N0 10 dB and Eb/N0 2 dB on QPSK
+SWEEP_ESN0_DB = (10.0, 2.0 + 10 * np.log10(2))
+SWEEP_CASES = 40  # per Es/N0, the first two at exactly -10% and +10%
+# The start index may miss the true arrival by half a sample of grid plus three times the
+# timing bound at Eb/N0 2 dB (0.03 symbol RMS), and the cell the true offset by half a cell plus
+# three times the frequency bound (0.06 cell RMS); both are rounded up.
+START_TOLERANCE = 1.0  # samples
+CELL_TOLERANCE = 1.0  # cells of Rs / 128
+# The acquisition sums under the nearest hypothesis keep at least this share of 64 times the
+# symbol amplitude: worst residual segment loss 0.86, timing loss 0.90 at a quarter symbol,
+# pulse loss 0.93 at 10% offset, less four times the noise of the sum at Eb/N0 2 dB (0.07).
+SUM_GAIN_MIN = 0.44
 
 
 def raised_cosine(t):
@@ -108,6 +120,9 @@ def make_case(rng, kind, guard, rate, **options):
         "im": im,
         "exp": exponents(re + 1j * im),
         "arrival": arrival,
+        "offset": options.get("offset", 0.0),
+        "snr_db": level_db,
+        "amplitude": amplitude,
         "physical": options.get("physical"),
     }
 
@@ -133,6 +148,13 @@ def scenarios(rng):
     for arrival in (40, 80):
         cases.append(make_case(rng, "after_strong", 1000, 3, arrival=arrival, offset=0.05,
                                snr_db=10.0, physical=True))
+    # offsets over the whole range and timing over plus and minus half a symbol
+    for esn0_db in SWEEP_ESN0_DB:
+        offsets = [-0.1, 0.1] + list(rng.uniform(-0.1, 0.1, SWEEP_CASES - 2))
+        for offset in offsets:
+            arrival = float(rng.integers(10, 70) + rng.uniform(-1.0, 1.0))
+            cases.append(make_case(rng, "sweep", 1000, 3, arrival=arrival, offset=float(offset),
+                                   snr_db=esn0_db, physical=True))
     # noise only
     while len(cases) < PIPES * SLOTS * (ROUNDS - 1):
         cases.append(make_case(rng, "noise", int(rng.integers(600, 1400)), int(rng.integers(2, 4)),
@@ -161,7 +183,9 @@ def main():
 
     events = []
     expect = []
-    summary = {"detected": 0, "false": 0, "missed_physical": 0, "wrong_position": 0}
+    summary = {"detected": 0, "false": 0, "missed_physical": 0, "wrong_position": 0,
+               "wrong_cell": 0, "weak_sums": 0, "sweep_checked": 0, "sweep_far_hypothesis": 0}
+    sweep_gains = []
     cycle = 10
     for round_index in range(ROUNDS):
         batch = cases[round_index * PIPES * SLOTS:(round_index + 1) * PIPES * SLOTS]
@@ -201,9 +225,27 @@ def main():
             if case["physical"] is True and not detected:
                 summary["missed_physical"] += 1
                 print("model missed", case["kind"], case["arrival"], file=sys.stderr)
-            if case["physical"] is True and detected and abs(start_index - case["arrival"]) > 1:
+            limit = START_TOLERANCE if case["kind"] == "sweep" else 1
+            if case["physical"] is True and detected and abs(start_index - case["arrival"]) > limit:
                 summary["wrong_position"] += 1
                 print("model misplaced", case["kind"], case["arrival"], start_index, file=sys.stderr)
+            if case["kind"] == "sweep" and detected:
+                summary["sweep_checked"] += 1
+                cell = model.cell_of(int(result["position"][step]))
+                if abs(cell - case["offset"] * 128) > CELL_TOLERANCE + 0.5:
+                    summary["wrong_cell"] += 1
+                    print("model cell", cell, "for offset", case["offset"], file=sys.stderr)
+                hyp = model.nearest_hypothesis(cell)
+                summary["sweep_far_hypothesis"] += hyp != 0
+                on_re, on_im = result["on"][hyp + 1]
+                seg_on = on_re[step] + 1j * on_im[step]
+                residual = cell - 8 * hyp
+                coherent = abs(np.sum(seg_on * np.exp(-2j * np.pi * residual * np.arange(8) / 16)))
+                gain = coherent / (64 * case["amplitude"])
+                sweep_gains.append(gain)
+                if gain < SUM_GAIN_MIN:
+                    summary["weak_sums"] += 1
+                    print("weak sums", gain, case["offset"], case["snr_db"], file=sys.stderr)
             if case["physical"] is False and detected:
                 summary["false"] += 1
                 print("model false detection", case["kind"], case["arrival"], file=sys.stderr)
@@ -231,7 +273,11 @@ def main():
         handle.write("%d\n" % len([e for e in expect if e[0] == "O"]))
         handle.write("\n".join(expect) + "\n")
     print(summary)
-    if summary["missed_physical"] or summary["false"] or summary["wrong_position"]:
+    print("sweep sum gain: min %.3f mean %.3f" % (min(sweep_gains), float(np.mean(sweep_gains))))
+    if summary["sweep_checked"] < 2 * SWEEP_CASES - 4 or summary["sweep_far_hypothesis"] == 0:
+        sys.exit("too few sweep cases detected or none under an offset hypothesis")
+    if (summary["missed_physical"] or summary["false"] or summary["wrong_position"] or
+            summary["wrong_cell"] or summary["weak_sums"]):
         sys.exit("the model disagrees with the stimulus it was given")
 
 
