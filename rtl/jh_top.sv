@@ -264,6 +264,8 @@ module jh_top
       .acq_sob_ready     (acq_sob_ready),
       .plan_all_arm_valid(plan_all_arm_valid),
       .plan_all_arm      (plan_all_arm),
+      .plan_all_release_valid(plan_all_release_valid),
+      .plan_all_release_ctx  (plan_all_release_ctx),
       .host_acq_gain_ref (host_all_cfg.front.gain_ref),
       .acq_all_valid     (acq_all_valid),
       .acq_all_result    (acq_all_result)

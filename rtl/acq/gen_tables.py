@@ -12,16 +12,6 @@ CORDIC_ITER = 16
 CORDIC_GAIN = math.prod(math.sqrt(1 + 2.0 ** (-2 * i)) for i in range(CORDIC_ITER))
 
 
-def rc_pulse(t):
-    t = np.asarray(t, dtype=float)
-    den = 1 - (2 * ROLLOFF * t) ** 2
-    near = np.abs(den) < 1e-9
-    safe = np.where(near, 1.0, den)
-    out = np.sinc(t) * np.cos(np.pi * ROLLOFF * t) / safe
-    edge = np.pi / 4 * np.sinc(1 / (2 * ROLLOFF))
-    return np.where(near, edge, out)
-
-
 def preamble_signs():
     return np.array([-1.0 if (PREAMBLE >> k) & 1 else 1.0 for k in range(64)])
 
@@ -34,12 +24,23 @@ def rrc_spectrum(nu):
     return np.sqrt(np.where(nu <= edge, 1.0, np.where(nu <= (1 + ROLLOFF) / 2, roll, 0.0)))
 
 
-def timing_ratios(deltas, freq=0.0):
-    """Mid-symbol against on-time segment correlation ratio for a noiseless preamble, at each delay.
+def nearest_hypothesis(cell):
+    """The start-of-burst hypothesis whose sums acquisition receives for a cell."""
+    return -1 if cell <= -5 else (1 if cell >= 5 else 0)
 
-    The carrier offset freq, in cycles per symbol, turns inside each segment sum and changes the
-    matched-filter pulse, so it changes the ratio, evenly in freq.
-    """
+
+def offset_pulse(steps, deltas, freq):
+    """Matched-filter output of a symbol on a carrier offset of freq cycles per symbol, less the
+    carrier of the sampling instant, at each step less each delay, in symbols. At zero offset it
+    is the raised cosine."""
+    nu = np.linspace(-0.6 - abs(freq), 0.6 + abs(freq), 2401)
+    weight = rrc_spectrum(nu) * rrc_spectrum(nu + freq) * (nu[1] - nu[0])
+    by_delay = np.exp(-2j * np.pi * np.multiply.outer(deltas, nu)) * weight
+    return by_delay @ np.exp(2j * np.pi * np.multiply.outer(nu, steps))
+
+
+def preamble_samples(deltas, freq):
+    """Noiseless on-time and mid samples of the preamble, symbol j centred at j + delta."""
     deltas = np.asarray(deltas, dtype=float)
     signs = preamble_signs()
     span = np.arange(-8, 72)
@@ -47,21 +48,31 @@ def timing_ratios(deltas, freq=0.0):
     j = np.arange(64)
     lags = j[:, None] - span[None, :]
     steps = np.arange(lags.min(), lags.max() + 1)
+    on_pulse = offset_pulse(steps, deltas, freq)[:, lags - lags.min()]
+    mid_pulse = offset_pulse(steps + 0.5, deltas, freq)[:, lags - lags.min()]
+    x_on = (on_pulse @ pre) * np.exp(2j * np.pi * freq * (j - deltas[:, None]))
+    x_mid = (mid_pulse @ pre) * np.exp(2j * np.pi * freq * (j + 0.5 - deltas[:, None]))
+    return x_on, x_mid
 
-    # Matched-filter output of a symbol on the offset carrier, less the carrier of the sampling
-    # instant, at whole-symbol steps less each delay. At zero offset it is the raised cosine.
-    nu = np.linspace(-0.6 - abs(freq), 0.6 + abs(freq), 2401)
-    weight = rrc_spectrum(nu - freq) * rrc_spectrum(nu) * (nu[1] - nu[0])
-    by_step = np.exp(2j * np.pi * np.multiply.outer(nu - freq, steps))
-    by_delay = np.exp(-2j * np.pi * np.multiply.outer(deltas, nu - freq)) * weight
-    on_pulse = (by_delay @ by_step)[:, lags - lags.min()]
-    mid_pulse = ((by_delay * np.exp(1j * np.pi * (nu - freq))) @ by_step)[:, lags - lags.min()]
-    x_on = (on_pulse @ pre) * np.exp(2j * np.pi * freq * j)
-    x_mid = (mid_pulse @ pre) * np.exp(2j * np.pi * freq * (j + 0.5))
+
+def start_sums(x_on, x_mid, hypothesis):
+    """Segment sums as the start-of-burst search forms them, derotated by the hypothesis."""
+    signs = preamble_signs()
+    j = np.arange(64)
+    turn = np.exp(-2j * np.pi * hypothesis * j / 16)
     weights = np.zeros(64)
     weights[:63] = (signs[:63] - signs[1:]) / 2
-    on = (x_on * signs).reshape(len(deltas), 8, 8).sum(axis=2)
-    mid = (x_mid * weights).reshape(len(deltas), 8, 8).sum(axis=2)
+    on = (x_on * turn * signs).reshape(-1, 8, 8).sum(axis=2)
+    mid = (x_mid * turn * weights).reshape(-1, 8, 8).sum(axis=2)
+    return on, mid
+
+
+def timing_ratios(deltas, freq=0.0):
+    """Mid-symbol against on-time segment correlation ratio for a noiseless preamble, at each
+    delay. The carrier offset freq, in cycles per symbol, turns inside each segment and changes
+    the pulse, so it changes the ratio, evenly in freq."""
+    x_on, x_mid = preamble_samples(deltas, freq)
+    on, mid = start_sums(x_on, x_mid, nearest_hypothesis(round(freq * 128)))
     return np.sum(np.real(mid * np.conj(on)), axis=1) / np.sum(np.abs(on) ** 2, axis=1)
 
 
@@ -69,26 +80,24 @@ def timing_ratio(delta, freq=0.0):
     return timing_ratios([delta], freq)[0]
 
 
-def window_energy_fraction(delta=0.0):
-    """Mean signal power of the 128 window samples over the symbol power."""
-    signs = preamble_signs()
-    total = 0.0
-    for j in range(64):
-        for offset in (0.0, 0.5):
-            t = j + offset - delta
-            pre = np.sum(signs * rc_pulse(t - np.arange(64)))
-            data = np.sum(rc_pulse(t - np.arange(64, 120)) ** 2)
-            total += pre**2 + data
-    return total / 128
+def on_time_gains(deltas, freq=0.0):
+    """Coherent on-time sum over 64 at each timing offset, derotated by the carrier, for a unit
+    symbol."""
+    x_on, _ = preamble_samples(deltas, freq)
+    j = np.arange(64)
+    return np.abs(np.sum(x_on * np.exp(-2j * np.pi * freq * j) * preamble_signs(), axis=1)) / 64
 
 
-def on_time_gain(delta):
-    """Coherent on-time sum over 64 at a timing offset, for a unit symbol."""
-    signs = preamble_signs()
-    total = 0.0
-    for j in range(64):
-        total += np.sum(signs * rc_pulse(j - delta - np.arange(64))) * signs[j]
-    return total / 64
+def window_energy_fraction(freq=0.0):
+    """Mean signal power of the 128 window samples over the symbol power, with random data
+    after the preamble."""
+    x_on, x_mid = preamble_samples([0.0], freq)
+    data = 0.0
+    for half in (0.0, 0.5):
+        lags = np.arange(64)[:, None] + half - np.arange(64, 120)[None, :]
+        pulse = offset_pulse(lags.ravel(), [0.0], freq)
+        data += np.sum(np.abs(pulse) ** 2)
+    return (np.sum(np.abs(x_on) ** 2) + np.sum(np.abs(x_mid) ** 2) + data) / 128
 
 
 def emit(path, name, index_w, value_w, values, script):
@@ -114,8 +123,9 @@ def main():
     # TIMING: index {|cell| up to 15, angle of (den, num) in 2^16 per turn >> 6, clamped to 8 bits}
     deltas = np.linspace(-0.5, 0.5, 1001)
     centre = len(deltas) // 2
+    rows = 16
     tau = []
-    for row in range(16):
+    for row in range(rows):
         angles = np.arctan(timing_ratios(deltas, row / 128)) / (2 * np.pi) * 65536
         # invert over the rising part around zero delay only
         low = centre
@@ -154,13 +164,18 @@ def main():
     log = [(i, round(256 * 320 * math.log10(1 + (i + 0.5) / 256))) for i in range(256)]
     emit(f"{out}/jh_acq_log_table.sv", "jh_acq_log_table", 8, 15, log, script)
 
-    # TIMING LOSS: |tau| in 1/256 symbol, 1/gain in UQ2.14
-    loss = [(i, round(16384 / on_time_gain(i / 256))) for i in range(256)]
-    emit(f"{out}/jh_acq_timing_table.sv", "jh_acq_timing_table", 8, 16, loss, script)
+    # TIMING LOSS: index {|cell| up to 15, |tau| in 1/256 symbol}, 1/gain in UQ2.14
+    loss = []
+    for row in range(rows):
+        gains = on_time_gains(np.arange(256) / 256, row / 128)
+        loss += [((row << 8) | i, min(65535, round(16384 / g))) for i, g in enumerate(gains)]
+    emit(f"{out}/jh_acq_timing_table.sv", "jh_acq_timing_table", 12, 16, loss, script)
 
-    kappa = window_energy_fraction()
+    # WINDOW SIGNAL SHARE: |cell| up to 15, window signal power over symbol power in Q.24
+    share = [(row, round(window_energy_fraction(row / 128) * 2**24)) for row in range(rows)]
+    emit(f"{out}/jh_acq_share_table.sv", "jh_acq_share_table", 4, 25, share, script)
+
     print(f"cordic gain {CORDIC_GAIN:.8f}")
-    print(f"window energy fraction {kappa:.6f} -> Q.24 {round(kappa * 2**24)}")
     print("atan", [round(math.atan(2.0**-i) / (2 * math.pi) * 2**20) for i in range(CORDIC_ITER)])
     print("timing slope near zero", (timing_ratio(0.01) - timing_ratio(-0.01)) / 0.02)
 

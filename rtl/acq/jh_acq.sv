@@ -14,6 +14,11 @@ module jh_acq
     // verilator lint_off UNUSEDSIGNAL
     input jh_arm_t plan_all_arm,
     // verilator lint_on UNUSEDSIGNAL
+    // the release is watched by the checker only
+    // verilator lint_off UNUSEDSIGNAL
+    input logic             plan_all_release_valid,
+    input logic [CTX_W-1:0] plan_all_release_ctx,
+    // verilator lint_on UNUSEDSIGNAL
 
     input logic [GAIN_W-1:0] host_acq_gain_ref,
 
@@ -38,6 +43,7 @@ module jh_acq
   localparam int ENERGY_MANT_W = 16;
   localparam logic [5:0] ENERGY_TOP = 6'(ENERGY_W - 1);
   localparam logic [GUARD_DIFF_W+20:0] GUARD_ROUND = 1 << 15;
+  localparam logic signed [CELL_W-1:0] NEAR_LIMIT = 5;
 
   typedef logic signed [NORM_W-1:0] norm_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -97,11 +103,12 @@ module jh_acq
   end
 
   // VALID CHAIN BEFORE THE CORDIC
-  logic [7:1] valid_q;
+  localparam int PRE_STAGES = 9;
+  logic [PRE_STAGES:1] valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_q <= '0;
-    else valid_q <= {valid_q[6:1], accept};
+    else valid_q <= {valid_q[PRE_STAGES-1:1], accept};
   end
 
   // STAGE 1: CAPTURE
@@ -216,6 +223,15 @@ module jh_acq
     endcase
   endfunction
 
+  // The sums arrive derotated by the hypothesis nearest the cell, h = -1 for cells up to -5 and
+  // +1 from 5, so only the residual r = cell - 8 h turns from segment to segment.
+  logic [3:0] residual_turn;
+
+  assign residual_turn = {
+    sums_q3.freq_cell[3] ^ (sums_q3.freq_cell >= NEAR_LIMIT || sums_q3.freq_cell <= -NEAR_LIMIT),
+    sums_q3.freq_cell[2:0]
+  };
+
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       for (int unsigned k = 0; k < SEGS; k++) begin
@@ -223,8 +239,8 @@ module jh_acq
         on_im_q4[k]  <= normalize(sums_q3.seg_on[k].im, shift_q3);
         mid_re_q4[k] <= normalize(sums_q3.seg_mid[k].re, shift_q3);
         mid_im_q4[k] <= normalize(sums_q3.seg_mid[k].im, shift_q3);
-        cos_q4[k]    <= twiddle_cos(4'(unsigned'(sums_q3.freq_cell) * CELL_W'(k)));
-        sin_q4[k]    <= twiddle_cos(4'(unsigned'(sums_q3.freq_cell) * CELL_W'(k)) - 4'd4);
+        cos_q4[k]    <= twiddle_cos(residual_turn * 4'(k));
+        sin_q4[k]    <= twiddle_cos(residual_turn * 4'(k) - 4'd4);
       end
       cell_q4 <= sums_q3.freq_cell;
       start_q4 <= sums_q3.start_index;
@@ -236,48 +252,97 @@ module jh_acq
     end
   end
 
-  // STAGE 5: PRODUCTS
-  prod_t [SEGS-2:0] slope_rr_q5;
-  prod_t [SEGS-2:0] slope_ii_q5;
-  prod_t [SEGS-2:0] slope_ir_q5;
-  prod_t [SEGS-2:0] slope_ri_q5;
-  prod_t [SEGS-1:0] timing_rr_q5;
-  prod_t [SEGS-1:0] timing_ii_q5;
-  prod_t [SEGS-1:0] power_rr_q5;
-  prod_t [SEGS-1:0] power_ii_q5;
-  prod_t [SEGS-1:0] rot_rc_q5;
-  prod_t [SEGS-1:0] rot_is_q5;
-  prod_t [SEGS-1:0] rot_ic_q5;
-  prod_t [SEGS-1:0] rot_rs_q5;
+  // STAGES 5 AND 6: PRODUCTS
+  // Each product is split on the low byte of its second operand, and the halves are added in
+  // the next stage, because a whole 16 by 16 product with these loads misses the clock.
+  localparam int unsigned KINDS = 12;
+  localparam int LOW_W = 8;
+  localparam int LOW_PROD_W = NORM_W + LOW_W + 1;
+  localparam int HIGH_PROD_W = 2 * NORM_W - LOW_W;
+  localparam int unsigned SLOPE_RR = 0;
+  localparam int unsigned SLOPE_II = 1;
+  localparam int unsigned SLOPE_IR = 2;
+  localparam int unsigned SLOPE_RI = 3;
+  localparam int unsigned TIMING_RR = 4;
+  localparam int unsigned TIMING_II = 5;
+  localparam int unsigned POWER_RR = 6;
+  localparam int unsigned POWER_II = 7;
+  localparam int unsigned ROT_RC = 8;
+  localparam int unsigned ROT_IS = 9;
+  localparam int unsigned ROT_IC = 10;
+  localparam int unsigned ROT_RS = 11;
+
+  norm_t [KINDS-1:0][SEGS-1:0] first_operand;
+  norm_t [KINDS-1:0][SEGS-1:0] second_operand;
+  logic signed [LOW_PROD_W-1:0] low_q5[KINDS][SEGS];
+  logic signed [HIGH_PROD_W-1:0] high_q5[KINDS][SEGS];
+  prod_t [KINDS-1:0][SEGS-1:0] product_q6;
+
+  // the slope pairs stop at the seventh segment
+  always_comb begin
+    first_operand  = '0;
+    second_operand = '0;
+    for (int unsigned k = 0; k < SEGS - 1; k++) begin
+      first_operand[SLOPE_RR][k]  = on_re_q4[k+1];
+      second_operand[SLOPE_RR][k] = on_re_q4[k];
+      first_operand[SLOPE_II][k]  = on_im_q4[k+1];
+      second_operand[SLOPE_II][k] = on_im_q4[k];
+      first_operand[SLOPE_IR][k]  = on_im_q4[k+1];
+      second_operand[SLOPE_IR][k] = on_re_q4[k];
+      first_operand[SLOPE_RI][k]  = on_re_q4[k+1];
+      second_operand[SLOPE_RI][k] = on_im_q4[k];
+    end
+    for (int unsigned k = 0; k < SEGS; k++) begin
+      first_operand[TIMING_RR][k]  = mid_re_q4[k];
+      second_operand[TIMING_RR][k] = on_re_q4[k];
+      first_operand[TIMING_II][k]  = mid_im_q4[k];
+      second_operand[TIMING_II][k] = on_im_q4[k];
+      first_operand[POWER_RR][k]   = on_re_q4[k];
+      second_operand[POWER_RR][k]  = on_re_q4[k];
+      first_operand[POWER_II][k]   = on_im_q4[k];
+      second_operand[POWER_II][k]  = on_im_q4[k];
+      first_operand[ROT_RC][k]     = on_re_q4[k];
+      second_operand[ROT_RC][k]    = cos_q4[k];
+      first_operand[ROT_IS][k]     = on_im_q4[k];
+      second_operand[ROT_IS][k]    = sin_q4[k];
+      first_operand[ROT_IC][k]     = on_im_q4[k];
+      second_operand[ROT_IC][k]    = cos_q4[k];
+      first_operand[ROT_RS][k]     = on_re_q4[k];
+      second_operand[ROT_RS][k]    = sin_q4[k];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
-      for (int unsigned k = 0; k < SEGS - 1; k++) begin
-        slope_rr_q5[k] <= on_re_q4[k+1] * on_re_q4[k];
-        slope_ii_q5[k] <= on_im_q4[k+1] * on_im_q4[k];
-        slope_ir_q5[k] <= on_im_q4[k+1] * on_re_q4[k];
-        slope_ri_q5[k] <= on_re_q4[k+1] * on_im_q4[k];
-      end
-      for (int unsigned k = 0; k < SEGS; k++) begin
-        timing_rr_q5[k] <= mid_re_q4[k] * on_re_q4[k];
-        timing_ii_q5[k] <= mid_im_q4[k] * on_im_q4[k];
-        power_rr_q5[k]  <= on_re_q4[k] * on_re_q4[k];
-        power_ii_q5[k]  <= on_im_q4[k] * on_im_q4[k];
-        rot_rc_q5[k]    <= on_re_q4[k] * cos_q4[k];
-        rot_is_q5[k]    <= on_im_q4[k] * sin_q4[k];
-        rot_ic_q5[k]    <= on_im_q4[k] * cos_q4[k];
-        rot_rs_q5[k]    <= on_re_q4[k] * sin_q4[k];
+      for (int unsigned m = 0; m < KINDS; m++) begin
+        for (int unsigned k = 0; k < SEGS; k++) begin
+          low_q5[m][k] <= LOW_PROD_W'(first_operand[m][k]) *
+              LOW_PROD_W'(signed'({1'b0, second_operand[m][k][LOW_W-1:0]}));
+          high_q5[m][k] <= HIGH_PROD_W'(first_operand[m][k]) *
+              HIGH_PROD_W'(signed'(second_operand[m][k][NORM_W-1:LOW_W]));
+        end
       end
     end
   end
 
-  // STAGES 6 AND 7: ADDER TREES, FOUR TERMS PER STAGE
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      for (int unsigned m = 0; m < KINDS; m++) begin
+        for (int unsigned k = 0; k < SEGS; k++) begin
+          product_q6[m][k] <= (prod_t'(high_q5[m][k]) <<< LOW_W) + prod_t'(low_q5[m][k]);
+        end
+      end
+    end
+  end
+
+  // STAGE 7: WEIGHTED TERMS
   localparam int unsigned TERMS = 2 * SEGS;
   localparam int unsigned GROUPS = TERMS / 4;
   localparam int unsigned QTY = 6;  // slope re and im, timing num and den, rotated re and im
   acc_t [QTY-1:0][TERMS-1:0] terms;
-  acc_t [QTY-1:0][GROUPS-1:0] partial_q6;
-  acc_t [QTY-1:0] total_q7;
+  acc_t [QTY-1:0][TERMS-1:0] terms_q7;
+  acc_t [QTY-1:0][GROUPS-1:0] partial_q8;
+  acc_t [QTY-1:0] total_q9;
 
   // Parabolic weights of 7, 12, 15, 16, 15, 12 and 7 sixteenths on the segment products give
   // the minimum-variance combination of the phase steps, where equal weights keep only the ends.
@@ -295,42 +360,48 @@ module jh_acq
   always_comb begin
     terms = '0;
     for (int unsigned k = 0; k < SEGS - 1; k++) begin
-      terms[0][2*k]   = weighted(slope_rr_q5[k], k);
-      terms[0][2*k+1] = weighted(slope_ii_q5[k], k);
-      terms[1][2*k]   = weighted(slope_ir_q5[k], k);
-      terms[1][2*k+1] = -weighted(slope_ri_q5[k], k);
+      terms[0][2*k]   = weighted(product_q6[SLOPE_RR][k], k);
+      terms[0][2*k+1] = weighted(product_q6[SLOPE_II][k], k);
+      terms[1][2*k]   = weighted(product_q6[SLOPE_IR][k], k);
+      terms[1][2*k+1] = -weighted(product_q6[SLOPE_RI][k], k);
     end
     for (int unsigned k = 0; k < SEGS; k++) begin
-      terms[2][2*k]   = acc_t'(timing_rr_q5[k]);
-      terms[2][2*k+1] = acc_t'(timing_ii_q5[k]);
-      terms[3][2*k]   = acc_t'(power_rr_q5[k]);
-      terms[3][2*k+1] = acc_t'(power_ii_q5[k]);
-      terms[4][2*k]   = acc_t'(rot_rc_q5[k]);
-      terms[4][2*k+1] = acc_t'(rot_is_q5[k]);
-      terms[5][2*k]   = acc_t'(rot_ic_q5[k]);
-      terms[5][2*k+1] = -acc_t'(rot_rs_q5[k]);
+      terms[2][2*k]   = acc_t'(product_q6[TIMING_RR][k]);
+      terms[2][2*k+1] = acc_t'(product_q6[TIMING_II][k]);
+      terms[3][2*k]   = acc_t'(product_q6[POWER_RR][k]);
+      terms[3][2*k+1] = acc_t'(product_q6[POWER_II][k]);
+      terms[4][2*k]   = acc_t'(product_q6[ROT_RC][k]);
+      terms[4][2*k+1] = acc_t'(product_q6[ROT_IS][k]);
+      terms[5][2*k]   = acc_t'(product_q6[ROT_IC][k]);
+      terms[5][2*k+1] = -acc_t'(product_q6[ROT_RS][k]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
+    if (valid_q[6]) terms_q7 <= terms;
+  end
+
+  // STAGES 8 AND 9: ADDER TREES, FOUR TERMS PER STAGE
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
       for (int unsigned q = 0; q < QTY; q++) begin
         for (int unsigned g = 0; g < GROUPS; g++) begin
-          partial_q6[q][g] <= (terms[q][4*g] + terms[q][4*g+1]) + (terms[q][4*g+2] + terms[q][4*g+3]);
+          partial_q8[q][g] <= (terms_q7[q][4*g] + terms_q7[q][4*g+1]) +
+              (terms_q7[q][4*g+2] + terms_q7[q][4*g+3]);
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[6]) begin
+    if (valid_q[8]) begin
       for (int unsigned q = 0; q < QTY; q++) begin
-        total_q7[q] <= (partial_q6[q][0] + partial_q6[q][1]) + (partial_q6[q][2] + partial_q6[q][3]);
+        total_q9[q] <= (partial_q8[q][0] + partial_q8[q][1]) + (partial_q8[q][2] + partial_q8[q][3]);
       end
     end
   end
 
-  // SIDE DATA ALONG STAGES 5 TO 7
+  // SIDE DATA ALONG STAGES 5 TO 9
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
     logic signed [CELL_W-1:0] freq_cell;
@@ -341,7 +412,7 @@ module jh_acq
     logic [ARRIVAL_W-1:0] guard_term;
   } side_t;
 
-  side_t [7:5] side_q;
+  side_t [PRE_STAGES:5] side_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
@@ -355,8 +426,9 @@ module jh_acq
           guard_term: guard_term_q4
       };
     end
-    if (valid_q[5]) side_q[6] <= side_q[5];
-    if (valid_q[6]) side_q[7] <= side_q[6];
+    for (int i = 6; i <= PRE_STAGES; i++) begin
+      if (valid_q[i-1]) side_q[i] <= side_q[i-1];
+    end
   end
 
   // CORDICS: SEGMENT SLOPE, TIMING RATIO, ROTATED SUM
@@ -376,9 +448,9 @@ module jh_acq
   ) u_slope_cordic (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (valid_q[7]),
-      .in_x         (CORDIC_IN_W'(total_q7[0] >>> 16)),
-      .in_y         (CORDIC_IN_W'(total_q7[1] >>> 16)),
+      .in_valid     (valid_q[PRE_STAGES]),
+      .in_x         (CORDIC_IN_W'(total_q9[0] >>> 16)),
+      .in_y         (CORDIC_IN_W'(total_q9[1] >>> 16)),
       .out_valid    (slope_valid),
       .out_angle    (slope_angle),
       .out_magnitude(slope_magnitude)
@@ -390,9 +462,9 @@ module jh_acq
   ) u_timing_cordic (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (valid_q[7]),
-      .in_x         (CORDIC_IN_W'(total_q7[3] >>> 12)),
-      .in_y         (CORDIC_IN_W'(total_q7[2] >>> 12)),
+      .in_valid     (valid_q[PRE_STAGES]),
+      .in_x         (CORDIC_IN_W'(total_q9[3] >>> 12)),
+      .in_y         (CORDIC_IN_W'(total_q9[2] >>> 12)),
       .out_valid    (timing_valid),
       .out_angle    (timing_angle),
       .out_magnitude(timing_magnitude)
@@ -404,9 +476,9 @@ module jh_acq
   ) u_rotated_cordic (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (valid_q[7]),
-      .in_x         (CORDIC_IN_W'(total_q7[4] >>> 10)),
-      .in_y         (CORDIC_IN_W'(total_q7[5] >>> 10)),
+      .in_valid     (valid_q[PRE_STAGES]),
+      .in_x         (CORDIC_IN_W'(total_q9[4] >>> 10)),
+      .in_y         (CORDIC_IN_W'(total_q9[5] >>> 10)),
       .out_valid    (rotated_valid),
       .out_angle    (rotated_angle),
       .out_magnitude(rotated_magnitude)
@@ -418,11 +490,11 @@ module jh_acq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) side_valid_q <= '0;
-    else side_valid_q <= {side_valid_q[CORDIC_ITER-1:0], valid_q[7]};
+    else side_valid_q <= {side_valid_q[CORDIC_ITER-1:0], valid_q[PRE_STAGES]};
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[7]) side_delay_q[0] <= side_q[7];
+    if (valid_q[PRE_STAGES]) side_delay_q[0] <= side_q[PRE_STAGES];
     for (int unsigned i = 1; i <= CORDIC_STEPS; i++) begin
       if (side_valid_q[i-1]) side_delay_q[i] <= side_delay_q[i-1];
     end

@@ -11,6 +11,9 @@ module jh_acq_checker
     input jh_sob_acq_t [NUM_PIPES-1:0] sob_acq_sums,
     input logic        [NUM_PIPES-1:0] acq_sob_ready,
     input logic                        acq_all_valid,
+    input logic        [    CTX_W-1:0] acq_all_ctx,
+    input logic                        plan_all_release_valid,
+    input logic        [    CTX_W-1:0] plan_all_release_ctx,
 
     input logic             slope_valid,
     input logic             timing_valid,
@@ -22,7 +25,7 @@ module jh_acq_checker
 
   // The reset both clears the flops and disables the properties.
   // verilator lint_off SYNCASYNCNET
-  localparam int LATENCY = 37;  // accept to result, cycles
+  localparam int LATENCY = 44;  // accept to result, cycles
   localparam int COUNT_W = 6;
   localparam logic [COUNT_W-1:0] IN_FLIGHT_MAX = COUNT_W'((LATENCY + 1) / 2);
 
@@ -67,6 +70,36 @@ module jh_acq_checker
   assert property (@(posedge clk) disable iff (!rst_n) in_flight_q <= IN_FLIGHT_MAX)
   else $error("%0d sets in flight", in_flight_q);
 
+  // NOTHING OF A CONTEXT IN FLIGHT AT ITS RELEASE
+  logic [PIPE_W-1:0] accept_pipe;
+  logic [NUM_CTX-1:0] ctx_in_flight_q;
+
+  always_comb begin
+    accept_pipe = '0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (acq_sob_ready[p]) accept_pipe = PIPE_W'(unsigned'(p));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_in_flight_q <= '0;
+    end else begin
+      if (acq_all_valid) ctx_in_flight_q[acq_all_ctx] <= 1'b0;
+      if (accept) ctx_in_flight_q[sob_acq_sums[accept_pipe].ctx] <= 1'b1;
+    end
+  end
+
+  a_one_set_per_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> !ctx_in_flight_q[sob_acq_sums[accept_pipe].ctx])
+  else $error("a second set of sums for ctx %0d", sob_acq_sums[accept_pipe].ctx);
+
+  a_idle_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_all_release_valid |-> !ctx_in_flight_q[plan_all_release_ctx])
+  else $error("ctx %0d released with its sums in flight", plan_all_release_ctx);
+
   // CORDICS IN STEP AND IN RANGE
   a_cordic_step :
   assert property (@(posedge clk) disable iff (!rst_n) slope_valid == rotated_valid && timing_valid == rotated_valid)
@@ -88,6 +121,9 @@ bind jh_acq jh_acq_checker #(
     .sob_acq_sums     (sob_acq_sums),
     .acq_sob_ready    (acq_sob_ready),
     .acq_all_valid    (acq_all_valid),
+    .acq_all_ctx      (acq_all_result.ctx),
+    .plan_all_release_valid(plan_all_release_valid),
+    .plan_all_release_ctx  (plan_all_release_ctx),
     .slope_valid      (slope_valid),
     .timing_valid     (timing_valid),
     .rotated_valid    (rotated_valid),

@@ -17,11 +17,12 @@ module tb_acq;
   localparam int TOL_POWER = 2;  // 1/16 dB, log table step and rounding
   localparam int TOL_ARRIVAL = 3;
 
-  // TOLERANCES, FLOAT ESTIMATES AGAINST THE TRUTH, OFFSETS UP TO 5 PERCENT
-  localparam int TRUTH_PHASE = 2000;
-  localparam int TRUTH_FREQ = 8_600_000;  // 0.004 Rs
-  localparam int TRUTH_TAU = 26;
-  localparam real TRUTH_AMP = 0.12;
+  // ERRORS AGAINST THE TRUTH
+  // Limits per Es/N0 group come from the generator: a case may miss by a number of the model's
+  // RMS errors, and the group's RMS may reach a factor of the model's.
+  localparam int MAX_GROUPS = 4;
+  localparam int QTYS = 4;  // phase, frequency, timing, relative amplitude
+  localparam real PI = 3.14159265358979;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -32,6 +33,8 @@ module tb_acq;
   logic [NUM_PIPES-1:0] acq_sob_ready;
   logic plan_all_arm_valid;
   jh_arm_t plan_all_arm;
+  logic plan_all_release_valid;
+  logic [CTX_W-1:0] plan_all_release_ctx;
   logic acq_all_valid;
   jh_acq_result_t acq_all_result;
 
@@ -43,6 +46,8 @@ module tb_acq;
       .acq_sob_ready     (acq_sob_ready),
       .plan_all_arm_valid(plan_all_arm_valid),
       .plan_all_arm      (plan_all_arm),
+      .plan_all_release_valid(plan_all_release_valid),
+      .plan_all_release_ctx  (plan_all_release_ctx),
       .host_acq_gain_ref (GAIN_W'(GAIN_REF)),
       .acq_all_valid     (acq_all_valid),
       .acq_all_result    (acq_all_result)
@@ -63,16 +68,22 @@ module tb_acq;
     real noise;
     int power;
     int arrival;
-    int true_phase;
-    int true_freq;
-    int true_tau;
+    real true_phase;  // radians
+    real true_freq;  // cycles per symbol
+    real true_tau;  // symbols
     real true_amp;
     real true_noise;
-    bit truth_check;
+    int group;  // 0 for the level range, which is not held to the truth
   } case_t;
 
   case_t cases[MAX_CASES];
   int num_cases;
+  int num_groups;
+  real rms_factor;
+  real outlier_limit[MAX_GROUPS][QTYS];
+  real model_rms[MAX_GROUPS][QTYS];
+  real square_sum[MAX_GROUPS][QTYS];
+  int group_count[MAX_GROUPS];
   int errors = 0;
   int results = 0;
   int lost = 0;
@@ -137,14 +148,85 @@ module tb_acq;
       cases[c].noise = real'(fields[43]) / 16777216.0;
       cases[c].power = sext(fields[44], 16);
       cases[c].arrival = sext(fields[45], 24);
-      cases[c].true_phase = fields[46];
-      cases[c].true_freq = fields[47];
-      cases[c].true_tau = sext(fields[48], 9);
+      cases[c].true_phase = 2.0 * PI * real'(fields[46]) / 16777216.0;
+      cases[c].true_freq = 2.0 * real'(fields[47]) / 4294967296.0;
+      cases[c].true_tau = real'(sext(fields[48], 24)) / 65536.0;
       cases[c].true_amp = real'(fields[49]) / 256.0;
       cases[c].true_noise = real'(fields[50]) / 16777216.0;
-      cases[c].truth_check = fields[51] != 0;
+      cases[c].group = fields[51];
+      if (cases[c].group > MAX_GROUPS) $fatal(1, "case %0d: group %0d", c, cases[c].group);
     end
     $fclose(fd);
+  endtask
+
+  task automatic read_limits(string path);
+    int fd;
+    int n;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    n = $fscanf(fd, "%d %f", num_groups, rms_factor);
+    if (n != 2 || num_groups >= MAX_GROUPS) $fatal(1, "bad limits header");
+    for (int g = 1; g <= num_groups; g++) begin
+      for (int q = 0; q < QTYS; q++) begin
+        n = $fscanf(fd, "%f", outlier_limit[g][q]);
+        if (n != 1) $fatal(1, "short limits line %0d", g);
+      end
+      for (int q = 0; q < QTYS; q++) begin
+        n = $fscanf(fd, "%f", model_rms[g][q]);
+        if (n != 1) $fatal(1, "short limits line %0d", g);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic real wrap_pi(real value);
+    real v = value;
+    while (v > PI) v -= 2.0 * PI;
+    while (v < -PI) v += 2.0 * PI;
+    return v;
+  endfunction
+
+  // the result against the truth, in radians, cycles per symbol, symbols and relative amplitude
+  task automatic check_against_truth(int c, jh_acq_result_t r);
+    string names[QTYS] = '{"phase", "frequency", "timing", "amplitude"};
+    real error[QTYS];
+    int g = cases[c].group;
+    if (g == 0) return;
+    error[0] = wrap_pi(2.0 * PI * real'(r.phase) / 65536.0 - cases[c].true_phase);
+    error[1] = 2.0 * real'(r.freq) / 4294967296.0 - cases[c].true_freq;
+    error[2] = real'(r.tau) / 256.0 - cases[c].true_tau;
+    error[3] = real'(r.amplitude) / cases[c].true_amp - 1.0;
+    group_count[g]++;
+    for (int q = 0; q < QTYS; q++) begin
+      square_sum[g][q] += error[q] * error[q];
+      if (fabs(error[q]) > outlier_limit[g][q]) begin
+        $error("case %0d: %s error %g against the truth, limit %g", c, names[q], error[q],
+               outlier_limit[g][q]);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic check_group_rms();
+    string names[QTYS] = '{"phase", "frequency", "timing", "amplitude"};
+    real rms;
+    for (int g = 1; g <= num_groups; g++) begin
+      if (group_count[g] < 40) begin
+        $error("group %0d: only %0d results against the truth", g, group_count[g]);
+        errors++;
+        continue;
+      end
+      for (int q = 0; q < QTYS; q++) begin
+        rms = $sqrt(square_sum[g][q] / real'(group_count[g]));
+        $display("group %0d %s: RMS %g, model %g, over %0d results", g, names[q], rms,
+                 model_rms[g][q], group_count[g]);
+        if (rms > rms_factor * model_rms[g][q]) begin
+          $error("group %0d: %s RMS %g over %g x the model's %g", g, names[q], rms, rms_factor,
+                 model_rms[g][q]);
+          errors++;
+        end
+      end
+    end
   endtask
 
   // CHECKS OF ONE RESULT
@@ -213,39 +295,7 @@ module tb_acq;
       $error("case %0d: arrival %0d against %0d", c, r.arrival, cases[c].arrival);
       errors++;
     end
-  endtask
-
-  // the float estimates themselves against the truth
-  task automatic check_truth();
-    int d;
-    int checked = 0;
-    for (int c = 0; c < num_cases; c++) begin
-      if (!cases[c].truth_check) continue;
-      checked++;
-      d = wrap16(cases[c].phase - cases[c].true_phase);
-      if (d > TRUTH_PHASE || d < -TRUTH_PHASE) begin
-        $error("case %0d: estimated phase %0d, true %0d", c, cases[c].phase, cases[c].true_phase);
-        errors++;
-      end
-      d = cases[c].freq - cases[c].true_freq;
-      if (d > TRUTH_FREQ || d < -TRUTH_FREQ) begin
-        $error("case %0d: estimated freq %0d, true %0d", c, cases[c].freq, cases[c].true_freq);
-        errors++;
-      end
-      d = cases[c].tau - cases[c].true_tau;
-      if (d > TRUTH_TAU || d < -TRUTH_TAU) begin
-        $error("case %0d: estimated tau %0d, true %0d", c, cases[c].tau, cases[c].true_tau);
-        errors++;
-      end
-      if (fabs(cases[c].amp - cases[c].true_amp) > TRUTH_AMP * cases[c].true_amp) begin
-        $error("case %0d: estimated amplitude %f, true %f", c, cases[c].amp, cases[c].true_amp);
-        errors++;
-      end
-    end
-    if (checked < num_cases / 4) begin
-      $error("only %0d cases checked against the truth", checked);
-      errors++;
-    end
+    check_against_truth(c, r);
   endtask
 
   // DRIVERS, ONE QUEUE PER PIPE WITH RANDOM GAPS
@@ -263,6 +313,9 @@ module tb_acq;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    // every context is released in the cycle after its result
+    plan_all_release_valid <= rst_n && armed && acq_all_valid;
+    plan_all_release_ctx <= acq_all_result.ctx;
     if (!rst_n) begin
       for (int p = 0; p < NUM_PIPES; p++) wait_cycles[p] = 0;
     end
@@ -316,6 +369,7 @@ module tb_acq;
     string outdir;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     read_cases({outdir, "/cases.txt"});
+    read_limits({outdir, "/limits.txt"});
     for (int i = 0; i < NUM_CTX; i++) pending_case[i] = -1;
     for (int p = 0; p < NUM_PIPES; p++) begin
       next_case[p]   = find_case(p, 0);
@@ -325,12 +379,13 @@ module tb_acq;
     sob_acq_sums = '0;
     plan_all_arm_valid = 1'b0;
     plan_all_arm = '0;
+    plan_all_release_valid = 1'b0;
+    plan_all_release_ctx = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1'b1;
 
     // arm every context once, its guard and rate are fixed by the generator
-    check_truth();
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       for (int c = 0; c < num_cases; c++) begin
         if (cases[c].ctx == ctx) begin
@@ -383,6 +438,7 @@ module tb_acq;
     join_any
     repeat (100) @(posedge clk);
     $display("%0d results, %0d sets lost to the reset", results, lost);
+    check_group_rms();
     if (errors == 0 && results + lost == num_cases && lost > 0)
       $display("TEST PASSED: %0d cases", num_cases);
     else $fatal(1, "TEST FAILED: %0d errors", errors);
