@@ -157,3 +157,28 @@ Second reading
      - An entry with fewer than ``ARM_MIN_LEAD`` ticks left before its open
        tick is rejected as late.
      - Top-level ``arm_lead`` and ``plan_report_lockstep``.
+
+Review of the matched-filter change
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The acquisition sums were plain 8-symbol segment sums, which lose
+       12.5 dB at 10% offset before acquisition sees them.
+     - major
+     - The search forms the sums under the hypothesis nearest the winning
+       cell, derotated inside each segment exactly as the DFT input, so the
+       loss at 10% offset is at most 1.3 dB. Acquisition follows the
+       residual of that derotation and takes the offset pulse's timing
+       curve, on-time gain and window share from tables by cell.
+     - ``sob`` (offsets over plus and minus 10% with both ends, timing over
+       plus and minus half a symbol, at Es/N0 10 dB and Eb/N0 2 dB, the sums
+       bit for bit against the model and their coherent gain checked),
+       ``acq`` (every estimate against the truth at both Es/N0 points),
+       top-level ``accuracy`` and ``low_snr``.

@@ -110,15 +110,30 @@ It is compared with thresholds by cross-multiplication, never divided.
 context exactly once: detected with its ``start_index``, or missed. It
 comes before the context's close tick plus 2,600 cycles. For a detection,
 ``sob_acq_valid[p]`` with ``sob_acq_sums[p]`` offers the acquisition sums
-and stays until ``acq_sob_ready[p]``. The sums are in select output units:
-``seg_on[k]`` is the sum over preamble symbols ``8k`` to ``8k+7`` of the
-on-time samples times the conjugate preamble symbol, and ``seg_mid[k]`` the
-sum over the same symbols of the mid-symbol samples between symbols ``j``
-and ``j+1`` times the conjugate of ``(c(j) - c(j+1)) / 2``, where ``c`` is
-the preamble symbol, without derotation. ``freq_cell`` is the winning cell
+and stays until ``acq_sob_ready[p]``. ``freq_cell`` is the winning cell
 in units of ``Rs / 128``, from -16 to 15 (hypothesis ``h`` in -1 to 1 and
 DFT cell ``d`` in -8 to 7 give ``8 h + d``). ``energy`` is the sum of ``|x|^2`` over the 128
 window samples.
+
+The acquisition sums are in select output units and are derotated inside
+each segment under the hypothesis nearest the winning cell, ``hn = -1`` for
+cells up to -5, ``hn = +1`` for cells from 5 and ``hn = 0`` otherwise. This
+is the winning hypothesis except where two hypotheses overlap, and there it
+is the one with the smaller residual. With ``w(j) = exp(-j 2 pi hn j / 16)``
+for preamble symbol ``j`` and ``c`` the preamble symbol:
+
+* ``seg_on[k]`` is the sum over symbols ``8k`` to ``8k+7`` of the on-time
+  sample times ``w(j)`` times the conjugate of ``c(j)``;
+* ``seg_mid[k]`` is the sum over the same symbols of the mid-symbol sample
+  between symbols ``j`` and ``j+1`` times ``w(j)`` times the conjugate of
+  ``(c(j) - c(j+1)) / 2``, with no term for the last symbol.
+
+This is exactly the DFT input of hypothesis ``hn``, so a burst 10% of the
+symbol rate off its planned carrier reaches acquisition with at most the
+residual loss of 1.3 dB instead of the 12.5 dB of plain sums. The twiddles
+are 16,384 for 1.0, and each sum of eight twiddled terms is rounded to a
+whole select unit before the turn by ``(1 - j) / sqrt(2)`` that takes off the
+diagonal, which is rounded as well.
 
 Hold buffer
 -----------
@@ -143,8 +158,9 @@ result per accepted set, within 64 cycles:
 
 * ``start_index`` and ``tau``: preamble symbol 0 is centred at sample
   ``start_index + tau / 128``;
-* ``phase`` of preamble symbol 0 and ``freq`` in cycles per sample times
-  ``2^32`` at two samples per symbol, both of the residual after select;
+* ``phase`` of the carrier at the centre of preamble symbol 0 and ``freq``
+  in cycles per sample times ``2^32`` at two samples per symbol, both of the
+  residual after select;
 * ``amplitude``, the RMS symbol amplitude in select units, and ``gain``,
   ``SYM_ONE / amplitude``;
 * ``noise``, the noise variance over unit symbol power;
@@ -152,6 +168,25 @@ result per accepted set, within 64 cycles:
   as the record gives them. The power is ``20 log10(amplitude / 2048)``
   minus ``(GAIN_REF - 512) / 16`` dB, so acq takes ``GAIN_REF`` from the
   host.
+
+The sums come from select's matched filter at the planned carrier, so at an
+offset the pulse they carry is not the matched one. Its on-time gain, its
+mid-symbol against on-time timing curve and the window's signal share
+change with the offset, and acq takes each from a table row chosen by the
+magnitude of ``freq_cell``. The segment slope, the phase centre and the
+segment loss follow the residual ``freq_cell - 8 hn`` of the derotated
+sums, and ``freq`` counts from the whole cell.
+
+The estimates must meet these limits against the true values over offsets
+of plus and minus 10% of the symbol rate and timing of plus and minus half a
+symbol, on the preamble alone (``make test-acq``):
+
+* at Es/N0 10 dB, the RMS frequency and timing errors of the unit's float
+  model are within twice the modified Cramer-Rao bound;
+* at Es/N0 10 dB and at Eb/N0 2 dB, the RMS errors of the results in phase,
+  frequency, timing and amplitude are within 1.25 times those of the float
+  model on the same bursts, and no burst misses by more than five times the
+  float model's RMS error.
 
 Loops
 -----
