@@ -160,8 +160,7 @@ Review of the matched-filter change
 -----------------------------------
 
 Moving the soft-bit matched filter behind acquisition changed the
-architecture, so the plan was reviewed again in the same way. These rows
-are the ones the loops answer.
+architecture, so the plan was reviewed again in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -182,8 +181,8 @@ are the ones the loops answer.
        acquired phase and frequency and applies select's interpolating RRC
        at the acquired timing before the loop engine.
      - Unit ``loops_offset`` (20 dB bursts at and across the full offset,
-       every burst's MER at least 19.5 dB). Top-level ``offset_isi``,
-       ``model`` and ``throughput``.
+       MER of the pooled symbols at least 19.5 dB for each group).
+       Top-level ``offset_isi``, ``model`` and ``throughput``.
    * - Eight contexts of one pipe with the same timing all emit in 96 of
        every 125 frames, one output per cycle, where the filter budget
        assumed 0.77.
@@ -194,3 +193,16 @@ are the ones the loops answer.
      - Unit ``loops_peak`` (outputs on 32 consecutive cycles, no symbol
        lost, no filter stall). Top-level ``pipe_peak`` and ``throughput``,
        and ``make synth-unit SYNTH_UNIT=loops``.
+   * - The acquisition sums were plain 8-symbol segment sums, which lose
+       12.5 dB at 10% offset before acquisition sees them.
+     - major
+     - The search forms the sums under the hypothesis nearest the winning
+       cell, derotated inside each segment exactly as the DFT input, so the
+       loss at 10% offset is at most 1.3 dB. Acquisition follows the
+       residual of that derotation and takes the offset pulse's timing
+       curve, on-time gain and window share from tables by cell.
+     - ``sob`` (offsets over plus and minus 10% with both ends, timing over
+       plus and minus half a symbol, at Es/N0 10 dB and Eb/N0 2 dB, the sums
+       bit for bit against the model and their coherent gain checked),
+       ``acq`` (every estimate against the truth at both Es/N0 points),
+       top-level ``accuracy`` and ``low_snr``.

@@ -29,8 +29,13 @@ module jh_sob_engine
   /*verilator no_inline_module*/
 
   localparam int DFT_LATENCY = 6;
-  localparam int PEAK_LATENCY = 5;
+  localparam int PEAK_LATENCY = 6;
   localparam int CARRY = DFT_LATENCY + PEAK_LATENCY;
+  localparam int WINDOW_LATENCY = 3;
+  localparam int SEG_LATENCY = 5;
+  localparam int DECIDE_LATENCY = 6;
+  localparam int RECORD_LATENCY = 3;  // best metric and pending record after the decision
+  localparam int STEP_LATENCY = WINDOW_LATENCY + SEG_LATENCY + CARRY + DECIDE_LATENCY + RECORD_LATENCY;
 
   // WINDOW
   logic window_valid;
@@ -53,7 +58,7 @@ module jh_sob_engine
   sob_seg_t [NUM_HYP-1:0][NUM_SEGMENTS-1:0] seg_sums;
   logic seg_acq_valid;
   logic [TAG_W-1:0] seg_acq_tag;
-  sob_acq_pair_t seg_acq_sums;
+  sob_acq_pair_t [NUM_HYP-1:0] seg_acq_sums;
 
   jh_sob_seg u_seg (
       .clk               (clk),
