@@ -16,46 +16,53 @@ module jh_loops_report
     output jh_loop_end_t loops_report_end
 );
 
-  // 6 / (125 D) with D = 8 / 2^rate, taken as 6 / 1000 x 2^rate
-  localparam logic [31:0] REPORT_SCALE = 32'd25769804;  // 6 / 1000 x 2^32
+  // 6 / (125 D) with D = 8 / 2^rate, taken as 6 / 1000 x 2^rate. The scale 25,769,804 (6 / 1000
+  // x 2^32) is applied as two 13-bit halves, summed a cycle later, to keep each product short.
+  localparam logic [12:0] SCALE_HIGH = 13'd3145;
+  localparam logic [12:0] SCALE_LOW = 13'd5964;
+  localparam int PART_W = FREQ_W + 14;
+  localparam int PRODUCT_W = 64;
 
-  logic signed [63:0] product_q;
   logic [31:0] freq_q;
-  logic [RATE_W-1:0] rate_in_q;
-  logic [SLOT_W-1:0] slot_in_q;
-  logic [RATE_W-1:0] rate_q;
-  logic [SLOT_W-1:0] slot_q;
-  logic in_valid_q;
-  logic valid_q;
+  logic signed [PART_W-1:0] part_high_q;
+  logic signed [PART_W-1:0] part_low_q;
+  logic signed [PRODUCT_W-1:0] product_q;
+  logic [2:0][RATE_W-1:0] rate_q;
+  logic [2:0][SLOT_W-1:0] slot_q;
+  logic [2:0] valid_q;
 
-  // The input is registered ahead of the product, because the frequency comes from the loop
+  // The input is registered ahead of the products, because the frequency comes from the loop
   // filter's adder in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_valid_q <= 1'b0;
-      valid_q <= 1'b0;
+      valid_q <= '0;
       loops_report_valid <= 1'b0;
     end else begin
-      in_valid_q <= in_valid;
-      valid_q <= in_valid_q;
-      loops_report_valid <= valid_q;
+      valid_q <= {valid_q[1:0], in_valid};
+      loops_report_valid <= valid_q[2];
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       freq_q <= in_freq;
-      rate_in_q <= in_rate;
-      slot_in_q <= in_slot;
+      rate_q[0] <= in_rate;
+      slot_q[0] <= in_slot;
     end
-    if (in_valid_q) begin
-      product_q <= 64'(signed'(freq_q)) * signed'(64'(REPORT_SCALE));
-      rate_q <= rate_in_q;
-      slot_q <= slot_in_q;
+    if (valid_q[0]) begin
+      part_high_q <= PART_W'(signed'(freq_q)) * PART_W'(signed'({1'b0, SCALE_HIGH}));
+      part_low_q <= PART_W'(signed'(freq_q)) * PART_W'(signed'({1'b0, SCALE_LOW}));
+      rate_q[1] <= rate_q[0];
+      slot_q[1] <= slot_q[0];
     end
-    if (valid_q) begin
-      loops_report_end.ctx <= {PIPE, slot_q};
-      loops_report_end.freq_error <= FREQ_W'((product_q <<< rate_q) >>> 32);
+    if (valid_q[1]) begin
+      product_q <= (PRODUCT_W'(part_high_q) <<< 13) + PRODUCT_W'(part_low_q);
+      rate_q[2] <= rate_q[1];
+      slot_q[2] <= slot_q[1];
+    end
+    if (valid_q[2]) begin
+      loops_report_end.ctx <= {PIPE, slot_q[2]};
+      loops_report_end.freq_error <= FREQ_W'((product_q <<< rate_q[2]) >>> 32);
     end
   end
 
