@@ -361,17 +361,19 @@ Symbols leave on ``loops_demap_symbol[p]`` scaled so that unit symbol
 power is ``SYM_ONE``, flagged ``first`` and ``last``, one burst's
 ``length - 64`` data symbols in order. If a context's samples end before
 its last data symbol, the remaining symbols are zeros, so the packet is
-never short. ``loops_report_end[p]`` gives acquisition's ``freq`` plus the
-carrier integrator, in ``f_tick / 2^32``, in the cycle of the last symbol
-or later.
+never short. ``loops_report_end[p]`` gives the sum of acquisition's
+``freq`` and the carrier integrator, converted to ``f_tick / 2^32``, in the
+cycle of the last symbol or later.
 
 The drain time must cover the loops' latency past the close. The last
 symbol leaves at most ``8 b + 70`` cycles after the hold receives the
 sample that ends the final window, ``b`` being the samples of that context
 waiting in the hold ahead of it. The 70 cycles are the filter pipeline, up
 to three buffered outputs at the engine's 10-cycle spacing, the scheduler's
-round robin and the engine pipeline. The frequency report follows the last
-symbol within 4 cycles. Samples arrive every ``8 D`` cycles and the filter
+round robin and the engine pipeline. With 40 samples waiting the unit tests
+measure 350 to 361 cycles (``make test-loops_peak``, ``test-loops_quality``),
+so about 40 cycles for this part. The frequency report leaves 5 cycles
+after the last symbol. Samples arrive every ``8 D`` cycles and the filter
 pops one per 8 cycles, so at 16 Msym/s the backlog ``b`` stays what it
 was when the filter started, and at the lower rates it shrinks by one
 every ``8 D / (D - 1)`` cycles until it is gone. Since ``b`` never
