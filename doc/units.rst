@@ -175,15 +175,30 @@ It is compared with thresholds by cross-multiplication, never divided.
 context exactly once: detected with its ``start_index``, or missed. It
 comes before the context's close tick plus 2,600 cycles. For a detection,
 ``sob_acq_valid[p]`` with ``sob_acq_sums[p]`` offers the acquisition sums
-and stays until ``acq_sob_ready[p]``. The sums are in select output units:
-``seg_on[k]`` is the sum over preamble symbols ``8k`` to ``8k+7`` of the
-on-time samples times the conjugate preamble symbol, and ``seg_mid[k]`` the
-sum over the same symbols of the mid-symbol samples between symbols ``j``
-and ``j+1`` times the conjugate of ``(c(j) - c(j+1)) / 2``, where ``c`` is
-the preamble symbol, without derotation. ``freq_cell`` is the winning cell
+and stays until ``acq_sob_ready[p]``. ``freq_cell`` is the winning cell
 in units of ``Rs / 128``, from -16 to 15 (hypothesis ``h`` in -1 to 1 and
 DFT cell ``d`` in -8 to 7 give ``8 h + d``). ``energy`` is the sum of ``|x|^2`` over the 128
 window samples.
+
+The acquisition sums are in select output units and are derotated inside
+each segment under the hypothesis nearest the winning cell, ``hn = -1`` for
+cells up to -5, ``hn = +1`` for cells from 5 and ``hn = 0`` otherwise. This
+is the winning hypothesis except where two hypotheses overlap, and there it
+is the one with the smaller residual. With ``w(j) = exp(-j 2 pi hn j / 16)``
+for preamble symbol ``j`` and ``c`` the preamble symbol:
+
+* ``seg_on[k]`` is the sum over symbols ``8k`` to ``8k+7`` of the on-time
+  sample times ``w(j)`` times the conjugate of ``c(j)``;
+* ``seg_mid[k]`` is the sum over the same symbols of the mid-symbol sample
+  between symbols ``j`` and ``j+1`` times ``w(j)`` times the conjugate of
+  ``(c(j) - c(j+1)) / 2``, with no term for the last symbol.
+
+This is exactly the DFT input of hypothesis ``hn``, so a burst 10% of the
+symbol rate off its planned carrier reaches acquisition with at most the
+residual loss of 1.3 dB instead of the 12.5 dB of plain sums. The twiddles
+are 16,384 for 1.0, and each sum of eight twiddled terms is rounded to a
+whole select unit before the turn by ``(1 - j) / sqrt(2)`` that takes off the
+diagonal, which is rounded as well.
 
 Hold buffer
 -----------
@@ -261,8 +276,9 @@ result per accepted set, within 64 cycles:
 
 * ``start_index`` and ``tau``: preamble symbol 0 is centred at sample
   ``start_index + tau / 128``;
-* ``phase`` of preamble symbol 0 and ``freq`` in cycles per sample times
-  ``2^32`` at two samples per symbol, both of the residual after select;
+* ``phase`` of the carrier at the centre of preamble symbol 0 and ``freq``
+  in cycles per sample times ``2^32`` at two samples per symbol, both of the
+  residual after select;
 * ``amplitude``, the RMS symbol amplitude in select units, and ``gain``,
   ``SYM_ONE / amplitude``;
 * ``noise``, the noise variance over unit symbol power;
@@ -271,17 +287,120 @@ result per accepted set, within 64 cycles:
   minus ``(GAIN_REF - 512) / 16`` dB, so acq takes ``GAIN_REF`` from the
   host.
 
+The sums come from select's matched filter at the planned carrier, so at an
+offset the pulse they carry is not the matched one. Its on-time gain, its
+mid-symbol against on-time timing curve and the window's signal share
+change with the offset, and acq takes each from a table row chosen by the
+magnitude of ``freq_cell``. The segment slope, the phase centre and the
+segment loss follow the residual ``freq_cell - 8 hn`` of the derotated
+sums, and ``freq`` counts from the whole cell.
+
+The estimates must meet these limits against the true values over offsets
+of plus and minus 10% of the symbol rate and timing of plus and minus half a
+symbol, on the preamble alone (``make test-acq``):
+
+* at Es/N0 10 dB, the RMS frequency and timing errors of the unit's float
+  model are within twice the modified Cramer-Rao bound;
+* at Es/N0 10 dB and at Eb/N0 2 dB, the RMS errors of the results in phase,
+  frequency, timing and amplitude are within 1.25 times those of the float
+  model on the same bursts, and no burst misses by more than five times the
+  float model's RMS error.
+
 Loops
 -----
 
-The loops load a context from ``acq_all_result`` and then pop its hold
-samples. Symbols leave on ``loops_demap_symbol[p]`` scaled so that unit
-symbol power is ``SYM_ONE``, flagged ``first`` and ``last``, one burst's
-``length - 64`` data symbols in order. If a context's samples end before its last data symbol, the loops emit the
-remaining symbols as zeros, so the packet is never short and the context
-never waits past its due cycle. ``loops_report_end[p]`` gives the
-frequency error in ``f_tick / 2^32`` in the cycle of the last symbol or
-later, before the due cycle.
+Each pipe has a matched filter and a loop engine, each serving the pipe's
+eight contexts. The filter turns the context's wideband samples into two
+samples per symbol through the same interpolating root-raised-cosine module
+and coefficient table as select, but centred on the acquired carrier and
+placed at the acquired timing. The engine then tracks what acquisition left
+over.
+
+The filter takes its start state from ``acq_all_result`` six cycles after
+``acq_all_valid`` and only then pops the context's hold samples, from index
+``m0`` of the hold buffer. Slot ``s`` may pop only in cycle ``s`` of a
+free-running 8-cycle schedule, so a pipe pops at most one sample per cycle
+and a context one per 8 cycles. It pops when the hold shows the slot ready
+and the slot's output buffer has a free place, counting the pops still in
+the filter. Every popped sample is derotated by a per-context NCO. The NCO
+phase at wideband sample ``m`` is
+
+``phase + freq x 96 / 125 x (m - (start_index + tau / 128) x 125 / 96 - phi)``
+
+in the units of ``acq_all_result`` (the step is rounded to 32 bits, the
+derotator uses 1,024 phase steps), ``phi`` being the offset of select's
+RRC grid against the wideband samples that the select outputs give. The
+loops take it from the arm command's open tick and rate. The NCO is loaded
+with its phase at ``m0`` and advances one step per popped sample.
+
+Output ``k`` lies at wideband position
+
+``P(k) = (start_index + 2 x PREAMBLE_LEN - HOLD_HISTORY + k + tau / 128) x 125 / 96 + phi``
+
+so output ``HOLD_HISTORY`` is the on-time sample of the first data symbol.
+It is made when the sample ``floor(P(k)) + 16`` is popped, from a window
+of that sample and the 31 before it, with the coefficient phase
+``floor(64 x frac(P(k)))`` as select takes it. A sample ends at most one
+window, because the output step is longer than a sample. The filter makes
+``2 x length - 116`` outputs, the number the engine takes, and then stops
+popping. Samples left in the hold are emptied at the release. If the
+sample flagged ``last`` ends no window before that, it passes on as a zero
+output flagged ``last`` and the engine pads the remaining symbols.
+
+A pipe's filter makes at most one output per cycle, which eight 16 Msym/s
+contexts of one pipe with equal timing reach in 96 of every 125 schedule
+rounds. Each context has a buffer of ``MF_BUFFER_DEPTH`` (4) outputs
+between the filter and the engine, which absorbs the difference between the
+8-cycle schedule and the engine's 10-cycle window. The engine pops it as it
+popped the hold, with data ``HOLD_READ_LATENCY`` cycles after the pop.
+
+The filter pipeline, counted from the pop:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - 0
+     - pop to the hold, NCO phase read and advanced
+   * - 2
+     - sample arrives, window decision, phase and count updated
+   * - 5
+     - derotated sample, delay line read in cycle 4 and written back
+   * - 11
+     - RRC output written to the context's buffer
+
+The engine starts a context with its carrier NCO, carrier integrator and
+fine interpolator at zero, since the filter has removed acquisition's
+phase, frequency and fractional timing, and with the digital gain from
+acq's ``gain``. Gardner with basepoint slips, the carrier loop stages and
+the quadricorrelator run as before. A context sees at most one sample per
+``LOOP_ISSUE_CYCLES`` cycles.
+
+Symbols leave on ``loops_demap_symbol[p]`` scaled so that unit symbol
+power is ``SYM_ONE``, flagged ``first`` and ``last``, one burst's
+``length - 64`` data symbols in order. If a context's samples end before
+its last data symbol, the remaining symbols are zeros, so the packet is
+never short. ``loops_report_end[p]`` gives the sum of acquisition's
+``freq`` and the carrier integrator, converted to ``f_tick / 2^32``, in the
+cycle of the last symbol or later.
+
+The drain time must cover the loops' latency past the close. The last
+symbol leaves at most ``8 b + 70`` cycles after the hold receives the
+sample that ends the final window, ``b`` being the samples of that context
+waiting in the hold ahead of it. The 70 cycles are the filter pipeline, up
+to three buffered outputs at the engine's 10-cycle spacing, the scheduler's
+round robin and the engine pipeline. With 40 samples waiting the unit tests
+measure 350 to 361 cycles (``make test-loops_peak``, ``test-loops_quality``),
+so about 40 cycles for this part. The frequency report leaves 5 cycles
+after the last symbol. Samples arrive every ``8 D`` cycles and the filter
+pops one per 8 cycles, so at 16 Msym/s the backlog ``b`` stays what it
+was when the filter started, and at the lower rates it shrinks by one
+every ``8 D / (D - 1)`` cycles until it is gone. Since ``b`` never
+exceeds ``HOLD_DEPTH``, ``8 x 512 + 70 = 4,166`` cycles bound every rate.
+The sample flagged ``last`` comes after the final window's sample, so the
+same figure bounds the time from ``last`` to the last symbol.
 
 Demapper
 --------
