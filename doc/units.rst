@@ -184,9 +184,9 @@ symbol, on the preamble alone (``make test-acq``):
 * at Es/N0 10 dB, the RMS frequency and timing errors of the unit's float
   model are within twice the modified Cramer-Rao bound;
 * at Es/N0 10 dB and at Eb/N0 2 dB, the RMS errors of the results in phase,
-  frequency, timing and amplitude are within 1.25 times those of the float
-  model on the same bursts, and no burst misses by more than five times the
-  float model's RMS error.
+  frequency, timing, amplitude and noise are within 1.25 times those of the
+  float model on the same bursts, and no burst misses by more than five
+  times the float model's RMS error.
 
 Loops
 -----

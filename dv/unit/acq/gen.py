@@ -202,9 +202,10 @@ def draw(rng, esn0_db, amp, offset=None):
 
 
 def errors(est, truth):
-    """Phase in radians, frequency in cycles per symbol, timing in symbols, relative amplitude."""
+    """Phase in radians, frequency in cycles per symbol, timing in symbols, relative amplitude
+    and relative noise."""
     return (math.remainder(est[0] - truth[0], 2 * math.pi), 2 * (est[1] - truth[1]),
-            est[2] - truth[2], est[3] / truth[3] - 1)
+            est[2] - truth[2], est[3] / truth[3] - 1, est[4] / truth[4] - 1)
 
 
 def bounds(esn0_db):
@@ -234,7 +235,8 @@ def main():
         crb = bounds(esn0_db)
         spreads.append(rms)
         print(f"{name}: model RMS phase {rms[0]:.4f} rad, freq {rms[1]:.2e} Rs, timing {rms[2]:.4f} T, "
-              f"amplitude {rms[3]:.4f}; bound {crb[0]:.4f}, {crb[1]:.2e}, {crb[2]:.4f}, {crb[3]:.4f}")
+              f"amplitude {rms[3]:.4f}, noise {rms[4]:.4f}; bound {crb[0]:.4f}, {crb[1]:.2e}, "
+              f"{crb[2]:.4f}, {crb[3]:.4f}")
         if esn0_db == 10.0:
             for label, k in (("frequency", 1), ("timing", 2)):
                 if rms[k] > CRB_FACTOR * crb[k]:

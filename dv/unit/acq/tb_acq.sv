@@ -21,7 +21,7 @@ module tb_acq;
   // Limits per Es/N0 group come from the generator: a case may miss by a number of the model's
   // RMS errors, and the group's RMS may reach a factor of the model's.
   localparam int MAX_GROUPS = 4;
-  localparam int QTYS = 4;  // phase, frequency, timing, relative amplitude
+  localparam int QTYS = 5;  // phase, frequency, timing, relative amplitude and noise
   localparam real PI = 3.14159265358979;
 
   logic clk = 1'b0;
@@ -188,7 +188,7 @@ module tb_acq;
 
   // the result against the truth, in radians, cycles per symbol, symbols and relative amplitude
   task automatic check_against_truth(int c, jh_acq_result_t r);
-    string names[QTYS] = '{"phase", "frequency", "timing", "amplitude"};
+    string names[QTYS] = '{"phase", "frequency", "timing", "amplitude", "noise"};
     real error[QTYS];
     int g = cases[c].group;
     if (g == 0) return;
@@ -196,6 +196,7 @@ module tb_acq;
     error[1] = 2.0 * real'(r.freq) / 4294967296.0 - cases[c].true_freq;
     error[2] = real'(r.tau) / 256.0 - cases[c].true_tau;
     error[3] = real'(r.amplitude) / cases[c].true_amp - 1.0;
+    error[4] = ufloat(r.noise) / cases[c].true_noise - 1.0;
     group_count[g]++;
     for (int q = 0; q < QTYS; q++) begin
       square_sum[g][q] += error[q] * error[q];
@@ -208,7 +209,7 @@ module tb_acq;
   endtask
 
   task automatic check_group_rms();
-    string names[QTYS] = '{"phase", "frequency", "timing", "amplitude"};
+    string names[QTYS] = '{"phase", "frequency", "timing", "amplitude", "noise"};
     real rms;
     for (int g = 1; g <= num_groups; g++) begin
       if (group_count[g] < 40) begin
