@@ -5,7 +5,7 @@ module jh_sob_checker
   import jh_pkg::*;
 #(
     parameter int MIN_SPACING = 7,  // cycles between two samples of one context
-    parameter int STEP_LATENCY = 29  // sample to the last state its step writes
+    parameter int STEP_LATENCY = 30  // sample to the last state its step writes
 ) (
     input logic clk,
     input logic rst_n,

@@ -29,7 +29,7 @@ module jh_sob_engine
   /*verilator no_inline_module*/
 
   localparam int DFT_LATENCY = 6;
-  localparam int PEAK_LATENCY = 6;
+  localparam int PEAK_LATENCY = 7;
   localparam int CARRY = DFT_LATENCY + PEAK_LATENCY;
   localparam int WINDOW_LATENCY = 3;
   localparam int SEG_LATENCY = 5;

@@ -12,7 +12,8 @@ module jh_sob_peak
     output logic [CELL_POS_W-1:0] peak_decide_position
 );
 
-  localparam int LATENCY = 6;
+  localparam int LATENCY = 7;
+  localparam int POWER_LOW_W = POWER_W / 2;
   localparam int LOW_W = CELL_SUM_W / 2;
   localparam int LOW_PROD_W = CELL_SUM_W + LOW_W + 1;
   localparam int HIGH_PROD_W = 2 * CELL_SUM_W - LOW_W;
@@ -54,13 +55,15 @@ module jh_sob_peak
     end
   end
 
-  // STAGES 1 TO 3: CELL POWER
+  // STAGES 1 TO 4: CELL POWER
   // Each square is formed as two partial products on the halves of one operand, added in the
   // next stage, because a whole 24-bit square misses the clock.
   logic signed [LOW_PROD_W-1:0] low_q1[NUM_CELLS][2];
   logic signed [HIGH_PROD_W-1:0] high_q1[NUM_CELLS][2];
   logic [POWER_W-1:0] square_q2[NUM_CELLS][2];
-  candidate_t level0_q3[NUM_CELLS];
+  logic [POWER_LOW_W:0] power_low_q3[NUM_CELLS];  // with its carry
+  logic [POWER_W-POWER_LOW_W-1:0] power_high_q3[NUM_CELLS];
+  candidate_t level0_q4[NUM_CELLS];
 
   for (genvar position = 0; position < NUM_CELLS; position++) begin : g_cell
     logic signed [CELL_SUM_W-1:0] part[2];
@@ -93,45 +96,58 @@ module jh_sob_peak
       end
     end
 
+    // the power is added in two halves, the low half's carry joining in the next stage
     always_ff @(posedge clk) begin
       if (valid_q[2]) begin
-        level0_q3[position].power <= square_q2[position][0] + square_q2[position][1];
-        level0_q3[position].position <= CELL_POS_W'(position);
+        power_low_q3[position] <= (POWER_LOW_W + 1)'(square_q2[position][0][POWER_LOW_W-1:0]) +
+            (POWER_LOW_W + 1)'(square_q2[position][1][POWER_LOW_W-1:0]);
+        power_high_q3[position] <= square_q2[position][0][POWER_W-1:POWER_LOW_W] +
+            square_q2[position][1][POWER_W-1:POWER_LOW_W];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_q[3]) begin
+        level0_q4[position].power <= {
+          power_high_q3[position] + (POWER_W - POWER_LOW_W)'(power_low_q3[position][POWER_LOW_W]),
+          power_low_q3[position][POWER_LOW_W-1:0]
+        };
+        level0_q4[position].position <= CELL_POS_W'(position);
       end
     end
   end
 
-  // STAGES 4 TO 6: MAXIMUM, THE LOWER CELL ON A TIE
-  candidate_t level1_q4[NUM_CELLS/4];
-  candidate_t level2_q5[NUM_CELLS/16];
-  candidate_t best_q6;
+  // STAGES 5 TO 7: MAXIMUM, THE LOWER CELL ON A TIE
+  candidate_t level1_q5[NUM_CELLS/4];
+  candidate_t level2_q6[NUM_CELLS/16];
+  candidate_t best_q7;
 
   for (genvar i = 0; i < NUM_CELLS / 4; i++) begin : g_level1
     always_ff @(posedge clk) begin
-      if (valid_q[3]) begin
-        level1_q4[i] <= strongest(level0_q3[4*i], level0_q3[4*i+1], level0_q3[4*i+2],
-                                  level0_q3[4*i+3]);
+      if (valid_q[4]) begin
+        level1_q5[i] <= strongest(level0_q4[4*i], level0_q4[4*i+1], level0_q4[4*i+2],
+                                  level0_q4[4*i+3]);
       end
     end
   end
 
   for (genvar i = 0; i < NUM_CELLS / 16; i++) begin : g_level2
     always_ff @(posedge clk) begin
-      if (valid_q[4]) begin
-        level2_q5[i] <= strongest(level1_q4[4*i], level1_q4[4*i+1], level1_q4[4*i+2],
-                                  level1_q4[4*i+3]);
+      if (valid_q[5]) begin
+        level2_q6[i] <= strongest(level1_q5[4*i], level1_q5[4*i+1], level1_q5[4*i+2],
+                                  level1_q5[4*i+3]);
       end
     end
   end
 
   // the last level has three candidates, the fourth can never win
   always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      best_q6 <= strongest(level2_q5[0], level2_q5[1], level2_q5[2], '0);
+    if (valid_q[6]) begin
+      best_q7 <= strongest(level2_q6[0], level2_q6[1], level2_q6[2], '0);
     end
   end
 
-  assign peak_decide_power = best_q6.power;
-  assign peak_decide_position = best_q6.position;
+  assign peak_decide_power = best_q7.power;
+  assign peak_decide_position = best_q7.position;
 
 endmodule

@@ -20,7 +20,7 @@ module jh_sob_seg
     output sob_acq_pair_t [      NUM_HYP-1:0]             seg_acq_sums    // h = -1, 0, +1
 );
 
-  localparam int LATENCY = 8;
+  localparam int LATENCY = 9;
   localparam int ROUND_BIT = TW_FRAC - 1;
   localparam int ROT_SUM_W = SEG_W + 1;
   localparam int ROT_PROD_W = ROT_SUM_W + ROT_W;
@@ -222,13 +222,19 @@ module jh_sob_seg
 
   assign seg_dft_sums = sums_q5[ONTIME];
 
-  // STAGES 6 TO 8: ACQUISITION SUMS
-  // Every sum is turned by (1 - j) / sqrt(2) to take off the diagonal of the preamble.
+  // STAGES 6 TO 9: ACQUISITION SUMS
+  // Every sum is turned by (1 - j) / sqrt(2) to take off the diagonal of the preamble. The
+  // constant product is formed on the two bytes of the constant and added a stage later.
   localparam logic signed [ROT_PROD_W-1:0] ROT_HALF = ROT_PROD_W'(1) <<< (ROT_FRAC - 1);
 
   logic signed [ROT_SUM_W-1:0] rotate_q6[2][NUM_HYP][NUM_SEGMENTS][2];  // re + im, im - re
-  logic signed [ROT_PROD_W-1:0] rotate_product_q7[2][NUM_HYP][NUM_SEGMENTS][2];
-  sob_acq_pair_t [NUM_HYP-1:0] acq_q8;
+  localparam logic signed [ROT_W-1:0] ROT_HIGH = ROT_W'(ROT_CONST >> 8);
+  localparam logic signed [ROT_W-1:0] ROT_LOW = ROT_W'(ROT_CONST % 256);
+
+  logic signed [ROT_PROD_W-1:0] rotate_high_q7[2][NUM_HYP][NUM_SEGMENTS][2];
+  logic signed [ROT_PROD_W-1:0] rotate_low_q7[2][NUM_HYP][NUM_SEGMENTS][2];
+  logic signed [ROT_PROD_W-1:0] rotate_product_q8[2][NUM_HYP][NUM_SEGMENTS][2];
+  sob_acq_pair_t [NUM_HYP-1:0] acq_q9;
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
@@ -253,8 +259,26 @@ module jh_sob_seg
         for (int hypothesis = 0; hypothesis < NUM_HYP; hypothesis++) begin
           for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
             for (int part = 0; part < 2; part++) begin
-              rotate_product_q7[phase][hypothesis][segment][part] <=
-                  rotate_q6[phase][hypothesis][segment][part] * ROT_W'(ROT_CONST);
+              rotate_high_q7[phase][hypothesis][segment][part] <=
+                  ROT_PROD_W'(rotate_q6[phase][hypothesis][segment][part]) * ROT_PROD_W'(ROT_HIGH);
+              rotate_low_q7[phase][hypothesis][segment][part] <=
+                  ROT_PROD_W'(rotate_q6[phase][hypothesis][segment][part]) * ROT_PROD_W'(ROT_LOW);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      for (int phase = 0; phase < 2; phase++) begin
+        for (int hypothesis = 0; hypothesis < NUM_HYP; hypothesis++) begin
+          for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
+            for (int part = 0; part < 2; part++) begin
+              rotate_product_q8[phase][hypothesis][segment][part] <=
+                  (rotate_high_q7[phase][hypothesis][segment][part] <<< 8) +
+                  rotate_low_q7[phase][hypothesis][segment][part];
             end
           end
         end
@@ -268,27 +292,27 @@ module jh_sob_seg
   endfunction
 
   always_ff @(posedge clk) begin
-    if (valid_q[7]) begin
+    if (valid_q[8]) begin
       for (int hypothesis = 0; hypothesis < NUM_HYP; hypothesis++) begin
         for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
-          acq_q8[hypothesis].seg_on[segment].re <=
-              round_rot(rotate_product_q7[ONTIME][hypothesis][segment][0]);
-          acq_q8[hypothesis].seg_on[segment].im <=
-              round_rot(rotate_product_q7[ONTIME][hypothesis][segment][1]);
-          acq_q8[hypothesis].seg_mid[segment].re <=
-              round_rot(rotate_product_q7[MID][hypothesis][segment][0]);
-          acq_q8[hypothesis].seg_mid[segment].im <=
-              round_rot(rotate_product_q7[MID][hypothesis][segment][1]);
+          acq_q9[hypothesis].seg_on[segment].re <=
+              round_rot(rotate_product_q8[ONTIME][hypothesis][segment][0]);
+          acq_q9[hypothesis].seg_on[segment].im <=
+              round_rot(rotate_product_q8[ONTIME][hypothesis][segment][1]);
+          acq_q9[hypothesis].seg_mid[segment].re <=
+              round_rot(rotate_product_q8[MID][hypothesis][segment][0]);
+          acq_q9[hypothesis].seg_mid[segment].im <=
+              round_rot(rotate_product_q8[MID][hypothesis][segment][1]);
         end
       end
     end
   end
 
-  assign seg_acq_sums  = acq_q8;
+  assign seg_acq_sums  = acq_q9;
 
   assign seg_dft_valid = valid_q[5];
   assign seg_dft_meta  = meta_q[5];
-  assign seg_acq_valid = valid_q[8];
-  assign seg_acq_tag   = meta_q[8].tag;
+  assign seg_acq_valid = valid_q[9];
+  assign seg_acq_tag   = meta_q[9].tag;
 
 endmodule

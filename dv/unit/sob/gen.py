@@ -232,7 +232,7 @@ def main():
             if case["kind"] == "sweep" and detected:
                 summary["sweep_checked"] += 1
                 cell = model.cell_of(int(result["position"][step]))
-                if abs(cell - case["offset"] * 128) > CELL_TOLERANCE + 0.5:
+                if abs(cell - case["offset"] * 128) > CELL_TOLERANCE:
                     summary["wrong_cell"] += 1
                     print("model cell", cell, "for offset", case["offset"], file=sys.stderr)
                 hyp = model.nearest_hypothesis(cell)
