@@ -21,7 +21,8 @@ module jh_control_checker
     input logic plan_report_sched_valid,
     input jh_sched_t plan_report_sched,
     input logic [TICK_W-1:0] plan_all_tick,
-    input jh_cfg_t host_all_cfg,
+    input logic host_all_dp_reset,
+    input jh_cfg_sob_t sob_cfg_copy,
     input logic [NUM_CTX-1:0] out_ctx_active,  // soft-bit writer busy per context
     input jh_report_status_t report_host_status,
 
@@ -252,7 +253,7 @@ module jh_control_checker
       end
       release_wrong_q <= (expected < 0) ? plan_all_release_valid :
           !(plan_all_release_valid && int'(plan_all_release_ctx) == expected);
-      if (host_all_cfg.datapath_reset) begin
+      if (host_all_dp_reset) begin
         aborted |= draining;
       end
       out_busy_at_release_q <= plan_all_release_valid && out_ctx_active[plan_all_release_ctx] &&
@@ -266,7 +267,7 @@ module jh_control_checker
         draining[plan_all_arm.ctx] = 1'b1;
         aborted[plan_all_arm.ctx] = 1'b0;
         drain_of[plan_all_arm.ctx] = plan_all_arm.close_tick +
-            drain_ticks(plan_all_arm.entry.rate, host_all_cfg.sob.search_steps);
+            drain_ticks(plan_all_arm.entry.rate, sob_cfg_copy.search_steps);
         armed_key[plan_all_arm.ctx] = entry_key(plan_all_arm.frame, plan_all_arm.index);
       end
       if (m_axis_rec_tvalid && m_axis_rec_tready) begin
