@@ -2,6 +2,7 @@
 module jh_tb;
   import jh_pkg::*;
   import jh_tb_pkg::*;
+  import jh_tb_expect_pkg::*;
 
   localparam int RESET_CYCLES = 16;
   localparam int SETTLE_CYCLES = 8;  // from reset release to case cycle 0
@@ -190,33 +191,40 @@ module jh_tb;
   );
 
   // AMPLIFIER MODEL
-  // Case samples are at the amplifier input, scaled by the gain word of AMP_LATENCY cycles ago
-  logic [ADC_W*4-1:0] adc_input_q = '0;
+  // Case samples are at the amplifier input, scaled by the gain word of AMP_LATENCY cycles ago.
+  // adc_wide.hex, where a case has it, gives the input in 1/256 ADC steps over 32 bits a rail.
+  localparam int WIDE_W = 32;
+  localparam int WIDE_FRAC = 8;
+  logic [WIDE_W*4-1:0] adc_input_q = '0;
   logic [GAIN_W-1:0] gain_line_q[GAIN_LINE];
   logic [5:0] amp_latency_q = AMP_LATENCY_RESET;
   logic [GAIN_W-1:0] gain_applied;
   real gain_factor[GAIN_WORDS];
+  int amp_clipped;  // rails clipped in this cycle
 
   initial begin
     for (int g = 0; g < GAIN_WORDS; g++) gain_factor[g] = 10.0 ** ((real'(g) - 512.0) / 320.0);
     foreach (gain_line_q[i]) gain_line_q[i] = GAIN_W'(GAIN_UNITY);
   end
 
-  function automatic logic [ADC_W-1:0] amplify(logic [ADC_W-1:0] sample, real factor);
-    real scaled = real'($signed(sample)) * factor;
-    longint rounded;
-    if (scaled >= 0.0) rounded = longint'($floor(scaled + 0.5));
-    else rounded = -longint'($floor(0.5 - scaled));
-    if (rounded > ADC_MAX) rounded = ADC_MAX;
-    if (rounded < -ADC_MAX - 1) rounded = -ADC_MAX - 1;
-    return ADC_W'(rounded);
+  function automatic longint amplify(logic [WIDE_W-1:0] sample, real factor);
+    real scaled = real'($signed(sample)) / real'(1 << WIDE_FRAC) * factor;
+    if (scaled >= 0.0) return longint'($floor(scaled + 0.5));
+    return -longint'($floor(0.5 - scaled));
   endfunction
 
   always_comb begin
+    longint rounded;
     gain_applied = (amp_latency_q == 0) ? amp_gain : gain_line_q[amp_latency_q-1];
     if ($isunknown(gain_applied)) gain_applied = GAIN_W'(GAIN_UNITY);
-    for (int i = 0; i < 4; i++)
-    adc_pair[ADC_W*i+:ADC_W] = amplify(adc_input_q[ADC_W*i+:ADC_W], gain_factor[gain_applied]);
+    amp_clipped = 0;
+    for (int i = 0; i < 4; i++) begin
+      rounded = amplify(adc_input_q[WIDE_W*i+:WIDE_W], gain_factor[gain_applied]);
+      if (rounded > ADC_MAX || rounded < -ADC_MAX - 1) amp_clipped++;
+      if (rounded > ADC_MAX) rounded = ADC_MAX;
+      if (rounded < -ADC_MAX - 1) rounded = -ADC_MAX - 1;
+      adc_pair[ADC_W*i+:ADC_W] = ADC_W'(rounded);
+    end
   end
 
   // TESTBENCH STATE
@@ -231,6 +239,8 @@ module jh_tb;
   longint reset_release = RESET_CYCLES;  // first testbench cycle with rst_n high again
   event reset_assert;
   int adc_fd = 0;
+  bit adc_wide = 1'b0;
+  jh_tb_expect port_expect;
   longint adc_lines = 0;
   bit ready_to_run = 1'b0;
   longint tb_cycle = -1;  // cycle now being driven, counted from the first clock edge
@@ -271,11 +281,15 @@ module jh_tb;
     ok &= scoreboard.load();
     scoreboard.open_outputs("records_out.txt", "packets_out.txt");
     ok &= load_host(folder, actions);
-    adc_fd = $fopen({folder, "/adc.hex"}, "r");
+    adc_fd = $fopen({folder, "/adc_wide.hex"}, "r");
+    adc_wide = adc_fd != 0;
+    if (!adc_wide) adc_fd = $fopen({folder, "/adc.hex"}, "r");
     if (adc_fd == 0) begin
       tb_fail({"cannot open ", folder, "/adc.hex"});
       ok = 1'b0;
     end
+    port_expect = new();
+    ok &= port_expect.load(folder);
     if (!ok) return 1'b0;
 
     // The first read is presented as the reset releases and must wait out the release
@@ -522,15 +536,23 @@ module jh_tb;
 
   // ADC SAMPLES
   function automatic void adc_drive(longint now);
-    logic [ADC_W*4-1:0] value = '0;
+    logic [WIDE_W*4-1:0] value = '0;
+    logic [ADC_W*4-1:0] narrow;
     if (now >= 0 && adc_fd != 0) begin
-      if ($fscanf(adc_fd, "%h\n", value) == 1) begin
+      int count;
+      if (adc_wide) count = $fscanf(adc_fd, "%h\n", value);
+      else begin
+        count = $fscanf(adc_fd, "%h\n", narrow);
+        for (int i = 0; i < 4; i++)
+        value[WIDE_W*i+:WIDE_W] = WIDE_W'($signed(narrow[ADC_W*i+:ADC_W])) <<< WIDE_FRAC;
+      end
+      if (count == 1) begin
         adc_lines++;
       end else begin
         $fclose(adc_fd);
         adc_fd = 0;
         value  = '0;
-        $display("adc.hex ends after %0d cycles, zero input from case cycle %0d", adc_lines, now);
+        $display("ADC input ends after %0d cycles, zero input from case cycle %0d", adc_lines, now);
       end
     end
     adc_input_q <= value;
@@ -556,6 +578,7 @@ module jh_tb;
                               m_axis_llr_tuser);
         host_sample(ended);
         port_check(ended);
+        port_expect.check(ended, irq, amp_gain, amp_clipped);
       end
 
       // End of the case
@@ -571,8 +594,8 @@ module jh_tb;
       end
       strobe_drive(now);
       adc_drive(now);
-      m_axis_llr_tready <= llr_sink.next();
-      m_axis_rec_tready <= rec_sink.next();
+      m_axis_llr_tready <= llr_sink.next() && !port_expect.hold(EXPECT_HOLD_LLR, now);
+      m_axis_rec_tready <= rec_sink.next() && !port_expect.hold(EXPECT_HOLD_REC, now);
     end
   end
 
@@ -583,6 +606,7 @@ module jh_tb;
     if (strobes.size() != 0) tb_fail($sformatf("%0d strobes not issued", strobes.size()));
     if (resets.size() != 0) tb_fail($sformatf("%0d resets not issued", resets.size()));
     scoreboard.finish(settings.cycles);
+    port_expect.finish();
     u_cover.report();
     if (tb_errors == 0 && scoreboard.records_checked > 0) begin
       $display("TEST PASSED: %0d records, %0d packets", scoreboard.records_checked,
