@@ -959,6 +959,8 @@ GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_nei
              "offset_isi", "throughput_long", "frame_end", "edge_shoulder", "host_time", "host_time_base", "arm_lead",
              "rate0_short_guard", "capacity", "capacity_short", "hwreset", "dpreset"] + DETECTION_CASES
 
+import corner_cases  # noqa: E402,F401  adds its own cases to both lists
+
 
 def summary(name, model):
     counts = {}
