@@ -599,6 +599,22 @@ module jh_tb;
     end
   end
 
+  // CONFIGURATION UPSET
+  // The copy's hierarchical name is given at build time, so the testbench names no RTL signal of
+  // its own. A case that asks for an upset fails when none is given.
+  always @(negedge clk) begin
+    longint value;
+    if (ready_to_run && port_expect.upset(tb_cycle - CASE_ORIGIN, value)) begin
+`ifdef JH_TB_UPSET_TARGET
+      force `JH_TB_UPSET_TARGET = value;
+      release `JH_TB_UPSET_TARGET;
+      $display("cycle %0d: configuration copy forced to 0x%0h", tb_cycle - CASE_ORIGIN, value);
+`else
+      tb_fail("expect.txt asks for a configuration upset and no JH_TB_UPSET_TARGET is defined");
+`endif
+    end
+  end
+
   // RESULT
   task automatic finish_case();
     if (axil_busy || axil_actions.size() != 0)

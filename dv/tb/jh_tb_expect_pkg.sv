@@ -11,7 +11,8 @@ package jh_tb_expect_pkg;
     EXPECT_GAIN_HOLD,
     EXPECT_GAIN_NO_RISE,
     EXPECT_GAIN_RISE_STEP,
-    EXPECT_NO_CLIP
+    EXPECT_NO_CLIP,
+    EXPECT_UPSET
   } expect_kind_e;
 
   typedef struct {
@@ -30,6 +31,8 @@ package jh_tb_expect_pkg;
   //   gain_no_rise            amp_gain never rises from one cycle to the next in the range
   //   gain_rise_step <codes>  amp_gain rises by at most that many codes per change in the range
   //   no_clip                 no amplifier output sample is clipped in the range
+  //   upset <value>           the configuration copy named by JH_TB_UPSET_TARGET is forced to
+  //                           the value at the falling edge of the first cycle and released
   class jh_tb_expect;
     expect_item_t items[$];
     logic [GAIN_W-1:0] gain_before;
@@ -50,6 +53,7 @@ package jh_tb_expect_pkg;
       ) > 0) begin
         expect_item_t item;
         string fields[$];
+        logic [63:0] number;
         bit good;
         line_number++;
         if (is_blank(line)) continue;
@@ -74,6 +78,11 @@ package jh_tb_expect_pkg;
           item.kind = EXPECT_GAIN_RISE_STEP;
           good &= to_decimal(fields[3], item.value);
         end else if (good && fields[2] == "no_clip" && fields.size() == 3) item.kind = EXPECT_NO_CLIP;
+        else if (good && fields[2] == "upset" && fields.size() == 4) begin
+          item.kind = EXPECT_UPSET;
+          good &= to_hex(fields[3], number);
+          item.value = longint'(number);
+        end
         else good = 1'b0;
         if (!good) begin
           tb_fail($sformatf("expect.txt line %0d: unreadable: %s", line_number, strip(line)));
@@ -91,6 +100,16 @@ package jh_tb_expect_pkg;
     function bit hold(expect_kind_e kind, longint now);
       foreach (items[i])
       if (items[i].kind == kind && now >= items[i].first && now <= items[i].last) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Value to force in this cycle, if an upset is due
+    function bit upset(longint now, output longint value);
+      foreach (items[i])
+      if (items[i].kind == EXPECT_UPSET && now == items[i].first) begin
+        value = items[i].value;
+        return 1'b1;
+      end
       return 1'b0;
     endfunction
 
@@ -136,7 +155,7 @@ package jh_tb_expect_pkg;
             fail_once(item, $sformatf("cycle %0d: %0d amplifier samples clipped", now, clipped));
           default: ;
         endcase
-        if (item.kind != EXPECT_HOLD_LLR && item.kind != EXPECT_HOLD_REC) checked[item.line]++;
+        if (!(item.kind inside {EXPECT_HOLD_LLR, EXPECT_HOLD_REC, EXPECT_UPSET})) checked[item.line]++;
       end
       gain_before = gain;
       gain_known  = !$isunknown(gain);
@@ -145,7 +164,7 @@ package jh_tb_expect_pkg;
     // A range the run never reached checks nothing, which fails
     function void finish();
       foreach (items[i])
-      if (items[i].kind != EXPECT_HOLD_LLR && items[i].kind != EXPECT_HOLD_REC &&
+      if (!(items[i].kind inside {EXPECT_HOLD_LLR, EXPECT_HOLD_REC, EXPECT_UPSET}) &&
           checked[items[i].line] != items[i].last - items[i].first + 1)
         tb_fail($sformatf(
                 "expect.txt line %0d: checked in %0d of %0d cycles",
