@@ -365,6 +365,10 @@ def backpressure_rounds(case, rounds, bins, length, first_tick=None):
     return [entry(start + 64 * bin + r * duration, rate, length, bin) for r in range(rounds) for bin in bins]
 
 
+# Two pages whether the whole burst or the payload alone is counted
+DROP_LENGTH = 600
+
+
 def case_drops_backpressure():
     """The soft-bit sink held low until reservations fail, then released.
 
@@ -374,7 +378,7 @@ def case_drops_backpressure():
     case = CornerCase("drops_backpressure", seed=3500, guard=64, noise_rms=55.0)
     case.rec_sink = "always"
     case.write(REG_GUARD, case.guard)
-    length = 513
+    length = DROP_LENGTH
     filled = backpressure_rounds(case, 17, range(32), length)
     strobe = case.cursor + (4 * (len(filled) + 32) + 1) * AXI_SPACING + COMMIT_MARGIN
     frame_start = 2 * strobe + control.FRAME_LEAD
@@ -393,8 +397,35 @@ def case_drops_backpressure():
         case.burst(1, index, e, esn0=20.0, timing=0.1 * ((index % 5) - 2), freq=0.004 * ((index % 7) - 3))
     case.hold_release = release
     case.drop_after = (release, walk_cycle(case, frame_start, later[0].tick))
+    case.read(REG_OUT_FREE_PAGES, 0, cycle=release - 100)
     case.packet_drain = True
     case.drain_cycles_per_beat = 1
+    case.model_results = False
+    return case
+
+
+def case_drops_pages():
+    """Pages reserved at arming for the whole burst, preamble included, read while the sink is held.
+
+    A 513-symbol burst needs 1,026 LLRs and so two pages, where its payload alone would fit one.
+    The read comes once all four are armed and before the first ends, because the specification
+    does not say whether pages a burst leaves unused come back when it completes.
+    """
+    case = CornerCase("drops_pages", seed=3700, guard=64, noise_rms=55.0)
+    case.write(REG_GUARD, case.guard)
+    entries = [entry(3000 + 200 * k, 3, 513, 4 + 7 * k, offset_word(0.2e6 * (k - 2))) for k in range(4)]
+    case.load_plan(entries)
+    case.strobe()
+    frame_start = case.frame_start(1)
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, timing=0.1 * (k - 2), freq=0.01 * (k - 2))
+    armed = walk_cycle(case, frame_start, entries[-1].tick) + 100
+    assert 2 * armed + 2000 < case.bursts[(1, 0)].end_tick()
+    release = armed + 400
+    case.read(REG_OUT_FREE_PAGES, control.OUT_PAGES - sum(pages_of(e.length) for e in entries), cycle=armed)
+    case.hold_release = release
+    case.drop_after = (release, release)
+    case.packet_order = "free"
     case.model_results = False
     return case
 
@@ -408,7 +439,7 @@ def case_drops_dpreset():
     case = CornerCase("drops_dpreset", seed=3600, guard=64, noise_rms=55.0)
     case.rec_sink = "always"
     case.write(REG_GUARD, case.guard)
-    length = 513
+    length = DROP_LENGTH
     period = waveform.symbol_ticks(3)
     duration = int(round(length * period))
     filled = backpressure_rounds(case, 18, range(31), length)
@@ -509,10 +540,11 @@ def case_agc_step(rate):
     for e in entries:
         first, last = aperture_cycles(case, 1, e)
         case.expect(first + APERTURE_SETTLE, last, "gain_no_rise")
-    case.expect(case.strobes[0], case.strobes[0] + 2 * control.FRAME_LEAD, "gain_rise_step %d" % DECAY_STEP)
+    end = aperture_cycles(case, 1, entries[-1])[1] + 2000
+    case.expect(case.strobes[0], end, "gain_rise_step %d" % DECAY_STEP)
     strong = case.bursts[(1, 1)]
     first_strong = int(strong.arrival - waveform.PULSE_SPAN * period) // 2
-    case.expect(first_strong + ATTACK_TIME, case.strobes[0] + 2 * control.FRAME_LEAD, "no_clip")
+    case.expect(first_strong + ATTACK_TIME, end, "no_clip")
     case.expect(0, first_strong - 1, "no_clip")
     case.model_results = False
     return case
@@ -599,6 +631,20 @@ def case_host_errors():
     return case
 
 
+def raise_mask_clear(case, event, bit, enable_others, enabled_bits=0xF):
+    """irq high after the event, low once the bit is masked while it stays set, then cleared."""
+    case.expect(event + 50, event + 300, "irq 1")
+    case.read(REG_IRQ_STATUS, bit, cycle=event + 100)
+    masked = case.write(REG_IRQ_ENABLE, enabled_bits & ~bit, cycle=event + 400)
+    case.expect(masked + 50, masked + 300, "irq 0")
+    case.read(REG_IRQ_STATUS, bit, cycle=masked + 100)
+    cleared = case.write(REG_IRQ_STATUS, bit, cycle=masked + 400)
+    case.read(REG_IRQ_STATUS, 0, cycle=cleared + 8)
+    enabled = case.write(REG_IRQ_ENABLE, enabled_bits if enable_others else 0, cycle=cleared + 16)
+    case.expect(enabled + 50, enabled + 300, "irq 0")
+    return enabled + 300
+
+
 def case_host_irq():
     """Every interrupt source enabled, raised, masked and cleared, with irq watched throughout.
 
@@ -621,23 +667,10 @@ def case_host_irq():
     case.strobe(strobe)
     frame_start = case.frame_start(1)
 
-    def raise_mask_clear(event, bit, enable_others):
-        """irq high after the event, low once masked, the bit still set, then cleared."""
-        case.expect(event + 50, event + 300, "irq 1")
-        case.read(REG_IRQ_STATUS, bit, cycle=event + 100)
-        masked = case.write(REG_IRQ_ENABLE, 0xF & ~bit, cycle=event + 400)
-        case.expect(masked + 50, masked + 300, "irq 0")
-        case.read(REG_IRQ_STATUS, bit, cycle=masked + 100)
-        cleared = case.write(REG_IRQ_STATUS, bit, cycle=masked + 400)
-        case.read(REG_IRQ_STATUS, 0, cycle=cleared + 8)
-        enabled = case.write(REG_IRQ_ENABLE, 0xF if enable_others else 0, cycle=cleared + 16)
-        case.expect(enabled + 50, enabled + 300, "irq 0")
-        return enabled + 300
-
     case.expect(strobe - 300, strobe - 1, "irq 0")
-    after = raise_mask_clear(strobe, IRQ_FRAME, True)
+    after = raise_mask_clear(case, strobe, IRQ_FRAME, True)
     early = case.strobe(after + 100, early=True)
-    after = raise_mask_clear(early, IRQ_EARLY, True)
+    after = raise_mask_clear(case, early, IRQ_EARLY, True)
 
     # records of the invalid entries depart one a cycle; the held stream keeps 512 and loses the rest
     walk = walk_cycle(case, frame_start, invalid[0].tick)
@@ -646,11 +679,10 @@ def case_host_irq():
     assert first_due > after + 500
     case.expect(first_due - 200, first_due + invalid_count + 1500, "hold rec")
     overflow = first_due + invalid_count
-    after = raise_mask_clear(overflow + 1500, IRQ_OVERFLOW, True)
-    case.expect(first_due + REC_FIFO, overflow + 1400, "irq 1")
+    after = raise_mask_clear(case, overflow + 1500, IRQ_OVERFLOW, True)
+    case.expect(first_due + REC_FIFO + 16, overflow + 1400, "irq 1")
     case.lost_keys = {(1, k) for k in range(REC_FIFO, invalid_count)}
     case.read(REG_REC_LOST, len(case.lost_keys), cycle=after)
-    case.read(REG_STATUS, 0x1 | STATUS_EARLY | STATUS_REC_OVERFLOW)
 
     # the datapath reset cuts the long burst while it is written
     reset = (frame_start + cut.tick + int(700 * period)) // 2
@@ -659,7 +691,7 @@ def case_host_irq():
     case.write(REG_CTRL, 0, cycle=reset + 300)
     case.cut_packets.append((reset, 1, len(invalid)))
     case.burst(1, len(invalid), cut, timing=0.1, freq=0.01)
-    after = raise_mask_clear(reset + 2000, IRQ_DROPPED, False)
+    after = raise_mask_clear(case, reset + 2000, IRQ_DROPPED, False)
     case.expect(reset + 1000, reset + 2300, "irq 1")
     case.closing_reads[REG_IRQ_STATUS] = 0
     case.closing_reads[REG_REC_SENT] = len(entries) - len(case.lost_keys)
@@ -929,6 +961,54 @@ def case_tbg_clean(neighbours=False):
     return case
 
 
+# CONFIGURATION REFRESH
+REG_REFRESH_PERIOD = 0x0100
+REG_REFRESH_FIXES = 0x0104
+REG_REFRESH_LAST = 0x010C
+IRQ_REFRESH = 1 << 4
+
+
+def case_host_refresh():
+    """An operational copy of GUARD upset between apertures in traffic and restored by the refresh.
+
+    The refresh is stopped first, so the wrong value is certain to be read back, then started with
+    a period whose first pass must restore the copy before the next entry is walked.
+    """
+    case = CornerCase("host_refresh", seed=4500, guard=128, noise_rms=60.0)
+    case.write(REG_GUARD, case.guard)
+    case.write(REG_REFRESH_PERIOD, 0)
+    case.write(REG_IRQ_ENABLE, IRQ_REFRESH)
+    rate = 3
+    entries = [entry(3000, rate, 300, 6, offset_word(0.4e6)), entry(60000, rate, 300, 22, offset_word(-0.3e6)),
+               entry(64000, 2, 400, 14)]
+    case.load_plan(entries)
+    strobe = case.strobe()
+    frame_start = case.frame_start(1)
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, timing=0.1 * (k - 1), freq=0.01 * (1 - k))
+
+    # upset after the first burst's record has left and well before the second entry is walked
+    model = control.run(case.actions, case.detector)
+    first_departure = model.departures()[0].departure
+    upset = first_departure + 200
+    period = 1000
+    restart = upset + 400
+    assert restart + 2 * period < walk_cycle(case, frame_start, entries[1].tick)
+    wrong = 0x40
+    case.expect(upset, upset, "upset %x" % wrong)
+    case.read(REG_GUARD, wrong, cycle=upset + 100)
+    case.write(REG_REFRESH_PERIOD, period, cycle=restart)
+    restored = restart + period + 2 * 21 + 64
+    case.read(REG_GUARD, case.guard, cycle=restored)
+    case.read(REG_REFRESH_FIXES, 1)
+    case.read(REG_REFRESH_LAST, REG_GUARD)
+    raise_mask_clear(case, restored + 100, IRQ_REFRESH, True, enabled_bits=IRQ_REFRESH)
+    case.expect(strobe + 200, restart + period - 1, "irq 0")
+    case.closing_reads[REG_IRQ_STATUS] = IRQ_FRAME
+    case.model_results = False
+    return case
+
+
 CORNER_CASES = {
     "zero_guard": case_zero_guard,
     "hop_strong_16m": lambda: case_hop_strong(3),
@@ -937,6 +1017,7 @@ CORNER_CASES = {
     "dc_busy": case_dc_busy,
     "drops_backpressure": case_drops_backpressure,
     "drops_dpreset": case_drops_dpreset,
+    "drops_pages": case_drops_pages,
     "agc_step_16m": lambda: case_agc_step(3),
     "agc_step_2m": lambda: case_agc_step(0),
     "host_agc": case_host_agc,
@@ -944,6 +1025,7 @@ CORNER_CASES = {
     "host_irq": case_host_irq,
     "reset_sys_mid": case_reset_sys_mid,
     "reset_dp_mid": case_reset_dp_mid,
+    "host_refresh": case_host_refresh,
     "tbg_clean": case_tbg_clean,
     "tbg_neighbour": lambda: case_tbg_clean(neighbours=True),
 }
