@@ -157,3 +157,10 @@ Second reading
      - An entry with fewer than ``ARM_MIN_LEAD`` ticks left before its open
        tick is rejected as late.
      - Top-level ``arm_lead`` and ``plan_report_lockstep``.
+   * - With apertures back to back on every bin the DC estimate, which
+       holds while any aperture is open, never updates, so a DC step at the
+       ADC stays in bin 0 and a burst there loses its MER.
+     - major
+     - DC removal keeps updating while apertures are open. Not built yet.
+     - Top-level ``dc_busy``, which fails until then and is listed as a
+       known issue.

@@ -135,6 +135,18 @@ case, because the constant of the block's own timebase cannot be observed.
    * - ``model.txt``, ``bounds.txt``
      - Optional, read only by ``summarize.py``: the signal model's results
        and the bounds of arrival and frequency, one burst a line.
+   * - ``adc_wide.hex``
+     - Optional, read instead of ``adc.hex``: the amplifier input in 1/256
+       ADC step, 32 bits a rail, so that a gain above 0 dB scales no
+       rounding of the input.
+   * - ``expect.txt``
+     - Optional, one ``<first> <last> <kind> [value]`` line per range of
+       case cycles, both ends included. ``hold llr`` and ``hold rec`` keep
+       a sink's ``tready`` low. ``irq``, ``gain``, ``gain_hold``,
+       ``gain_no_rise``, ``gain_rise_step`` and ``no_clip`` are checked in
+       every cycle of the range, and a range the run does not reach fails.
+       ``upset`` forces the configuration copy named at build time by
+       ``JH_TB_UPSET_TARGET`` to the value and releases it at once.
 
 What is checked
 ---------------
@@ -232,8 +244,8 @@ Every run prints the count of each port-level cover point at its end
        ``nofree`` (no free context), ``swap`` (frame ended),
        ``datapath_reset`` (aborted)
    * - a record with the dropped flag, a descriptor-only packet
-     - ``dpreset`` (descriptor-only packet); no QPSK reservation can fail,
-       so no case expects a record with the dropped flag
+     - ``drops_backpressure``, ``drops_dpreset``; ``dpreset``
+       (descriptor-only packet)
    * - records in consecutive cycles
      - ``swap``, ``rejects``
    * - a record held by backpressure
@@ -244,11 +256,11 @@ Every run prints the count of each port-level cover point at its end
    * - a packet stalled inside
      - ``rate3_sink`` and the ``_llr_random`` variants
    * - a write and a read answered SLVERR
-     - ``host_errors`` (planned)
+     - ``host_errors``
    * - write address before data, and data before address
      - every case with writes
    * - frame strobe, ``irq`` asserted, a change of the gain word
-     - every case (strobe); ``host_errors`` and ``agc_step`` (planned)
+     - every case (strobe); ``host_irq``; ``host_agc``, ``agc_step_16m``
 
 The table says which case is meant to hit a point. Whether it does is read
 from the counts that the regression prints, not assumed, and
@@ -523,16 +535,130 @@ reviews of the plan. "In test" means the case folder exists and runs in
    * - Register and plan-window errors (``host_errors``)
      - Unmapped addresses, writes to the pending bank, a second commit, a
        count over 4,096, ``IRQ_STATUS`` write-one-to-clear and ``irq``
-     - planned
+     - in test, see Corner, reset and host cases
 
 Further planned cases:
 
-* ``level_step``: bursts 20 dB and 30 dB above the noise, and a weak burst
-  right after a strong one on the same carrier, with the AGC on.
-* ``rec_overflow``: more than 512 records held by a stalled record sink,
-  checking ``REC_OVERFLOW``, ``REC_LOST`` and that the records which leave
-  are in order.
 * ``closes_64``: 64 apertures closing in one cycle.
+
+Corner, reset and host cases
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These cases come from the requirements' corner cases, from the rule on
+resets in traffic and from the host registers. They are generated at test
+time by ``dv/tests/corner_cases.py``, which adds them to the generator's
+list. Expected values come from the control model and the burst parameters,
+and where the model has no part in a rule (soft-bit pages, the record FIFO,
+interrupts, the gain word) from the specification's own figures, applied in
+the case module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - What it checks
+   * - ``zero_guard``
+     - ``GUARD`` zero and three 16 Msym/s bursts with no gap on one
+       carrier, each on its tick: all detected, measured and delivered
+       whole.
+   * - ``hop_strong_16m``, ``hop_strong_2m``
+     - One terminal hops from a home carrier to the neighbour, 1.3 symbol
+       rates away, of a carrier 20 dB stronger, back home and to a second
+       such neighbour. At 16 Msym/s each pair straddles a bin edge, at
+       2 Msym/s it shares a bin. The weak and strong bursts are 10% off
+       towards each other, the weak one once above and once below.
+   * - ``swap_span``
+     - A swap while an 8 Msym/s burst spans the frame boundary, old-bank
+       entries opening one to six ticks before the new frame, one at its
+       start (frame ended) and new-bank entries at ``T = G``.
+   * - ``min_ebn0_r0`` to ``min_ebn0_r3``
+     - Bursts at plus and minus 10% offset and Eb/N0 2 dB at each rate.
+       Status, arrival, frequency error and power are compared. Es/N0 is
+       not, because the decision-directed reading is biased at 2 dB, and
+       hard decisions are not, because bit errors are expected there.
+   * - ``dc_busy``
+     - Apertures back to back on all 32 bins for seven rounds and a DC step
+       at the ADC in the third round. The bin-0 bursts after the step must
+       keep their measurements and hard decisions.
+   * - ``drops_backpressure``
+     - The soft-bit sink is held low from the start. Every burst reserves
+       two pages, so after 512 bursts the 1,024 pages are gone and the 17th
+       round of 32 is dropped whole: detected records with the dropped
+       flag, descriptor-only packets in burst order, ``OUT_FREE_PAGES``
+       zero while held, ``OUT_DROPPED`` 32 and the dropped interrupt bit.
+       Bursts armed after the queue has drained are complete.
+   * - ``drops_dpreset``
+     - The same fill on 31 bins with a long burst on bin 31 holding its
+       reservation, then ``DATAPATH_RESET`` with the sink still held. The
+       long burst leaves as a descriptor-only packet with an aborted
+       record, the entry after it is frame ended, and a new plan after the
+       release is complete.
+   * - ``reset_sys_mid``
+     - ``rst_n`` with the first of the queued packets half sent, four
+       records queued behind a held record sink, a write in flight and
+       contexts done, closed with the record due, active, armed and free.
+       Nothing of the frame is expected after the reset. The reset values,
+       the ``ID`` read presented as it is released and a new plan follow.
+   * - ``reset_dp_mid``
+     - The same traffic with ``DATAPATH_RESET`` and the AGC on. The packet
+       on the wire and the queued packets complete, the queued records
+       leave, the active burst leaves as a descriptor-only packet, the gain
+       word holds, a write queued behind the reset is accepted, a read
+       follows the write that clears it, and both streams are released as
+       it is cleared.
+   * - ``agc_step_16m``, ``agc_step_2m``
+     - Three bursts on one carrier at Es/N0 12, 42 and 12 dB with the AGC
+       on and the amplifier input in ``adc_wide.hex``. Every record is
+       compared at the amplifier input. The gain word never rises inside
+       an aperture (from 256 cycles after its open), rises by one decay
+       step at most anywhere, and no amplifier sample clips except in the
+       first 1,000 cycles of the strong burst.
+   * - ``host_agc``
+     - ``GAIN_MANUAL`` with the AGC off, the AGC settling at the upper
+       limit between apertures (``FRONT_GAIN`` read back), a
+       ``GAIN_MANUAL`` write without effect while it runs, then the new
+       ``GAIN_MANUAL`` once it is off. Records are compared at the
+       amplifier input throughout.
+   * - ``host_errors``
+     - Unmapped reads and writes (one just past the plan window) answer
+       SLVERR, read zero and change no register or plan word. Writes to
+       read-only registers answer OKAY and change nothing. A commit over
+       4,096 leaves nothing pending, a write to the pending bank and a
+       second commit answer SLVERR, and the walk uses the words as
+       committed. Reserved bits of ``GUARD`` read zero.
+   * - ``host_irq``
+     - Frame start, early strobe, record overflow (600 records into the
+       held record stream, 512 kept and 88 counted in ``REC_LOST``) and a
+       burst cut by the datapath reset, each raised with ``irq`` high,
+       masked with the bit still set, and cleared.
+   * - ``host_refresh``
+     - With the refresh stopped, the plan's copy of ``GUARD`` is upset
+       between apertures and read back wrong. The refresh restarted with a
+       period of 1,000 cycles restores it within one period, counts it in
+       ``REFRESH_FIXES`` and ``REFRESH_LAST``, and raises, masks and clears
+       its interrupt bit. The records of the frame are unchanged.
+   * - ``tbg_clean``, ``tbg_neighbour``
+     - A generated 2 Msym/s burst under a plan entry with nothing at the
+       ADC, and the same next to received bursts in three other bins. The
+       record carries the set arrival, offset and power, the packet the
+       generator's PRBS with no error, ``TBG_BITS`` the payload bits,
+       ``TBG_ERRORS`` zero and ``TBG_STATUS`` sent and checked on the
+       entry's context.
+
+The expected arrival of a generated burst assumes the timebase reads
+``2 c + 16`` in case cycle ``c``, because it starts at zero as ``rst_n`` is
+released eight cycles before case cycle 0. The synchronous release may
+move that by up to two cycles, which is added to the arrival tolerance.
+
+Not built:
+
+* ``tbg_errors``: the generator and the checker take the same copy of
+  ``TBG_PATTERN`` at ``START``, so no register setting gives a known count
+  of bit errors, and the testbench has no hook between the two.
+* A stream handshake in the first cycle after ``rst_n``: both streams are
+  empty after the reset, so no beat can be offered then.
+* ``wstrb`` other than all ones, which the host master never drives.
 
 Review findings
 ^^^^^^^^^^^^^^^
@@ -568,7 +694,10 @@ follows.
    * - Soft-bit buffer too small
      - ``throughput_long`` (in test)
    * - Mixed scales in the search window
-     - ``strong_neighbour`` (in test), ``level_step`` (planned)
+     - ``strong_neighbour``, ``hop_strong_16m``, ``hop_strong_2m``,
+       ``agc_step_16m``, ``agc_step_2m`` (in test)
+   * - DC estimate held by apertures back to back
+     - ``dc_busy`` (in test)
    * - Loop capacity
      - ``throughput`` (in test)
    * - Half-band loop depth at 2 and 4 Msym/s
