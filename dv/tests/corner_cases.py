@@ -25,16 +25,9 @@ REG_GUARD = generate.REG_GUARD
 REG_PLAN_COMMIT = generate.REG_PLAN_COMMIT
 REG_GAIN_MANUAL = 0x0040
 REG_GAIN_LIMITS = 0x0044
-REG_GAIN_REF = 0x0048
-REG_AMP_LATENCY = 0x004C
-REG_FRONT_FILTER = 0x0050
 REG_ATTACK = 0x0054
-REG_AGC_STEPS = 0x0058
 REG_AGC_TIMES = 0x005C
-REG_AGC_TARGET = 0x0060
 REG_FRONT_GAIN = 0x0064
-REG_FRONT_EVENTS = 0x006C
-REG_SOB_SEARCH = 0x008C
 REG_REC_SENT = generate.REG_REC_SENT
 REG_REC_LOST = 0x00C4
 REG_OUT_PACKETS = generate.REG_OUT_PACKETS
@@ -43,7 +36,6 @@ REG_OUT_FREE_PAGES = generate.REG_OUT_FREE_PAGES
 REG_CTX_BUSY_LO = generate.REG_CTX_BUSY_LO
 CTRL_DATAPATH_RESET = 1 << 0
 CTRL_AGC_ENABLE = 1 << 1
-STATUS_REC_OVERFLOW = 1 << 6
 IRQ_OVERFLOW = 1 << 0
 IRQ_EARLY = generate.IRQ_EARLY
 IRQ_DROPPED = generate.IRQ_DROPPED
@@ -109,11 +101,13 @@ class CornerCase(generate.Case):
         if self.hold_release is None:
             return model, records, packets, all_bursts
 
-        # No packet leaves while the sink is held, so pages only return after the release.
+        # No packet leaves while the sink is held, so pages only return after the release. Pages a
+        # burst leaves unused may come back once it completes, which the specification leaves open,
+        # so a case that drops bursts uses lengths whose packets fill their pages.
         free = control.OUT_PAGES
         dropped = set()
         for record in sorted(model.records, key=lambda r: r.walk_cycle):
-            if record.status not in (control.DETECTED, control.MISSED, control.ABORTED) or not record.entry:
+            if record.status not in (control.DETECTED, control.MISSED, control.ABORTED):
                 continue
             if record.status == control.MISSED:
                 raise AssertionError("a missed burst returns pages at a time the specification leaves open")
@@ -132,8 +126,12 @@ class CornerCase(generate.Case):
         for record in model.records:
             if (record.frame, record.index) in dropped and record.status == control.DETECTED:
                 self.cut_packets.append((record.measurement["end_tick"] / 2, record.frame, record.index))
+        if dropped:
+            for record in model.records:
+                if record.status in (control.DETECTED, control.ABORTED):
+                    filled = control.ceil_div(beats_of(record.entry.length), WORDS_PER_PAGE)
+                    assert filled == pages_of(record.entry.length), "a packet leaves a reserved page unused"
         packets = [p for p in packets if (p.frame, p.index) not in dropped]
-        self.drop_count = len(dropped)
         return model, records, packets, all_bursts
 
     # STIMULUS
@@ -698,8 +696,6 @@ def case_host_irq():
     case.model_results = False
     return case
 
-
-STATUS_EARLY = 1 << 5
 
 
 # RESETS IN TRAFFIC
