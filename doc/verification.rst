@@ -646,6 +646,72 @@ the case module.
        ``TBG_ERRORS`` zero and ``TBG_STATUS`` sent and checked on the
        entry's context.
 
+Results
+"""""""
+
+Each case was run once with ``make test-<case>`` on two trees. The first
+is the RTL before the wideband hold buffer, the loops' matched filter, the
+derotated acquisition sums and the drain release. The second has all four,
+but not yet the configuration refresh or the test burst generator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Case
+     - Before the merge
+     - Merged tree
+   * - ``zero_guard``, ``swap_span``, ``host_errors``, ``host_agc``,
+       ``reset_sys_mid``, ``drops_pages``
+     - pass (``drops_pages``: 1,016 free pages with four 513-symbol bursts
+       armed)
+     - fail on Es/N0 and hard decisions alone, as the committed ``rate3``
+       on the same tree. Every other check passes.
+   * - ``host_irq``, ``min_ebn0_r3``
+     - pass
+     - pass
+   * - ``drops_backpressure``, ``drops_dpreset``
+     - pass: 32 and 49 dropped records, 32 and 50 descriptor-only packets
+     - stopped at 200 Es/N0 errors before the drops were reached
+   * - ``hop_strong_16m``, ``hop_strong_2m``
+     - fail: the strong carriers read Es/N0 18.7 dB against 35 dB and power
+       about 1.4 dB low, as in ``offset_isi``
+     - fail on Es/N0 and hard decisions alone
+   * - ``min_ebn0_r0``, ``min_ebn0_r1``
+     - fail: frequency error about 4% of the offset too far out at plus
+       and minus 10%
+     - pass
+   * - ``min_ebn0_r2``
+     - fail: frequency error 4.7% of the offset too far out, and one arrival
+       0.23 symbol off
+     - fail: frequency error 3.2% of the offset too far out at -10%
+   * - ``dc_busy``
+     - fail: the three bin-0 bursts after the DC step are missed
+     - fail, the same
+   * - ``reset_dp_mid``
+     - fail: an entry whose aperture closed 3,100 cycles before the reset
+       and whose packet left whole was reported aborted
+     - fail on Es/N0 and hard decisions alone. The closed entry is now
+       released before the reset and reported detected.
+   * - ``agc_step_16m``, ``agc_step_2m``
+     - fail on Es/N0 of the 42 dB burst alone (37.9 dB). The gain rules,
+       the clip check and every power reading pass.
+     - fail on Es/N0 alone. The gain, clip and power checks pass.
+   * - ``host_refresh``, ``tbg_clean``, ``tbg_neighbour``
+     - fail: the registers of the refresh and the generator answer SLVERR
+     - fail, for the same reason
+
+A 42 dB burst with the AGC off reads 39.0 dB on the tree before the merge,
+so the Es/N0 reading levels off near that value whatever the gain.
+
+With a sink held low and 513-symbol bursts, 544 bursts on the tree before
+the merge left no reservation failed, where two pages a burst would fail the
+last 32. The pages read while the bursts are armed are two a burst, as
+``drops_pages`` shows, so the block returns the page a 513-symbol packet
+leaves unused once the burst completes. The specification does not say
+when unused pages come back, so the drop cases use 600-symbol bursts, whose
+packets fill both pages.
+
 The expected arrival of a generated burst assumes the timebase reads
 ``2 c + 16`` in case cycle ``c``, because it starts at zero as ``rst_n`` is
 released eight cycles before case cycle 0. The synchronous release may
