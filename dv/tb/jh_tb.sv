@@ -281,7 +281,7 @@ module jh_tb;
     ok &= scoreboard.load();
     scoreboard.open_outputs("records_out.txt", "packets_out.txt");
     ok &= load_host(folder, actions);
-    adc_fd = $fopen({folder, "/adc_wide.hex"}, "r");
+    adc_fd   = $fopen({folder, "/adc_wide.hex"}, "r");
     adc_wide = adc_fd != 0;
     if (!adc_wide) adc_fd = $fopen({folder, "/adc.hex"}, "r");
     if (adc_fd == 0) begin
@@ -537,7 +537,7 @@ module jh_tb;
   // ADC SAMPLES
   function automatic void adc_drive(longint now);
     logic [WIDE_W*4-1:0] value = '0;
-    logic [ADC_W*4-1:0] narrow;
+    logic [ ADC_W*4-1:0] narrow;
     if (now >= 0 && adc_fd != 0) begin
       int count;
       if (adc_wide) count = $fscanf(adc_fd, "%h\n", value);

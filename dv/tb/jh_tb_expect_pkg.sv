@@ -77,13 +77,13 @@ package jh_tb_expect_pkg;
         else if (good && fields[2] == "gain_rise_step" && fields.size() == 4) begin
           item.kind = EXPECT_GAIN_RISE_STEP;
           good &= to_decimal(fields[3], item.value);
-        end else if (good && fields[2] == "no_clip" && fields.size() == 3) item.kind = EXPECT_NO_CLIP;
+        end else if (good && fields[2] == "no_clip" && fields.size() == 3)
+          item.kind = EXPECT_NO_CLIP;
         else if (good && fields[2] == "upset" && fields.size() == 4) begin
           item.kind = EXPECT_UPSET;
           good &= to_hex(fields[3], number);
           item.value = longint'(number);
-        end
-        else good = 1'b0;
+        end else good = 1'b0;
         if (!good) begin
           tb_fail($sformatf("expect.txt line %0d: unreadable: %s", line_number, strip(line)));
           ok = 1'b0;
@@ -130,8 +130,8 @@ package jh_tb_expect_pkg;
             fail_once(item, $sformatf("cycle %0d: irq %b, expected %0d", now, irq, item.value));
           EXPECT_GAIN:
           if (gain !== GAIN_W'(item.value))
-            fail_once(item, $sformatf(
-                      "cycle %0d: amp_gain %0d, expected %0d", now, gain, item.value));
+            fail_once(item, $sformatf("cycle %0d: amp_gain %0d, expected %0d", now, gain, item.value
+                      ));
           EXPECT_GAIN_HOLD:
           if (gain_known && now > item.first && gain !== gain_before)
             fail_once(item, $sformatf(
@@ -155,7 +155,8 @@ package jh_tb_expect_pkg;
             fail_once(item, $sformatf("cycle %0d: %0d amplifier samples clipped", now, clipped));
           default: ;
         endcase
-        if (!(item.kind inside {EXPECT_HOLD_LLR, EXPECT_HOLD_REC, EXPECT_UPSET})) checked[item.line]++;
+        if (!(item.kind inside {EXPECT_HOLD_LLR, EXPECT_HOLD_REC, EXPECT_UPSET}))
+          checked[item.line]++;
       end
       gain_before = gain;
       gain_known  = !$isunknown(gain);
