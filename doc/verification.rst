@@ -699,7 +699,15 @@ but not yet the configuration refresh or the test burst generator.
      - fail on Es/N0 alone. The gain, clip and power checks pass.
    * - ``host_refresh``, ``tbg_clean``, ``tbg_neighbour``
      - fail: the registers of the refresh and the generator answer SLVERR
-     - fail, for the same reason
+     - fail, for the same reason (see below for the host tree)
+
+The host cases were also run on the host registers' own tree, before the
+other changes, with this testbench and case module. ``host_errors``,
+``host_irq``, ``host_agc``, ``tbg_clean`` and ``tbg_neighbour`` pass there.
+``host_refresh`` fails only because no upset target is named, so the copy
+is never upset. ``tbg_neighbour`` first ran with a generated burst at Es/N0
+45 dB and failed on that reading alone (38.9 dB), as the 42 dB burst of
+``agc_step_16m`` does. It now runs at 28 dB.
 
 A 42 dB burst with the AGC off reads 39.0 dB on the tree before the merge,
 so the Es/N0 reading levels off near that value whatever the gain.

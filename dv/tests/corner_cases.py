@@ -936,8 +936,9 @@ def case_tbg_clean(neighbours=False):
     case.load_plan(entries)
     case.strobe()
     index = entries.index(generated)
+    # Beside received bursts the level gives an Es/N0 near 28 dB, like the traffic around it.
     case.generated_burst(1, index, generated, timing=0.25, offset=offset_word(0.3e6 + 0.02 * 2e6),
-                         level=300, start_cycle=case.strobes[0] + 16)
+                         level=40 if neighbours else 300, start_cycle=case.strobes[0] + 16)
     for k, e in enumerate(entries):
         if e is not generated:
             case.burst(1, k, e, esn0=18.0, timing=0.1 * (k - 1), freq=0.01 * (2 - k))
