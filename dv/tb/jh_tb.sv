@@ -576,6 +576,44 @@ module jh_tb;
     end
   end
 
+  // SYMBOL PROBE
+  // The loops' output symbols are taken inside the top, with the context of each detected
+  // record, so that summarize.py can measure MER against the transmitted symbols.
+  int symbols_fd = 0;
+  int symbol_records_fd = 0;
+
+  initial begin
+    symbols_fd = $fopen("symbols_out.txt", "w");
+    symbol_records_fd = $fopen("symbol_records.txt", "w");
+    if (symbols_fd == 0 || symbol_records_fd == 0) tb_fail("cannot write the symbol probe files");
+    else $fdisplay(symbols_fd, "# sym_one %0d", SYM_ONE);
+  end
+
+  always @(posedge clk) begin
+    if (ready_to_run && rst_n && symbols_fd != 0) begin
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (u_dut.loops_demap_valid[p]) begin
+          jh_symbol_t symbol;
+          symbol = u_dut.loops_demap_symbol[p];
+          $fdisplay(symbols_fd, "%0d %0d %0d %0d %0d %0d", tb_cycle - CASE_ORIGIN - 1,
+                    int'(symbol.ctx), int'(symbol.first), int'(symbol.last),
+                    int'(symbol.data.re), int'(symbol.data.im));
+        end
+      end
+      if (m_axis_rec_tvalid && m_axis_rec_tready) begin
+        jh_record_t record;
+        record = jh_record_t'(m_axis_rec_tdata);
+        $fdisplay(symbol_records_fd, "%0d %0d %0d %0d", int'(record.frame), int'(record.index),
+                  int'(record.status), int'(record.ctx));
+      end
+    end
+  end
+
+  final begin
+    if (symbols_fd != 0) $fclose(symbols_fd);
+    if (symbol_records_fd != 0) $fclose(symbol_records_fd);
+  end
+
   // RESULT
   task automatic finish_case();
     if (axil_busy || axil_actions.size() != 0)
