@@ -6,8 +6,11 @@ A run folder holds the testbench's records_out.txt and a case folder its
 records.txt, and model.txt and bounds.txt where the case has them. Records
 are paired by frame and plan index. Where the model also detected a burst,
 the block's and the model's errors against the synthesized values are
-compared on the same bursts. Each target given fails the run when it is
-missed or cannot be measured.
+compared on the same bursts. MER is measured on the loops' output symbols
+that the testbench takes inside the top (symbols_out.txt and
+symbol_records.txt in the run folder), against the transmitted symbols
+(symbols.txt) and the model's symbol errors (model_mer.txt) of the case.
+Each target given fails the run when it is missed or cannot be measured.
 """
 
 import argparse
@@ -61,6 +64,84 @@ def read_bounds(path):
     return bounds
 
 
+def read_sent(path):
+    """Transmitted data symbols by frame and index, one digit per symbol."""
+    sent = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if len(fields) != 4 or len(fields[3]) != int(fields[2]):
+                raise ValueError(f"{path} line {number}: unreadable")
+            sent[(int(fields[0]), int(fields[1]))] = [
+                complex(1 - 2 * (int(d) & 1), 1 - 2 * (int(d) >> 1)) / math.sqrt(2) for d in fields[3]]
+    return sent
+
+
+def read_model_errors(path):
+    errors = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if len(fields) != 4:
+                raise ValueError(f"{path} line {number}: unreadable")
+            errors[(int(fields[0]), int(fields[1]))] = (int(fields[2]), float(fields[3]))
+    return errors
+
+
+def read_probe(run):
+    """The loops' output symbols of each detected record, and what could not be placed.
+
+    A context carries one burst at a time, so its bursts leave in the order of its detected records.
+    """
+    unit = None
+    bursts = {}  # completed bursts of each context, oldest first
+    open_bursts = {}
+    problems = []
+    with open(f"{run}/symbols_out.txt") as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if fields[:2] == ["#", "sym_one"] and len(fields) == 3:
+                unit = float(fields[2])
+                continue
+            if len(fields) != 6 or unit is None:
+                raise ValueError(f"{run}/symbols_out.txt line {number}: unreadable")
+            ctx, first, last = int(fields[1]), int(fields[2]), int(fields[3])
+            value = complex(int(fields[4]), int(fields[5])) / unit
+            if first:
+                if ctx in open_bursts:
+                    problems.append(f"context {ctx}: burst restarted at cycle {fields[0]}")
+                open_bursts[ctx] = []
+            if ctx not in open_bursts:
+                problems.append(f"context {ctx}: symbol outside a burst at cycle {fields[0]}")
+                continue
+            open_bursts[ctx].append(value)
+            if last:
+                bursts.setdefault(ctx, []).append(open_bursts.pop(ctx))
+    for ctx in open_bursts:
+        problems.append(f"context {ctx}: burst without its last symbol")
+    symbols = {}
+    with open(f"{run}/symbol_records.txt") as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if len(fields) != 4:
+                raise ValueError(f"{run}/symbol_records.txt line {number}: unreadable")
+            if int(fields[2]) != DETECTED:
+                continue
+            key, ctx = (int(fields[0]), int(fields[1])), int(fields[3])
+            if bursts.get(ctx):
+                symbols[key] = bursts[ctx].pop(0)
+            else:
+                problems.append(f"frame {key[0]} index {key[1]}: detected on context {ctx} without symbols")
+    for ctx, left in bursts.items():
+        if left:
+            problems.append(f"context {ctx}: {len(left)} bursts of symbols without a detected record")
+    return symbols, problems
+
+
+def mer_db(count, error):
+    return 10 * math.log10(count / error) if error > 0 else float("inf")
+
+
 def rms(values):
     return math.sqrt(sum(values) / len(values)) if values else float("nan")
 
@@ -72,7 +153,9 @@ def main(arguments):
     parser.add_argument("--ratio-at-most", type=float, help="block RMS over model RMS, arrival and frequency")
     parser.add_argument("--bound-at-most", type=float, help="model RMS over the bound, arrival and frequency")
     parser.add_argument("--mer-within", type=float,
-                        help="dB by which the mean Es/N0 reading may fall below the model's, as the MER target")
+                        help="dB by which the MER of the loops' output symbols may fall below the model's")
+    parser.add_argument("--esn0-within", type=float,
+                        help="dB by which the mean Es/N0 reading of the records may differ from the model's")
     parser.add_argument("folders", nargs="+")
     options = parser.parse_args(arguments)
     if len(options.folders) % 2:
@@ -82,7 +165,33 @@ def main(arguments):
     esn0_gaps = []  # block minus model Es/N0 in dB on common bursts
     paired = {name: ([], []) for name in FIELDS}  # block and model squares on common bursts
     model_squares = {name: ([], []) for name in TIMING_FIELDS}  # model error and bound squares
+    mer_count = mer_block = mer_model = 0.0  # symbols and squared errors on bursts both measured
+    mer_bursts = []  # (block MER, model MER, frame, index) per burst
+    mer_problems = []
     for run, case in zip(options.folders[0::2], options.folders[1::2]):
+        if options.mer_within is not None:
+            try:
+                sent = read_sent(f"{case}/symbols.txt")
+                model_errors = read_model_errors(f"{case}/model_mer.txt")
+                probed, problems = read_probe(run)
+            except (OSError, ValueError) as error:
+                mer_problems.append(f"MER not measurable: {error}")
+                sent, model_errors, probed, problems = {}, {}, {}, []
+            mer_problems += problems
+            for key, symbols in sent.items():
+                got = probed.get(key)
+                if got is None or len(got) != len(symbols):
+                    mer_problems.append(f"frame {key[0]} index {key[1]}: {0 if got is None else len(got)} "
+                                        f"symbols from the loops, {len(symbols)} sent")
+                    continue
+                if key not in model_errors:
+                    continue
+                count, model_error = model_errors[key]
+                block_error = sum(abs(g - s) ** 2 for g, s in zip(got, symbols))
+                mer_count += count
+                mer_block += block_error
+                mer_model += model_error
+                mer_bursts.append((mer_db(count, block_error), mer_db(count, model_error), key[0], key[1]))
         expected = read_records(f"{case}/records.txt")
         received = read_records(f"{run}/records_out.txt")
         model = read_model(f"{case}/model.txt")
@@ -142,10 +251,24 @@ def main(arguments):
     if esn0_gaps:
         gap = sum(esn0_gaps) / len(esn0_gaps)
         print(f"esn0 block minus model mean {gap:.3f} dB, worst {min(esn0_gaps):.3f} dB over {len(esn0_gaps)} bursts")
-    if options.mer_within is not None:
-        if not esn0_gaps or sum(esn0_gaps) / len(esn0_gaps) < -options.mer_within:
-            failures.append(f"mean Es/N0 below the model by more than {options.mer_within} dB"
+    if options.esn0_within is not None:
+        if not esn0_gaps or abs(sum(esn0_gaps) / len(esn0_gaps)) > options.esn0_within:
+            failures.append(f"mean Es/N0 reading differs from the model's by more than {options.esn0_within} dB"
                             f" over {len(esn0_gaps)} bursts")
+    if options.mer_within is not None:
+        for problem in mer_problems:
+            print(f"symbols: {problem}")
+        if mer_bursts:
+            block_mer, model_mer = mer_db(mer_count, mer_block), mer_db(mer_count, mer_model)
+            worst = min(mer_bursts, key=lambda item: item[0] - item[1])
+            print(f"mer block {block_mer:.3f} dB model {model_mer:.3f} dB over {len(mer_bursts)} bursts,"
+                  f" worst burst frame {worst[2]} index {worst[3]} block {worst[0]:.3f} model {worst[1]:.3f} dB")
+        if mer_problems:
+            failures.append(f"{len(mer_problems)} symbol problems: symbols lost or not placed")
+        if not mer_bursts:
+            failures.append("MER not measured on any burst")
+        elif mer_db(mer_count, mer_block) < mer_db(mer_count, mer_model) - options.mer_within:
+            failures.append(f"MER below the model's by more than {options.mer_within} dB")
     for name in TIMING_FIELDS:
         errors, bound = model_squares[name]
         ratio = rms(errors) / rms(bound) if errors and rms(bound) > 0 else float("inf")
@@ -161,7 +284,7 @@ def main(arguments):
     for failure in failures:
         print(f"TARGET MISSED: {failure}")
     judged = [options.detected_at_least, options.false_under, options.ratio_at_most, options.bound_at_most,
-              options.mer_within]
+              options.mer_within, options.esn0_within]
     if any(target is not None for target in judged):
         print("TARGETS MET" if not failures else "TARGETS NOT MET")
     return 1 if failures else 0

@@ -57,8 +57,11 @@ endef
 
 # Targets of the requirements judged on a single run, as options of dv/tb/summarize.py
 TB_TARGETS_accuracy := --ratio-at-most 1.25 --bound-at-most 2.0
-# The Es/N0 reading over the data symbols stands for MER at 20 dB, where decisions are all correct.
-TB_TARGETS_throughput := --mer-within 0.2
+# MER comes from the loops' output symbols against the transmitted ones, and the records' Es/N0
+# reading is compared with the model's on its own.
+TB_TARGETS_throughput := --mer-within 0.2 --esn0-within 0.2
+TB_TARGETS_pipe_peak := --mer-within 0.2
+TB_TARGETS_all_detect_64 := --mer-within 0.2
 
 $(foreach c,$(TB_CASES),$(eval $(call tb_case,$(c),$(CURDIR)/dv/tests/cases/$(c),)))
 $(foreach c,$(TB_GENERATED_CASES),$(eval $(call tb_case,$(c),$(abspath $(BUILD))/cases/$(c),$(TB_CASE_GENERATOR) --case $(c) --out $(abspath $(BUILD))/cases/$(c))))
