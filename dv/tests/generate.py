@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import argparse
+import dataclasses
 import math
 import os
 import sys
@@ -26,6 +27,7 @@ REG_TIME_LO = 0x0020
 REG_TIME_HI = 0x0024
 REG_GUARD = 0x0030
 REG_PLAN_COMMIT = 0x0034
+REG_SOB_SEARCH = 0x008C
 REG_REC_SENT = 0x00C0
 REG_OUT_PACKETS = 0x00C8
 REG_OUT_DROPPED = 0x00CC
@@ -47,6 +49,13 @@ ARRIVAL_ALLOWANCE = 1 / 32  # symbols
 FREQ_ALLOWANCE = 2e-4  # cycles per symbol
 POWER_ALLOWANCE = 0.5  # dB
 ESN0_ALLOWANCE = 0.5  # dB
+
+# Where a case expects the model's reading, the block may stray from the model's mean by its
+# accuracy ratio times the model's own spread, at the same number of sigmas, plus the allowances.
+SPREAD_DRAWS = 48
+SPREAD_MISSES = 0.1  # share of draws the model may miss before a case is refused
+ACCURACY_RATIO = 1.25
+RECORD_FIELDS = ("arrival", "freq_error", "power", "esn0")
 
 
 class Case:
@@ -72,6 +81,11 @@ class Case:
         self.bounds_file = False
         self.cut_packets = []  # (cycle, frame, index) of bursts cut by the datapath reset
         self.phases = []  # host actions and bursts before each hardware reset
+        self.model_settings = None  # receiver settings of the signal model, defaults if None
+        self.symbol_files = False  # transmitted data symbols and the model's symbol errors
+        self.expected_fields = {}  # record measurements taken from the model, by frame and index
+        self.spread_bursts = []  # (frame, index, entry) whose fields are expected at the model's mean
+        self.tolerance_override = None
 
     # HOST ACTIONS
     def write(self, addr, data, cycle=None):
@@ -137,7 +151,7 @@ class Case:
         if abs(burst.arrival - scheduled) > self.guard:
             return None
         period = waveform.symbol_ticks(burst.rate)
-        return {
+        measurement = {
             "arrival": round((burst.arrival - scheduled) / period * 256),
             "freq_error": round(burst.freq_error / waveform.F_TICK * 2 ** 32),
             "power": round(16 * 20 * math.log10(burst.amplitude / waveform.FULL_SCALE)),
@@ -145,8 +159,12 @@ class Case:
             "end_tick": burst.end_tick(),
             "burst": burst,
         }
+        measurement.update(self.expected_fields.get((record.frame, record.index), {}))
+        return measurement
 
     def tolerances(self, detected):
+        if self.tolerance_override is not None:
+            return list(self.tolerance_override)
         arrival = freq = power = esn0 = 0
         for record in detected:
             burst = record.measurement["burst"]
@@ -187,6 +205,8 @@ class Case:
         return model, records, packets, all_bursts
 
     def finish(self, out_dir):
+        if self.spread_bursts and not self.expected_fields:
+            expect_model(self, self.spread_bursts)
         model, records, packets, all_bursts = self.run_phases()
         last = max(r.departure for r in records) if records else max(self.strobes)
 
@@ -281,7 +301,8 @@ class Case:
             for r in records:
                 if r.status not in (control.DETECTED, control.MISSED):
                     continue
-                result = receiver.demodulate(samples, r.entry, r.frame_start, self.guard, path="channel")
+                result = receiver.demodulate(samples, r.entry, r.frame_start, self.guard, self.model_settings,
+                                             path="channel")
                 estimates[(r.frame, r.index)] = result
                 if result is None:
                     f.write("%d %d %d\n" % (r.frame, r.index, control.MISSED))
@@ -289,7 +310,78 @@ class Case:
                     f.write("%d %d %d %.1f %.0f %.1f %.1f\n" % (
                         r.frame, r.index, control.DETECTED, result["arrival"], result["freq_error"],
                         result["power"], result["esn0"]))
+        if self.symbol_files:
+            self.write_symbols(out_dir, packets, estimates)
         return model, samples, estimates
+
+    def write_symbols(self, out_dir, packets, estimates):
+        """Transmitted data symbols of every expected packet, and the model's squared symbol errors.
+
+        A symbol is written as one digit, bit 0 of the pair plus twice bit 1.
+        """
+        with open(os.path.join(out_dir, "symbols.txt"), "w") as f:
+            for r in packets:
+                pairs = np.asarray(r.measurement["burst"].bits).reshape(-1, 2)
+                digits = "".join(str(int(a) + 2 * int(b)) for a, b in pairs)
+                f.write("%d %d %d %s\n" % (r.frame, r.index, len(pairs), digits))
+        with open(os.path.join(out_dir, "model_mer.txt"), "w") as f:
+            for r in packets:
+                result = estimates.get((r.frame, r.index))
+                if result is None or "symbols" not in result:
+                    continue
+                sent = waveform.qpsk_symbols(r.measurement["burst"].bits)
+                error = float(np.sum(np.abs(result["symbols"] - sent) ** 2))
+                f.write("%d %d %d %.6f\n" % (r.frame, r.index, len(sent), error))
+
+
+# MODEL SPREAD
+def model_spread(case, frame, index, entry, draws=SPREAD_DRAWS):
+    """Mean and standard deviation of the model's record fields over fresh noise on one burst.
+
+    Every burst of the case goes into the draws, so neighbours and predecessors stay in the scene.
+    """
+    period = waveform.symbol_ticks(entry.rate)
+    frame_start = case.frame_start(frame)
+    open_tick = frame_start + entry.tick - case.guard
+
+    # The window starts a whole number of bin periods early and keeps the carrier phase, so the
+    # burst meets the channelizer as it does in the case.
+    base = max(0, (open_tick - 4096) // 32 * 32)
+    shifted = [dataclasses.replace(burst, arrival=burst.arrival - base,
+                                   phase=burst.phase + 2 * np.pi * burst.carrier() / waveform.F_TICK * base)
+               for burst in case.bursts.values()]
+    cycles = int(math.ceil((open_tick - base + 2 * case.guard + (entry.length + 64) * period + 4096) / 2))
+    rng = np.random.default_rng(1000 * case.seed + 64 * frame + index)
+    values = {name: [] for name in RECORD_FIELDS}
+    misses = 0
+    for _ in range(draws):
+        samples, _ = waveform.quantize(waveform.synthesize(cycles, shifted, case.noise_rms, rng))
+        result = receiver.demodulate(samples, entry, frame_start - base, case.guard, case.model_settings,
+                                     path="channel")
+        if result is None:
+            misses += 1
+            continue
+        for name in RECORD_FIELDS:
+            values[name].append(result[name])
+    assert misses <= SPREAD_MISSES * draws, "%s: the model missed %d of %d draws" % (case.name, misses, draws)
+    return {name: (float(np.mean(v)), float(np.std(v, ddof=1))) for name, v in values.items()}, misses
+
+
+def expect_model(case, bursts, draws=SPREAD_DRAWS):
+    """Every record field of the given (frame, index, entry) bursts expected at the model's mean."""
+    tolerance = [0, 0, 0, 0]
+    for frame, index, e in bursts:
+        spread, misses = model_spread(case, frame, index, e, draws)
+        allowance = [256 * ARRIVAL_ALLOWANCE, bounds.frequency_units(FREQ_ALLOWANCE, e.rate),
+                     16 * POWER_ALLOWANCE, 16 * ESN0_ALLOWANCE]
+        case.expected_fields[(frame, index)] = {name: int(round(spread[name][0])) for name in RECORD_FIELDS}
+        for k, name in enumerate(RECORD_FIELDS):
+            tolerance[k] = max(tolerance[k], math.ceil(SIGMAS * ACCURACY_RATIO * spread[name][1] + allowance[k]))
+        print("model over %d draws of frame %d index %d (%d missed): %s" % (
+            draws, frame, index, misses,
+            ", ".join("%s %.1f sd %.2f" % (name, *spread[name]) for name in RECORD_FIELDS)))
+    case.tolerance_override = tolerance
+    print("tolerances: " + ", ".join("%s %d" % item for item in zip(RECORD_FIELDS, tolerance)))
 
 
 # CASES
@@ -480,7 +572,7 @@ def case_strong_neighbour():
 
 
 def case_low_snr():
-    """The full 10% offset on both sides at Eb/N0 2 dB."""
+    """The full 10% offset on both sides at Eb/N0 2 dB, every record field against the model's spread."""
     case = Case("low_snr", seed=900)
     case.write(REG_GUARD, case.guard)
     rate = 3
@@ -489,9 +581,10 @@ def case_low_snr():
     case.strobe()
     case.burst(1, 0, entries[0], esn0=2.0 + 10 * math.log10(2), timing=0.2, freq=0.1)
     case.burst(1, 1, entries[1], esn0=2.0 + 10 * math.log10(2), timing=-0.3, freq=-0.1)
-    # The targets ask only for detection at this level; the loops may slip.
+
+    # Decisions at this level carry errors, so the soft bits are checked for count alone.
     case.llr_check = "none"
-    case.unchecked = {"freq_error", "esn0"}
+    case.spread_bursts = [(1, 0, entries[0]), (1, 1, entries[1])]
     return case
 
 
@@ -547,16 +640,18 @@ def case_datapath_reset():
 
 
 def case_throughput(name="throughput", load=1.0, esn0=20.0, spread=False, seed=1200, rounds=3):
-    """All 32 bins carry back-to-back 16 Msym/s bursts at the shortest length that fits.
+    """All 32 bins carry back-to-back 16 Msym/s bursts.
 
     load is the share of entries given a burst; the plan and so the record departures do not
-    change with it. spread draws each burst's timing and frequency error at random.
+    change with it. spread draws each burst's timing within half a symbol and its frequency
+    error within 10% of the symbol rate, uniformly.
     """
     case = Case(name, seed=seed, guard=64, noise_rms=55.0)
     case.write(REG_GUARD, case.guard)
     rate = 3
     period = waveform.symbol_ticks(rate)
     length = 240
+    assert length >= capacity_length(case.guard), "throughput bursts shorter than the capacity rule allows"
     duration = int(round(length * period))
     entries = []
     for round_index in range(rounds):
@@ -570,12 +665,19 @@ def case_throughput(name="throughput", load=1.0, esn0=20.0, spread=False, seed=1
             continue
         if spread:
             case.burst(1, index, e, esn0=esn0, timing=case.rng.uniform(-0.5, 0.5),
-                       freq=case.rng.uniform(-0.05, 0.05))
+                       freq=case.rng.uniform(-0.1, 0.1))
         else:
             case.burst(1, index, e, esn0=esn0, timing=0.1 * ((index % 5) - 2), freq=0.004 * ((index % 7) - 3))
     case.packet_order = "free"
     if esn0 < 15:
         case.llr_check = "none"
+    return case
+
+
+def case_spread_throughput():
+    """The throughput plan with random timing and frequency errors over the full offset, MER measured."""
+    case = case_throughput(spread=True)
+    case.symbol_files = True
     return case
 
 
@@ -764,26 +866,50 @@ def case_rate0_short_guard():
     return case
 
 
-DETECTION_ROUNDS = [16] * 7 + [13]  # rounds of 32 apertures per shard, 4,000 in all
+DETECTION_BURSTS = 1000  # per rate, 4,000 in all
+DETECTION_GUARD = {0: 512, 1: 256, 2: 128, 3: 64}  # ticks, about a symbol and a half
+DETECTION_LENGTH = 128
+DETECTION_SHARD_CYCLES = 100000  # simulated cycles of bursts per shard, about
 
 
-def case_detection(shard, empty=False):
-    """16 Msym/s bursts of 128 symbols at Eb/N0 2 dB on all 32 bins, or the same plan on noise alone.
+def detection_layout(rate):
+    """Round spacing in ticks and the rounds of 32 apertures in each shard of one rate."""
+    guard = DETECTION_GUARD[rate]
+    burst = control.burst_ticks_ceil(DETECTION_LENGTH, rate)
 
-    Offsets are spread evenly over plus and minus 10% of the symbol rate and arrivals over plus and
-    minus half a symbol. Only the status counts, and the detection target is judged over the shards.
+    # Each bin alternates between two contexts, so a context must be free again two rounds on.
+    held = control.ARM_LEAD + 2 * guard + burst + 2 * control.REPORT_LATENCY
+    spacing = max(burst + 2 * guard + 1024, control.ceil_div(held, 2) + 512)
+    rounds = control.ceil_div(DETECTION_BURSTS, 32)
+    count = control.ceil_div(rounds * spacing, 2 * DETECTION_SHARD_CYCLES)
+    shards = [rounds // count + (k < rounds % count) for k in range(count)]
+    return spacing, shards
+
+
+def case_detection(rate, shard, empty=False):
+    """128-symbol bursts at Eb/N0 2 dB on all 32 bins at one rate, or the same plan on noise alone.
+
+    Offsets are spread evenly over plus and minus 10% of the symbol rate and arrivals uniformly over
+    plus and minus half a symbol, drawn once per rate so the shards split one set of 1,000 bursts.
+    Only the status counts, and the detection target is judged over the shards.
     """
-    name = "detection_%s%d" % ("empty_" if empty else "", shard)
-    case = Case(name, seed=2000 + 50 * empty + shard, guard=64)
+    name = "detection_%sr%d_%d" % ("empty_" if empty else "", rate, shard)
+    spacing, shards = detection_layout(rate)
+    case = Case(name, seed=3000 + 100 * rate + 50 * empty + shard, guard=DETECTION_GUARD[rate])
     case.write(REG_GUARD, case.guard)
-    rate, length, spacing = 3, 128, 7400
-    entries = [entry(case.guard + 64 * bin + r * spacing, rate, length, bin)
-               for r in range(DETECTION_ROUNDS[shard]) for bin in range(32)]
+    first_round = sum(shards[:shard])
+    count_before = 32 * first_round
+    count = min(32 * shards[shard], DETECTION_BURSTS - count_before)
+    entries = [entry(case.guard + 64 * (k % 32) + (k // 32) * spacing, rate, DETECTION_LENGTH, k % 32)
+               for k in range(count)]
     case.load_plan(entries)
     case.strobe()
-    count = len(entries)
-    offsets = case.rng.permutation((np.arange(count) + case.rng.uniform(size=count)) / count * 0.2 - 0.1)
-    timings = case.rng.uniform(-0.5, 0.5, count)
+
+    # the whole rate's draws, of which this shard takes its own slice
+    draws = np.random.default_rng(4000 + rate)
+    offsets = draws.permutation((np.arange(DETECTION_BURSTS) + draws.uniform(size=DETECTION_BURSTS))
+                                / DETECTION_BURSTS * 0.2 - 0.1)[count_before:count_before + count]
+    timings = draws.uniform(-0.5, 0.5, DETECTION_BURSTS)[count_before:count_before + count]
     if not empty:
         for index, e in enumerate(entries):
             case.burst(1, index, e, esn0=2.0 + 10 * math.log10(2), timing=timings[index], freq=offsets[index])
@@ -792,10 +918,13 @@ def case_detection(shard, empty=False):
     case.status_check = "count"
     case.packet_order = "free"
     case.model_results = False
+    refused = [r.index for r in control.run(case.actions, case.detector).records
+               if r.status not in (control.DETECTED, control.MISSED)]
+    assert not refused, "%s: entries %s not armed" % (name, refused[:8])
     return case
 
 
-def case_capacity(name, length, seed):
+def case_capacity(name, length, seed, short=False):
     """Four rounds of back-to-back 16 Msym/s bursts on all 32 bins, opening in lockstep."""
     case = Case(name, seed=seed, guard=64, noise_rms=55.0)
     case.write(REG_GUARD, case.guard)
@@ -808,6 +937,12 @@ def case_capacity(name, length, seed):
         case.burst(1, index, e, esn0=20.0, timing=0.1 * ((index % 5) - 2), freq=0.004 * ((index % 7) - 3))
     case.packet_order = "free"
     case.model_results = False
+
+    # The rule is checked against the control model: no entry without a context at the shortest
+    # length, and some one symbol shorter.
+    statuses = [r.status for r in control.run(case.actions, case.detector).records]
+    refused = statuses.count(control.NO_CONTEXT)
+    assert (refused > 0) == short, "%s: %d entries find no free context" % (name, refused)
     return case
 
 
@@ -815,6 +950,94 @@ def capacity_length(guard, rate=3):
     """Shortest whole-symbol burst that lasts A + 2 G + 2 L ticks."""
     ticks = control.ARM_LEAD + 2 * guard + 2 * control.REPORT_LATENCY
     return math.ceil(ticks / waveform.symbol_ticks(rate))
+
+
+def case_edge_2m(name, late):
+    """A 2 Msym/s burst a quarter symbol inside one aperture edge, checked field by field against the model.
+
+    At the early edge the preamble meets the first matched-filter outputs, which need the whole filter
+    history, and an unscheduled burst 10 dB stronger on the same carrier ends two symbols before the
+    aperture opens, so that the history holds signal. At the late edge the max search is the longest
+    the register allows.
+    """
+    case = Case(name, seed=2700 + late, guard=512)
+    case.write(REG_GUARD, case.guard)
+    if late:
+        case.write(REG_SOB_SEARCH, 255)
+        case.model_settings = receiver.Settings(search_steps=255)
+    rate = 0
+    period = waveform.symbol_ticks(rate)
+    edge = (case.guard - period / 4) / period
+    e = entry(6000, rate, 256, 13, offset_word(-1.2e6))
+    case.load_plan([e])
+    case.strobe()
+    case.burst(1, 0, e, esn0=15.0, timing=edge if late else -edge, freq=0.04 if late else -0.04)
+    if not late:
+        # kept under an index the plan does not have, so no record expects it
+        before = dataclasses.replace(e, tick=0)
+        before_end = e.tick - case.guard - 2 * period
+        case.burst(1, 1, before, esn0=25.0, timing=(before_end - (before.length - 1) * period) / period,
+                   freq=-0.04)
+    case.spread_bursts = [(1, 0, e)]
+    return case
+
+
+def case_all_detect_64():
+    """64 carriers at 4 Msym/s, two to a bin, arriving together so that every context detects at once."""
+    case = Case("all_detect_64", seed=2800, guard=256, noise_rms=60.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 1
+    spacing = 1.5 * waveform.symbol_rate(rate)
+    entries = [entry(4000, rate, 256, k // 2, offset_word(spacing * ((k % 2) - 0.5)))
+               for k in range(control.NUM_CTX)]
+    case.load_plan(entries)
+    case.strobe()
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, esn0=20.0, timing=0.15, freq=0.03 * ((k % 5) - 2) / 2)
+    case.packet_order = "free"
+    case.symbol_files = True
+    return case
+
+
+def case_pipe_peak():
+    """Eight 16 Msym/s bursts of equal timing on contexts 0 to 7, which share one loops pipe."""
+    case = Case("pipe_peak", seed=2900, guard=64, noise_rms=60.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    entries = [entry(3000, rate, 1024, 4 * k + 1) for k in range(8)]
+    case.load_plan(entries)
+    case.strobe()
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, esn0=20.0, timing=0.2, freq=0.025 * (k - 3.5))
+    contexts = sorted(r.ctx for r in control.run(case.actions, case.detector).records)
+    assert contexts == list(range(8)), "pipe_peak: contexts %s" % contexts
+    case.packet_order = "free"
+    case.symbol_files = True
+    return case
+
+
+def case_lockstep_lone():
+    """24 apertures closing on one tick, a lone close six cycles later and another well after."""
+    case = Case("lockstep_lone", seed=3500, guard=64, noise_rms=100.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    lockstep = [entry(3000, rate, 200, k) for k in range(24)]
+    waiting = entry(3000 + 12, rate, 200, 26, offset_word(0.5e6))
+    alone = entry(3000 + 800, rate, 200, 29, offset_word(-0.5e6))
+    entries = lockstep + [waiting, alone]
+    case.load_plan(entries)
+    case.strobe()
+    for k, e in enumerate(entries):
+        if k % 3 == 0 or k >= 24:
+            case.burst(1, k, e, timing=0.05 * ((k % 5) - 2), freq=0.01 * ((k % 3) - 1))
+
+    case.packet_order = "free"
+
+    # the first lone record waits for the run, the second leaves on its due cycle
+    records = {r.index: r for r in control.run(case.actions, case.detector).departures()}
+    assert records[24].departure > records[24].due_cycle, "lockstep_lone: the lone record does not wait"
+    assert records[25].departure == records[25].due_cycle, "lockstep_lone: the last record waits"
+    return case
 
 
 def case_hwreset():
@@ -929,7 +1152,7 @@ CASES = {
     "lockstep": case_lockstep,
     "rate3_sink": case_rate3_sink,
     "datapath_reset": case_datapath_reset,
-    "throughput": case_throughput,
+    "throughput": case_spread_throughput,
     "throughput_half": lambda: case_throughput("throughput_half", load=0.5),
     "throughput_empty": lambda: case_throughput("throughput_empty", load=0.0),
     "accuracy": case_accuracy,
@@ -942,22 +1165,30 @@ CASES = {
     "host_time_base": lambda: case_host_time(load=False),
     "arm_lead": case_arm_lead,
     "rate0_short_guard": case_rate0_short_guard,
-    "capacity": lambda: case_capacity("capacity", capacity_length(64), 1900),
-    "capacity_short": lambda: case_capacity("capacity_short", capacity_length(64) - 1, 1950),
+    "capacity_min": lambda: case_capacity("capacity_min", capacity_length(64), 1900),
+    "capacity_short": lambda: case_capacity("capacity_short", capacity_length(64) - 1, 1950, short=True),
+    "edge_early_2m": lambda: case_edge_2m("edge_early_2m", late=False),
+    "edge_late_2m": lambda: case_edge_2m("edge_late_2m", late=True),
+    "all_detect_64": case_all_detect_64,
+    "pipe_peak": case_pipe_peak,
+    "lockstep_lone": case_lockstep_lone,
     "hwreset": case_hwreset,
     "dpreset": case_dpreset,
 }
-for shard in range(len(DETECTION_ROUNDS)):
-    CASES["detection_%d" % shard] = lambda shard=shard: case_detection(shard)
-    CASES["detection_empty_%d" % shard] = lambda shard=shard: case_detection(shard, empty=True)
-DETECTION_CASES = ["detection_%d" % k for k in range(len(DETECTION_ROUNDS))] + \
-    ["detection_empty_%d" % k for k in range(len(DETECTION_ROUNDS))]
+DETECTION_CASES = []
+for rate in range(4):
+    for shard in range(len(detection_layout(rate)[1])):
+        for empty in (False, True):
+            name = "detection_%sr%d_%d" % ("empty_" if empty else "", rate, shard)
+            CASES[name] = lambda rate=rate, shard=shard, empty=empty: case_detection(rate, shard, empty)
+            DETECTION_CASES.append(name)
 
 # Cases over about 500 kB of samples are written at test time into the build folder.
 GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_neighbour", "datapath_reset",
              "throughput", "random_plan", "throughput_half", "throughput_empty", "accuracy",
              "offset_isi", "throughput_long", "frame_end", "edge_shoulder", "host_time", "host_time_base", "arm_lead",
-             "rate0_short_guard", "capacity", "capacity_short", "hwreset", "dpreset"] + DETECTION_CASES
+             "rate0_short_guard", "capacity_min", "capacity_short", "hwreset", "dpreset", "low_snr",
+             "edge_early_2m", "edge_late_2m", "all_detect_64", "pipe_peak", "lockstep_lone"] + DETECTION_CASES
 
 
 def summary(name, model):
