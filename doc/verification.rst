@@ -82,6 +82,13 @@ in either simulator.
      - Compares records and packets with the case files and writes what it
        received into ``records_out.txt`` and ``packets_out.txt`` in the run
        folder for the measurement scripts.
+   * - Symbol probe
+     - Writes every symbol on the top's ``loops_demap_valid`` and
+       ``loops_demap_symbol`` wires, with its cycle, context and
+       ``first`` and ``last`` flags, into ``symbols_out.txt``, and the
+       frame, index, status and context of every record into
+       ``symbol_records.txt``. It only observes, and the MER measurement
+       reads both files.
    * - Watchdogs
      - A host transfer without a response for 4,096 cycles fails. The run
        ends after the case's ``cycles``, and anything still expected then
@@ -135,6 +142,12 @@ case, because the constant of the block's own timebase cannot be observed.
    * - ``model.txt``, ``bounds.txt``
      - Optional, read only by ``summarize.py``: the signal model's results
        and the bounds of arrival and frequency, one burst a line.
+   * - ``symbols.txt``, ``model_mer.txt``
+     - Optional, read only by ``summarize.py``: the transmitted data
+       symbols of every expected packet (``<frame> <index> <count>
+       <digits>``, one digit per symbol, bit 0 of the pair plus twice
+       bit 1), and the signal model's summed squared symbol error against
+       them at unit symbol power (``<frame> <index> <count> <error>``).
 
 What is checked
 ---------------
@@ -214,6 +227,12 @@ What is checked
        dropped soft bits, atomic swap
      - bound checkers of ``dv/checkers``
      - control properties of the requirements
+   * - Every detected burst has exactly ``length - 64`` loop output
+       symbols from ``first`` to ``last`` on its record's context, and
+       their MER against the transmitted symbols is within 0.2 dB of the
+       model's on the same bursts, where the case asks for it
+     - ``summarize.py --mer-within``
+     - transmitted symbols and the signal model
 
 Cover points
 ^^^^^^^^^^^^
@@ -290,10 +309,12 @@ fails.
    * - Detection, at least 99.5% of 4,000 bursts at Eb/N0 2 dB and
        plus or minus 10%, under 0.1% false detections
      - block, ``make test-detection``
-     - All 4,000 bursts and 4,000 empty apertures, below
+     - 1,000 bursts and 1,000 empty apertures at each of the four rates,
+       below
    * - Arrival and frequency RMS within 1.25 times the model's
      - block, ``make test-accuracy``
-     - 320 bursts at Es/N0 10 dB, below
+     - 320 bursts at Es/N0 10 dB and offsets over plus and minus 10%,
+       below
    * - The model within twice the bound at Es/N0 10 dB
      - model, ``make test-model`` and ``make test-accuracy``
      - 120 open-loop bursts in the model checks, and the 320 bursts of
@@ -302,36 +323,39 @@ fails.
      - block, every case with an always-ready record sink
      - Departure cycles compared exactly, and the ``throughput`` load family
    * - No symbol lost with 32 bins of back-to-back 16 Msym/s bursts
-     - block, ``capacity``, ``throughput``, ``throughput_long``
+     - block, ``capacity_min``, ``throughput``, ``throughput_long``
      - Every record detected, every packet complete, every hard decision
-       right at Es/N0 20 dB
+       right at Es/N0 20 dB, and in ``throughput`` every burst's loop
+       output symbols counted by the probe
    * - MER within 0.2 dB of the model at 20 dB
-     - not measured
-     - The throughput cases compare Es/N0 with the value the bursts were
-       built with (tolerance about 2 dB), not with the model. Only
-       ``offset_isi`` compares with the model, for one carrier.
+     - block, ``make test-throughput``
+     - MER of the loops' output symbols against the transmitted symbols,
+       summed over the 96 bursts, against the model's MER on the same
+       bursts
    * - Bursts land within 1/16 symbol and 0.05% after two frames
      - not measured
      - Needs the terminal build (third release)
 
 Detection
-  The bursts are QPSK at 16 Msym/s, 128 symbols long, at Eb/N0 2 dB
-  (Es/N0 5.01 dB), with fixed seeds, carrier errors spread evenly over
-  plus and minus 10% of the symbol rate and arrivals uniform within half
-  a symbol. They run in eight shards (``detection_0`` to ``detection_7``,
-  4,000 bursts) on all 32 bins, and the same plans on noise alone give
-  the 4,000 empty apertures (``detection_empty_0`` to
-  ``detection_empty_7``). Each shard is an ordinary case with exact record
-  order, departures and packet checks, except that a detected record may
-  come back missed and the reverse. ``make test-detection`` runs the 16
-  shards and judges their records together: at least 3,980 detected and at
-  most 3 false detections. The other three rates are not run, because a
-  128-symbol burst at 2 Msym/s lasts eight times as long.
+  The bursts are QPSK, 128 symbols long, at Eb/N0 2 dB (Es/N0 5.01 dB),
+  with fixed seeds, carrier errors spread evenly over plus and minus 10%
+  of the symbol rate and arrivals uniform within half a symbol. Each of
+  the four rates has 1,000 bursts on all 32 bins, with ``G`` of about a
+  symbol and a half (512, 256, 128 and 64 ticks from 2 to 16 Msym/s), in
+  shards of about 100,000 simulated cycles of bursts each
+  (``detection_r<rate>_<shard>``: 8, 4, 2 and 2 shards). The same plans
+  on noise alone give 1,000 empty apertures per rate
+  (``detection_empty_r<rate>_<shard>``). Each shard is an ordinary case
+  with exact record order, departures and packet checks, except that a
+  detected record may come back missed and the reverse. ``make
+  test-detection`` runs the 32 shards and judges their records together:
+  at least 3,980 of the 4,000 bursts detected and at most 3 false
+  detections in the 4,000 empty apertures.
 
 Time and frequency accuracy
   ``accuracy`` carries 320 bursts at 16 Msym/s and Es/N0 10 dB, with
-  random timing within half a symbol and frequency errors within 5% of the
-  symbol rate. For every burst that both detected, the script takes the
+  random timing within half a symbol and frequency errors within 10% of
+  the symbol rate. For every burst that both detected, the script takes the
   error of the reported arrival and frequency against the synthesized
   values, and the error of the floating-point model (``model.txt``) on the
   same samples. The test fails if the block's RMS is more than 1.25 times
@@ -385,10 +409,16 @@ reads Es/N0 263 against 320 and power -468 against -430) and ``model``
      - pass
      - As described under Reset tests below.
 
-Throughput's MER target is judged on the Es/N0 reading of each record,
-which at 20 dB, with every decision correct, is the MER over the data
-symbols. ``summarize.py --mer-within 0.2`` fails the case if the block's
-reading falls more than 0.2 dB below the model's on average.
+Throughput's MER target is judged on the loops' output symbols. The
+testbench takes them from inside the top, the script places each burst
+by its context and its record, and the MER over all bursts (the
+transmitted symbols' power over the summed squared error, both at unit
+symbol power) must be at most 0.2 dB below the model's MER on the same
+bursts (``summarize.py --mer-within 0.2``). A burst with missing or extra
+symbols fails the case. The Es/N0 reading of the records is judged on its
+own: its mean over the bursts must lie within 0.2 dB of the model's
+(``--esn0-within 0.2``). ``pipe_peak`` and ``all_detect_64`` take the
+same MER check.
 
 Plan cases
 ----------
@@ -434,8 +464,10 @@ reviews of the plan. "In test" means the case folder exists and runs in
        the new frame start, the new bank's entries in frame 2
      - in test
    * - Full offset at minimum Eb/N0 (``low_snr``)
-     - Bursts at plus and minus 10% offset at Eb/N0 2 dB, status, arrival
-       and power only
+     - Bursts at plus and minus 10% offset at Eb/N0 2 dB. Every record
+       field is expected at the signal model's mean over 48 noise draws of
+       the same bursts, within 1.25 times four of the model's standard
+       deviations plus the allowances
      - in test
    * - Rejects and the late boundary (``rejects``)
      - Every invalid field, 64 ticks left armed and 63 late, precedence of
@@ -457,13 +489,18 @@ reviews of the plan. "In test" means the case folder exists and runs in
    * - Throughput and load (``throughput``, ``throughput_half``,
        ``throughput_empty``)
      - 32 bins of back-to-back 16 Msym/s bursts at Es/N0 20 dB, and the same
-       plan at half and no load with identical departures
+       plan at half and no load with identical departures. In
+       ``throughput`` every burst has a frequency error drawn uniformly
+       over plus and minus 10% of the symbol rate and a timing error over
+       plus and minus half a symbol, and the MER of the loops' output
+       symbols is compared with the model's
      - in test
    * - Accuracy (``accuracy``)
      - The throughput plan over ten rounds (320 bursts) at Es/N0 10 dB with
-       random timing and frequency errors, the model's own results in
-       ``model.txt`` and the bounds in ``bounds.txt``
-     - in test, passes
+       random timing errors within half a symbol and frequency errors within
+       10% of the symbol rate, the model's own results in ``model.txt`` and
+       the bounds in ``bounds.txt``
+     - in test
    * - Random plans (``random_plan``)
      - Three frames of random plans on noise: every reject, a drain, a
        re-walk and an early strobe
@@ -512,14 +549,42 @@ reviews of the plan. "In test" means the case folder exists and runs in
        presented as it is released, reset values, a strobe with nothing
        committed, then a new plan
      - in test, passes
-   * - Contexts at the capacity rule (``capacity``, ``capacity_short``)
+   * - Contexts at the capacity rule (``capacity_min``, ``capacity_short``)
      - 32 carriers of back-to-back 16 Msym/s bursts at 225 symbols, the
        shortest the capacity rule allows at ``G`` of 64 ticks, and at 224
        symbols, where exactly entries 64 to 71 find no free context
      - in test, pass
    * - Detection target (``detection``)
-     - 4,000 bursts at Eb/N0 2 dB and 4,000 empty apertures in 16 shards
-     - in test, passes
+     - 4,000 bursts at Eb/N0 2 dB, 1,000 at each rate, and 4,000 empty
+       apertures in 32 shards
+     - in test
+   * - 2 Msym/s burst at the early aperture edge (``edge_early_2m``)
+     - A burst a quarter symbol inside ``T - G``, so that its preamble
+       meets the first matched-filter outputs, which need the whole filter
+       history. Every record field is expected at the model's mean over 48
+       noise draws, as in ``low_snr``
+     - in test
+   * - 2 Msym/s burst at the late aperture edge (``edge_late_2m``)
+     - A burst a quarter symbol inside ``T + G`` with ``SOB_SEARCH`` at
+       255, the longest max search, and the model run with the same
+       setting. Fields against the model as above, hard decisions checked
+     - in test
+   * - All contexts detecting together (``all_detect_64``)
+     - 64 carriers at 4 Msym/s, two to a bin 1.5 symbol rates apart, all
+       at the same tick and timing, so every context detects within a few
+       cycles. Hard decisions and the MER against the model
+     - in test
+   * - One loops pipe at its peak (``pipe_peak``)
+     - Eight 1,024-symbol bursts at 16 Msym/s on contexts 0 to 7 (one
+       pipe, allocated lowest first, which the generator confirms with the
+       control model) with equal timing and offsets from -8.75% to 8.75%.
+       Hard decisions and the MER against the model
+     - in test
+   * - Lockstep closes and a lone close (``lockstep_lone``)
+     - 24 apertures closing on one tick, one closing 6 ticks later whose
+       record must wait for the run, and one 800 ticks later that leaves
+       exactly on its due cycle. Every departure against the control model
+     - in test
    * - Register and plan-window errors (``host_errors``)
      - Unmapped addresses, writes to the pending bank, a second commit, a
        count over 4,096, ``IRQ_STATUS`` write-one-to-clear and ``irq``
