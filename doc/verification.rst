@@ -550,10 +550,12 @@ reviews of the plan. "In test" means the case folder exists and runs in
        committed, then a new plan
      - in test, passes
    * - Contexts at the capacity rule (``capacity_min``, ``capacity_short``)
-     - 32 carriers of back-to-back 16 Msym/s bursts at 225 symbols, the
-       shortest the capacity rule allows at ``G`` of 64 ticks, and at 224
-       symbols, where exactly entries 64 to 71 find no free context
-     - in test, pass
+     - 32 carriers of back-to-back 16 Msym/s bursts at the shortest length
+       the capacity rule allows at ``G`` of 64 ticks and the default
+       ``SOB_SEARCH`` (duration at least ``A + 2 G + DRAIN``), and one
+       symbol shorter, where the entries examined before the contexts two
+       bursts back are released find no free context
+     - in test
    * - Detection target (``detection``)
      - 4,000 bursts at Eb/N0 2 dB, 1,000 at each rate, and 4,000 empty
        apertures in 32 shards
@@ -628,7 +630,7 @@ follows.
    * - Detection loss at large offsets
      - ``low_snr``, the ``detection`` shards (in test)
    * - Contexts held across seams
-     - ``back_to_back``, ``throughput``, ``capacity``, ``capacity_short``
+     - ``back_to_back``, ``throughput``, ``capacity_min``, ``capacity_short``
        (in test)
    * - Soft-bit buffer too small
      - ``throughput_long`` (in test)

@@ -926,10 +926,11 @@ def case_detection(rate, shard, empty=False):
 
 def case_capacity(name, length, seed, short=False):
     """Four rounds of back-to-back 16 Msym/s bursts on all 32 bins, opening in lockstep."""
+    assert length >= control.LEN_MIN, "%s: %d symbols is shorter than the shortest legal length" % (name, length)
     case = Case(name, seed=seed, guard=64, noise_rms=55.0)
     case.write(REG_GUARD, case.guard)
     rate = 3
-    duration = int(round(length * waveform.symbol_ticks(rate)))
+    duration = control.burst_ticks_ceil(length, rate)
     entries = [entry(case.guard + r * duration, rate, length, bin) for r in range(4) for bin in range(32)]
     case.load_plan(entries)
     case.strobe()
@@ -946,10 +947,21 @@ def case_capacity(name, length, seed, short=False):
     return case
 
 
-def capacity_length(guard, rate=3):
-    """Shortest whole-symbol burst that lasts A + 2 G + 2 L ticks."""
-    ticks = control.ARM_LEAD + 2 * guard + 2 * control.REPORT_LATENCY
-    return math.ceil(ticks / waveform.symbol_ticks(rate))
+# The specification's drain time, DRAIN_BASE + max(0, 21 S - DRAIN_CREDIT) ticks by rate code
+DRAIN_BASE = (5888, 3216, 1880, 1212)
+DRAIN_CREDIT = (15145, 5772, 1086, -1257)
+DRAIN_STEP = 21
+SEARCH_DEFAULT = 8
+
+
+def drain_ticks(rate, search=SEARCH_DEFAULT):
+    return DRAIN_BASE[rate] + max(0, DRAIN_STEP * search - DRAIN_CREDIT[rate])
+
+
+def capacity_length(guard, rate=3, search=SEARCH_DEFAULT):
+    """Shortest whole-symbol burst whose duration covers A + 2 G + DRAIN ticks, at least the shortest legal."""
+    ticks = control.ARM_LEAD + 2 * guard + drain_ticks(rate, search)
+    return max(control.LEN_MIN, math.ceil(ticks / waveform.symbol_ticks(rate)))
 
 
 def case_edge_2m(name, late):
