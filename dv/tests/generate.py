@@ -877,7 +877,8 @@ def detection_layout(rate):
     guard = DETECTION_GUARD[rate]
     burst = control.burst_ticks_ceil(DETECTION_LENGTH, rate)
 
-    # Each bin alternates between two contexts, so a context must be free again two rounds on.
+    # Each bin alternates between two contexts, so a context must be free again two rounds on. The
+    # hold is taken up to the record's due tick, which is later than any drain.
     held = control.ARM_LEAD + 2 * guard + burst + 2 * control.REPORT_LATENCY
     spacing = max(burst + 2 * guard + 1024, control.ceil_div(held, 2) + 512)
     rounds = control.ceil_div(DETECTION_BURSTS, 32)
@@ -947,20 +948,9 @@ def case_capacity(name, length, seed, short=False):
     return case
 
 
-# The specification's drain time, DRAIN_BASE + max(0, 21 S - DRAIN_CREDIT) ticks by rate code
-DRAIN_BASE = (5888, 3216, 1880, 1212)
-DRAIN_CREDIT = (15145, 5772, 1086, -1257)
-DRAIN_STEP = 21
-SEARCH_DEFAULT = 8
-
-
-def drain_ticks(rate, search=SEARCH_DEFAULT):
-    return DRAIN_BASE[rate] + max(0, DRAIN_STEP * search - DRAIN_CREDIT[rate])
-
-
-def capacity_length(guard, rate=3, search=SEARCH_DEFAULT):
+def capacity_length(guard, rate=3, search=control.SEARCH_DEFAULT):
     """Shortest whole-symbol burst whose duration covers A + 2 G + DRAIN ticks, at least the shortest legal."""
-    ticks = control.ARM_LEAD + 2 * guard + drain_ticks(rate, search)
+    ticks = control.ARM_LEAD + 2 * guard + control.drain_ticks(rate, search)
     return max(control.LEN_MIN, math.ceil(ticks / waveform.symbol_ticks(rate)))
 
 
