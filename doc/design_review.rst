@@ -76,7 +76,7 @@ First review
      - major
      - A context is held ``A + 2G + N + L``. The specification gives the
        shortest back-to-back burst for 32 carriers.
-     - Top-level ``capacity`` (32 carriers back to back at the shortest
+     - Top-level ``capacity_min`` (32 carriers back to back at the shortest
        length) and ``capacity_short`` (one symbol shorter, exactly the
        entries without a free context fail), ``nofree`` and
        ``throughput``.
