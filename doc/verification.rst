@@ -386,11 +386,12 @@ Time and frequency accuracy
 Results
 ^^^^^^^
 
-One ``make test`` of the whole list on this revision passed 77 of 79 tests.
-The two that fail are the known issue of the receive filter ahead of the
-frequency correction: ``offset_isi`` (the burst 10% off its planned carrier
-reads Es/N0 263 against 320 and power -468 against -430) and ``model``
-(the model's own check of the same case). The targets read:
+The whole list has not been run on this revision. The rows below come
+from single runs of each make target, on the top with the wideband hold
+buffer, the loops' matched filter, the drain-time release and the derotated
+acquisition sums merged, except where a row names the earlier top (the
+first landing's RTL with a lookahead of 1,024 ticks and its control model).
+Every failure listed here is in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -400,23 +401,33 @@ reads Es/N0 263 against 320 and power -468 against -430) and ``model``
      - Result
      - Figures
    * - ``make test-detection``
-     - passes
-     - 4,000 of 4,000 bursts detected, and no false detection in 4,000
-       empty apertures.
+     - not judged on this top
+     - On the earlier top, 1,000 of 1,000 bursts detected at each rate and
+       no false detection in 1,000 empty apertures per rate, 4,000 of 4,000
+       and 0 of 4,000 in all. The 32 shards simulate about 3.5 million
+       cycles and took 47 to 176 s each, generation included, under a load
+       average near 20.
    * - ``make test-accuracy``
-     - passes
-     - Over 320 bursts, arrival RMS 1.147 times the model's and frequency
-       RMS 1.009 times. The model lies at 1.003 times the arrival bound and
-       1.627 times the frequency bound.
+     - fails
+     - Over the 121 bursts compared before the run stopped at the error
+       limit, arrival RMS 2.07 times the model's and frequency RMS 38.7
+       times. The model lies at 1.10 times the arrival bound and 1.68 times
+       the frequency bound. On the earlier top, over 320 bursts, the ratios
+       were 1.57 and 4.28.
    * - ``make test-throughput``
-     - passes
-     - Every record on its cycle and every packet complete. The Es/N0
-       reading is 0.073 dB below the model's on average over 96 bursts,
-       0.375 dB at worst, against the 0.2 dB allowed on the average.
-   * - ``make test-capacity``, ``make test-capacity_short``
-     - pass
-     - All 128 entries detected at the shortest length. One symbol shorter,
-       exactly entries 64 to 71 find no free context, on their cycles.
+     - fails
+     - MER of the loops' output symbols -9.9 dB against the model's
+       19.7 dB, because the first symbols of every burst sit at full scale
+       with the carrier unlocked, and the Es/N0 reading 3.9 dB below the
+       model's on average. On the earlier top the MER was 18.13 dB against
+       the earlier model's 18.43 dB, whose receiver still filtered at the
+       planned carrier.
+   * - ``make test-capacity_min``, ``make test-capacity_short``
+     - fail
+     - Every status and departure matches the control model at 134
+       symbols, and at 133 symbols the no-free-context records come on
+       their cycles. Both fail on low Es/N0 readings and hard-decision
+       errors, as ``throughput`` does.
    * - ``make test-hwreset``, ``make test-dpreset``
      - pass
      - As described under Reset tests below.
@@ -487,8 +498,8 @@ reviews of the plan. "In test" means the case folder exists and runs in
        an entry reached just before its open tick.
      - in test
    * - All contexts held (``nofree``)
-     - No free context, and reuse exactly ``RELEASE_LATENCY`` cycles after a
-       departure
+     - No free context one cycle before a context's release, and reuse in
+       the release cycle itself
      - in test
    * - Apertures on the frame's first tick (``lockstep``)
      - 32 entries at ``T = G`` that must come from the new bank, and 20

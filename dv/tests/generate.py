@@ -492,7 +492,7 @@ def case_rejects():
 
 
 def case_nofree():
-    """64 held contexts, then the release-latency boundary."""
+    """64 held contexts, then the release boundary of context 0."""
     case = Case("nofree", seed=500, guard=64)
     case.write(REG_GUARD, case.guard)
     guard = case.guard
@@ -505,18 +505,22 @@ def case_nofree():
     entries[37].bin = 31
     entries[37].length = 300
 
-    # due and departure of context 0, which nothing shares
+    # context 0 drains first and alone, so it is released in its drain cycle
     close0 = frame_start + 2000 + guard + control.burst_ticks_ceil(length, 3)
-    departure0 = -(-(close0 + 2 * control.REPORT_LATENCY) // 2)
+    release0 = control.ceil_div(close0 + control.drain_ticks(3), 2)
     to_tick = lambda walk: 2 * walk + control.ARM_LEAD - frame_start + guard
-    entries.append(entry(to_tick(departure0 + 1), 3, length, 0))
-    entries.append(entry(to_tick(departure0 + 2), 3, length, 1))
-    entries.append(entry(to_tick(departure0 + 3), 3, length, 2))
+    entries.append(entry(to_tick(release0 - 1), 3, length, 0))
+    entries.append(entry(to_tick(release0), 3, length, 1))
+    entries.append(entry(to_tick(release0 + 1), 3, length, 2))
     case.load_plan(entries)
     case.strobe(strobe)
     for k in (0, 37):
         case.burst(1, k, entries[k], timing=0.2, freq=0.01)
     case.burst(1, control.NUM_CTX + 1, entries[-2], timing=-0.2, freq=-0.01)
+    records = {r.index: r for r in control.run(case.actions, case.detector).records}
+    statuses = [records[control.NUM_CTX + k].status for k in range(3)]
+    assert statuses[:2] == [control.NO_CONTEXT, control.DETECTED], "nofree: statuses %s" % statuses
+    assert records[control.NUM_CTX + 1].ctx == 0, "nofree: context %d" % records[control.NUM_CTX + 1].ctx
     return case
 
 
