@@ -401,11 +401,13 @@ Every failure listed here is in the known issues.
      - Result
      - Figures
    * - ``make test-detection``
-     - not judged on this top
-     - On the earlier top, 1,000 of 1,000 bursts detected at each rate and
-       no false detection in 1,000 empty apertures per rate, 4,000 of 4,000
-       and 0 of 4,000 in all. The 32 shards simulate about 3.5 million
-       cycles and took 47 to 176 s each, generation included, under a load
+     - passes
+     - 1,000 of 1,000 bursts detected at each rate and no false detection
+       in 1,000 empty apertures per rate, 4,000 of 4,000 and 0 of 4,000 in
+       all, both on this top and on the earlier top. Each shard was run by
+       its own make target and the judge's script then run on the 32 runs
+       with the target's options. The shards simulate about 3.5 million
+       cycles and took 55 to 282 s each, generation included, under a load
        average near 20.
    * - ``make test-accuracy``
      - fails
