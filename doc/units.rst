@@ -308,15 +308,17 @@ and the slot's output buffer has a free place, counting the pops still in
 the filter. Every popped sample is derotated by a per-context NCO. The NCO
 phase at wideband sample ``m`` is
 
-``phase + freq x 96 / 125 x (m - (start_index + tau / 128) x 125 / 96)``
+``phase + freq x 96 / 125 x (m - (start_index + tau / 128) x 125 / 96 - phi)``
 
 in the units of ``acq_all_result`` (the step is rounded to 32 bits, the
-derotator uses 1,024 phase steps). The NCO is loaded with its phase at
-``m0`` and advances one step per popped sample.
+derotator uses 1,024 phase steps), ``phi`` being the offset of select's
+RRC grid against the wideband samples that the select outputs give. The
+loops take it from the arm command's open tick and rate. The NCO is loaded
+with its phase at ``m0`` and advances one step per popped sample.
 
 Output ``k`` lies at wideband position
 
-``P(k) = (start_index + 2 x PREAMBLE_LEN - HOLD_HISTORY + k + tau / 128) x 125 / 96``
+``P(k) = (start_index + 2 x PREAMBLE_LEN - HOLD_HISTORY + k + tau / 128) x 125 / 96 + phi``
 
 so output ``HOLD_HISTORY`` is the on-time sample of the first data symbol.
 It is made when the sample ``floor(P(k)) + 16`` is popped, from a window
@@ -363,17 +365,19 @@ Symbols leave on ``loops_demap_symbol[p]`` scaled so that unit symbol
 power is ``SYM_ONE``, flagged ``first`` and ``last``, one burst's
 ``length - 64`` data symbols in order. If a context's samples end before
 its last data symbol, the remaining symbols are zeros, so the packet is
-never short. ``loops_report_end[p]`` gives acquisition's ``freq`` plus the
-carrier integrator, in ``f_tick / 2^32``, in the cycle of the last symbol
-or later.
+never short. ``loops_report_end[p]`` gives the sum of acquisition's
+``freq`` and the carrier integrator, converted to ``f_tick / 2^32``, in the
+cycle of the last symbol or later.
 
 The drain time must cover the loops' latency past the close. The last
 symbol leaves at most ``8 b + 70`` cycles after the hold receives the
 sample that ends the final window, ``b`` being the samples of that context
 waiting in the hold ahead of it. The 70 cycles are the filter pipeline, up
 to three buffered outputs at the engine's 10-cycle spacing, the scheduler's
-round robin and the engine pipeline. The frequency report follows the last
-symbol within 4 cycles. Samples arrive every ``8 D`` cycles and the filter
+round robin and the engine pipeline. With 40 samples waiting the unit tests
+measure 350 to 361 cycles (``make test-loops_peak``, ``test-loops_quality``),
+so about 40 cycles for this part. The frequency report leaves 5 cycles
+after the last symbol. Samples arrive every ``8 D`` cycles and the filter
 pops one per 8 cycles, so at 16 Msym/s the backlog ``b`` stays what it
 was when the filter started, and at the lower rates it shrinks by one
 every ``8 D / (D - 1)`` cycles until it is gone. Since ``b`` never
