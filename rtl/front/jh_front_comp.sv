@@ -51,7 +51,8 @@ module jh_front_comp
   logic [MANT_W-1:0] whole_q;
   logic [MANT_W-1:0] fine_q;
   logic signed [4:0] exp_table_q;
-  logic [FACTOR_W-1:0] factor_q;
+  // Each multiplier reads its own copy of the factor, kept apart in synthesis.
+  (* keep *) logic [FACTOR_W-1:0] factor_q[2][2];
   logic signed [4:0] factor_exp_q;
   logic [6:0] whole_index;
   logic [2*MANT_W-1:0] factor_product;
@@ -65,7 +66,11 @@ module jh_front_comp
     whole_q <= WHOLE_DB_MANT[whole_index];
     exp_table_q <= WHOLE_DB_EXP[whole_index];
     fine_q <= FINE_DB_MANT[diff_q[3:0]];
-    factor_q <= FACTOR_W'(factor_product >> MANT_FRAC);
+    for (int sample = 0; sample < 2; sample ++) begin
+      for (int part = 0; part < 2; part++) begin
+        factor_q[sample][part] <= FACTOR_W'(factor_product >> MANT_FRAC);
+      end
+    end
     factor_exp_q <= exp_table_q;
   end
 
@@ -89,7 +94,7 @@ module jh_front_comp
     for (int sample = 0; sample < 2; sample ++) begin
       for (int part = 0; part < 2; part++) begin
         product_q[sample][part] <= PRODUCT_W'($signed(delay_pair_q[1][sample][part])) *
-            PRODUCT_W'($signed({1'b0, factor_q}));
+            PRODUCT_W'($signed({1'b0, factor_q[sample][part]}));
       end
     end
     // round half up: shift by all but one place, add one, shift the last place
