@@ -111,52 +111,97 @@ module jh_chan_combine
   end
 
   // PICK ONE INDEX AND ITS TWIDDLES
-  logic signed [IN_W-1:0] pick_q[LANES][2];
-  logic signed [TWIDDLE_W-1:0] twiddle_q[LANES][2];
+  // Every product term reads its own copy of the value and the twiddle, so that each register bit
+  // drives one pair of partial products. The attributes keep synthesis from joining the copies,
+  // and from building the selection once for each of them.
+  localparam int TERMS = 4;  // re re, im im, re im, im re
+  localparam int TERM_VALUE[TERMS] = '{RE, IM, RE, IM};
+  localparam int TERM_TWIDDLE[TERMS] = '{RE, IM, IM, RE};
+
+  (* keep *) logic signed [IN_W-1:0] pick_value[LANES][2];
+  (* keep *) logic signed [TWIDDLE_W-1:0] twiddle_value[1:LANES-1][2];
+  logic signed [IN_W-1:0] pass_pick_q[2];
+  (* keep *) logic signed [IN_W-1:0] pick_q[1:LANES-1][TERMS];
+  (* keep *) logic signed [TWIDDLE_W-1:0] twiddle_q[1:LANES-1][TERMS];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int part = 0; part < 2; part++) begin
+        pick_value[lane][part] = $signed(fft8_out[lane][select_ctrl.index][part]);
+      end
+    end
+    for (int lane = 1; lane < LANES; lane++) begin
+      twiddle_value[lane][RE] = TWIDDLE_RE[lane][select_ctrl.index];
+      twiddle_value[lane][IM] = TWIDDLE_IM[lane][select_ctrl.index];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (select_valid) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int part = 0; part < 2; part++) begin
-          pick_q[lane][part] <= $signed(fft8_out[lane][select_ctrl.index][part]);
+      pass_pick_q <= pick_value[0];
+      for (int lane = 1; lane < LANES; lane++) begin
+        for (int term = 0; term < TERMS; term++) begin
+          pick_q[lane][term] <= pick_value[lane][TERM_VALUE[term]];
+          twiddle_q[lane][term] <= twiddle_value[lane][TERM_TWIDDLE[term]];
         end
-        twiddle_q[lane][RE] <= TWIDDLE_RE[lane][select_ctrl.index];
-        twiddle_q[lane][IM] <= TWIDDLE_IM[lane][select_ctrl.index];
       end
     end
   end
 
-  // TWIDDLE PRODUCTS
-  // Lane 0 always has a unit twiddle and only passes through.
+  // TWIDDLE PARTIAL PRODUCTS
+  // Each twiddle is split as high x 2^LOW_W + low, with the low part unsigned. Lane 0 always has a
+  // unit twiddle and only passes through.
+  localparam int LOW_W = TWIDDLE_W / 2;
+  localparam int HIGH_W = TWIDDLE_W - LOW_W;
+  localparam int LOW_PRODUCT_W = IN_W + LOW_W + 1;
+  localparam int HIGH_PRODUCT_W = IN_W + HIGH_W;
+
+  typedef logic signed [IN_W-1:0] value_t;
+  typedef logic signed [LOW_PRODUCT_W-1:0] low_product_t;
+  typedef logic signed [HIGH_PRODUCT_W-1:0] high_product_t;
+  typedef logic signed [PRODUCT_W:0] sum_t;
+
+  function automatic low_product_t low_product(value_t value, logic [LOW_W-1:0] low);
+    return low_product_t'(value) * low_product_t'($signed({1'b0, low}));
+  endfunction
+
+  function automatic high_product_t high_product(value_t value, logic signed [HIGH_W-1:0] high);
+    return high_product_t'(value) * high_product_t'(high);
+  endfunction
+
   logic signed [IN_W-1:0] pass_q[2];
-  logic signed [PRODUCT_W-1:0] product_q[LANES][4];  // re re, im im, re im, im re
+  low_product_t low_q[LANES][TERMS];
+  high_product_t high_q[LANES][TERMS];
 
   always_ff @(posedge clk) begin
     if (pick_valid_q) begin
-      pass_q <= pick_q[0];
+      pass_q <= pass_pick_q;
       for (int lane = 1; lane < LANES; lane++) begin
-        product_q[lane][0] <= PRODUCT_W'(pick_q[lane][RE]) * PRODUCT_W'(twiddle_q[lane][RE]);
-        product_q[lane][1] <= PRODUCT_W'(pick_q[lane][IM]) * PRODUCT_W'(twiddle_q[lane][IM]);
-        product_q[lane][2] <= PRODUCT_W'(pick_q[lane][RE]) * PRODUCT_W'(twiddle_q[lane][IM]);
-        product_q[lane][3] <= PRODUCT_W'(pick_q[lane][IM]) * PRODUCT_W'(twiddle_q[lane][RE]);
+        for (int term = 0; term < TERMS; term++) begin
+          low_q[lane][term] <= low_product(pick_q[lane][term], twiddle_q[lane][term][LOW_W-1:0]);
+          high_q[lane][term] <= high_product(
+              pick_q[lane][term], twiddle_q[lane][term][TWIDDLE_W-1:LOW_W]
+          );
+        end
       end
     end
   end
 
   // TWIDDLE SUMS WITH ROUNDING
-  localparam logic signed [PRODUCT_W:0] TWIDDLE_HALF = (PRODUCT_W + 1)'(1) <<< (TWIDDLE_FRAC - 1);
-  logic signed [TWIST_W-1:0] twist_q [LANES] [2];
-  logic signed [PRODUCT_W:0] twist_re[LANES];
-  logic signed [PRODUCT_W:0] twist_im[LANES];
+  // The high and low halves are summed apart and joined in a second adder level.
+  localparam sum_t TWIDDLE_HALF = sum_t'(1) <<< (TWIDDLE_FRAC - 1);
+  logic signed [TWIST_W-1:0] twist_q[LANES][2];
+  sum_t twist_re[LANES];
+  sum_t twist_im[LANES];
 
   always_comb begin
     twist_re[0] = '0;
     twist_im[0] = '0;
     for (int lane = 1; lane < LANES; lane++) begin
-      twist_re[lane] = ((PRODUCT_W + 1)'(product_q[lane][0]) - (PRODUCT_W + 1)'(product_q[lane][1])
-          + TWIDDLE_HALF) >>> TWIDDLE_FRAC;
-      twist_im[lane] = ((PRODUCT_W + 1)'(product_q[lane][2]) + (PRODUCT_W + 1)'(product_q[lane][3])
-          + TWIDDLE_HALF) >>> TWIDDLE_FRAC;
+      twist_re[lane] = (((sum_t'(high_q[lane][0]) - sum_t'(high_q[lane][1])) <<< LOW_W)
+          + (sum_t'(low_q[lane][0]) - sum_t'(low_q[lane][1]) + TWIDDLE_HALF)) >>> TWIDDLE_FRAC;
+      twist_im[lane] = (((sum_t'(high_q[lane][2]) + sum_t'(high_q[lane][3])) <<< LOW_W)
+          + (sum_t'(low_q[lane][2]) + sum_t'(low_q[lane][3]) + TWIDDLE_HALF)) >>> TWIDDLE_FRAC;
     end
   end
 
