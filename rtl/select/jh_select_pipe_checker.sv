@@ -13,7 +13,9 @@ module jh_select_pipe_checker
     input logic [     WAIT_W-1:0] wait_count,
     input logic [     FRAC_W-1:0] frac,
     input logic                   emit,
-    input logic                   last
+    input logic                   last,
+    input logic                   rrc_valid,
+    input logic [     SLOT_W-1:0] rrc_slot
 );
 
   localparam logic [FRAC_W-1:0] FracLimit = FRAC_W'(POS_SAMPLE);
@@ -36,6 +38,25 @@ module jh_select_pipe_checker
   assert property (@(posedge clk) disable iff (!rst_n) last |-> emit)
   else $error("last flag without a sample");
 
+  // The power tracker reads a slot's entry a cycle before it writes the update.
+  logic rrc_valid_prev;
+  logic [SLOT_W-1:0] rrc_slot_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrc_valid_prev <= 1'b0;
+      rrc_slot_prev  <= '0;
+    end else begin
+      rrc_valid_prev <= rrc_valid;
+      rrc_slot_prev  <= rrc_slot;
+    end
+  end
+
+  a_tracker_slot_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrc_valid && rrc_valid_prev |-> rrc_slot != rrc_slot_prev)
+  else $error("slot %0d has outputs in consecutive cycles", rrc_slot);
+
 endmodule
 
 bind jh_select_pipe jh_select_pipe_checker u_pipe_checker (
@@ -48,5 +69,7 @@ bind jh_select_pipe jh_select_pipe_checker u_pipe_checker (
     .wait_count            (ctx_c1.wait_count),
     .frac                  (ctx_c1.frac),
     .emit                  (emit),
-    .last                  (last)
+    .last                  (last),
+    .rrc_valid             (rrc_valid),
+    .rrc_slot              (rrc_tag.slot)
 );

@@ -22,8 +22,15 @@ module jh_select_rrc
   localparam int SUM_W = PRODUCT_W + 5;
   localparam int FRAC_BITS = 16;
   localparam int TAP_PHASE_W = 6;
+  localparam int LOW_W = RRC_COEF_W / 2;  // tap bits in the low partial product
+  localparam int HIGH_W = RRC_COEF_W - LOW_W;
+  localparam int LOW_PRODUCT_W = BIN_W + LOW_W + 1;
+  localparam int HIGH_PRODUCT_W = BIN_W + HIGH_W;
+  localparam int PAIRS = TAPS / 2;
+  localparam int EIGHTS = TAPS / 8;
 
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [LOW_PRODUCT_W-1:0] low_product_t;
+  typedef logic signed [HIGH_PRODUCT_W-1:0] high_product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [RRC_COEF_W-1:0] coef_t;
   typedef coef_t [TAPS-1:0] coef_row_t;
@@ -67,11 +74,24 @@ module jh_select_rrc
     end
   end
 
-  // PRODUCTS
+  // PARTIAL PRODUCTS
+  // Each tap t is split as high x 2^LOW_W + low, with the low part unsigned.
+  function automatic low_product_t low_product(logic signed [BIN_W-1:0] value,
+                                               logic [LOW_W-1:0] low);
+    return low_product_t'(value) * low_product_t'($signed({1'b0, low}));
+  endfunction
+
+  function automatic high_product_t high_product(logic signed [BIN_W-1:0] value,
+                                                 logic signed [HIGH_W-1:0] high);
+    return high_product_t'(value) * high_product_t'(high);
+  endfunction
+
   logic valid_c3;
   out_tag_t tag_c3;
-  product_t [TAPS-1:0] product_re_c3;
-  product_t [TAPS-1:0] product_im_c3;
+  low_product_t [TAPS-1:0] low_re_c3;
+  low_product_t [TAPS-1:0] low_im_c3;
+  high_product_t [TAPS-1:0] high_re_c3;
+  high_product_t [TAPS-1:0] high_im_c3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,17 +105,25 @@ module jh_select_rrc
     if (valid_c2) begin
       tag_c3 <= tag_c2;
       for (int i = 0; i < TAPS; i++) begin
-        product_re_c3[i] <= product_t'(window_c2[i].re) * product_t'(coef_c2[i]);
-        product_im_c3[i] <= product_t'(window_c2[i].im) * product_t'(coef_c2[i]);
+        low_re_c3[i]  <= low_product(window_c2[i].re, $unsigned(coef_c2[i][LOW_W-1:0]));
+        low_im_c3[i]  <= low_product(window_c2[i].im, $unsigned(coef_c2[i][LOW_W-1:0]));
+        high_re_c3[i] <= high_product(window_c2[i].re, $signed(coef_c2[i][RRC_COEF_W-1:LOW_W]));
+        high_im_c3[i] <= high_product(window_c2[i].im, $signed(coef_c2[i][RRC_COEF_W-1:LOW_W]));
       end
     end
   end
 
-  // SUMS OF FOUR
+  // SUMS OF TWO
+  // The high and low halves of a pair of taps are summed apart and joined in a second level.
   logic valid_c4;
   out_tag_t tag_c4;
-  sum_t [TAPS/4-1:0] quad_re_c4;
-  sum_t [TAPS/4-1:0] quad_im_c4;
+  sum_t [PAIRS-1:0] pair_re_c4;
+  sum_t [PAIRS-1:0] pair_im_c4;
+
+  function automatic sum_t pair_sum(high_product_t high_a, high_product_t high_b,
+                                    low_product_t low_a, low_product_t low_b);
+    return ((SUM_W'(high_a) + SUM_W'(high_b)) <<< LOW_W) + (SUM_W'(low_a) + SUM_W'(low_b));
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,20 +136,22 @@ module jh_select_rrc
   always_ff @(posedge clk) begin
     if (valid_c3) begin
       tag_c4 <= tag_c3;
-      for (int i = 0; i < TAPS / 4; i++) begin
-        quad_re_c4[i] <= (SUM_W'(product_re_c3[4*i]) + SUM_W'(product_re_c3[4*i+1]))
-            + (SUM_W'(product_re_c3[4*i+2]) + SUM_W'(product_re_c3[4*i+3]));
-        quad_im_c4[i] <= (SUM_W'(product_im_c3[4*i]) + SUM_W'(product_im_c3[4*i+1]))
-            + (SUM_W'(product_im_c3[4*i+2]) + SUM_W'(product_im_c3[4*i+3]));
+      for (int i = 0; i < PAIRS; i++) begin
+        pair_re_c4[i] <= pair_sum(
+            high_re_c3[2*i], high_re_c3[2*i+1], low_re_c3[2*i], low_re_c3[2*i+1]
+        );
+        pair_im_c4[i] <= pair_sum(
+            high_im_c3[2*i], high_im_c3[2*i+1], low_im_c3[2*i], low_im_c3[2*i+1]
+        );
       end
     end
   end
 
-  // SUMS OF SIXTEEN
+  // SUMS OF EIGHT
   logic valid_c5;
   out_tag_t tag_c5;
-  sum_t [1:0] half_re_c5;
-  sum_t [1:0] half_im_c5;
+  sum_t [EIGHTS-1:0] eight_re_c5;
+  sum_t [EIGHTS-1:0] eight_im_c5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,11 +164,11 @@ module jh_select_rrc
   always_ff @(posedge clk) begin
     if (valid_c4) begin
       tag_c5 <= tag_c4;
-      for (int i = 0; i < 2; i++) begin
-        half_re_c5[i] <= (quad_re_c4[4*i] + quad_re_c4[4*i+1])
-            + (quad_re_c4[4*i+2] + quad_re_c4[4*i+3]);
-        half_im_c5[i] <= (quad_im_c4[4*i] + quad_im_c4[4*i+1])
-            + (quad_im_c4[4*i+2] + quad_im_c4[4*i+3]);
+      for (int i = 0; i < EIGHTS; i++) begin
+        eight_re_c5[i] <= (pair_re_c4[4*i] + pair_re_c4[4*i+1])
+            + (pair_re_c4[4*i+2] + pair_re_c4[4*i+3]);
+        eight_im_c5[i] <= (pair_im_c4[4*i] + pair_im_c4[4*i+1])
+            + (pair_im_c4[4*i+2] + pair_im_c4[4*i+3]);
       end
     end
   end
@@ -161,8 +191,8 @@ module jh_select_rrc
   always_ff @(posedge clk) begin
     if (valid_c5) begin
       tag_c6      <= tag_c5;
-      total_re_c6 <= half_re_c5[0] + half_re_c5[1] + Round;
-      total_im_c6 <= half_im_c5[0] + half_im_c5[1] + Round;
+      total_re_c6 <= (eight_re_c5[0] + eight_re_c5[1]) + (eight_re_c5[2] + eight_re_c5[3]) + Round;
+      total_im_c6 <= (eight_im_c5[0] + eight_im_c5[1]) + (eight_im_c5[2] + eight_im_c5[3]) + Round;
     end
   end
 

@@ -77,17 +77,24 @@ module jh_select_tracker
   end
 
   // TRACKER UPDATE
-  // The first output of a context loads the tracker, later ones leak towards the new power.
+  // The first output of a context loads the tracker, later ones leak towards the new power. The
+  // leak p + floor((m - p) / 8) is formed as floor((7 p + m) / 8), one sum of three terms. The
+  // entry is read a cycle ahead. That is safe because outputs of one slot come at most once per
+  // 8-cycle frame, so no write to the entry falls between the read and its use.
+  localparam int LEAK_SUM_W = POWER_W + LEAK_SHIFT;
   power_t [SLOTS_PER_PIPE-1:0] power_q;
-  power_t power_old;
+  power_t power_old_c9;
   power_t power_new;
-  logic signed [POWER_W:0] power_step;
+  logic [LEAK_SUM_W-1:0] leak_sum;
 
-  assign power_old = power_q[tag_c9.slot];
-  assign power_step = ($signed({1'b0, magnitude_c9}) - $signed({1'b0, power_old})) >>> LEAK_SHIFT;
-  assign power_new = (tag_c9.index == '0) ? magnitude_c9 : $unsigned(
-      POWER_W'($signed({1'b0, power_old}) + power_step)
-  );
+  always_ff @(posedge clk) begin
+    if (valid_c8) begin
+      power_old_c9 <= power_q[tag_c8.slot];
+    end
+  end
+  assign leak_sum = (LEAK_SUM_W'(power_old_c9) << LEAK_SHIFT) - LEAK_SUM_W'(power_old_c9)
+      + LEAK_SUM_W'(magnitude_c9);
+  assign power_new = (tag_c9.index == '0) ? magnitude_c9 : POWER_W'(leak_sum >> LEAK_SHIFT);
 
   always_ff @(posedge clk) begin
     if (valid_c9) begin
