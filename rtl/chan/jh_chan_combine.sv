@@ -178,9 +178,11 @@ module jh_chan_combine
       pass_q <= pass_pick_q;
       for (int lane = 1; lane < LANES; lane++) begin
         for (int term = 0; term < TERMS; term++) begin
-          low_q[lane][term] <= low_product(pick_q[lane][term], twiddle_q[lane][term][LOW_W-1:0]);
+          low_q[lane][term] <= low_product(
+              pick_q[lane][term], $unsigned(twiddle_q[lane][term][LOW_W-1:0])
+          );
           high_q[lane][term] <= high_product(
-              pick_q[lane][term], twiddle_q[lane][term][TWIDDLE_W-1:LOW_W]
+              pick_q[lane][term], $signed(twiddle_q[lane][term][TWIDDLE_W-1:LOW_W])
           );
         end
       end
