@@ -20,10 +20,11 @@ TB_TIMEOUT ?= 600
 TB_CASE_GENERATOR ?= $(PYTHON) dv/tests/generate.py
 TB_GENERATED_CASES ?= $(if $(wildcard dv/tests/generate.py),$(shell $(TB_CASE_GENERATOR) --list-generated 2>/dev/null || echo case_list_failed))
 
-# The configuration upset of host_refresh forces the plan's operational copy of GUARD.
-TB_UPSET_TARGET := u_dut.u_plan_cfg_copy.copy_all_cfg[jh_pkg::GUARD_W+jh_pkg::TICK_W-1:jh_pkg::TICK_W]
+# The configuration upset of host_refresh forces the plan's operational copy of GUARD, the top
+# GUARD_W bits of jh_cfg_plan_t above the 48-bit time offset.
+TB_UPSET_TARGET := u_dut.u_plan_cfg_copy.copy_all_cfg[61:48]
 TB_BUILD_CMD := $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(HUB_F) $(TB_CHECKER_ARGS) -f dv/tb/tb.f \
-	'+define+JH_TB_UPSET_TARGET=$(TB_UPSET_TARGET)' \
+	-DJH_TB_UPSET_TARGET=$(TB_UPSET_TARGET) \
 	$(TB_COVERAGE_FLAGS) --timescale 1ns/1ps --top-module jh_tb -Mdir $(TB_DIR)/obj
 
 # The command is kept in a file so that a change of file list or flags rebuilds the binary.
