@@ -387,11 +387,9 @@ Results
 ^^^^^^^
 
 The whole list has not been run on this revision. The rows below come
-from single runs of each make target, on the top with the wideband hold
-buffer, the loops' matched filter, the drain-time release and the derotated
-acquisition sums merged, except where a row names the earlier top (the
-first landing's RTL with a lookahead of 1,024 ticks and its control model).
-Every failure listed here is in the known issues.
+from single runs of each make target on the top with the wideband hold
+buffer, the loops' matched filter, the drain-time release and the
+derotated acquisition sums merged.
 
 .. list-table::
    :header-rows: 1
@@ -401,35 +399,38 @@ Every failure listed here is in the known issues.
      - Result
      - Figures
    * - ``make test-detection``
-     - passes
+     - passed on an earlier merge
      - 1,000 of 1,000 bursts detected at each rate and no false detection
        in 1,000 empty apertures per rate, 4,000 of 4,000 and 0 of 4,000 in
-       all, both on this top and on the earlier top. Each shard was run by
-       its own make target and the judge's script then run on the 32 runs
-       with the target's options. The shards simulate about 3.5 million
-       cycles and took 55 to 282 s each, generation included, under a load
-       average near 20.
+       all, on the merge before the last search and acquisition changes and
+       on the first landing's top. Each shard was run by its own make
+       target and the judge's script then run on the 32 runs with the
+       target's options. The shards simulate about 3.5 million cycles and
+       took 55 to 282 s each, generation included, under a load average
+       near 20.
    * - ``make test-accuracy``
-     - fails
-     - Over the 121 bursts compared before the run stopped at the error
-       limit, arrival RMS 2.07 times the model's and frequency RMS 38.7
-       times. The model lies at 1.10 times the arrival bound and 1.68 times
-       the frequency bound. On the earlier top, over 320 bursts, the ratios
-       were 1.57 and 4.28.
+     - passes
+     - Over 320 bursts with offsets over plus and minus 10%, arrival RMS
+       1.077 times the model's and frequency RMS 1.016 times. The model
+       lies at 1.123 times the arrival bound and 1.694 times the frequency
+       bound.
    * - ``make test-throughput``
-     - fails
-     - MER of the loops' output symbols -9.9 dB against the model's
-       19.7 dB, because the first symbols of every burst sit at full scale
-       with the carrier unlocked, and the Es/N0 reading 3.9 dB below the
-       model's on average. On the earlier top the MER was 18.13 dB against
-       the earlier model's 18.43 dB, whose receiver still filtered at the
-       planned carrier.
+     - passes
+     - Every record on its cycle, every packet complete and every burst's
+       symbols counted. MER of the loops' output symbols 19.617 dB against
+       the model's 19.757 dB over 96 bursts, 0.14 dB below against the
+       0.2 dB allowed. The Es/N0 reading is 0.192 dB below the model's on
+       average, 0.825 dB at worst.
+   * - ``make test-pipe_peak``, ``make test-all_detect_64``
+     - pass
+     - MER 19.861 dB against the model's 19.903 dB on the eight contexts of
+       one pipe, and 19.735 dB against 19.861 dB over 64 contexts detecting
+       together.
    * - ``make test-capacity_min``, ``make test-capacity_short``
-     - fail
-     - Every status and departure matches the control model at 134
-       symbols, and at 133 symbols the no-free-context records come on
-       their cycles. Both fail on low Es/N0 readings and hard-decision
-       errors, as ``throughput`` does.
+     - pass
+     - All 128 entries detected at 134 symbols. At 133 symbols the
+       no-free-context records come exactly where the control model has
+       them, on their cycles.
    * - ``make test-hwreset``, ``make test-dpreset``
      - pass
      - As described under Reset tests below.
@@ -493,7 +494,7 @@ reviews of the plan. "In test" means the case folder exists and runs in
        field is expected at the signal model's mean over 48 noise draws of
        the same bursts, within 1.25 times four of the model's standard
        deviations plus the allowances
-     - in test
+     - in test, passes
    * - Rejects and the late boundary (``rejects``)
      - Every invalid field, 64 ticks left armed and 63 late, precedence of
        invalid over late, entries out of tick order. This is also the case of
@@ -519,13 +520,13 @@ reviews of the plan. "In test" means the case folder exists and runs in
        over plus and minus 10% of the symbol rate and a timing error over
        plus and minus half a symbol, and the MER of the loops' output
        symbols is compared with the model's
-     - in test
+     - in test, passes
    * - Accuracy (``accuracy``)
      - The throughput plan over ten rounds (320 bursts) at Es/N0 10 dB with
        random timing errors within half a symbol and frequency errors within
        10% of the symbol rate, the model's own results in ``model.txt`` and
        the bounds in ``bounds.txt``
-     - in test
+     - in test, passes
    * - Random plans (``random_plan``)
      - Three frames of random plans on noise: every reject, a drain, a
        re-walk and an early strobe
@@ -542,10 +543,11 @@ reviews of the plan. "In test" means the case folder exists and runs in
      - in test, passes
    * - Matched filter ahead of frequency correction (``offset_isi``)
      - One payload at Es/N0 20 dB on the planned carrier and 10% above it.
-       Select filters at the planned frequency, so the residual offset passes
-       the matched filter and adds ISI. The records expect the Es/N0 the
-       bursts were built with. The run at Es/N0 10 dB is planned.
-     - in test, fails (known issue)
+       A matched filter at the planned frequency would leave ISI on the
+       second burst, so the case shows that the loops filter at the acquired
+       carrier. The records expect the Es/N0 the bursts were built with. The
+       run at Es/N0 10 dB is planned.
+     - in test, passes
    * - Soft-bit buffer under 32 bins of back-to-back 16QAM (``buffer_16qam``)
      - Reservations of 64 bursts of 4,096 16QAM symbols with the soft-bit
        sink stalled. 16QAM is invalid in this release, so the QPSK form of
@@ -580,7 +582,7 @@ reviews of the plan. "In test" means the case folder exists and runs in
        ``SOB_SEARCH`` (duration at least ``A + 2 G + DRAIN``), and one
        symbol shorter, where the entries examined before the contexts two
        bursts back are released find no free context
-     - in test
+     - in test, passes
    * - Detection target (``detection``)
      - 4,000 bursts at Eb/N0 2 dB, 1,000 at each rate, and 4,000 empty
        apertures in 32 shards
@@ -590,28 +592,28 @@ reviews of the plan. "In test" means the case folder exists and runs in
        meets the first matched-filter outputs, which need the whole filter
        history. Every record field is expected at the model's mean over 48
        noise draws, as in ``low_snr``
-     - in test
+     - in test, passes
    * - 2 Msym/s burst at the late aperture edge (``edge_late_2m``)
      - A burst a quarter symbol inside ``T + G`` with ``SOB_SEARCH`` at
        255, the longest max search, and the model run with the same
        setting. Fields against the model as above, hard decisions checked
-     - in test
+     - in test, passes
    * - All contexts detecting together (``all_detect_64``)
      - 64 carriers at 4 Msym/s, two to a bin 1.5 symbol rates apart, all
        at the same tick and timing, so every context detects within a few
        cycles. Hard decisions and the MER against the model
-     - in test
+     - in test, passes
    * - One loops pipe at its peak (``pipe_peak``)
      - Eight 1,024-symbol bursts at 16 Msym/s on contexts 0 to 7 (one
        pipe, allocated lowest first, which the generator confirms with the
        control model) with equal timing and offsets from -8.75% to 8.75%.
        Hard decisions and the MER against the model
-     - in test
+     - in test, passes
    * - Lockstep closes and a lone close (``lockstep_lone``)
      - 24 apertures closing on one tick, one closing 6 ticks later whose
        record must wait for the run, and one 800 ticks later that leaves
        exactly on its due cycle. Every departure against the control model
-     - in test
+     - in test, passes
    * - Register and plan-window errors (``host_errors``)
      - Unmapped addresses, writes to the pending bank, a second commit, a
        count over 4,096, ``IRQ_STATUS`` write-one-to-clear and ``irq``
