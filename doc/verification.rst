@@ -399,15 +399,13 @@ derotated acquisition sums merged.
      - Result
      - Figures
    * - ``make test-detection``
-     - passed on an earlier merge
+     - passes
      - 1,000 of 1,000 bursts detected at each rate and no false detection
        in 1,000 empty apertures per rate, 4,000 of 4,000 and 0 of 4,000 in
-       all, on the merge before the last search and acquisition changes and
-       on the first landing's top. Each shard was run by its own make
-       target and the judge's script then run on the 32 runs with the
-       target's options. The shards simulate about 3.5 million cycles and
-       took 55 to 282 s each, generation included, under a load average
-       near 20.
+       all. Each shard was run by its own make target, four at a time, and
+       the judge's script then run on the 32 runs with the target's
+       options. The shards simulate about 3.5 million cycles and took 48 to
+       92 s each, generation included, 2,270 s in all.
    * - ``make test-accuracy``
      - passes
      - Over 320 bursts with offsets over plus and minus 10%, arrival RMS
@@ -586,7 +584,7 @@ reviews of the plan. "In test" means the case folder exists and runs in
    * - Detection target (``detection``)
      - 4,000 bursts at Eb/N0 2 dB, 1,000 at each rate, and 4,000 empty
        apertures in 32 shards
-     - in test
+     - in test, passes
    * - 2 Msym/s burst at the early aperture edge (``edge_early_2m``)
      - A burst a quarter symbol inside ``T - G``, so that its preamble
        meets the first matched-filter outputs, which need the whole filter
