@@ -519,3 +519,150 @@ is no later than the release (``L - 940 + 63 < 3,264``) and always after
 the schedule, which comes at least ``L + 2,696`` cycles before the due
 cycle, so the queue stays in due order and the list never holds more than
 one record per context.
+
+Storage and area
+----------------
+
+The figures below come from one ``make synth`` of the whole hub build at
+3.0 ns on this revision's RTL (6,122,384 cells, 1,047,210 registers, area
+1,805,536 um\ :sup:`2`). Synthesis flattens the design and names only
+registers and macros, so flops and macros are counted by instance name per
+unit. Cells per unit come from ``make synth-unit`` runs of single units,
+which were not repeated for every unit on this revision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flops
+     - ``fakeram7_2048x39``
+     - ``fakeregfile_128x64``
+     - Cells (``synth-unit``)
+   * - ``jh_front``
+     - 2,139
+     - 0
+     - 0
+     - 11,682
+   * - ``jh_chan``
+     - 38,555
+     - 0
+     - 0
+     - 187,444
+   * - ``jh_select``
+     - 103,289
+     - 0
+     - 336
+     - 675,067
+   * - ``jh_sob``
+     - 668,662
+     - 0
+     - 704
+     - not run alone
+   * - hold buffers
+     - 2,960
+     - 0
+     - 256
+     - not run alone
+   * - ``jh_acq``
+     - 23,303
+     - 0
+     - 0
+     - not run alone
+   * - ``jh_loops``
+     - 148,613
+     - 0
+     - 144
+     - 780,246
+   * - ``jh_demap``
+     - 14,739
+     - 0
+     - 0
+     - 72,952
+   * - ``jh_out``
+     - 24,246
+     - 128
+     - 34
+     - 92,551
+   * - ``jh_plan``
+     - 3,582
+     - 16
+     - 0
+     - 17,275
+   * - ``jh_report``
+     - 13,399
+     - 0
+     - 80
+     - 67,786
+   * - ``jh_host`` and the configuration copies
+     - 1,695
+     - 0
+     - 0
+     - not run alone
+   * - ``jh_tbg``
+     - 2,024
+     - 0
+     - 0
+     - not run alone
+
+Each array against the bits its job needs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Built (bits)
+     - Needed (bits)
+     - Why the difference
+   * - Plan banks
+     - 16 macros, 1,277,952
+     - 2 x 4,096 x 84 = 688,128
+     - The only large macro is 39 bits wide, so the fields take two and
+       the tick and offset one each per 2,048 entries.
+   * - Bin frame buffer
+     - flops in select
+     - 2 x 32 x 36 = 2,304
+     - none
+   * - Select context state (delay lines)
+     - 336 macros, 2,752,512
+     - at most 64 x 2,688 = 172,032
+     - One 2,688-bit word holds all of a context's taps, 42 macros wide,
+       and only 8 of each macro's 128 rows are used.
+   * - Search windows
+     - 320 macros, 2,621,440
+     - 8 x 8 x 128 x 20 = 163,840
+     - One word per context again, 8 of 128 rows used.
+   * - Search decision delay and step records
+     - 384 macros, 3,145,728
+     - at most 64 x 3,072 = 196,608
+     - One word per context, 48 macros wide per pipe, 8 of 128 rows
+       used.
+   * - Hold buffers
+     - 256 macros, 2,097,152
+     - 8 x 8 x 512 x 37 = 1,212,416
+     - 37 of each macro's 64 bits are used.
+   * - Loops' matched-filter delay lines
+     - 144 macros, 1,179,648
+     - 64 x 32 x 36 = 73,728
+     - One word per context, 8 of 128 rows used.
+   * - Loop contexts
+     - flops in the loop engine
+     - 64 x about 600 = 38,400
+     - none
+   * - Soft-bit buffer
+     - 128 macros, 10,223,616
+     - 65,536 x 128 = 8,388,608
+     - Four 39-bit macros carry a 128-bit word. 65,536 words hold 64
+       reservations of the longest 16QAM burst.
+   * - Record FIFO
+     - 8 macros, 65,536
+     - 512 x 128 = 65,536
+     - none
+   * - Rejected-entry queue
+     - 64 macros, 524,288
+     - 8,192 entries, two whole banks of rejects
+     - none beyond the word width
+
+The register-file macros of select, the search and the loops' filter use 8
+of their 128 rows, because each holds one wide word per context. Held in
+flops, those arrays would need about 6% of the macro bits. This is listed
+as a known weakness; it was found on this revision and not yet changed.
