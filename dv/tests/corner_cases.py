@@ -24,6 +24,7 @@ REG_FRAME = generate.REG_FRAME
 REG_GUARD = generate.REG_GUARD
 REG_PLAN_COMMIT = generate.REG_PLAN_COMMIT
 REG_GAIN_MANUAL = 0x0040
+REG_FRONT_FILTER = 0x0050
 REG_GAIN_LIMITS = 0x0044
 REG_ATTACK = 0x0054
 REG_AGC_TIMES = 0x005C
@@ -331,6 +332,9 @@ def case_dc_busy():
     """
     case = CornerCase("dc_busy", seed=3400, guard=64, noise_rms=55.0)
     case.write(REG_GUARD, case.guard)
+    # A leak shift of 12 (the power window stays at its reset value of 6) lets the estimate
+    # settle within the case; the reset value of 20 takes milliseconds, as the specification says.
+    case.write(REG_FRONT_FILTER, 0x0000060C)
     rate = 3
     length = 300
     duration = int(round(length * waveform.symbol_ticks(rate)))
@@ -629,15 +633,18 @@ def case_host_errors():
     return case
 
 
-def raise_mask_clear(case, event, bit, enable_others, enabled_bits=0xF):
-    """irq high after the event, low once the bit is masked while it stays set, then cleared."""
+def raise_mask_clear(case, event, bit, enable_others, enabled_bits=0xF, pending=0):
+    """irq high after the event, low once the bit is masked while it stays set, then cleared.
+
+    pending holds status bits that are already set and stay set, unmasked or not.
+    """
     case.expect(event + 50, event + 300, "irq 1")
-    case.read(REG_IRQ_STATUS, bit, cycle=event + 100)
+    case.read(REG_IRQ_STATUS, bit | pending, cycle=event + 100)
     masked = case.write(REG_IRQ_ENABLE, enabled_bits & ~bit, cycle=event + 400)
     case.expect(masked + 50, masked + 300, "irq 0")
-    case.read(REG_IRQ_STATUS, bit, cycle=masked + 100)
+    case.read(REG_IRQ_STATUS, bit | pending, cycle=masked + 100)
     cleared = case.write(REG_IRQ_STATUS, bit, cycle=masked + 400)
-    case.read(REG_IRQ_STATUS, 0, cycle=cleared + 8)
+    case.read(REG_IRQ_STATUS, pending, cycle=cleared + 8)
     enabled = case.write(REG_IRQ_ENABLE, enabled_bits if enable_others else 0, cycle=cleared + 16)
     case.expect(enabled + 50, enabled + 300, "irq 0")
     return enabled + 300
@@ -999,7 +1006,8 @@ def case_host_refresh():
     case.read(REG_GUARD, case.guard, cycle=restored)
     case.read(REG_REFRESH_FIXES, 1)
     case.read(REG_REFRESH_LAST, REG_GUARD)
-    raise_mask_clear(case, restored + 100, IRQ_REFRESH, True, enabled_bits=IRQ_REFRESH)
+    # the frame-started bit, set at the frame start and never cleared here, stays in the status
+    raise_mask_clear(case, restored + 100, IRQ_REFRESH, True, enabled_bits=IRQ_REFRESH, pending=IRQ_FRAME)
     case.expect(strobe + 200, restart + period - 1, "irq 0")
     case.closing_reads[REG_IRQ_STATUS] = IRQ_FRAME
     case.model_results = False

@@ -13,55 +13,73 @@ burst modulator) is not built yet.
 ## Block diagram
 
 ```
- adc_pair ──► jh_front ──► jh_chan ──► jh_select ──┬─► jh_sob ──► jh_acq ──┐
- amp_gain ◄──┘  DC, power,   32-bin     bin frame   │   preamble    open-loop │
-               AGC          PFB, FFT   buffer, NCO, │   search      estimates │
-                                       half-bands,  └─► jh_hold ──► jh_loops ◄┘
-                                       RRC to 2 sps      hold buffer  Gardner, Costas,
-                                                                      gain
-                                                                  │
-                                                              jh_demap ──► jh_out ──► m_axis_llr
-                                                              LLRs, Es/N0  paged buffer
+ adc_pair ──► jh_front ──► jh_chan ──► jh_tbg ──► jh_select ──┬─► jh_sob ──► jh_acq ──┐
+ amp_gain ◄──┘  DC, power,   32-bin     test      bin frame    │   preamble    open-loop │
+               AGC          PFB, FFT   bursts    buffer, NCO,  │   search      estimates │
+                                                 half-bands,   │                         │
+                                                 RRC to 2 sps  │ wideband samples        ▼
+                                                               └─► hold buffer ──► jh_loops
+                                                                                  matched filter at
+                                                                                  the acquired carrier,
+                                                                                  Gardner, Costas, gain
+                                                                                        │
+                                                              jh_out ◄── jh_demap ◄─────┘
+                                                              paged      LLRs, Es/N0
+                                                              buffer ──► m_axis_llr
 
- frame_strobe ──► jh_plan ──► arm / release to every unit
- s_axil ◄──► jh_host         jh_report ──► m_axis_rec
-              registers, plan window
+ frame_strobe ──► jh_plan ──► arm / drain-time release to every unit
+ s_axil ◄──► jh_host          jh_report ──► m_axis_rec
+              registers, plan window, readback and refresh of the units' configuration copies
 ```
 
 ## Features
 
-- Front: DC removal, windowed wideband power and clip count, and gain
-  control of the external amplifier with attack, decay and hold inside
-  apertures. Every gain step is compensated digitally at the sample where
-  the amplifier applies it.
+- Front: DC removal that never holds (a leak long against any burst),
+  windowed wideband power and clip count, and gain control of the external
+  amplifier with attack, decay and hold inside apertures. Every gain step is
+  compensated digitally at the sample where the amplifier applies it.
 - Channelizer: 32-bin, 2x-oversampled polyphase filter bank with a 512-tap
   prototype (generated table, about 94 dB designed stopband), a 32-point
   transform every 8 cycles and four bin samples per cycle.
 - Select: 64 contexts on 8 pipes in a fixed 8-slot schedule, each with a
   32-bit NCO for the per-burst hop, zero to three half-band decimators and a
   64-phase interpolating root-raised-cosine filter to two samples per
-  symbol, anchored to the aperture's open tick.
+  symbol for the search. A second output per pipe carries the half-band
+  (wideband) samples to the hold buffer. The arm lookahead of 2,816 ticks
+  gives every rate its full filter history at the aperture open.
 - Start-of-burst search: 64-symbol preamble correlation in eight segments,
   three frequency hypotheses, two 8-point DFTs per hypothesis (48 cells),
   and a max and double-threshold decision that only accepts arrivals within
-  the guard.
+  the guard. The acquisition sums are formed under the hypothesis nearest
+  the winning cell, derotated inside each segment.
+- Hold buffer: 512 wideband samples per context, enough for the longest
+  legal max search with all 64 contexts detecting together.
 - Acquisition: open-loop phase, frequency, fractional timing, amplitude and
-  noise estimates, loaded into the loops.
-- Loops: 8 interleaved contexts per pipe with a fine interpolator, Gardner
-  timing, a decision-directed carrier loop with three gain stages, a
-  quadricorrelator aid and digital gain.
+  noise estimates, calibrated for the pulse of a carrier up to 10% of the
+  symbol rate off its plan.
+- Loops: per pipe a matched filter that derotates the wideband samples by
+  the acquired frequency and phase and applies select's interpolating RRC at
+  the acquired timing (one output per cycle at its peak), then 8
+  interleaved contexts with a fine interpolator, Gardner timing, a
+  decision-directed carrier loop with three gain stages, a quadricorrelator
+  aid and digital gain.
 - Demapper: max-log 6-bit LLRs for QPSK scaled by the burst's noise
   estimate, and a decision-directed Es/N0.
 - Soft-bit buffer: 65,536 words in 64-word pages, reservation at arming,
   whole drops, packets in completion order.
 - Plan and report: 48-bit free timebase, double-buffered plan of 4,096
-  entries per bank swapped at the frame strobe, one record per entry at a
-  departure cycle that depends on the plan alone.
-- Host: AXI4-Lite registers and plan window, interrupt, and the register
-  header `sw/jh_regs.h` generated from the specification.
+  entries per bank swapped at the frame strobe, contexts released a drain
+  time after their aperture closes, a record store of 256 slots, and one
+  record per entry at a departure cycle that depends on the plan alone.
+- Host: AXI4-Lite registers and plan window, interrupt, readback of the
+  units' operational configuration copies with a periodic refresh that
+  counts and corrects mismatches, and the register header `sw/jh_regs.h`
+  generated from the specification.
+- Test burst generator: a QPSK burst (preamble, then a PRBS or a fixed
+  pattern) shaped to the bin rate and added into one bin of the bin frame at
+  a host-set tick, with a bit-error checker on that burst's soft-bit signs.
 
-8PSK, 16QAM, configuration readback with periodic refresh, the test burst
-generator and the terminal build are not built.
+8PSK, 16QAM and the terminal build are not built.
 
 ## Building and testing
 
@@ -73,17 +91,18 @@ make check
 
 It runs `make lint` (Verilator `-Wall` and slang on the hub build),
 `make elab` (synthesis lint of the whole design: no latch, combinational
-loop, undriven or multiply driven net), `make test` (every self-checking
-unit and top-level test on fixed seeds, with the bound checkers),
-`make mutants` (the one-line faults of `dv/mutants/table.tsv`, each on a
-copy against its test) and `make coverage` (line and branch coverage and
-the test plan's cover points), with `make formal` (the SymbiYosys proofs
-of the control logic) alongside. A failing test that is listed in
-`dv/known_issues.txt` is reported without failing the run. `.ci/run`
-installs the Python packages the model uses (`dv/requirements.txt`) and
-runs `make check`. The commands of the synthesis, simulation and
-equivalence tools, their versions and which step each runs are in
-[tools/](tools/README.rst).
+loop, undriven or multiply driven net), the whole test list once on the
+coverage builds (every self-checking unit and top-level test on fixed seeds,
+with the bound checkers), whose results stand for `make test` and whose
+coverage files for `make coverage` (line and branch coverage and the test
+plan's cover points), then `make mutants` (the one-line faults of
+`dv/mutants/table.tsv`, each on a copy against its test), with `make formal`
+(the SymbiYosys proofs of the control logic) alongside. A failing test that
+is listed in `dv/known_issues.txt` is reported without failing the run.
+`.ci/run` installs the Python packages the model uses
+(`dv/requirements.txt`) and runs `make check`. The commands of the
+synthesis, simulation and equivalence tools, their versions and which step
+each runs are in [tools/](tools/README.rst).
 
 ## Documents
 
@@ -102,20 +121,17 @@ the row says otherwise. The targets are the requirements'.
 
 | Target | Measured | Make target |
 | --- | --- | --- |
-| Detection: 99.5% of 4,000 bursts at Eb/N0 2 dB with offsets to 10% of the symbol rate, under 0.1% false detections | 4,000 of 4,000 detected, 0 false detections in 4,000 empty apertures, at 16 Msym/s only | `make test-detection` |
-| Accuracy: arrival and frequency RMS at most 1.25 times the model's | arrival 1.147, frequency 1.009, over 320 bursts at Es/N0 10 dB | `make test-accuracy` |
-| The model within 2 times its Cramér-Rao bound at Es/N0 10 dB | arrival 1.003, frequency 1.627 (RMS over the bound's RMS) | `make test-accuracy` |
-| Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete; Es/N0 reading 0.073 dB below the model's on average, 0.375 dB at worst, over 96 bursts | `make test-throughput` |
+| Detection: 99.5% of 4,000 bursts at Eb/N0 2 dB with offsets to 10% of the symbol rate, under 0.1% false detections | 4,000 of 4,000 detected (1,000 at each of the four rates), 0 false detections in 4,000 empty apertures | `make test-detection` |
+| Accuracy: arrival and frequency RMS at most 1.25 times the model's | arrival 1.083, frequency 1.016, over 320 bursts at Es/N0 10 dB with offsets over plus and minus 10% | `make test-accuracy` |
+| The model within 2 times its Cramér-Rao bound at Es/N0 10 dB | arrival 1.123, frequency 1.694 (RMS over the bound's RMS) | `make test-accuracy` |
+| Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete; MER of the loops' symbols against the sent ones 19.617 dB against the model's 19.757 dB over 96 bursts with offsets over plus and minus 10%; Es/N0 reading 0.192 dB below the model's on average | `make test-throughput` |
 | Record departure depends on the plan alone | every departure cycle equal to the control model's in every top-level case with the record sink always ready | `make test` |
-| Test list | 77 of 79 pass; `offset_isi` and `model` fail as known issues | `make test` |
-| Control proofs | `context_once` (depth 24), `atomic_swap` (16), `record_order` (20) and the unbounded soft-bit reader proof pass | `make formal` |
-| Line and branch coverage of 90%, with the test plan's cover points | lines 98.5%, branches 98.3%; 17 of 22 cover points hit, the other five listed as known issues | `make coverage` |
-| 30 one-line faults caught, proved equivalent or waived (at most two) | 21 killed, 2 proved equivalent, 2 waived; 5 survive and are listed as known issues | `make mutants` |
-| 333 MHz in ASAP7 | missed: worst slack -292.3 ps at the slow corner before the last acquisition and demapper changes (see `tools/README.rst`) | `make synth` |
+| Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | missed: 134 symbols with the default configuration (`capacity_min`), and the documented no-free-context records at 133 (`capacity_short`) | `make test-capacity_min` |
+| Test list | 125 of 130 pass; `model`, `hop_strong_16m`, `hop_strong_2m`, `agc_step_16m` and `agc_step_2m` fail as known issues | `make test` |
+| 333 MHz in ASAP7 | missed: worst slack -190.8 ps at the slow corner on ideal clocks before repair, total -7.49 ns, and 212 ps by the synthesis layout estimate (see `tools/README.rst`) | `make synth` |
 
-One `.ci/run` (`make check`) took 32 minutes of wall time on an otherwise
-idle eight-core machine. The details are in `doc/verification.rst` and
-`dv/mutants/README.rst`.
+The figures of coverage, mutants, proofs and CI time are those of the last
+`.ci/run`, given below when it has finished on this revision.
 
 ## Known issues
 
