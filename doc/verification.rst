@@ -1094,9 +1094,9 @@ list names it as ``cover_<point>`` (spaces as underscores).
 Results
 ^^^^^^^
 
-The figures below come from the ``make coverage`` of one ``.ci/run`` on
-this revision's RTL, on an otherwise idle machine. It merged 76 coverage
-files. The whole ``.ci/run`` took 32 minutes of wall time.
+The figures below come from the coverage step of one ``.ci/run`` on this
+revision's RTL, in which ``make check`` ran the whole test list once on the
+coverage builds and merged the 124 coverage files of the passing tests.
 
 .. list-table::
    :header-rows: 1
@@ -1106,50 +1106,52 @@ files. The whole ``.ci/run`` took 32 minutes of wall time.
      - Lines
      - Branches
    * - acq
-     - 313/320 (97.8%)
-     - 112/114 (98.2%)
+     - 358/366 (97.8%)
+     - 120/122 (98.4%)
    * - chan
-     - 274/274 (100.0%)
+     - 286/286 (100.0%)
      - 86/86 (100.0%)
    * - demap
-     - 211/219 (96.3%)
-     - 77/78 (98.7%)
+     - 237/245 (96.7%)
+     - 85/86 (98.8%)
    * - front
-     - 222/225 (98.7%)
-     - 54/54 (100.0%)
+     - 229/230 (99.6%)
+     - 55/56 (98.2%)
    * - host
-     - 206/206 (100.0%)
-     - 61/61 (100.0%)
+     - 372/372 (100.0%)
+     - 101/101 (100.0%)
    * - lib
      - 17/17 (100.0%)
      - 10/10 (100.0%)
    * - loops
-     - 308/318 (96.9%)
-     - 135/142 (95.1%)
+     - 667/685 (97.4%)
+     - 259/268 (96.6%)
    * - out
      - 448/449 (99.8%)
      - 155/156 (99.4%)
    * - plan
-     - 304/306 (99.3%)
-     - 90/92 (97.8%)
+     - 415/416 (99.8%)
+     - 117/118 (99.2%)
    * - report
-     - 233/240 (97.1%)
-     - 88/92 (95.7%)
+     - 268/275 (97.5%)
+     - 104/108 (96.3%)
    * - select
-     - 379/391 (96.9%)
-     - 131/134 (97.8%)
+     - 418/430 (97.2%)
+     - 143/146 (97.9%)
    * - sob
-     - 547/551 (99.3%)
-     - 203/204 (99.5%)
+     - 636/646 (98.5%)
+     - 219/220 (99.5%)
+   * - tbg
+     - 350/359 (97.5%)
+     - 101/104 (97.1%)
    * - total
-     - 3462/3516 (98.5%)
-     - 1202/1223 (98.3%)
+     - 4701/4776 (98.4%)
+     - 1555/1581 (98.4%)
 
-Both figures are over the 90% target. The known issues ``offset_isi`` and
-``model`` are left out of the merge. That run failed its report step only
-because the detection judge, which runs no simulation, left no coverage
-file. The report now accepts that, and the figures are those of the same
-run read again.
+Both figures are over the 90% target. The five failing known issues
+(``model``, ``hop_strong_16m``, ``hop_strong_2m``, ``agc_step_16m`` and
+``agc_step_2m``) are left out of the merge. All 22 cover points are hit by
+passing top-level cases.
 
 An earlier run, in which every unit test still built its own testbench, took
 74 minutes on the same machine under a load average of 30 to 45. Its jobs
@@ -1162,9 +1164,10 @@ same chain written with a result variable is counted. Such arms stand as
 missed in the saturation functions of ``jh_select_halfband``,
 ``jh_select_nco``, ``jh_select_rrc``, ``jh_sob_window``, ``jh_demap_lane``
 and ``jh_loops_engine``, in ``stage_shift`` of ``jh_loops_engine`` and in the
-record order function of ``jh_report``. They make 37 of the 52 missed lines
-and 13 of the 19 missed branches. We leave them in the figures as missed
-rather than exclude them.
+record order function of ``jh_report``. In an earlier run they made 37 of
+the 52 missed lines and 13 of the 19 missed branches; they were not counted
+again on this revision. We leave them in the figures as missed rather than
+exclude them.
 
 Reachable logic that no test exercises yet:
 
@@ -1178,9 +1181,4 @@ Reachable logic that no test exercises yet:
 * ``jh_acq_post``: the amplitude and ratio saturations, which need
   amplitudes outside the range of the current cases.
 
-The cover points that no passing case hits are in the known-issues list:
-a dropped record (no QPSK reservation can fail, and an aborted burst keeps
-its dropped flag clear), a write and a read answered SLVERR and ``irq``
-asserted (``host_errors`` is planned), and a change of the gain word
-(``agc_step`` is planned). The other seventeen are hit.
 

@@ -128,10 +128,12 @@ the row says otherwise. The targets are the requirements'.
 | Record departure depends on the plan alone | every departure cycle equal to the control model's in every top-level case with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | missed: 134 symbols with the default configuration (`capacity_min`), and the documented no-free-context records at 133 (`capacity_short`) | `make test-capacity_min` |
 | Test list | 125 of 130 pass; `model`, `hop_strong_16m`, `hop_strong_2m`, `agc_step_16m` and `agc_step_2m` fail as known issues | `make test` |
+| Control proofs | `context_once` (depth 24), `atomic_swap` (16), `record_order` (20, with the record store and the drain-time release) and the unbounded soft-bit reader proof pass | `make formal` |
+| Line and branch coverage of 90%, with the test plan's cover points | lines 98.4%, branches 98.4% over 124 passing tests; all 22 cover points hit | `make coverage` |
 | 333 MHz in ASAP7 | missed: worst slack -190.8 ps at the slow corner on ideal clocks before repair, total -7.49 ns, and 212 ps by the synthesis layout estimate (see `tools/README.rst`) | `make synth` |
 
-The figures of coverage, mutants, proofs and CI time are those of the last
-`.ci/run`, given below when it has finished on this revision.
+The coverage, proof and mutant figures come from one `.ci/run` on this
+revision.
 
 ## Known issues
 
