@@ -133,7 +133,8 @@ the row says otherwise. The targets are the requirements'.
 | 333 MHz in ASAP7 | missed: worst slack -190.8 ps at the slow corner on ideal clocks before repair, total -7.49 ns, and 212 ps by the synthesis layout estimate (see `tools/README.rst`) | `make synth` |
 
 The coverage, proof and mutant figures come from one `.ci/run` on this
-revision.
+revision, which took 39 minutes of wall time on an eight-core machine. The
+details are in `doc/verification.rst` and `dv/mutants/README.rst`.
 
 ## Known issues
 
