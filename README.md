@@ -130,6 +130,7 @@ the row says otherwise. The targets are the requirements'.
 | Test list | 125 of 130 pass; `model`, `hop_strong_16m`, `hop_strong_2m`, `agc_step_16m` and `agc_step_2m` fail as known issues | `make test` |
 | Control proofs | `context_once` (depth 24), `atomic_swap` (16), `record_order` (20, with the record store and the drain-time release) and the unbounded soft-bit reader proof pass | `make formal` |
 | Line and branch coverage of 90%, with the test plan's cover points | lines 98.4%, branches 98.4% over 124 passing tests; all 22 cover points hit | `make coverage` |
+| 30 one-line faults caught, proved equivalent or waived (at most two) | 21 killed, 2 proved equivalent, 1 waived; 6 survive and are listed as known issues (6 rows left the table when their lines were rewritten, and 6 were drawn to replace them) | `make mutants` |
 | 333 MHz in ASAP7 | missed: worst slack -190.8 ps at the slow corner on ideal clocks before repair, total -7.49 ns, and 212 ps by the synthesis layout estimate (see `tools/README.rst`) | `make synth` |
 
 The coverage, proof and mutant figures come from one `.ci/run` on this
