@@ -729,10 +729,17 @@ the case module.
 Results
 """""""
 
-Each case was run once with ``make test-<case>`` on two trees. The first
-is the RTL before the wideband hold buffer, the loops' matched filter, the
-derotated acquisition sums and the drain release. The second has all four,
-but not yet the configuration refresh or the test burst generator.
+On this revision's ``.ci/run`` every case of this section passes except
+``hop_strong_16m``, ``hop_strong_2m``, ``agc_step_16m`` and
+``agc_step_2m``, which are known issues. ``dc_busy`` now sets a leak shift
+of 12 so that the estimate settles within the case, and ``host_refresh``
+expects the frame-started status bit that stays set. ``tbg_errors`` is not
+built.
+
+Earlier, each case was run once with ``make test-<case>`` on two trees. The
+first is the RTL before the wideband hold buffer, the loops' matched filter,
+the derotated acquisition sums and the drain release. The second has all
+four, but not yet the configuration refresh or the test burst generator.
 
 .. list-table::
    :header-rows: 1
@@ -864,7 +871,7 @@ A second reading of the plan found six more cases. Each tests a rule that
 the specification already states, and each is now a case generated at test
 time. The results below are from one run of each make target on an
 earlier top, and each is kept for the rule it shows. On this revision
-every one of them passes except ``offset_isi`` (Results above).
+every one of them passes, ``offset_isi`` included.
 
 .. list-table::
    :header-rows: 1
@@ -932,8 +939,7 @@ every one of them passes except ``offset_isi`` (Results above).
      - Passes. With 65 and 64 ticks left the entries are armed and detected
        with their arrival in tolerance, with 63 and 62 they are late.
 
-``offset_isi`` stays in the regression as a known issue, listed in
-``dv/known_issues.txt`` with ``model``.
+``offset_isi`` passes since the loops filter at the acquired carrier.
 
 Reset tests
 ^^^^^^^^^^^
