@@ -35,27 +35,54 @@ module jh_demap_esn0
   localparam logic signed [PROD_W-1:0] DB_SCALE = 3083;  // 160 log10(2) x 2^6
   localparam logic signed [PROD_W-1:0] DB_HALF = 1 <<< (DB_SHIFT - 1);
 
-  // STAGE 1: SUMS IN
-  // The sums arrive with the last symbol's accumulation still in front of them, so they are
-  // registered before the multipliers.
-  logic ei_valid_q;
-  logic [CTX_W-1:0] ei_ctx_q;
-  logic [POWER_SUM_W-1:0] ei_power_sum_q;
-  logic [PROJ_SUM_W-1:0] ei_proj_sum_q;
-  logic signed [QUAD_SUM_W-1:0] ei_quad_sum_q;
-  logic [COUNT_W-1:0] ei_count_q;
+  // VALID AND CONTEXT
+  // One shift register carries the valid flag and the context past every stage below.
+  localparam int STAGES = 8;
+
+  logic [STAGES-1:0] valid_q;
+  logic [STAGES-1:0][CTX_W-1:0] ctx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ei_valid_q <= 1'b0;
+      valid_q <= '0;
     end else begin
-      ei_valid_q <= end_valid;
+      valid_q <= {valid_q[STAGES-2:0], end_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     if (end_valid) begin
-      ei_ctx_q       <= end_ctx;
+      ctx_q[0] <= end_ctx;
+    end
+    for (int stage = 1; stage < STAGES; stage++) begin
+      if (valid_q[stage-1]) begin
+        ctx_q[stage] <= ctx_q[stage-1];
+      end
+    end
+  end
+
+  logic ei_valid_q;
+  logic ep_valid_q;
+  logic ea_valid_q;
+  logic eb_valid_q;
+  logic e1_valid_q;
+  logic e2_valid_q;
+  logic e3_valid_q;
+  logic e4_valid_q;
+
+  assign {e4_valid_q, e3_valid_q, e2_valid_q, e1_valid_q, eb_valid_q, ea_valid_q, ep_valid_q,
+          ei_valid_q} = valid_q;
+
+  // STAGE 1: SUMS IN
+  // The sums arrive with the last symbol's accumulation still in front of them, so they are
+  // registered before the multipliers.
+  logic [POWER_SUM_W-1:0] ei_power_sum_q;
+  logic [PROJ_SUM_W-1:0] ei_proj_sum_q;
+  logic signed [QUAD_SUM_W-1:0] ei_quad_sum_q;
+  logic [COUNT_W-1:0] ei_count_q;
+
+  always_ff @(posedge clk) begin
+    if (end_valid) begin
       ei_power_sum_q <= end_power_sum;
       ei_proj_sum_q  <= end_proj_sum;
       ei_quad_sum_q  <= end_quad_sum;
@@ -70,8 +97,6 @@ module jh_demap_esn0
   localparam int QUAD_LO_W = QUAD_SUM_W / 2;
   localparam int POWER_LO_W = POWER_SUM_W / 2;
 
-  logic ep_valid_q;
-  logic [CTX_W-1:0] ep_ctx_q;
   logic [SUM_W-1:0] ep_proj_hi_q;
   logic [SUM_W-1:0] ep_proj_lo_q;
   logic signed [SUM_W-1:0] ep_quad_hi_q;
@@ -79,17 +104,8 @@ module jh_demap_esn0
   logic [SUM_W-1:0] ep_power_hi_q;
   logic [SUM_W-1:0] ep_power_lo_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ep_valid_q <= 1'b0;
-    end else begin
-      ep_valid_q <= ei_valid_q;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (ei_valid_q) begin
-      ep_ctx_q      <= ei_ctx_q;
       ep_proj_hi_q  <= SUM_W'(ei_proj_sum_q) * SUM_W'(ei_proj_sum_q[PROJ_SUM_W-1:PROJ_LO_W]);
       ep_proj_lo_q  <= SUM_W'(ei_proj_sum_q) * SUM_W'(ei_proj_sum_q[PROJ_LO_W-1:0]);
       ep_quad_hi_q  <= SUM_W'(ei_quad_sum_q) * SUM_W'($signed(ei_quad_sum_q[QUAD_SUM_W-1:QUAD_LO_W]));
@@ -100,23 +116,12 @@ module jh_demap_esn0
   end
 
   // STAGE 3: SQUARES AND PRODUCT
-  logic ea_valid_q;
-  logic [CTX_W-1:0] ea_ctx_q;
   logic [SUM_W-1:0] ea_proj_sq_q;
   logic [SUM_W-1:0] ea_quad_sq_q;
   logic [SUM_W-1:0] ea_count_power_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ea_valid_q <= 1'b0;
-    end else begin
-      ea_valid_q <= ep_valid_q;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (ep_valid_q) begin
-      ea_ctx_q         <= ep_ctx_q;
       ea_proj_sq_q     <= (ep_proj_hi_q << PROJ_LO_W) + ep_proj_lo_q;
       ea_quad_sq_q     <= unsigned'((ep_quad_hi_q <<< QUAD_LO_W) + ep_quad_lo_q);
       ea_count_power_q <= (ep_power_hi_q << POWER_LO_W) + ep_power_lo_q;
@@ -124,22 +129,11 @@ module jh_demap_esn0
   end
 
   // STAGE 4: SIGNAL AND NOISE TERMS
-  logic eb_valid_q;
-  logic [CTX_W-1:0] eb_ctx_q;
   logic [SUM_W-1:0] eb_signal_q;
   logic [SUM_W-1:0] eb_noise_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eb_valid_q <= 1'b0;
-    end else begin
-      eb_valid_q <= ea_valid_q;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (ea_valid_q) begin
-      eb_ctx_q    <= ea_ctx_q;
       eb_signal_q <= ea_proj_sq_q + ea_quad_sq_q;
       eb_noise_q  <= (ea_count_power_q << 1) - ea_proj_sq_q - ea_quad_sq_q;
     end
@@ -153,24 +147,13 @@ module jh_demap_esn0
   endfunction
 
   // STAGE 5: LEADING ONES
-  logic e1_valid_q;
-  logic [CTX_W-1:0] e1_ctx_q;
   logic [SUM_W-1:0] e1_noise_q;
   logic [SUM_W-1:0] e1_signal_q;
   logic [SUM_POS_W-1:0] e1_noise_pos_q;
   logic [SUM_POS_W-1:0] e1_signal_pos_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e1_valid_q <= 1'b0;
-    end else begin
-      e1_valid_q <= eb_valid_q;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (eb_valid_q) begin
-      e1_ctx_q        <= eb_ctx_q;
       e1_noise_q      <= eb_noise_q;
       e1_signal_q     <= eb_signal_q;
       e1_noise_pos_q  <= leading_one(eb_noise_q);
@@ -179,8 +162,6 @@ module jh_demap_esn0
   end
 
   // STAGE 6: NORMALIZE AND LOOK UP
-  logic e2_valid_q;
-  logic [CTX_W-1:0] e2_ctx_q;
   logic [LOG_W-1:0] e2_noise_log_q;
   logic [LOG_W-1:0] e2_signal_log_q;
   // Only the bits under the leading one index the table.
@@ -205,58 +186,27 @@ module jh_demap_esn0
       .value(signal_frac)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e2_valid_q <= 1'b0;
-    end else begin
-      e2_valid_q <= e1_valid_q;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (e1_valid_q) begin
-      e2_ctx_q        <= e1_ctx_q;
       e2_noise_log_q  <= {1'b0, e1_noise_pos_q, noise_frac};
       e2_signal_log_q <= {1'b0, e1_signal_pos_q, signal_frac};
     end
   end
 
   // STAGE 7: RATIO IN LOG2
-  logic e3_valid_q;
-  logic [CTX_W-1:0] e3_ctx_q;
   logic signed [DIFF_W-1:0] e3_diff_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e3_valid_q <= 1'b0;
-    end else begin
-      e3_valid_q <= e2_valid_q;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (e2_valid_q) begin
-      e3_ctx_q  <= e2_ctx_q;
       e3_diff_q <= signed'(DIFF_W'(e2_signal_log_q) - DIFF_W'(e2_noise_log_q));
     end
   end
 
   // STAGE 8: DECIBELS
-  logic e4_valid_q;
-  logic [CTX_W-1:0] e4_ctx_q;
   logic signed [PROD_W-1:0] e4_prod_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e4_valid_q <= 1'b0;
-    end else begin
-      e4_valid_q <= e3_valid_q;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (e3_valid_q) begin
-      e4_ctx_q  <= e3_ctx_q;
       e4_prod_q <= PROD_W'(e3_diff_q) * DB_SCALE;
     end
   end
@@ -272,13 +222,13 @@ module jh_demap_esn0
     if (!rst_n) begin
       demap_report_valid <= 1'b0;
     end else begin
-      demap_report_valid <= e4_valid_q;
+      demap_report_valid <= valid_q[STAGES-1];
     end
   end
 
   always_ff @(posedge clk) begin
     if (e4_valid_q) begin
-      demap_report_end.ctx  <= e4_ctx_q;
+      demap_report_end.ctx  <= ctx_q[STAGES-1];
       demap_report_end.esn0 <= signed'(rounded[DB_W-1:0]);
     end
   end
