@@ -278,6 +278,38 @@ module tb_select;
     end
   end
 
+  // SAMPLE COMPARISON
+  // Shared by both outputs: index and last flag, value within the tolerance,
+  // and the lag behind the tick the sample stands for. Returns 1 on a match.
+  function automatic bit sample_matches(input string kind, input int ctx, input int got_index,
+                                        input bit got_last, input int got_re, input int got_im,
+                                        input int want_index, input bit want_last,
+                                        input int want_re16, input int want_im16,
+                                        input longint want_tick6, ref int worst16,
+                                        ref longint worst_lag6);
+    int error_re = got_re * 16 - want_re16;
+    int error_im = got_im * 16 - want_im16;
+    longint lag6 = 6 * longint'(plan_all_tick) - want_tick6;
+    if (error_re < 0) error_re = -error_re;
+    if (error_im < 0) error_im = -error_im;
+    if (error_re > worst16) worst16 = error_re;
+    if (error_im > worst16) worst16 = error_im;
+    if (lag6 > worst_lag6) worst_lag6 = lag6;
+    if (got_index != want_index || got_last != want_last) begin
+      $error("context %0d: %s index %0d last %0d, expected %0d last %0d", ctx, kind, got_index,
+             got_last, want_index, want_last);
+    end else if (error_re > tolerance16 || error_im > tolerance16) begin
+      $error("context %0d %s %0d: got (%0d, %0d), expected (%0.2f, %0.2f)", ctx, kind, got_index,
+             got_re, got_im, want_re16 / 16.0, want_im16 / 16.0);
+    end else if (lag6 > 6 * 2 * LATENCY_LIMIT || lag6 < 0) begin
+      $error("context %0d %s %0d left %0d ticks after its tick", ctx, kind, got_index, lag6 / 6);
+    end else begin
+      return 1'b1;
+    end
+    errors++;
+    return 1'b0;
+  endfunction
+
   // OUTPUT CHECKS
   always @(posedge clk) begin
     if (rst_n) begin
@@ -286,9 +318,6 @@ module tb_select;
           automatic jh_sel_sample_t sample = select_all_sample[p];
           automatic int ctx = int'(sample.ctx);
           automatic expect_t item;
-          automatic int error_re;
-          automatic int error_im;
-          automatic longint lag6;
           automatic logic signed [SEL_W-1:0] field_re = sample.data.re;
           automatic logic signed [SEL_W-1:0] field_im = sample.data.im;
           automatic int got_re = field_re;
@@ -301,33 +330,16 @@ module tb_select;
             errors++;
           end else begin
             item = expect_q[ctx].pop_front();
-            error_re = got_re * 16 - item.re16;
-            error_im = got_im * 16 - item.im16;
-            if (error_re < 0) error_re = -error_re;
-            if (error_im < 0) error_im = -error_im;
-            if (error_re > max_error16) max_error16 = error_re;
-            if (error_im > max_error16) max_error16 = error_im;
-            lag6 = 6 * longint'(plan_all_tick) - item.tick6;
-            if (int'(sample.index) != item.index || sample.last != item.last) begin
-              $error("context %0d: got index %0d last %0d, expected %0d last %0d", ctx,
-                     sample.index, sample.last, item.index, item.last);
-              errors++;
-            end else if (error_re > tolerance16 || error_im > tolerance16) begin
-              $error("context %0d sample %0d: got (%0d, %0d), expected (%0.2f, %0.2f)", ctx,
-                     sample.index, got_re, got_im, item.re16 / 16.0, item.im16 / 16.0);
-              errors++;
-            end else if (lag6 > 6 * 2 * LATENCY_LIMIT || lag6 < 0) begin
-              $error("context %0d sample %0d left %0d ticks after its tick", ctx, sample.index,
-                     lag6 / 6);
-              errors++;
-            end else if (int'(sample.exponent) < item.exponent_min
-                || int'(sample.exponent) > item.exponent_max) begin
+            if (sample_matches("sample", ctx, int'(sample.index), sample.last, got_re, got_im,
+                               item.index, item.last, item.re16, item.im16, item.tick6,
+                               max_error16, max_lag6)
+                && (int'(sample.exponent) < item.exponent_min
+                || int'(sample.exponent) > item.exponent_max)) begin
               $error("context %0d sample %0d: exponent %0d, expected %0d to %0d", ctx,
                      sample.index, sample.exponent, item.exponent_min, item.exponent_max);
               errors++;
             end
             if (item.exponent_min != item.exponent_max) exponent_misses++;
-            if (lag6 > max_lag6) max_lag6 = lag6;
             checked++;
             if (item.ontime) begin
               burst_error[ctx] += (real'(got_re) * 16 - item.ideal_re16) ** 2
@@ -364,9 +376,6 @@ module tb_select;
           automatic wide_expect_t item;
           automatic logic signed [BIN_W-1:0] field_re = sample.data.re;
           automatic logic signed [BIN_W-1:0] field_im = sample.data.im;
-          automatic int error_re;
-          automatic int error_im;
-          automatic longint lag6;
           if (int'(sample.ctx[CTX_W-1:SLOT_W]) != p) begin
             $error("pipe %0d carries wideband context %0d", p, ctx);
             errors++;
@@ -375,27 +384,10 @@ module tb_select;
             errors++;
           end else begin
             item = wide_q[ctx].pop_front();
-            error_re = int'(field_re) * 16 - item.re16;
-            error_im = int'(field_im) * 16 - item.im16;
-            if (error_re < 0) error_re = -error_re;
-            if (error_im < 0) error_im = -error_im;
-            if (error_re > wide_max_error16) wide_max_error16 = error_re;
-            if (error_im > wide_max_error16) wide_max_error16 = error_im;
-            lag6 = 6 * longint'(plan_all_tick) - item.tick6;
-            if (lag6 > wide_max_lag6) wide_max_lag6 = lag6;
-            if (int'(sample.index) != item.index || sample.last != item.last) begin
-              $error("context %0d: wideband index %0d last %0d, expected %0d last %0d", ctx,
-                     sample.index, sample.last, item.index, item.last);
-              errors++;
-            end else if (error_re > tolerance16 || error_im > tolerance16) begin
-              $error("context %0d wideband %0d: got (%0d, %0d), expected (%0.2f, %0.2f)", ctx,
-                     sample.index, field_re, field_im, item.re16 / 16.0, item.im16 / 16.0);
-              errors++;
-            end else if (lag6 > 6 * 2 * LATENCY_LIMIT || lag6 < 0) begin
-              $error("context %0d wideband %0d left %0d ticks after its tick", ctx, sample.index,
-                     lag6 / 6);
-              errors++;
-            end
+            void'(sample_matches("wideband", ctx, int'(sample.index), sample.last,
+                                 int'(field_re), int'(field_im), item.index, item.last,
+                                 item.re16, item.im16, item.tick6, wide_max_error16,
+                                 wide_max_lag6));
             if (sample.last) wide_last_seen++;
             wide_checked++;
           end
