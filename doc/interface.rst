@@ -609,10 +609,10 @@ bit errors of its soft-bit signs. It follows the built-in test circuit of the
 test bursts of selectable length and data pattern.
 
 Writing ``START`` to ``TBG_CTRL`` takes a copy of ``TBG_START_LO/HI``,
-``TBG_FORMAT``, ``TBG_OFFSET``, ``TBG_LEVEL``, ``TBG_PATTERN`` and
-``PREAMBLE_LO/HI``, so later writes to them do not touch the burst in
-hand. It clears ``TBG_BITS``, ``TBG_ERRORS`` and the status bits 2 to 6,
-and restarts the checker. A format with a reserved modulation (8PSK, 16QAM
+``TBG_FORMAT``, ``TBG_OFFSET``, ``TBG_LEVEL``, ``TBG_PATTERN``,
+``TBG_FLIP`` and ``PREAMBLE_LO/HI``, so later writes to them do not touch
+the burst in hand. It clears ``TBG_BITS``, ``TBG_ERRORS`` and the status
+bits 2 to 6, and restarts the checker. A format with a reserved modulation (8PSK, 16QAM
 or code 3) or a length outside 128 to 4,096 is refused as the plan refuses
 such an entry: the write answers OKAY, ``REJECTED`` is set and nothing is
 armed. A ``START``
@@ -626,12 +626,23 @@ Symbols
 
 Let ``N`` be ``LENGTH``. Symbols 0 to 63 are the preamble, symbol ``k``
 being ``(1 - 2 p_k)(1 + j)`` with ``p_k`` bit ``k`` of the preamble.
-Symbols 64 to ``N - 1`` carry the payload bits ``b_0, b_1, ...``, two per
-symbol in the soft-bit mapping: symbol ``64 + m`` is
-``(1 - 2 b_(2m)) + j (1 - 2 b_(2m+1))``. With ``FIXED`` clear the payload is
-the PRBS of polynomial ``x^15 + x^14 + 1``,
-``b_n = b_(n-15) XOR b_(n-14)`` with ``b_-15`` to ``b_-1`` all one. With
-``FIXED`` set, ``b_n`` is bit ``n mod 32`` of ``TBG_PATTERN``.
+Symbols 64 to ``N - 1`` carry the sent payload bits ``d_0, d_1, ...``,
+two per symbol in the soft-bit mapping: symbol ``64 + m`` is
+``(1 - 2 d_(2m)) + j (1 - 2 d_(2m+1))``. The sent bit is
+``d_n = b_n XOR f_n``, with ``f_n`` bit ``n mod 32`` of ``TBG_FLIP``. With
+``FIXED`` clear the payload ``b_n`` is the PRBS of polynomial
+``x^15 + x^14 + 1``, ``b_n = b_(n-15) XOR b_(n-14)`` with ``b_-15`` to
+``b_-1`` all one. With ``FIXED`` set, ``b_n`` is bit ``n mod 32`` of
+``TBG_PATTERN``.
+
+``TBG_FLIP`` inserts a known count of bit errors, because the checker keeps
+comparing with ``b_n``. A burst carries ``B = 2 (N - 64)`` payload bits, of
+which exactly
+
+``E = (B div 32) x popcount(TBG_FLIP) + popcount(TBG_FLIP[(B mod 32) - 1 : 0])``
+
+are flipped, the second term being zero when ``B mod 32`` is zero. The
+preamble is never flipped. With ``TBG_FLIP`` zero, ``d_n = b_n``.
 
 Timing
 ^^^^^^
@@ -690,8 +701,10 @@ After ``START`` the checker follows the first context armed with bin
 finishes or is aborted. The checker takes each LLR of that context from the
 demapper, with a negative LLR read as bit 1 and any other as bit 0,
 compares them in order with ``b_0, b_1, ...`` and counts the bits in
-``TBG_BITS`` and the mismatches in ``TBG_ERRORS``. LLRs beyond the burst's
-payload count as errors. It finishes at the context's LLR flagged last or
+``TBG_BITS`` and the mismatches in ``TBG_ERRORS``. A burst whose LLR signs
+all match the sent bits ``d_n`` therefore ends with ``TBG_BITS`` equal to
+``B`` and ``TBG_ERRORS`` equal to ``E``. LLRs beyond the burst's payload
+count as errors. It finishes at the context's LLR flagged last or
 at the context's release, and sets ``CHECKED`` and bit 5 of
 ``IRQ_STATUS``. A missed burst gives no LLRs, so it is checked
 with ``TBG_BITS`` zero. When no such context is armed, ``CHECKING`` stays
@@ -1040,6 +1053,12 @@ as zero with OKAY.
      - RO
      - 0
      - bit errors found by the checker
+   * - 0x0168
+     - ``TBG_FLIP``
+     - RW
+     - 0
+     - payload bits inverted by the generator, bit ``n mod 32`` for payload
+       bit ``n``
    * - 0x10000
      - plan window
      - RW
