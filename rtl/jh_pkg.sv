@@ -465,6 +465,7 @@ package jh_pkg;
     logic [TBG_LEVEL_W-1:0] level;
     logic fixed;  // payload from pattern, else PRBS
     logic [31:0] pattern;
+    logic [31:0] flip;  // payload bits inverted on the way out
     logic [PREAMBLE_LEN-1:0] preamble;
   } jh_tbg_burst_t;
 

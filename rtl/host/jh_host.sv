@@ -142,7 +142,8 @@ module jh_host
   localparam int RW_TBG_OFFSET = 25;
   localparam int RW_TBG_LEVEL = 26;
   localparam int RW_TBG_PATTERN = 27;
-  localparam int NUM_RW = 28;
+  localparam int RW_TBG_FLIP = 28;
+  localparam int NUM_RW = 29;
 
   // Registers whose fields live in an operational copy: CTRL for AGC_ENABLE, then GUARD to
   // LOOP_MISC. The time offset is one more refresh item after the registers.
@@ -153,6 +154,7 @@ module jh_host
   localparam logic [ITEM_W-1:0] ITEM_TIME = ITEM_W'(NUM_RW);
 
   localparam logic [NUM_RW-1:0][AXIL_ADDR_W-1:0] RW_ADDR = {
+    18'h00168,
     18'h0015C,
     18'h00158,
     18'h00154,
@@ -185,6 +187,7 @@ module jh_host
 
   localparam logic [NUM_RW-1:0][DATA_W-1:0] RW_RESET = {
     32'h0000_0000,
+    32'h0000_0000,
     32'h0000_0200,
     32'h0000_0000,
     32'h0003_0080,
@@ -215,6 +218,7 @@ module jh_host
   };
 
   localparam logic [NUM_RW-1:0][DATA_W-1:0] RW_MASK = {
+    32'hFFFF_FFFF,
     32'hFFFF_FFFF,
     32'h0000_FFFF,
     32'hFFFF_FFFF,
@@ -995,6 +999,7 @@ module jh_host
         host_tbg_burst.offset <= signed'(rw_q[RW_TBG_OFFSET]);
         host_tbg_burst.level <= rw_q[RW_TBG_LEVEL][TBG_LEVEL_W-1:0];
         host_tbg_burst.pattern <= rw_q[RW_TBG_PATTERN];
+        host_tbg_burst.flip <= rw_q[RW_TBG_FLIP];
         host_tbg_burst.preamble <= {rw_q[RW_PREAMBLE_HI], rw_q[RW_PREAMBLE_LO]};
       end
     end

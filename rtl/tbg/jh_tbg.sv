@@ -94,6 +94,7 @@ module jh_tbg
       .tbg_symbols_load        (host_tbg_start),
       .tbg_symbols_payload_only(1'b0),
       .tbg_symbols_burst       (host_tbg_burst),
+      .tbg_symbols_flip        (host_tbg_burst.flip),
       .tbg_symbols_advance     (symbols_advance),
       .symbols_tbg_valid       (symbols_valid),
       .symbols_tbg_bits        (symbols_bits)

@@ -115,12 +115,14 @@ module jh_tbg_ber
   logic [MAX_BITS_PER_SYM-1:0] wrong;
   logic [COUNT_W-1:0] wrong_count;
 
+  // The checker compares with the payload as it was before the generator's flip.
   jh_tbg_symbols u_symbols (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .tbg_symbols_load        (tbg_ber_start),
       .tbg_symbols_payload_only(1'b1),
       .tbg_symbols_burst       (tbg_ber_burst),
+      .tbg_symbols_flip        ('0),
       .tbg_symbols_advance     (g_valid_q),
       .symbols_tbg_valid       (symbols_valid),
       .symbols_tbg_bits        (symbols_bits)

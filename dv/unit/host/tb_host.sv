@@ -776,7 +776,7 @@ module tb_host;
       'h000FC,
       'h00110,
       'h0013C,
-      'h00168,
+      'h0016C,
       'h001FC,
       'h0FFFC,
       'h20000,
@@ -1115,6 +1115,7 @@ module tb_host;
       write_reg("TBG_OFFSET", 32'hFFF0_1234);
       write_reg("TBG_LEVEL", 32'h0000_0321);
       write_reg("TBG_PATTERN", 32'hC0FF_EE01);
+      write_reg("TBG_FLIP", 32'h8000_0421);
       starts0 = tbg_starts;
       clears0 = tbg_clears;
       aborts0 = tbg_aborts;
@@ -1126,12 +1127,16 @@ module tb_host;
           || tbg_burst.length !== 13'h200 || tbg_burst.rate !== RATE_8M || tbg_burst.bin !== 5
           || tbg_burst.fixed !== 1'b1 || tbg_burst.offset !== 32'hFFF0_1234
           || tbg_burst.level !== 16'h0321 || tbg_burst.pattern !== 32'hC0FF_EE01
+          || tbg_burst.flip !== 32'h8000_0421
           || tbg_burst.preamble !== {expected[addr_of(
               "PREAMBLE_HI"
           )], expected[addr_of(
               "PREAMBLE_LO"
           )]})
         fail("burst settings not taken at START");
+      write_reg("TBG_FLIP", 32'h0000_0001);
+      repeat (2) @(negedge clk);
+      if (tbg_burst.flip !== 32'h8000_0421) fail("a TBG_FLIP write changed the burst in hand");
       tbg_rejected_expect = 0;
       read_expect(18'(addr_of("TBG_STATUS")), status_value("TBG_STATUS"), OKAY);
 

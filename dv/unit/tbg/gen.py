@@ -11,15 +11,26 @@ BIN_MAX = (1 << 17) - 1
 
 # kind: 0 sent and checked to its last soft bit, 1 late, 2 aborted, 3 datapath reset,
 # 4 sent and checked until the context's release
+# flip: TBG_FLIP, None for a random word; channel: soft-bit signs the channel inverts
 BURSTS = [
-    dict(kind=0, rate=3, length=128, bin=5, offset=0, level=1000, fixed=0, pattern=0),
-    dict(kind=0, rate=0, length=130, bin=31, offset=0x01234567, level=300, fixed=1, pattern=0xA5C30F1E),
-    dict(kind=0, rate=1, length=200, bin=0, offset=-0x00876543, level=65535, fixed=0, pattern=0),
-    dict(kind=4, rate=2, length=160, bin=16, offset=0x7FFFFFFF, level=4000, fixed=0, pattern=0),
-    dict(kind=1, rate=3, length=128, bin=9, offset=0, level=2000, fixed=0, pattern=0),
-    dict(kind=2, rate=3, length=300, bin=12, offset=0x00400000, level=1500, fixed=1, pattern=0x0000FFFF),
-    dict(kind=3, rate=2, length=140, bin=20, offset=-5, level=800, fixed=0, pattern=0),
-    dict(kind=0, rate=3, length=4096, bin=3, offset=0x00100000, level=700, fixed=0, pattern=0),
+    dict(kind=0, rate=3, length=128, bin=5, offset=0, level=1000, fixed=0, pattern=0, flip=0, channel=5),
+    dict(kind=0, rate=0, length=130, bin=31, offset=0x01234567, level=300, fixed=1, pattern=0xA5C30F1E,
+         flip=0xFFFFFFFF, channel=0),
+    dict(kind=0, rate=1, length=200, bin=0, offset=-0x00876543, level=65535, fixed=0, pattern=0,
+         flip=0x00020000, channel=0),
+    dict(kind=4, rate=2, length=160, bin=16, offset=0x7FFFFFFF, level=4000, fixed=0, pattern=0,
+         flip=None, channel=5),
+    dict(kind=1, rate=3, length=128, bin=9, offset=0, level=2000, fixed=0, pattern=0, flip=None, channel=5),
+    dict(kind=2, rate=3, length=300, bin=12, offset=0x00400000, level=1500, fixed=1, pattern=0x0000FFFF,
+         flip=None, channel=5),
+    dict(kind=3, rate=2, length=140, bin=20, offset=-5, level=800, fixed=0, pattern=0, flip=None, channel=5),
+    dict(kind=0, rate=3, length=4096, bin=3, offset=0x00100000, level=700, fixed=0, pattern=0,
+         flip=None, channel=5),
+    dict(kind=0, rate=3, length=141, bin=7, offset=0x00012345, level=900, fixed=0, pattern=0,
+         flip=0x00000004, channel=0),
+    dict(kind=0, rate=2, length=1000, bin=26, offset=-0x00200000, level=1200, fixed=1, pattern=0x3C5A9617,
+         flip=None, channel=0),
+    dict(kind=0, rate=3, length=207, bin=14, offset=0, level=600, fixed=0, pattern=0, flip=None, channel=7),
 ]
 
 
@@ -54,18 +65,16 @@ def payload_bits(burst, count):
     return bits
 
 
-def symbols(burst):
-    n = burst["length"]
-    bits = payload_bits(burst, 2 * (n - 64))
+def symbols(burst, bits):
     out = []
-    for k in range(n):
+    for k in range(burst["length"]):
         if k < 64:
             b = (burst["preamble"] >> k) & 1
             out.append((b, b))
         else:
             m = k - 64
             out.append((bits[2 * m], bits[2 * m + 1]))
-    return out, bits
+    return out
 
 
 def saturate(x):
@@ -114,13 +123,18 @@ def main():
         burst = dict(burst)
         burst["preamble"] = PREAMBLE_DEFAULT if index != 3 else rng.getrandbits(64)
         burst["start"] = rng.randrange(1 << 20, 1 << 40)
-        syms, bits = symbols(burst)
-        samples = shape(burst, syms)
-        flips = sorted(rng.sample(range(len(bits)), 5))
+        if burst["flip"] is None:
+            burst["flip"] = rng.getrandbits(32)
+        # The symbol list is written unflipped, and the samples are shaped from the sent bits.
+        bits = payload_bits(burst, 2 * (burst["length"] - 64))
+        sent = [b ^ ((burst["flip"] >> (n % 32)) & 1) for n, b in enumerate(bits)]
+        syms = symbols(burst, bits)
+        samples = shape(burst, symbols(burst, sent))
+        flips = sorted(rng.sample(range(len(bits)), burst["channel"]))
         lines.append(
             f"{burst['kind']} {burst['start']:012x} {burst['length']} {burst['rate']} {burst['bin']} "
             f"{burst['offset'] & 0xFFFFFFFF:08x} {burst['level']} {burst['fixed']} {burst['pattern']:08x} "
-            f"{burst['preamble']:016x} {len(samples)} {len(syms)} {len(bits)} {len(flips)}"
+            f"{burst['preamble']:016x} {burst['flip']:08x} {len(samples)} {len(syms)} {len(bits)} {len(flips)}"
         )
         lines.extend(f"{f:011x} {re} {im}" for f, re, im in samples)
         lines.extend(f"{b_re | (b_im << 1)}" for b_re, b_im in syms)

@@ -67,16 +67,16 @@ module tb_tbg;
 
   // BURST FROM THE MODEL
   int fd;
-  int kind, length, rate, bin, level, fixed, n_samples, n_symbols, n_bits, n_flips;
+  int kind, length, rate, bin, level, fixed, n_samples, n_symbols, n_bits, n_channel_flips;
   logic [47:0] start_tick;
-  logic [31:0] offset, pattern;
+  logic [31:0] offset, pattern, flip;
   logic [63:0] preamble;
   logic signed [31:0] model_re[logic [BIN_FRAME_W-1:0]];
   logic signed [31:0] model_im[logic [BIN_FRAME_W-1:0]];
   logic [BIN_FRAME_W-1:0] first_frame, last_frame;
   int model_symbols[$];
   string payload;
-  int flips[$];
+  int channel_flips[$];
 
   function automatic bit read_burst();
     int n;
@@ -84,7 +84,7 @@ module tb_tbg;
     int re, im, value;
     n = $fscanf(
         fd,
-        "%d %h %d %d %d %h %d %d %h %h %d %d %d %d\n",
+        "%d %h %d %d %d %h %d %d %h %h %h %d %d %d %d\n",
         kind,
         start_tick,
         length,
@@ -95,16 +95,17 @@ module tb_tbg;
         fixed,
         pattern,
         preamble,
+        flip,
         n_samples,
         n_symbols,
         n_bits,
-        n_flips
+        n_channel_flips
     );
-    if (n != 14) return 0;
+    if (n != 15) return 0;
     model_re.delete();
     model_im.delete();
     model_symbols.delete();
-    flips.delete();
+    channel_flips.delete();
     for (int i = 0; i < n_samples; i++) begin
       if ($fscanf(fd, "%h %d %d\n", f, re, im) != 3) $fatal(1, "short sample list");
       model_re[f] = re;
@@ -117,9 +118,9 @@ module tb_tbg;
       model_symbols.push_back(value);
     end
     if ($fscanf(fd, "%s\n", payload) != 1 || payload.len() != n_bits) $fatal(1, "payload bits");
-    for (int i = 0; i < n_flips; i++) begin
-      if ($fscanf(fd, "%d\n", value) != 1) $fatal(1, "short flip list");
-      flips.push_back(value);
+    for (int i = 0; i < n_channel_flips; i++) begin
+      if ($fscanf(fd, "%d\n", value) != 1) $fatal(1, "short channel error list");
+      channel_flips.push_back(value);
     end
     return 1;
   endfunction
@@ -208,18 +209,41 @@ module tb_tbg;
     end
   end
 
+  // SENT BITS
+  // The model's symbols and payload are unflipped, and the flip is applied here.
+  function automatic bit flip_bit(int n);
+    return flip[n%32];
+  endfunction
+
+  function automatic logic [1:0] sent_symbol(int k);
+    logic [1:0] bits;
+    bits = 2'(model_symbols[k]);
+    if (k >= PREAMBLE_LEN) begin
+      bits[0] ^= flip_bit(2 * (k - PREAMBLE_LEN));
+      bits[1] ^= flip_bit(2 * (k - PREAMBLE_LEN) + 1);
+    end
+    return bits;
+  endfunction
+
+  function automatic int flipped_in_burst(int payload_bits);
+    logic [31:0] tail_mask;
+    tail_mask = (32'd1 << (payload_bits % 32)) - 1;
+    return (payload_bits / 32) * $countones(flip) + $countones(flip & tail_mask);
+  endfunction
+
   // SYMBOL CHECK
   int symbol_count = 0;
   always @(posedge clk) begin
     if (rst_n && dut.symbols_advance && dut.symbols_valid && dut.running_q) begin
-      if (symbol_count >= model_symbols.size()) fail("more symbols than the burst holds");
-      else if (dut.symbols_bits[1:0] !== 2'(model_symbols[symbol_count]))
-        fail($sformatf(
-             "symbol %0d bits %0d, expected %0d",
-             symbol_count,
-             dut.symbols_bits[1:0],
-             model_symbols[symbol_count]
-             ));
+      logic [1:0] want;
+      if (symbol_count >= model_symbols.size()) begin
+        fail("more symbols than the burst holds");
+      end else begin
+        want = sent_symbol(symbol_count);
+        if (dut.symbols_bits[1:0] !== want)
+          fail($sformatf(
+               "symbol %0d bits %0d, expected %0d", symbol_count, dut.symbols_bits[1:0], want));
+      end
       symbol_count++;
     end
   end
@@ -234,6 +258,7 @@ module tb_tbg;
     burst.level = TBG_LEVEL_W'(level);
     burst.fixed = fixed[0];
     burst.pattern = pattern;
+    burst.flip = flip;
     burst.preamble = preamble;
     start = 1;
     clear = 1;
@@ -254,9 +279,10 @@ module tb_tbg;
     arm_valid = 0;
   endtask
 
-  // Soft bits of the followed context on its lane, mixed with groups of other contexts.
+  // Soft bits of the followed context on its lane, mixed with groups of other contexts. The
+  // signs carry the sent bits, with the listed channel errors on top.
   task automatic send_llrs(logic [CTX_W-1:0] ctx, int groups, bit mark_last);
-    int flip_index = 0;
+    int channel_next = 0;
     for (int g = 0; g < groups; g++) begin
       llr_valid = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -280,10 +306,10 @@ module tb_tbg;
         int n;
         bit value;
         n = 2 * g + b;
-        value = payload[n] == "1";
-        if (flip_index < flips.size() && flips[flip_index] == n) begin
+        value = (payload[n] == "1") ^ flip_bit(n);
+        if (channel_next < channel_flips.size() && channel_flips[channel_next] == n) begin
           value = !value;
-          flip_index++;
+          channel_next++;
         end
         // a zero LLR reads as bit 0
         llr[ctx[5:4]].llr[b] = value ? 6'(-$urandom_range(1, 31)) : 6'($urandom_range(0, 31));
@@ -299,7 +325,8 @@ module tb_tbg;
   int total_added = 0;
   initial begin
     int ctx;
-    int groups, flips_sent;
+    int groups, errors_expected, channel_index, flipped_count;
+    bit channel_error;
     logic [47:0] symbol_ticks;
     fd = $fopen("bursts.txt", "r");
     if (fd == 0) $fatal(1, "bursts.txt missing");
@@ -379,8 +406,20 @@ module tb_tbg;
       // bit errors
       if (kind == KIND_SENT || kind == KIND_RELEASE) begin
         groups = kind == KIND_SENT ? n_bits / 2 : n_bits / 4;
-        flips_sent = 0;
-        foreach (flips[i]) if (flips[i] < 2 * groups) flips_sent++;
+        errors_expected = 0;
+        channel_index = 0;
+        for (int n = 0; n < 2 * groups; n++) begin
+          channel_error = channel_index < channel_flips.size() && channel_flips[channel_index] == n;
+          if (channel_error) channel_index++;
+          errors_expected += int'(flip_bit(n) ^ channel_error);
+        end
+        flipped_count = flipped_in_burst(n_bits);
+        if (kind == KIND_SENT && channel_flips.size() == 0 && errors_expected != flipped_count)
+          fail($sformatf(
+               "%0d flipped bits sent, the specification's count is %0d",
+               errors_expected,
+               flipped_count
+               ));
         send_llrs(6'(ctx), groups, kind == KIND_SENT);
         repeat (3) @(negedge clk);
         if (kind == KIND_RELEASE) begin
@@ -395,20 +434,20 @@ module tb_tbg;
         end
         if (!status.checked || status.checking) fail("checker did not finish");
         if (status.check_ctx !== 6'(ctx)) fail("checker followed the wrong context");
-        if (status.bits !== 32'(2 * groups) || status.errors !== 32'(flips_sent))
+        if (status.bits !== 32'(2 * groups) || status.errors !== 32'(errors_expected))
           fail($sformatf(
                "checker counted %0d bits %0d errors, expected %0d and %0d",
                status.bits,
                status.errors,
                2 * groups,
-               flips_sent
+               errors_expected
                ));
       end
       total_added += added;
       if (unexpected != 0) fail($sformatf("%0d output samples differ", unexpected));
       unexpected = 0;
     end
-    if (bursts_run < 8) fail("bursts missing");
+    if (bursts_run < 11) fail("bursts missing");
     $display("%0d bursts, %0d samples added in all", bursts_run, total_added);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
