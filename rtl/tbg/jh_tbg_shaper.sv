@@ -167,27 +167,46 @@ module jh_tbg_shaper
     end
   end
 
-  // STAGE 1: CAPTURE
-  logic s1_valid_q;
-  logic s1_last_q;
-  logic [BIN_FRAME_W-1:0] s1_frame_q;
-  logic [ACC_W-1:0] s1_acc_q;
-  logic [1:0] s1_rate_log_q;
-  logic [OFFSET_W-1:0] s1_carrier_q;
-  window_entry_t [TBG_TAPS-1:0] s1_window_q;
+  // STAGE TAGS
+  // One shift register carries every stage's valid flag, frame and last flag, stage s in
+  // entry s - 1. A stop clears the flags in flight, and the issue into stage 1 excludes it.
+  localparam int STAGES = 10;
+
+  typedef struct packed {
+    logic last;
+    logic [BIN_FRAME_W-1:0] frame;
+  } tag_t;
+
+  logic [STAGES-1:0] stage_valid_q;
+  tag_t [STAGES-1:0] stage_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
+      stage_valid_q <= '0;
     end else begin
-      s1_valid_q <= issue;
+      stage_valid_q <= {stage_valid_q[STAGES-2:0] & {(STAGES - 1) {!tbg_shaper_stop}}, issue};
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      s1_last_q     <= issue_last;
-      s1_frame_q    <= frame_q;
+      stage_tag_q[0] <= '{last: issue_last, frame: frame_q};
+    end
+    for (int s = 1; s < STAGES; s++) begin
+      if (stage_valid_q[s-1]) begin
+        stage_tag_q[s] <= stage_tag_q[s-1];
+      end
+    end
+  end
+
+  // STAGE 1: CAPTURE
+  logic [ACC_W-1:0] s1_acc_q;
+  logic [1:0] s1_rate_log_q;
+  logic [OFFSET_W-1:0] s1_carrier_q;
+  window_entry_t [TBG_TAPS-1:0] s1_window_q;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
       s1_acc_q      <= acc_q;
       s1_rate_log_q <= rate_log_q;
       s1_carrier_q  <= carrier_q;
@@ -209,25 +228,12 @@ module jh_tbg_shaper
   assign reciprocal_product = RECIP_PROD_W'(scaled_acc) * RECIP_PROD_W'(unsigned'(RECIPROCAL_250));
   assign trig_index = TRIG_IDX_W'((s1_carrier_q + unsigned'(1 << 21)) >> 22);
 
-  logic s2_valid_q;
-  logic s2_last_q;
-  logic [BIN_FRAME_W-1:0] s2_frame_q;
   logic [PHASE_IDX_W-1:0] s2_phase_q;
   logic [TRIG_IDX_W-1:0] s2_trig_q;
   window_entry_t [TBG_TAPS-1:0] s2_window_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q && !tbg_shaper_stop;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s1_valid_q) begin
-      s2_last_q   <= s1_last_q;
-      s2_frame_q  <= s1_frame_q;
+    if (stage_valid_q[0]) begin
       s2_phase_q  <= PHASE_IDX_W'(reciprocal_product >> 22);
       s2_trig_q   <= trig_index;
       s2_window_q <= s1_window_q;
@@ -255,26 +261,13 @@ module jh_tbg_shaper
     return angle[9] ? -$signed(magnitude) : $signed(magnitude);
   endfunction
 
-  logic s3_valid_q;
-  logic s3_last_q;
-  logic [BIN_FRAME_W-1:0] s3_frame_q;
   logic [TBG_TAPS-1:0][TBG_COEF_W-1:0] s3_row_q;
   window_entry_t [TBG_TAPS-1:0] s3_window_q;
   logic signed [TBG_TRIG_W-1:0] s3_cos_q;
   logic signed [TBG_TRIG_W-1:0] s3_sin_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_valid_q && !tbg_shaper_stop;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      s3_last_q   <= s2_last_q;
-      s3_frame_q  <= s2_frame_q;
+    if (stage_valid_q[1]) begin
       s3_row_q    <= pulse_row(s2_phase_q);
       s3_window_q <= s2_window_q;
       s3_cos_q    <= sine(s2_trig_q + TRIG_IDX_W'(unsigned'(256)));
@@ -300,28 +293,15 @@ module jh_tbg_shaper
     end
   end
 
-  logic s4_valid_q;
-  logic s4_last_q;
-  logic [BIN_FRAME_W-1:0] s4_frame_q;
   logic signed [SUM_W-1:0] s4_re_q[HALF_TAPS];
   logic signed [SUM_W-1:0] s4_im_q[HALF_TAPS];
   logic signed [TBG_TRIG_W-1:0] s4_cos_q;
   logic signed [TBG_TRIG_W-1:0] s4_sin_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s4_valid_q <= 1'b0;
-    end else begin
-      s4_valid_q <= s3_valid_q && !tbg_shaper_stop;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s3_valid_q) begin
-      s4_last_q  <= s3_last_q;
-      s4_frame_q <= s3_frame_q;
-      s4_cos_q   <= s3_cos_q;
-      s4_sin_q   <= s3_sin_q;
+    if (stage_valid_q[2]) begin
+      s4_cos_q <= s3_cos_q;
+      s4_sin_q <= s3_sin_q;
       for (int i = 0; i < HALF_TAPS; i++) begin
         s4_re_q[i] <= term_re[2*i] + term_re[2*i+1];
         s4_im_q[i] <= term_im[2*i] + term_im[2*i+1];
@@ -330,26 +310,13 @@ module jh_tbg_shaper
   end
 
   // STAGE 5: TWO ADDER LEVELS
-  logic s5_valid_q;
-  logic s5_last_q;
-  logic [BIN_FRAME_W-1:0] s5_frame_q;
   logic signed [SUM_W-1:0] s5_re_q[2];
   logic signed [SUM_W-1:0] s5_im_q[2];
   logic signed [TBG_TRIG_W-1:0] s5_cos_q;
   logic signed [TBG_TRIG_W-1:0] s5_sin_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s5_valid_q <= 1'b0;
-    end else begin
-      s5_valid_q <= s4_valid_q && !tbg_shaper_stop;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s4_valid_q) begin
-      s5_last_q  <= s4_last_q;
-      s5_frame_q <= s4_frame_q;
+    if (stage_valid_q[3]) begin
       s5_cos_q   <= s4_cos_q;
       s5_sin_q   <= s4_sin_q;
       s5_re_q[0] <= s4_re_q[0] + s4_re_q[1] + s4_re_q[2];
@@ -360,37 +327,21 @@ module jh_tbg_shaper
   end
 
   // STAGE 6: PULSE SUM
-  logic s6_valid_q;
-  logic s6_last_q;
-  logic [BIN_FRAME_W-1:0] s6_frame_q;
   logic signed [SUM_W-1:0] s6_re_q;
   logic signed [SUM_W-1:0] s6_im_q;
   logic signed [TBG_TRIG_W-1:0] s6_cos_q;
   logic signed [TBG_TRIG_W-1:0] s6_sin_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s6_valid_q <= 1'b0;
-    end else begin
-      s6_valid_q <= s5_valid_q && !tbg_shaper_stop;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s5_valid_q) begin
-      s6_last_q  <= s5_last_q;
-      s6_frame_q <= s5_frame_q;
-      s6_cos_q   <= s5_cos_q;
-      s6_sin_q   <= s5_sin_q;
-      s6_re_q    <= s5_re_q[0] + s5_re_q[1];
-      s6_im_q    <= s5_im_q[0] + s5_im_q[1];
+    if (stage_valid_q[4]) begin
+      s6_cos_q <= s5_cos_q;
+      s6_sin_q <= s5_sin_q;
+      s6_re_q  <= s5_re_q[0] + s5_re_q[1];
+      s6_im_q  <= s5_im_q[0] + s5_im_q[1];
     end
   end
 
   // STAGE 7: LEVEL
-  logic s7_valid_q;
-  logic s7_last_q;
-  logic [BIN_FRAME_W-1:0] s7_frame_q;
   logic signed [LEVEL_PROD_W-1:0] s7_re_q;
   logic signed [LEVEL_PROD_W-1:0] s7_im_q;
   logic signed [TBG_TRIG_W-1:0] s7_cos_q;
@@ -399,74 +350,38 @@ module jh_tbg_shaper
 
   assign level = $signed({1'b0, tbg_shaper_burst.level});
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s7_valid_q <= 1'b0;
-    end else begin
-      s7_valid_q <= s6_valid_q && !tbg_shaper_stop;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s6_valid_q) begin
-      s7_last_q  <= s6_last_q;
-      s7_frame_q <= s6_frame_q;
-      s7_cos_q   <= s6_cos_q;
-      s7_sin_q   <= s6_sin_q;
-      s7_re_q    <= LEVEL_PROD_W'(s6_re_q) * LEVEL_PROD_W'(level);
-      s7_im_q    <= LEVEL_PROD_W'(s6_im_q) * LEVEL_PROD_W'(level);
+    if (stage_valid_q[5]) begin
+      s7_cos_q <= s6_cos_q;
+      s7_sin_q <= s6_sin_q;
+      s7_re_q  <= LEVEL_PROD_W'(s6_re_q) * LEVEL_PROD_W'(level);
+      s7_im_q  <= LEVEL_PROD_W'(s6_im_q) * LEVEL_PROD_W'(level);
     end
   end
 
   // STAGE 8: ROUND TO THE SCALED SAMPLE
-  logic s8_valid_q;
-  logic s8_last_q;
-  logic [BIN_FRAME_W-1:0] s8_frame_q;
-  logic signed [SCALED_W-1:0] s8_re_q;
-  logic signed [SCALED_W-1:0] s8_im_q;
+  logic signed [  SCALED_W-1:0] s8_re_q;
+  logic signed [  SCALED_W-1:0] s8_im_q;
   logic signed [TBG_TRIG_W-1:0] s8_cos_q;
   logic signed [TBG_TRIG_W-1:0] s8_sin_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s8_valid_q <= 1'b0;
-    end else begin
-      s8_valid_q <= s7_valid_q && !tbg_shaper_stop;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s7_valid_q) begin
-      s8_last_q  <= s7_last_q;
-      s8_frame_q <= s7_frame_q;
-      s8_cos_q   <= s7_cos_q;
-      s8_sin_q   <= s7_sin_q;
-      s8_re_q    <= SCALED_W'((s7_re_q + LEVEL_PROD_W'(1 << 10)) >>> 11);
-      s8_im_q    <= SCALED_W'((s7_im_q + LEVEL_PROD_W'(1 << 10)) >>> 11);
+    if (stage_valid_q[6]) begin
+      s8_cos_q <= s7_cos_q;
+      s8_sin_q <= s7_sin_q;
+      s8_re_q  <= SCALED_W'((s7_re_q + LEVEL_PROD_W'(1 << 10)) >>> 11);
+      s8_im_q  <= SCALED_W'((s7_im_q + LEVEL_PROD_W'(1 << 10)) >>> 11);
     end
   end
 
   // STAGE 9: CARRIER PRODUCTS
-  logic s9_valid_q;
-  logic s9_last_q;
-  logic [BIN_FRAME_W-1:0] s9_frame_q;
   logic signed [ROT_W-1:0] s9_re_cos_q;
   logic signed [ROT_W-1:0] s9_im_sin_q;
   logic signed [ROT_W-1:0] s9_re_sin_q;
   logic signed [ROT_W-1:0] s9_im_cos_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s9_valid_q <= 1'b0;
-    end else begin
-      s9_valid_q <= s8_valid_q && !tbg_shaper_stop;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s8_valid_q) begin
-      s9_last_q   <= s8_last_q;
-      s9_frame_q  <= s8_frame_q;
+    if (stage_valid_q[7]) begin
       s9_re_cos_q <= ROT_W'(s8_re_q) * ROT_W'(s8_cos_q);
       s9_im_sin_q <= ROT_W'(s8_im_q) * ROT_W'(s8_sin_q);
       s9_re_sin_q <= ROT_W'(s8_re_q) * ROT_W'(s8_sin_q);
@@ -489,23 +404,10 @@ module jh_tbg_shaper
     return BIN_W'(shifted);
   endfunction
 
-  logic s10_valid_q;
-  logic s10_last_q;
-  logic [BIN_FRAME_W-1:0] s10_frame_q;
   jh_bin_cplx_t s10_data_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s10_valid_q <= 1'b0;
-    end else begin
-      s10_valid_q <= s9_valid_q && !tbg_shaper_stop;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s9_valid_q) begin
-      s10_last_q <= s9_last_q;
-      s10_frame_q <= s9_frame_q;
+    if (stage_valid_q[8]) begin
       s10_data_q.re <= round_saturate(
           ROT_SUM_W'($signed(s9_re_cos_q)) - ROT_SUM_W'($signed(s9_im_sin_q))
       );
@@ -530,7 +432,7 @@ module jh_tbg_shaper
 
   assign push_index = 1'(fifo_count_q - 2'(fifo_pop));
 
-  assign fifo_push  = s10_valid_q && !tbg_shaper_stop;
+  assign fifo_push  = stage_valid_q[9] && !tbg_shaper_stop;
   assign fifo_pop   = tbg_shaper_pop && (fifo_count_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -548,7 +450,11 @@ module jh_tbg_shaper
       fifo_q[0] <= fifo_q[1];
     end
     if (fifo_push) begin
-      fifo_q[push_index] <= '{frame: s10_frame_q, last: s10_last_q, data: s10_data_q};
+      fifo_q[push_index] <= '{
+          frame: stage_tag_q[STAGES-1].frame,
+          last: stage_tag_q[STAGES-1].last,
+          data: s10_data_q
+      };
     end
   end
 
