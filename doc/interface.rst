@@ -612,7 +612,7 @@ Writing ``START`` to ``TBG_CTRL`` takes a copy of ``TBG_START_LO/HI``,
 ``TBG_FORMAT``, ``TBG_OFFSET``, ``TBG_LEVEL``, ``TBG_PATTERN``,
 ``TBG_FLIP`` and ``PREAMBLE_LO/HI``, so later writes to them do not touch
 the burst in hand. It clears ``TBG_BITS``, ``TBG_ERRORS`` and the status
-bits 2 to 6, and restarts the checker. A format with a reserved modulation (8PSK, 16QAM
+bits 2 to 7, and restarts the checker. A format with a reserved modulation (8PSK, 16QAM
 or code 3) or a length outside 128 to 4,096 is refused as the plan refuses
 such an entry: the write answers OKAY, ``REJECTED`` is set and nothing is
 armed. A ``START``
@@ -707,8 +707,17 @@ all match the sent bits ``d_n`` therefore ends with ``TBG_BITS`` equal to
 count as errors. It finishes at the context's LLR flagged last or
 at the context's release, and sets ``CHECKED`` and bit 5 of
 ``IRQ_STATUS``. A missed burst gives no LLRs, so it is checked
-with ``TBG_BITS`` zero. When no such context is armed, ``CHECKING`` stays
-set until the next ``START`` or ``ABORT``.
+with ``TBG_BITS`` zero.
+
+When no such context is armed, the checker gives up in the first cycle
+after ``START`` in which the channelizer presents a frame ``f`` with
+``16 f >= S``, that is with its newest input sample at or past the start
+tick. It then sets ``CHECKED``, ``NO_CONTEXT`` and bit 5 of ``IRQ_STATUS``,
+with ``TBG_BITS`` and ``TBG_ERRORS`` zero and ``CHECK_CTX`` unchanged. No
+later arm can match, because an entry is armed at least ``ARM_MIN_LEAD``
+ticks before its aperture opens, so an aperture that contains ``S`` is
+armed before the timebase reaches ``S``. While the datapath reset holds the
+channelizer, the checker waits for its next frame.
 
 Where requests meet
 -------------------
@@ -746,6 +755,10 @@ Where requests meet
      - Added and saturated to 18 bits.
    * - Two contexts armed on ``BIN`` with apertures containing ``S``
      - The checker follows the first armed.
+   * - Matching arm and a frame with ``16 f >= S`` in one cycle
+     - The checker finishes with ``NO_CONTEXT``. The hub never presents
+       the two together, since the arm leads ``S`` by at least
+       ``ARM_MIN_LEAD`` ticks.
    * - ``START`` and ``ABORT`` in one write
      - The burst in hand is aborted and nothing is started.
    * - ``ABORT`` and the generator's sample in one cycle
@@ -1011,7 +1024,7 @@ as zero with OKAY.
      - RO
      - 0
      - 0 ``ARMED``, 1 ``SENDING``, 2 ``SENT``, 3 ``REJECTED``, 4 ``STOPPED``,
-       5 ``CHECKING``, 6 ``CHECKED``, 13:8 ``CHECK_CTX``
+       5 ``CHECKING``, 6 ``CHECKED``, 7 ``NO_CONTEXT``, 13:8 ``CHECK_CTX``
    * - 0x0148
      - ``TBG_START_LO``
      - RW
