@@ -476,6 +476,7 @@ package jh_pkg;
     logic stopped;
     logic checking;
     logic checked;
+    logic no_context;  // checked with no context armed for the burst
     logic [CTX_W-1:0] check_ctx;
     logic [31:0] bits;
     logic [31:0] errors;

@@ -424,7 +424,7 @@ module jh_host
   assign tbg_status_word = {
     18'd0,
     tbg_host_status.check_ctx,
-    1'b0,
+    tbg_host_status.no_context,
     tbg_host_status.checked,
     tbg_host_status.checking,
     tbg_host_status.stopped,

@@ -174,8 +174,11 @@ module jh_tbg
       .plan_all_release_ctx  (plan_all_release_ctx),
       .demap_all_valid       (demap_all_valid),
       .demap_all_llr         (demap_all_llr),
+      .chan_ber_valid        (chan_tbg_valid),
+      .chan_ber_frame        (chan_tbg_bins[0].frame),
       .ber_tbg_checking      (tbg_host_status.checking),
       .ber_tbg_checked       (tbg_host_status.checked),
+      .ber_tbg_no_context    (tbg_host_status.no_context),
       .ber_tbg_ctx           (tbg_host_status.check_ctx),
       .ber_tbg_bits          (tbg_host_status.bits),
       .ber_tbg_errors        (tbg_host_status.errors)

@@ -21,8 +21,12 @@ module jh_tbg_ber
     input jh_llr_group_t [NUM_LANES-1:0] demap_all_llr,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    input logic                   chan_ber_valid,
+    input logic [BIN_FRAME_W-1:0] chan_ber_frame,
+
     output logic             ber_tbg_checking,
     output logic             ber_tbg_checked,
+    output logic             ber_tbg_no_context,
     output logic [CTX_W-1:0] ber_tbg_ctx,
     output logic [     31:0] ber_tbg_bits,
     output logic [     31:0] ber_tbg_errors
@@ -72,6 +76,15 @@ module jh_tbg_ber
   assign until_close = arm_close_q - tbg_ber_burst.start_tick;
   assign arm_match = arm_valid_q && arm_bin_match_q && !since_open[TICK_W-1]
       && !until_close[TICK_W-1];
+
+  // START TICK REACHED
+  // Every aperture that contains S is armed ARM_MIN_LEAD ticks before it opens, so no match
+  // can come once a frame's newest sample is at or past S.
+  logic [TICK_W-1:0] frame_past_start;
+  logic start_reached;
+
+  assign frame_past_start = {chan_ber_frame, 4'd0} - tbg_ber_burst.start_tick;
+  assign start_reached = chan_ber_valid && !frame_past_start[TICK_W-1];
 
   // SOFT BITS OF THE FOLLOWED CONTEXT
   logic [CTX_W-1:0] ctx_q;
@@ -143,24 +156,30 @@ module jh_tbg_ber
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q         <= IDLE;
-      ctx_q           <= '0;
-      ber_tbg_checked <= 1'b0;
-      ber_tbg_bits    <= '0;
-      ber_tbg_errors  <= '0;
+      state_q            <= IDLE;
+      ctx_q              <= '0;
+      ber_tbg_checked    <= 1'b0;
+      ber_tbg_no_context <= 1'b0;
+      ber_tbg_bits       <= '0;
+      ber_tbg_errors     <= '0;
     end else if (tbg_ber_abort) begin
       state_q <= IDLE;
     end else if (tbg_ber_clear || tbg_ber_start) begin
-      state_q         <= tbg_ber_start ? WAIT_ARM : IDLE;
-      ber_tbg_checked <= 1'b0;
-      ber_tbg_bits    <= '0;
-      ber_tbg_errors  <= '0;
+      state_q            <= tbg_ber_start ? WAIT_ARM : IDLE;
+      ber_tbg_checked    <= 1'b0;
+      ber_tbg_no_context <= 1'b0;
+      ber_tbg_bits       <= '0;
+      ber_tbg_errors     <= '0;
     end else begin
       case (state_q)
         WAIT_ARM: begin
           if (arm_match) begin
             state_q <= FOLLOW;
             ctx_q   <= arm_ctx_q;
+          end else if (start_reached) begin
+            state_q <= IDLE;
+            ber_tbg_checked <= 1'b1;
+            ber_tbg_no_context <= 1'b1;
           end
         end
         FOLLOW: begin

@@ -417,7 +417,7 @@ module tb_host;
       return {
         18'd0,
         tbg_status.check_ctx,
-        1'b0,
+        tbg_status.no_context,
         tbg_status.checked,
         tbg_status.checking,
         tbg_status.stopped,

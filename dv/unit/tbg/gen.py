@@ -10,7 +10,7 @@ PREAMBLE_DEFAULT = 0xF63035966FCBD51F
 BIN_MAX = (1 << 17) - 1
 
 # kind: 0 sent and checked to its last soft bit, 1 late, 2 aborted, 3 datapath reset,
-# 4 sent and checked until the context's release
+# 4 sent and checked until the context's release, 5 sent with no context armed
 # flip: TBG_FLIP, None for a random word; channel: soft-bit signs the channel inverts
 BURSTS = [
     dict(kind=0, rate=3, length=128, bin=5, offset=0, level=1000, fixed=0, pattern=0, flip=0, channel=5),
@@ -31,6 +31,8 @@ BURSTS = [
     dict(kind=0, rate=2, length=1000, bin=26, offset=-0x00200000, level=1200, fixed=1, pattern=0x3C5A9617,
          flip=None, channel=0),
     dict(kind=0, rate=3, length=207, bin=14, offset=0, level=600, fixed=0, pattern=0, flip=None, channel=7),
+    dict(kind=5, rate=1, length=150, bin=11, offset=0x00300000, level=500, fixed=0, pattern=0, flip=None, channel=0),
+    dict(kind=5, rate=3, length=128, bin=2, offset=0, level=800, fixed=1, pattern=0x12345678, flip=0, channel=0),
 ]
 
 

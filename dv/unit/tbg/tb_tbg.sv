@@ -9,6 +9,7 @@ module tb_tbg;
   localparam int KIND_ABORT = 2;
   localparam int KIND_DP_RESET = 3;
   localparam int KIND_RELEASE = 4;
+  localparam int KIND_NO_CONTEXT = 5;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -248,6 +249,28 @@ module tb_tbg;
     end
   end
 
+  // NO-CONTEXT CHECK
+  // Without a matching arm the checker gives up in the cycle that presents the first frame
+  // with its newest sample at or past S, and shows it from the next cycle.
+  bit watch_give_up = 0;
+  bit give_up_due = 0;
+  int give_ups = 0;
+  always @(posedge clk) begin
+    if (watch_give_up) begin
+      if (give_up_due) begin
+        if (!status.checked || !status.no_context || status.checking)
+          fail("checker did not give up on the frame that reached the start tick");
+        else give_ups++;
+        give_up_due   = 0;
+        watch_give_up = 0;
+      end else begin
+        if (status.checked || !status.checking)
+          fail("checker finished before a frame reached the start tick");
+        if (chan_valid && {chan_bins[0].frame, 4'd0} >= start_tick) give_up_due = 1;
+      end
+    end
+  end
+
   // COMMANDS
   task automatic pulse_start();
     burst.start_tick = start_tick;
@@ -325,7 +348,8 @@ module tb_tbg;
   int total_added = 0;
   initial begin
     int ctx;
-    int groups, errors_expected, channel_index, flipped_count;
+    int groups, errors_expected, channel_index, flipped_count, give_ups_before;
+    logic [CTX_W-1:0] ctx_before;
     bit channel_error;
     logic [47:0] symbol_ticks;
     fd = $fopen("bursts.txt", "r");
@@ -348,17 +372,24 @@ module tb_tbg;
       chan_group = 0;
       adding_allowed = kind != KIND_LATE;
       pulse_start();
-      if (!status.armed || status.sending || status.sent || status.stopped || status.checked)
+      if (!status.armed || status.sending || status.sent || status.stopped || status.checked
+          || status.no_context)
         fail("status after START");
-      chan_on = 1;
+      ctx_before = status.check_ctx;
+      give_ups_before = give_ups;
       ctx = $urandom_range(63);
 
-      // arms that the checker must pass over, then the burst's own
+      // Arms that the checker must pass over, then the burst's own. They all come before the
+      // first frame, as in the hub, where arms lead their apertures.
       send_arm(6'(ctx ^ 1), (bin + 1) % 32, start_tick - 100, start_tick + 100);
       send_arm(6'(ctx ^ 2), bin, start_tick + 1, start_tick + 1000);
       send_arm(6'(ctx ^ 3), bin, start_tick - 1000, start_tick - 1);
-      send_arm(6'(ctx), bin, start_tick - 64, start_tick + 64 * symbol_ticks * 48'(length));
-      send_arm(6'(ctx ^ 4), bin, start_tick - 64, start_tick + 1000);
+      if (kind != KIND_NO_CONTEXT) begin
+        send_arm(6'(ctx), bin, start_tick - 64, start_tick + 64 * symbol_ticks * 48'(length));
+        send_arm(6'(ctx ^ 4), bin, start_tick - 64, start_tick + 1000);
+      end
+      watch_give_up = kind == KIND_NO_CONTEXT;
+      chan_on = 1;
       repeat (2) @(negedge clk);
       if (!status.checking) fail("checker not following");
 
@@ -402,6 +433,16 @@ module tb_tbg;
           if (status.stopped || status.armed || status.sending) fail("status after the burst");
         end
       endcase
+
+      // no context
+      if (kind == KIND_NO_CONTEXT) begin
+        if (give_ups != give_ups_before + 1 || watch_give_up) fail("checker did not give up");
+        if (!status.checked || !status.no_context || status.checking || status.bits != 0
+            || status.errors != 0 || status.check_ctx !== ctx_before)
+          fail("status after a burst with no context");
+      end else if (status.no_context) begin
+        fail("NO_CONTEXT with a context armed");
+      end
 
       // bit errors
       if (kind == KIND_SENT || kind == KIND_RELEASE) begin
@@ -447,7 +488,8 @@ module tb_tbg;
       if (unexpected != 0) fail($sformatf("%0d output samples differ", unexpected));
       unexpected = 0;
     end
-    if (bursts_run < 11) fail("bursts missing");
+    if (bursts_run < 13) fail("bursts missing");
+    if (give_ups != 2) fail("bursts without a context missing");
     $display("%0d bursts, %0d samples added in all", bursts_run, total_added);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
