@@ -612,11 +612,11 @@ Writing ``START`` to ``TBG_CTRL`` takes a copy of ``TBG_START_LO/HI``,
 ``TBG_FORMAT``, ``TBG_OFFSET``, ``TBG_LEVEL``, ``TBG_PATTERN``,
 ``TBG_FLIP`` and ``PREAMBLE_LO/HI``, so later writes to them do not touch
 the burst in hand. It clears ``TBG_BITS``, ``TBG_ERRORS`` and the status
-bits 2 to 7, and restarts the checker. A format with a reserved modulation (8PSK, 16QAM
-or code 3) or a length outside 128 to 4,096 is refused as the plan refuses
-such an entry: the write answers OKAY, ``REJECTED`` is set and nothing is
-armed. A ``START``
-while ``ARMED`` or ``SENDING`` is set answers SLVERR and changes nothing.
+bits 2 to 7, and restarts the checker. A format with a reserved modulation
+(8PSK, 16QAM or code 3) or a length outside 128 to 4,096 is refused as the
+plan refuses such an entry: the write answers OKAY, ``REJECTED`` is set and
+nothing is armed. A ``START`` while ``ARMED`` or ``SENDING`` is set answers
+SLVERR and changes nothing.
 ``ABORT`` stops the burst and the checker at once, sets ``STOPPED`` if a
 burst was armed or being sent, and leaves the counts as they are. A write
 with both bits set aborts and starts nothing.

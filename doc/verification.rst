@@ -1032,20 +1032,29 @@ register, plan-window and host-time checks it covers:
 * unmapped reads and writes, writes to read-only registers and to the
   protected plan window, with their responses and no change to any
   register or copy;
-* ``TBG_CTRL``: the burst settings taken at ``START``, the refused formats,
-  SLVERR while busy, and ``ABORT``.
+* ``TBG_CTRL``: the burst settings taken at ``START`` (``TBG_FLIP`` among
+  them, and a later ``TBG_FLIP`` write leaving the burst in hand alone), the
+  refused formats, SLVERR while busy, and ``ABORT``.
 
 ``make test-tbg`` runs ``jh_tbg`` alone on a channelizer stream of random
-samples, some at full scale. ``dv/unit/tbg/gen.py`` builds eight bursts
+samples, some at full scale. ``dv/unit/tbg/gen.py`` builds 13 bursts
 from the specification in floating point (the pulse taps, sine and rounding
 of the Test burst generator section) at all four rates, with PRBS and fixed
 payloads, positive and negative offsets and levels up to 65,535. The
+samples are shaped from the sent bits, with ``TBG_FLIP`` zero, one bit
+(inside and past the last partial word), all ones or a random word, and
+lengths whose payload is 128, 132, 154, 272, 1,872 and 8,064 bits. The
 testbench compares every output sample of every bin with the channelizer's
-sample plus the model's, the symbol source's symbols with the model's, and
-the sample and symbol counts. It also runs a late start, an ``ABORT`` and a
-datapath reset in mid-burst, and feeds the checker soft bits with five
-known flips among groups of other contexts, ending once at the last LLR and
-once at the context's release.
+sample plus the model's, the symbol source's symbols with the model's
+symbols flipped by the testbench itself, and the sample and symbol counts.
+It also runs a late start, an ``ABORT`` and a datapath reset in mid-burst.
+The checker gets soft bits carrying the sent bits, with up to seven channel
+errors on top, among groups of other contexts, ending at the last LLR or at
+the context's release. ``TBG_BITS`` and ``TBG_ERRORS`` are compared with the
+testbench's own count, and with the specification's formula for ``E`` on
+bursts without channel errors. Two bursts arm no matching context, and the
+checker must give up with ``NO_CONTEXT`` in the cycle after the first
+frame with ``16 f >= S``, and not before.
 
 The coverage figures below were measured before the refresh and the
 generator were added; ``make coverage`` has not been run on them.
