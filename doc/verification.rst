@@ -1043,7 +1043,7 @@ of the Test burst generator section) at all four rates, with PRBS and fixed
 payloads, positive and negative offsets and levels up to 65,535. The
 samples are shaped from the sent bits, with ``TBG_FLIP`` zero, one bit
 (inside and past the last partial word), all ones or a random word, and
-lengths whose payload is 128, 132, 154, 272, 1,872 and 8,064 bits. The
+lengths whose payload is 128, 132, 154, 272, 286, 1,872 and 8,064 bits. The
 testbench compares every output sample of every bin with the channelizer's
 sample plus the model's, the symbol source's symbols with the model's
 symbols flipped by the testbench itself, and the sample and symbol counts.
@@ -1053,8 +1053,8 @@ errors on top, among groups of other contexts, ending at the last LLR or at
 the context's release. ``TBG_BITS`` and ``TBG_ERRORS`` are compared with the
 testbench's own count, and with the specification's formula for ``E`` on
 bursts without channel errors. Two bursts arm no matching context, and the
-checker must give up with ``NO_CONTEXT`` in the cycle after the first
-frame with ``16 f >= S``, and not before.
+checker must show ``CHECKED`` and ``NO_CONTEXT`` from the cycle after the
+first frame with ``16 f >= S``, and not before.
 
 The coverage figures below were measured before the refresh and the
 generator were added; ``make coverage`` has not been run on them.
