@@ -465,6 +465,7 @@ package jh_pkg;
     logic [TBG_LEVEL_W-1:0] level;
     logic fixed;  // payload from pattern, else PRBS
     logic [31:0] pattern;
+    logic [31:0] flip;  // payload bits inverted on the way out
     logic [PREAMBLE_LEN-1:0] preamble;
   } jh_tbg_burst_t;
 
@@ -475,6 +476,7 @@ package jh_pkg;
     logic stopped;
     logic checking;
     logic checked;
+    logic no_context;  // checked with no context armed for the burst
     logic [CTX_W-1:0] check_ctx;
     logic [31:0] bits;
     logic [31:0] errors;
