@@ -923,8 +923,8 @@ every one of them passes, ``offset_isi`` included.
        whose frequency error and Es/N0 are not the burst's, while ``rate0``
        passes with ``G`` of 512 ticks. The signal model itself took
        the early bursts on the shoulder of their peak at the first step. It
-       now counts an acceptance whose estimated arrival lies outside ``G`` as
-       a miss, as the specification states.
+       now evaluates the step before the open as well, as the specification
+       states, so a maximum there is a miss.
    * - Host time loaded in traffic, ``make test-host_time`` against
        ``make test-host_time_base``
      - Writing ``TIME_LO`` and ``TIME_HI`` with armed and active contexts

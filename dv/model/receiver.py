@@ -190,19 +190,22 @@ def metric(y, step, preamble):
 
 
 def search(y, eligible_last, settings):
-    """Hybrid max and double-threshold decision over steps 0 to eligible_last + 1.
+    """Hybrid max and double-threshold decision over steps -1 to eligible_last + 1.
 
-    Returns (step, metric, cell) or None for a miss.
+    y holds the samples from sample 0 at the aperture open. Step -1 starts one sample before
+    it, where the context has no sample, so its window takes a zero there. Returns (step,
+    metric, cell) or None for a miss.
     """
     preamble = preamble_symbols(settings.preamble)
+    padded = np.concatenate([[0j], y])
     last_step = min(eligible_last + 1, len(y) - 2 * PREAMBLE_LEN)
-    metrics = [metric(y, step, preamble) for step in range(0, last_step + 1)]
-    step = 0
+    metrics = {step: metric(padded, step + 1, preamble) for step in range(-1, last_step + 1)}
+    step = -1
     while step <= eligible_last:
         if metrics[step][0] > settings.threshold_low:
-            end = min(step + settings.search_steps, len(metrics))
+            end = min(step + settings.search_steps, last_step + 1)
             best = max(range(step, end), key=lambda s: metrics[s][0])
-            if best <= eligible_last and metrics[best][0] > settings.threshold_high:
+            if 0 <= best <= eligible_last and metrics[best][0] > settings.threshold_high:
                 return best, metrics[best][0], metrics[best][1]
             step = end
         else:
@@ -420,11 +423,6 @@ def demodulate(samples, entry, frame_start, guard, settings=None, loops=True, pa
     step, value, cell = found
     acq = acquire(y, step, cell, settings)
     arrival_tick = open_tick + (step / 2 + acq["tau"]) * period
-
-    # The search accepts only arrivals within G of the scheduled tick. The step alone is not
-    # enough, because a burst half a symbol before the open tick puts its shoulder on step 0.
-    if abs(arrival_tick - scheduled) > guard:
-        return None
     result = {
         "step": step,
         "metric": value,
