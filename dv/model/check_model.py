@@ -610,6 +610,16 @@ def check_case(name, outdir):
     tolerance = {key: int(settings[key + "_tol"]) for key in ("arrival", "freq", "power", "esn0")}
     expected = {(int(r[1]), int(r[2])): r for r in records}
     bits = {(int(p[0]), int(p[1])): p[4] for p in packets}
+
+    # bursts judged against the leakage of a stronger neighbour: esn0, tolerance, error bound, bits
+    neighbour = {}
+    path = os.path.join(folder, "neighbour.txt")
+    if os.path.exists(path):
+        for line in open(path):
+            fields = line.split()
+            key = (int(fields[0]), int(fields[1]))
+            neighbour[key] = [int(v) for v in fields[2:5]]
+            bits[key] = fields[6]
     for record in model.records:
         if record.status not in (control.DETECTED, control.MISSED):
             continue
@@ -623,17 +633,25 @@ def check_case(name, outdir):
         measured = {"arrival": result["arrival"], "freq": result["freq_error"], "power": result["power"],
                     "esn0": result["esn0"]}
         wanted = {"arrival": line[5], "freq": line[6], "power": line[7], "esn0": line[8]}
+        allowed = dict(tolerance)
+        if key in neighbour:
+            wanted["esn0"], allowed["esn0"] = neighbour[key][0], neighbour[key][1]
         for field in measured:
             if wanted[field] == "x":
                 continue
             error = measured[field] - int(wanted[field])
-            check("%s %s: %s within tolerance" % (name, key, field), abs(error) <= tolerance[field],
-                  "%.1f against %s, tolerance %d" % (measured[field], wanted[field], tolerance[field]))
+            check("%s %s: %s within tolerance" % (name, key, field), abs(error) <= allowed[field],
+                  "%.1f against %s, tolerance %d" % (measured[field], wanted[field], allowed[field]))
         count = len(result["llr"])
         value = int(bits[key], 16)
         hard = [(value >> i) & 1 for i in range(count)]
         errors = int(np.sum((result["llr"] < 0).astype(int) != np.array(hard)))
-        if settings["llr_check"] == "hard":
+        if key in neighbour:
+            check("%s %s: hard decisions within the leakage bound" % (name, key), errors <= neighbour[key][2],
+                  "%d bit errors, bound %d" % (errors, neighbour[key][2]))
+            print("%s %s: Es/N0 %.1f against %d with the leakage, %d bit errors, bound %d" % (
+                name, key, result["esn0"], neighbour[key][0], errors, neighbour[key][2]))
+        elif settings["llr_check"] == "hard":
             check("%s %s: hard decisions" % (name, key), errors == 0, "%d bit errors" % errors)
         else:
             print("%s %s: %d bit errors in %d, not checked" % (name, key, errors, count))

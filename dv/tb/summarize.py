@@ -10,6 +10,9 @@ compared on the same bursts. MER is measured on the loops' output symbols
 that the testbench takes inside the top (symbols_out.txt and
 symbol_records.txt in the run folder), against the transmitted symbols
 (symbols.txt) and the model's symbol errors (model_mer.txt) of the case.
+Bursts listed in the case's neighbour.txt are judged on their own: Es/N0
+against the value with a stronger neighbour's leakage, and hard decisions
+(packets_out.txt) against a bound on bit errors.
 Each target given fails the run when it is missed or cannot be measured.
 """
 
@@ -138,6 +141,43 @@ def read_probe(run):
     return symbols, problems
 
 
+def check_neighbour(run, case):
+    """Es/N0 and bit errors of the bursts in neighbour.txt; returns the failures."""
+    failures = []
+    received = read_records(f"{run}/records_out.txt")
+    packets = {}
+    with open(f"{run}/packets_out.txt") as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 5 and fields[4] != "-":
+                packets[(int(fields[0]), int(fields[1]))] = [int(text) for text in fields[4].split(",")]
+    with open(f"{case}/neighbour.txt") as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if len(fields) != 7:
+                raise ValueError(f"{case}/neighbour.txt line {number}: unreadable")
+            key = (int(fields[0]), int(fields[1]))
+            esn0, tolerance, bound, count = (int(text) for text in fields[2:6])
+            name = f"frame {key[0]} index {key[1]}"
+            status, values = received.get(key, (None, None))
+            if status != DETECTED or values[3] is None:
+                failures.append(f"{name}: no detected record")
+                continue
+            llrs = packets.get(key)
+            if llrs is None or len(llrs) != count:
+                failures.append(f"{name}: packet missing or not of {count} LLRs")
+                continue
+            bits = int(fields[6], 16)
+            errors = sum((llr < 0) != ((bits >> i) & 1) for i, llr in enumerate(llrs))
+            print(f"neighbour {name}: esn0 {values[3]} expected {esn0} within {tolerance},"
+                  f" {errors} bit errors, bound {bound}")
+            if abs(values[3] - esn0) > tolerance:
+                failures.append(f"{name}: esn0 {values[3]}, expected {esn0} within {tolerance}")
+            if errors > bound:
+                failures.append(f"{name}: {errors} bit errors over the bound of {bound}")
+    return failures
+
+
 def mer_db(count, error):
     return 10 * math.log10(count / error) if error > 0 else float("inf")
 
@@ -156,6 +196,8 @@ def main(arguments):
                         help="dB by which the MER of the loops' output symbols may fall below the model's")
     parser.add_argument("--esn0-within", type=float,
                         help="dB by which the mean Es/N0 reading of the records may differ from the model's")
+    parser.add_argument("--neighbour", action="store_true",
+                        help="bursts of neighbour.txt: Es/N0 with the neighbour's leakage and the bit-error bound")
     parser.add_argument("folders", nargs="+")
     options = parser.parse_args(arguments)
     if len(options.folders) % 2:
@@ -168,7 +210,13 @@ def main(arguments):
     mer_count = mer_block = mer_model = 0.0  # symbols and squared errors on bursts both measured
     mer_bursts = []  # (block MER, model MER, frame, index) per burst
     mer_problems = []
+    neighbour_failures = []
     for run, case in zip(options.folders[0::2], options.folders[1::2]):
+        if options.neighbour:
+            try:
+                neighbour_failures += check_neighbour(run, case)
+            except (OSError, ValueError) as error:
+                neighbour_failures.append(f"not measurable: {error}")
         if options.mer_within is not None:
             try:
                 sent = read_sent(f"{case}/symbols.txt")
@@ -279,13 +327,14 @@ def main(arguments):
             if not errors or ratio > options.bound_at_most:
                 failures.append(f"{name} model over bound ratio {ratio:.3f} over {len(errors)} bursts, "
                                 f"target {options.bound_at_most}")
+    failures += [f"neighbour {failure}" for failure in neighbour_failures]
     if missing:
         failures.append(f"{missing} expected records missing from the runs")
     for failure in failures:
         print(f"TARGET MISSED: {failure}")
     judged = [options.detected_at_least, options.false_under, options.ratio_at_most, options.bound_at_most,
               options.mer_within, options.esn0_within]
-    if any(target is not None for target in judged):
+    if any(target is not None for target in judged) or options.neighbour:
         print("TARGETS MET" if not failures else "TARGETS NOT MET")
     return 1 if failures else 0
 

@@ -66,6 +66,9 @@ TB_TARGETS_accuracy := --ratio-at-most 1.25 --bound-at-most 2.0
 TB_TARGETS_throughput := --mer-within 0.2 --esn0-within 0.2
 TB_TARGETS_pipe_peak := --mer-within 0.2
 TB_TARGETS_all_detect_64 := --mer-within 0.2
+# The weak bursts beside a stronger carrier are judged against that carrier's leakage (neighbour.txt).
+TB_TARGETS_hop_strong_16m := --neighbour
+TB_TARGETS_hop_strong_2m := --neighbour
 
 $(foreach c,$(TB_CASES),$(eval $(call tb_case,$(c),$(CURDIR)/dv/tests/cases/$(c),)))
 $(foreach c,$(TB_GENERATED_CASES),$(eval $(call tb_case,$(c),$(abspath $(BUILD))/cases/$(c),$(TB_CASE_GENERATOR) --case $(c) --out $(abspath $(BUILD))/cases/$(c))))

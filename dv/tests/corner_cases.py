@@ -7,6 +7,7 @@ import numpy as np
 # The generator runs as a script or is imported by the model checks; its tables are in whichever
 # of the two is loading this module.
 generate = sys.modules.get("generate") or sys.modules["__main__"]
+bounds = generate.bounds
 control = generate.control
 waveform = generate.waveform
 entry = generate.entry
@@ -78,6 +79,8 @@ class CornerCase(generate.Case):
         self.hold_release = None  # soft-bit sink held low from cycle 0 up to this cycle
         self.drop_after = None  # (first, last) walk cycles between which no entry may be armed
         self.lost_keys = set()  # (frame, index) of records lost to a full record FIFO
+        self.neighbour_keys = []  # (frame, index) of bursts judged against their neighbours' leakage
+        self.neighbour = {}  # their expectations, by (frame, index)
 
     # HOST ACTIONS OUTSIDE THE CONTROL MODEL
     def response_write(self, addr, data, response, cycle=None):
@@ -142,6 +145,7 @@ class CornerCase(generate.Case):
         return signal
 
     def finish(self, out_dir):
+        self.neighbour = {key: leakage_expectation(self, key) for key in self.neighbour_keys}
         original = waveform.synthesize
         captured = {}
 
@@ -158,6 +162,8 @@ class CornerCase(generate.Case):
         return result
 
     def write_extra(self, out_dir, signal):
+        if self.neighbour:
+            self.write_neighbour(out_dir)
         if self.lost_keys:
             path = os.path.join(out_dir, "records.txt")
             with open(path) as f:
@@ -195,6 +201,100 @@ class CornerCase(generate.Case):
                 for k in range(0, len(signal) - 1, 2):
                     f.write("%08x%08x%08x%08x\n" % (im[k + 1], re[k + 1], im[k], re[k]))
             os.remove(os.path.join(out_dir, "adc.hex"))
+
+
+    def write_neighbour(self, out_dir):
+        """Moves the Es/N0 and hard decisions of the neighbour-judged bursts into neighbour.txt.
+
+        The testbench takes one tolerance per case and exact hard decisions, so those bursts'
+        Es/N0 is written as x in records.txt and their bits as - in packets.txt, and the
+        run's own records and packets are judged against neighbour.txt afterwards.
+        """
+        bits = {}
+        for name, column, blank in (("records.txt", 8, "x"), ("packets.txt", 4, "-")):
+            path = os.path.join(out_dir, name)
+            with open(path) as f:
+                lines = [line.split() for line in f if line.strip()]
+            for fields in lines:
+                key = tuple(int(v) for v in fields[1:3]) if name == "records.txt" else \
+                    tuple(int(v) for v in fields[0:2])
+                if key in self.neighbour:
+                    if name == "packets.txt":
+                        bits[key] = (fields[2], fields[column])
+                    fields[column] = blank
+            with open(path, "w") as f:
+                f.writelines(" ".join(fields) + "\n" for fields in lines)
+        with open(os.path.join(out_dir, "neighbour.txt"), "w") as f:
+            for key, expected in sorted(self.neighbour.items()):
+                count, value = bits[key]
+                f.write("%d %d %d %d %d %s %s\n" % (key[0], key[1], expected["esn0"], expected["esn0_tol"],
+                                                   expected["error_bound"], count, value))
+
+
+# LEAKAGE OF A STRONGER NEIGHBOUR
+NEIGHBOUR_TAIL = 1e-4  # chance that a receiver with exact timing and carrier exceeds the error bound
+
+
+def own_matched_filter(signal, burst, ticks):
+    """RRC of unity DC gain on the burst's own carrier and phase, evaluated at the given ticks."""
+    period = waveform.symbol_ticks(burst.rate)
+    half = int(math.ceil(waveform.PULSE_SPAN * period)) + 1
+    out = np.empty(len(ticks), dtype=complex)
+    for k, tick in enumerate(ticks):
+        n = np.arange(max(0, int(tick) - half), min(len(signal), int(tick) + half + 2))
+        carrier = np.exp(-1j * (2 * np.pi * burst.carrier() / waveform.F_TICK * n + burst.phase))
+        out[k] = np.sum(signal[n] * carrier * waveform.rrc((tick - n) / period)) / period
+    return out
+
+
+def poisson_bound(mean, tail):
+    """Smallest count that a Poisson count of the given mean exceeds with probability under tail."""
+    count = 0
+    term = math.exp(-mean)
+    below = term
+    while 1 - below >= tail:
+        count += 1
+        term *= mean / count
+        below += term
+    return count
+
+
+def leakage_expectation(case, key):
+    """Es/N0 of a burst with every other burst's leakage through its matched filter counted as noise.
+
+    The built bursts are filtered noiseless, each on its own, by the root raised cosine on the
+    burst's own carrier at its data symbols' centres. The symbol energy is the mean square of
+    the burst's own output and the interference that of the others' outputs. The bit-error
+    bound takes the interference as Gaussian and adds the margin of a Poisson count.
+    """
+    burst = case.bursts[key]
+    period = waveform.symbol_ticks(burst.rate)
+    ticks = burst.arrival + period * np.arange(control.PREAMBLE_LEN, burst.length)
+    size = int(math.ceil(ticks[-1] + (waveform.PULSE_SPAN + 2) * period))
+    own = np.zeros(size, dtype=complex)
+    waveform.add_burst(own, burst)
+    others = np.zeros(size, dtype=complex)
+    for other in case.bursts.values():
+        if other is not burst:
+            waveform.add_burst(others, other)
+    symbol_energy = float(np.mean(np.abs(own_matched_filter(own, burst, ticks)) ** 2))
+    interference = float(np.mean(np.abs(own_matched_filter(others, burst, ticks)) ** 2))
+    noise = (case.noise_rms ** 2 + 2.0 / 12) / period
+    sinr = symbol_energy / (noise + interference)
+
+    spread = bounds.esn0_estimate_db_std(sinr, len(ticks))
+    errors = 2 * len(ticks) * 0.5 * math.erfc(math.sqrt(sinr / 2))
+    expected = {
+        "esn0": int(round(16 * 10 * math.log10(sinr))),
+        "esn0_tol": math.ceil(16 * (generate.SIGMAS * spread + generate.ESN0_ALLOWANCE)),
+        "errors": errors,
+        "error_bound": poisson_bound(errors, NEIGHBOUR_TAIL),
+    }
+    print("%s %s: interference %.2f dB over the noise, Es/N0 with it %.2f dB (tolerance %d), "
+          "expected bit errors %.2f, bound %d" % (case.name, key, 10 * math.log10(interference / noise),
+                                                 10 * math.log10(sinr), expected["esn0_tol"], errors,
+                                                 expected["error_bound"]))
+    return expected
 
 
 def eb_n0_to_es_n0(ebn0, bits=2):
@@ -269,7 +369,7 @@ def case_hop_strong(rate):
 
     # terminal: home carrier, weak side of pair 0, home carrier, weak side of pair 1
     gap = 4 * case.guard + 8000
-    entries, bursts = [], []
+    entries, bursts, weak = [], [], []
     tick = 2000
     home = [(3, offset_word(0.2 * symbol_rate)), (27, offset_word(-0.3 * symbol_rate))]
     for k, (strong_bin, strong_offset, weak_bin, weak_offset, strong_error, weak_error) in enumerate(pairs):
@@ -281,6 +381,7 @@ def case_hop_strong(rate):
         bursts.append(dict(esn0=35.0, timing=-0.1, freq=strong_error))
         entries.append(entry(tick, rate, length, weak_bin, offset_word(weak_offset)))
         bursts.append(dict(esn0=15.0, timing=0.25 * (1 - 2 * k), freq=weak_error))
+        weak.append(entries[-1])
         tick = strong_tick + int(strong_length * period) + gap
     order = sorted(range(len(entries)), key=lambda k: entries[k].tick)
     entries = [entries[k] for k in order]
@@ -289,6 +390,10 @@ def case_hop_strong(rate):
     case.strobe()
     for k, e in enumerate(entries):
         case.burst(1, k, e, **bursts[k])
+
+    # Part of the strong neighbour's spectrum lies inside the weak burst's matched filter, so the
+    # weak bursts' Es/N0 and bit errors are judged against the leakage computed from the bursts.
+    case.neighbour_keys = [(1, k) for k, e in enumerate(entries) if any(e is w for w in weak)]
     return case
 
 
