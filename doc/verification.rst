@@ -647,7 +647,17 @@ the case module.
        rates away, of a carrier 20 dB stronger, back home and to a second
        such neighbour. At 16 Msym/s each pair straddles a bin edge, at
        2 Msym/s it shares a bin. The weak and strong bursts are 10% off
-       towards each other, the weak one once above and once below.
+       towards each other, the weak one once above and once below, so they
+       lie 1.1 symbol rates apart and the roll-offs overlap. The weak
+       bursts' Es/N0 is expected at ``rho``, their symbol energy over the
+       noise plus the strong burst's leakage through their own matched
+       filter, which the generator computes from the built bursts. The
+       tolerance is the usual one at ``rho`` for that burst alone. With
+       ``N`` symbols the expected bit errors are ``2 (N - 64)
+       Q(sqrt(rho))``, the interference taken as Gaussian, and the bound is
+       the smallest count that a Poisson count of that mean exceeds with
+       probability under 10^-4. Every other record field and the strong
+       and home bursts are checked as in the other cases.
    * - ``swap_span``
      - A swap while an 8 Msym/s burst spans the frame boundary, old-bank
        entries opening one to six ticks before the new frame, one at its
