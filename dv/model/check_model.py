@@ -560,6 +560,35 @@ BOUND_BURSTS = 300
 BOUND_LENGTH = 240
 
 
+def linear_loop_variance(esn0, length, open_loop_ratio, settings=None):
+    """Variance of the reported frequency over the burst's bound, from the carrier loop taken as linear.
+
+    The loop sees the acquisition's frequency error (variance open_loop_ratio times the preamble
+    bound) as a phase ramp from the preamble centre, its phase error (the preamble's phase bound)
+    and white detector noise of 1 / (2 Es/N0) rad^2 a symbol. Every input reaches the integrator
+    linearly, so each one's weight is run through the loop once. Returns the noise's share and
+    the whole.
+    """
+    settings = settings or receiver.Settings()
+    data = length - control.PREAMBLE_LEN
+
+    def integrator(ramp, offset, noise_at=None):
+        phase = integral = 0.0
+        for n in range(data):
+            stage = receiver.stage(n, settings)
+            error = 2 * np.pi * ramp * (n + control.PREAMBLE_LEN / 2 + 0.5) + offset - phase
+            error += 1.0 if n == noise_at else 0.0
+            integral += error * 2.0 ** -settings.carrier_ki[stage]
+            phase += integral + error * 2.0 ** -settings.carrier_kp[stage]
+        return integral / (2 * np.pi)
+
+    noise = sum(integrator(0, 0, n) ** 2 for n in range(data)) / (2 * esn0)
+    frequency = (integrator(1, 0) - 1) ** 2 * open_loop_ratio * bounds.crb_frequency(esn0, control.PREAMBLE_LEN)
+    phase = integrator(0, 1) ** 2 * bounds.crb_phase(esn0, control.PREAMBLE_LEN)
+    bound = bounds.crb_frequency(esn0, length)
+    return noise / bound, (noise + frequency + phase) / bound
+
+
 def check_bounds():
     """RMS errors within twice the square root of the bound at Es/N0 10 dB.
 
@@ -584,6 +613,11 @@ def check_bounds():
         print("%s RMS %.3f times the square root of the bound over %d bursts, variance %.3f times "
               "(offsets under 5%%: %.3f, 5 to 10%%: %.3f)" % (name, ratios[0], len(errors), ratios[0] ** 2,
                                                               ratios[1], ratios[2]))
+        if column == 1:
+            open_loop = ratios[0] ** 2
+    noise_share, linear = linear_loop_variance(ratio, BOUND_LENGTH, open_loop)
+    print("reported frequency variance of the carrier loop taken as linear: %.2f times the bound, %.2f of it "
+          "from the detector noise" % (linear, noise_share))
 
 
 def read_case(folder):
