@@ -746,6 +746,41 @@ of 12 so that the estimate settles within the case, and ``host_refresh``
 expects the frame-started status bit that stays set. ``tbg_errors`` is not
 built.
 
+With the weak bursts of the ``hop_strong`` cases held to the neighbour's
+leakage, one run each of ``make test-hop_strong_16m`` and ``make
+test-hop_strong_2m`` gave the figures below. Both cases still fail, on the
+strong bursts alone, which read Es/N0 492 and 504 (16 Msym/s) and 510
+(2 Msym/s) against the 560 they were built with, where the model reads
+554, 556 and 552 (``model.txt`` of the cases). ``make
+test-zero_guard`` passes, and so does ``make test-model`` (4,570 checks),
+since the model's search also evaluates the step before the open and
+accepts a step by its index alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Weak burst
+     - Expected Es/N0 (tolerance), in 1/16 dB
+     - Block, model
+     - Bit errors of the block and the model (bound)
+   * - ``hop_strong_16m`` index 2
+     - 166 (30)
+     - 149, 159
+     - 1, 0 (3)
+   * - ``hop_strong_16m`` index 5
+     - 128 (32)
+     - 123, 127
+     - 4, 3 (10)
+   * - ``hop_strong_2m`` index 2
+     - 138 (48)
+     - 141, 145
+     - 0, 0 (5)
+   * - ``hop_strong_2m`` index 5
+     - 112 (50)
+     - 97, 100
+     - 7, 3 (8)
+
 Earlier, each case was run once with ``make test-<case>`` on two trees. The
 first is the RTL before the wideband hold buffer, the loops' matched filter,
 the derotated acquisition sums and the drain release. The second has all
