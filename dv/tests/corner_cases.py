@@ -202,7 +202,6 @@ class CornerCase(generate.Case):
                     f.write("%08x%08x%08x%08x\n" % (im[k + 1], re[k + 1], im[k], re[k]))
             os.remove(os.path.join(out_dir, "adc.hex"))
 
-
     def write_neighbour(self, out_dir):
         """Moves the Es/N0 and hard decisions of the neighbour-judged bursts into neighbour.txt.
 
