@@ -647,7 +647,17 @@ the case module.
        rates away, of a carrier 20 dB stronger, back home and to a second
        such neighbour. At 16 Msym/s each pair straddles a bin edge, at
        2 Msym/s it shares a bin. The weak and strong bursts are 10% off
-       towards each other, the weak one once above and once below.
+       towards each other, the weak one once above and once below, so they
+       lie 1.1 symbol rates apart and the roll-offs overlap. The weak
+       bursts' Es/N0 is expected at ``rho``, their symbol energy over the
+       noise plus the strong burst's leakage through their own matched
+       filter, which the generator computes from the built bursts. The
+       tolerance is the usual one at ``rho`` for that burst alone. With
+       ``N`` symbols the expected bit errors are ``2 (N - 64)
+       Q(sqrt(rho))``, the interference taken as Gaussian, and the bound is
+       the smallest count that a Poisson count of that mean exceeds with
+       probability under 10^-4. Every other record field and the strong
+       and home bursts are checked as in the other cases.
    * - ``swap_span``
      - A swap while an 8 Msym/s burst spans the frame boundary, old-bank
        entries opening one to six ticks before the new frame, one at its
@@ -735,6 +745,41 @@ On this revision's ``.ci/run`` every case of this section passes except
 of 12 so that the estimate settles within the case, and ``host_refresh``
 expects the frame-started status bit that stays set. ``tbg_errors`` is not
 built.
+
+With the weak bursts of the ``hop_strong`` cases held to the neighbour's
+leakage, one run each of ``make test-hop_strong_16m`` and ``make
+test-hop_strong_2m`` gave the figures below. Both cases still fail, on the
+strong bursts alone, which read Es/N0 492 and 504 (16 Msym/s) and 510
+(2 Msym/s) against the 560 they were built with, where the model reads
+554, 556 and 552 (``model.txt`` of the cases). ``make
+test-zero_guard`` passes, and so does ``make test-model`` (4,570 checks),
+since the model's search also evaluates the step before the open and
+accepts a step by its index alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Weak burst
+     - Expected Es/N0 (tolerance), in 1/16 dB
+     - Block, model
+     - Bit errors of the block and the model (bound)
+   * - ``hop_strong_16m`` index 2
+     - 166 (30)
+     - 149, 159
+     - 1, 0 (3)
+   * - ``hop_strong_16m`` index 5
+     - 128 (32)
+     - 123, 127
+     - 4, 3 (10)
+   * - ``hop_strong_2m`` index 2
+     - 138 (48)
+     - 141, 145
+     - 0, 0 (5)
+   * - ``hop_strong_2m`` index 5
+     - 112 (50)
+     - 97, 100
+     - 7, 3 (8)
 
 Earlier, each case was run once with ``make test-<case>`` on two trees. The
 first is the RTL before the wideband hold buffer, the loops' matched filter,
@@ -923,8 +968,8 @@ every one of them passes, ``offset_isi`` included.
        whose frequency error and Es/N0 are not the burst's, while ``rate0``
        passes with ``G`` of 512 ticks. The signal model itself took
        the early bursts on the shoulder of their peak at the first step. It
-       now counts an acceptance whose estimated arrival lies outside ``G`` as
-       a miss, as the specification states.
+       now evaluates the step before the open as well, as the specification
+       states, so a maximum there is a miss.
    * - Host time loaded in traffic, ``make test-host_time`` against
        ``make test-host_time_base``
      - Writing ``TIME_LO`` and ``TIME_HI`` with armed and active contexts

@@ -560,6 +560,35 @@ BOUND_BURSTS = 300
 BOUND_LENGTH = 240
 
 
+def linear_loop_variance(esn0, length, open_loop_ratio, settings=None):
+    """Variance of the reported frequency over the burst's bound, from the carrier loop taken as linear.
+
+    The loop sees the acquisition's frequency error (variance open_loop_ratio times the preamble
+    bound) as a phase ramp from the preamble centre, its phase error (the preamble's phase bound)
+    and white detector noise of 1 / (2 Es/N0) rad^2 a symbol. Every input reaches the integrator
+    linearly, so each one's weight is run through the loop once. Returns the noise's share and
+    the whole.
+    """
+    settings = settings or receiver.Settings()
+    data = length - control.PREAMBLE_LEN
+
+    def integrator(ramp, offset, noise_at=None):
+        phase = integral = 0.0
+        for n in range(data):
+            stage = receiver.stage(n, settings)
+            error = 2 * np.pi * ramp * (n + control.PREAMBLE_LEN / 2 + 0.5) + offset - phase
+            error += 1.0 if n == noise_at else 0.0
+            integral += error * 2.0 ** -settings.carrier_ki[stage]
+            phase += integral + error * 2.0 ** -settings.carrier_kp[stage]
+        return integral / (2 * np.pi)
+
+    noise = sum(integrator(0, 0, n) ** 2 for n in range(data)) / (2 * esn0)
+    frequency = (integrator(1, 0) - 1) ** 2 * open_loop_ratio * bounds.crb_frequency(esn0, control.PREAMBLE_LEN)
+    phase = integrator(0, 1) ** 2 * bounds.crb_phase(esn0, control.PREAMBLE_LEN)
+    bound = bounds.crb_frequency(esn0, length)
+    return noise / bound, (noise + frequency + phase) / bound
+
+
 def check_bounds():
     """RMS errors within twice the square root of the bound at Es/N0 10 dB.
 
@@ -584,6 +613,11 @@ def check_bounds():
         print("%s RMS %.3f times the square root of the bound over %d bursts, variance %.3f times "
               "(offsets under 5%%: %.3f, 5 to 10%%: %.3f)" % (name, ratios[0], len(errors), ratios[0] ** 2,
                                                               ratios[1], ratios[2]))
+        if column == 1:
+            open_loop = ratios[0] ** 2
+    noise_share, linear = linear_loop_variance(ratio, BOUND_LENGTH, open_loop)
+    print("reported frequency variance of the carrier loop taken as linear: %.2f times the bound, %.2f of it "
+          "from the detector noise" % (linear, noise_share))
 
 
 def read_case(folder):
@@ -610,6 +644,16 @@ def check_case(name, outdir):
     tolerance = {key: int(settings[key + "_tol"]) for key in ("arrival", "freq", "power", "esn0")}
     expected = {(int(r[1]), int(r[2])): r for r in records}
     bits = {(int(p[0]), int(p[1])): p[4] for p in packets}
+
+    # bursts judged against the leakage of a stronger neighbour: esn0, tolerance, error bound, bits
+    neighbour = {}
+    path = os.path.join(folder, "neighbour.txt")
+    if os.path.exists(path):
+        for line in open(path):
+            fields = line.split()
+            key = (int(fields[0]), int(fields[1]))
+            neighbour[key] = [int(v) for v in fields[2:5]]
+            bits[key] = fields[6]
     for record in model.records:
         if record.status not in (control.DETECTED, control.MISSED):
             continue
@@ -623,17 +667,25 @@ def check_case(name, outdir):
         measured = {"arrival": result["arrival"], "freq": result["freq_error"], "power": result["power"],
                     "esn0": result["esn0"]}
         wanted = {"arrival": line[5], "freq": line[6], "power": line[7], "esn0": line[8]}
+        allowed = dict(tolerance)
+        if key in neighbour:
+            wanted["esn0"], allowed["esn0"] = neighbour[key][0], neighbour[key][1]
         for field in measured:
             if wanted[field] == "x":
                 continue
             error = measured[field] - int(wanted[field])
-            check("%s %s: %s within tolerance" % (name, key, field), abs(error) <= tolerance[field],
-                  "%.1f against %s, tolerance %d" % (measured[field], wanted[field], tolerance[field]))
+            check("%s %s: %s within tolerance" % (name, key, field), abs(error) <= allowed[field],
+                  "%.1f against %s, tolerance %d" % (measured[field], wanted[field], allowed[field]))
         count = len(result["llr"])
         value = int(bits[key], 16)
         hard = [(value >> i) & 1 for i in range(count)]
         errors = int(np.sum((result["llr"] < 0).astype(int) != np.array(hard)))
-        if settings["llr_check"] == "hard":
+        if key in neighbour:
+            check("%s %s: hard decisions within the leakage bound" % (name, key), errors <= neighbour[key][2],
+                  "%d bit errors, bound %d" % (errors, neighbour[key][2]))
+            print("%s %s: Es/N0 %.1f against %d with the leakage, %d bit errors, bound %d" % (
+                name, key, result["esn0"], neighbour[key][0], errors, neighbour[key][2]))
+        elif settings["llr_check"] == "hard":
             check("%s %s: hard decisions" % (name, key), errors == 0, "%d bit errors" % errors)
         else:
             print("%s %s: %d bit errors in %d, not checked" % (name, key, errors, count))
