@@ -60,10 +60,43 @@ module jh_loops_mf_load
     end
   end
 
+  // VALID AND CONTEXT
+  // One shift register carries the valid flag and the context past every stage to the load.
+  localparam int STAGES = 6;
+
+  logic [STAGES-1:0] valid_q;
+  logic [STAGES-1:0][CTX_W-1:0] ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-2:0], acq_all_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acq_all_valid) begin
+      ctx_q[0] <= acq_all_result.ctx;
+    end
+    for (int stage = 1; stage < STAGES; stage++) begin
+      if (valid_q[stage-1]) begin
+        ctx_q[stage] <= ctx_q[stage-1];
+      end
+    end
+  end
+
+  logic valid_l1;
+  logic valid_l2;
+  logic valid_l3;
+  logic valid_l4;
+  logic valid_l5;
+
+  assign {load_mf_valid, valid_l5, valid_l4, valid_l3, valid_l2, valid_l1} = valid_q;
+  assign load_mf_ctx = ctx_q[STAGES-1];
+
   // STAGE 1: OUTPUT 0 AND PREAMBLE POSITIONS
   logic [SAMPLE_IDX_W:0] first_output;
-  logic valid_l1;
-  logic [CTX_W-1:0] ctx_l1;
   logic [PHASE_W-1:0] phase_l1;
   logic signed [FREQ_W-1:0] freq_l1;
   pos_t output_pos_l1;  // output 0 at the acquired timing
@@ -73,14 +106,8 @@ module jh_loops_mf_load
 
   assign first_output = (SAMPLE_IDX_W + 1)'(acq_all_result.start_index) + FIRST_OUTPUT;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_l1 <= 1'b0;
-    else valid_l1 <= acq_all_valid;
-  end
-
   always_ff @(posedge clk) begin
     if (acq_all_valid) begin
-      ctx_l1 <= acq_all_result.ctx;
       phase_l1 <= acq_all_result.phase;
       freq_l1 <= acq_all_result.freq;
       grid_pos_l1 <= (pos_t'(first_output) << 17) - (pos_t'(first_output) << 11) -
@@ -96,8 +123,6 @@ module jh_loops_mf_load
   end
 
   // STAGE 2: FREQUENCY PRODUCTS
-  logic valid_l2;
-  logic [CTX_W-1:0] ctx_l2;
   logic [PHASE_W-1:0] phase_l2;
   logic signed [FREQ_W+13:0] step_high_l2;
   logic signed [FREQ_W+13:0] step_low_l2;
@@ -110,14 +135,8 @@ module jh_loops_mf_load
   logic [QUOT_W-1:0] output_high_l2;
   logic [GRID_W-1:0] phi_l2;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_l2 <= 1'b0;
-    else valid_l2 <= valid_l1;
-  end
-
   always_ff @(posedge clk) begin
     if (valid_l1) begin
-      ctx_l2 <= ctx_l1;
       phase_l2 <= phase_l1;
       step_high_l2 <= (FREQ_W + 14)'(freq_l1) * (FREQ_W + 14)'(signed'({1'b0, STEP_HIGH}));
       step_low_l2 <= (FREQ_W + 14)'(freq_l1) * (FREQ_W + 14)'(signed'({1'b0, STEP_LOW}));
@@ -134,8 +153,6 @@ module jh_loops_mf_load
 
   // STAGE 3: SAMPLE NUMBERS
   // A sample number is the position over 98,304, taken as (position / 2^15) / 3.
-  logic valid_l3;
-  logic [CTX_W-1:0] ctx_l3;
   logic [31:0] step_l3;
   logic [PHASE_W-1:0] phase_l3;
   logic [31:0] preamble_turn_l3;  // freq times (start_index + tau / 128)
@@ -144,14 +161,8 @@ module jh_loops_mf_load
   logic [2*QUOT_W-1:0] output_quot_l3;
   logic [GRID_W-1:0] phi_l3;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_l3 <= 1'b0;
-    else valid_l3 <= valid_l2;
-  end
-
   always_ff @(posedge clk) begin
     if (valid_l2) begin
-      ctx_l3 <= ctx_l2;
       step_l3 <= unsigned'(32'((((FREQ_W + 27)'(step_high_l2) <<< 13) + (FREQ_W + 27)'(step_low_l2) +
           (FREQ_W + 27)'(1 << 23)) >>> 24));
       phase_l3 <= phase_l2;
@@ -164,8 +175,6 @@ module jh_loops_mf_load
   end
 
   // STAGE 4: FIRST SAMPLE AND OUTPUT 0 SAMPLE
-  logic valid_l4;
-  logic [CTX_W-1:0] ctx_l4;
   logic [31:0] step_l4;
   logic [31:0] theta_base_l4;
   pos_t output_pos_l4;
@@ -173,14 +182,8 @@ module jh_loops_mf_load
   logic [QUOT_W-1:0] output_whole_l4;
   logic signed [FREQ_W+GRID_W:0] grid_phase_l4;  // NCO step times phi in 1/768 sample
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_l4 <= 1'b0;
-    else valid_l4 <= valid_l3;
-  end
-
   always_ff @(posedge clk) begin
     if (valid_l3) begin
-      ctx_l4 <= ctx_l3;
       step_l4 <= step_l3;
       theta_base_l4 <= {phase_l3, 16'd0} - preamble_turn_l3;
       output_pos_l4 <= output_pos_l3;
@@ -192,8 +195,6 @@ module jh_loops_mf_load
   end
 
   // STAGE 5: FIRST SAMPLE PHASE PRODUCT, OUTPUT 0 BASE
-  logic valid_l5;
-  logic [CTX_W-1:0] ctx_l5;
   logic [31:0] step_l5;
   logic [31:0] theta_base_l5;
   logic [31:0] first_phase_l5;
@@ -207,14 +208,8 @@ module jh_loops_mf_load
   assign grid_short = (FREQ_W + 1)'(grid_phase_l4 >>> 10);
   assign output_base = (pos_t'(output_whole_l4) << 16) + (pos_t'(output_whole_l4) << 15);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_l5 <= 1'b0;
-    else valid_l5 <= valid_l4;
-  end
-
   always_ff @(posedge clk) begin
     if (valid_l4) begin
-      ctx_l5 <= ctx_l4;
       step_l5 <= step_l4;
       theta_base_l5 <= theta_base_l4;
       first_phase_l5 <= step_l4 * 32'(first_l4);
@@ -226,14 +221,8 @@ module jh_loops_mf_load
   end
 
   // STAGE 6: LOAD
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) load_mf_valid <= 1'b0;
-    else load_mf_valid <= valid_l5;
-  end
-
   always_ff @(posedge clk) begin
     if (valid_l5) begin
-      load_mf_ctx <= ctx_l5;
       load_mf_step <= step_l5;
       load_mf_theta <= theta_base_l5 + first_phase_l5 - unsigned'(32'(grid_turn_l5 >>> 14));
       load_mf_first <= first_l5;
