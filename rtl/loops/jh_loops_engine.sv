@@ -282,42 +282,41 @@ module jh_loops_engine
     end
   end
 
-  // STAGE 3: HALF SUMS
-  logic signed [SEL_W+COEF_W+2:0] half_re_s3[2];
-  logic signed [SEL_W+COEF_W+2:0] half_im_s3[2];
+  // STAGE 3: INTERPOLATED SAMPLE
+  localparam int SUM_W = SEL_W + COEF_W + 4;
+
+  logic signed [SUM_W-1:0] sum_re;
+  logic signed [SUM_W-1:0] sum_im;
+  // Each derotation product reads its own copy of the sample and the gain phasor, which halves
+  // the load on every bit.
+  (* keep *) y_t y_rr_s3;
+  (* keep *) y_t y_ri_s3;
+  (* keep *) y_t y_ii_s3;
+  (* keep *) y_t y_ir_s3;
+  (* keep *) logic signed [G_W-1:0] rot_rr_s3;
+  (* keep *) logic signed [G_W-1:0] rot_ir_s3;
+  (* keep *) logic signed [G_W-1:0] rot_ii_s3;
+  (* keep *) logic signed [G_W-1:0] rot_ri_s3;
+
+  assign sum_re = ((SUM_W'(tap_re_s2[0]) + SUM_W'(tap_re_s2[1])) +
+      (SUM_W'(tap_re_s2[2]) + SUM_W'(tap_re_s2[3]))) +
+      ((SUM_W'(tap_re_s2[4]) + SUM_W'(tap_re_s2[5])) +
+      (SUM_W'(tap_re_s2[6]) + SUM_W'(tap_re_s2[7]))) + ROUND_HALF;
+  assign sum_im = ((SUM_W'(tap_im_s2[0]) + SUM_W'(tap_im_s2[1])) +
+      (SUM_W'(tap_im_s2[2]) + SUM_W'(tap_im_s2[3]))) +
+      ((SUM_W'(tap_im_s2[4]) + SUM_W'(tap_im_s2[5])) +
+      (SUM_W'(tap_im_s2[6]) + SUM_W'(tap_im_s2[7]))) + ROUND_HALF;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      for (int unsigned h = 0; h < 2; h++) begin
-        half_re_s3[h] <= (SEL_W + COEF_W + 3)'(tap_re_s2[4*h]) + (SEL_W + COEF_W + 3)'(tap_re_s2[4*h+1]) +
-            ((SEL_W + COEF_W + 3)'(tap_re_s2[4*h+2]) + (SEL_W + COEF_W + 3)'(tap_re_s2[4*h+3]));
-        half_im_s3[h] <= (SEL_W + COEF_W + 3)'(tap_im_s2[4*h]) + (SEL_W + COEF_W + 3)'(tap_im_s2[4*h+1]) +
-            ((SEL_W + COEF_W + 3)'(tap_im_s2[4*h+2]) + (SEL_W + COEF_W + 3)'(tap_im_s2[4*h+3]));
-      end
-    end
-  end
-
-  // STAGE 4: INTERPOLATED SAMPLE
-  logic signed [SEL_W+COEF_W+3:0] sum_re;
-  logic signed [SEL_W+COEF_W+3:0] sum_im;
-  y_t y_re_s4;
-  y_t y_im_s4;
-  logic signed [G_W-1:0] rot_re_s3;
-  logic signed [G_W-1:0] rot_im_s3;
-
-  assign sum_re = (SEL_W + COEF_W + 4)'(half_re_s3[0]) + (SEL_W + COEF_W + 4)'(half_re_s3[1]) +
-      ROUND_HALF;
-  assign sum_im = (SEL_W + COEF_W + 4)'(half_im_s3[0]) + (SEL_W + COEF_W + 4)'(half_im_s3[1]) +
-      ROUND_HALF;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      rot_re_s3 <= rot_re_s2;
-      rot_im_s3 <= rot_im_s2;
-    end
-    if (valid_q[3]) begin
-      y_re_s4 <= y_t'(sum_re >>> 8);
-      y_im_s4 <= y_t'(sum_im >>> 8);
+      y_rr_s3   <= y_t'(sum_re >>> 8);
+      y_ri_s3   <= y_t'(sum_re >>> 8);
+      y_ii_s3   <= y_t'(sum_im >>> 8);
+      y_ir_s3   <= y_t'(sum_im >>> 8);
+      rot_rr_s3 <= rot_re_s2;
+      rot_ir_s3 <= rot_re_s2;
+      rot_ii_s3 <= rot_im_s2;
+      rot_ri_s3 <= rot_im_s2;
     end
   end
 
@@ -364,51 +363,93 @@ module jh_loops_engine
   end
 
   logic [2*Y_W-1:0] yprev_d[3:1];
-  logic [2*Y_W-1:0] yprev_s4;
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) yprev_d[1] <= yprev_s0;
     if (valid_q[1]) yprev_d[2] <= yprev_d[1];
     if (valid_q[2]) yprev_d[3] <= yprev_d[2];
-    if (valid_q[3]) yprev_s4 <= yprev_d[3];
   end
 
-  // STAGE 5: DEROTATION PRODUCTS, GARDNER DIFFERENCE
-  logic signed [G_W-1:0] rot_re_s4;
-  logic signed [G_W-1:0] rot_im_s4;
-  logic signed [Y_W+G_W-1:0] prod_rr_s5;
-  logic signed [Y_W+G_W-1:0] prod_ii_s5;
-  logic signed [Y_W+G_W-1:0] prod_ir_s5;
-  logic signed [Y_W+G_W-1:0] prod_ri_s5;
-  logic signed [Y_W:0] diff_re_s5;
-  logic signed [Y_W:0] diff_im_s5;
+  // STAGE 4: DEROTATION PARTIAL PRODUCTS, GARDNER DIFFERENCE
+  // A phasor word r is split as high x 2^PART_LOW + low, with the low part unsigned.
+  localparam int PART_LOW = 9;
+  localparam int PART_W = Y_W + G_W - PART_LOW + 1;
+
+  typedef logic signed [PART_W-1:0] part_t;
+
+  function automatic part_t high_part(y_t value, logic signed [G_W-PART_LOW-1:0] high);
+    return part_t'(value) * part_t'(high);
+  endfunction
+
+  function automatic part_t low_part(y_t value, logic [PART_LOW-1:0] low);
+    return part_t'(value) * part_t'(signed'({1'b0, low}));
+  endfunction
+
+  part_t rr_high_s4;
+  part_t rr_low_s4;
+  part_t ii_high_s4;
+  part_t ii_low_s4;
+  part_t ir_high_s4;
+  part_t ir_low_s4;
+  part_t ri_high_s4;
+  part_t ri_low_s4;
+  logic signed [Y_W:0] diff_re_s4;
+  logic signed [Y_W:0] diff_im_s4;
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      rot_re_s4 <= rot_re_s3;
-      rot_im_s4 <= rot_im_s3;
-    end
-    if (valid_q[4]) begin
-      prod_rr_s5 <= (Y_W + G_W)'(y_re_s4) * (Y_W + G_W)'(rot_re_s4);
-      prod_ii_s5 <= (Y_W + G_W)'(y_im_s4) * (Y_W + G_W)'(rot_im_s4);
-      prod_ir_s5 <= (Y_W + G_W)'(y_im_s4) * (Y_W + G_W)'(rot_re_s4);
-      prod_ri_s5 <= (Y_W + G_W)'(y_re_s4) * (Y_W + G_W)'(rot_im_s4);
-      diff_re_s5 <= (Y_W + 1)'(y_t'(yprev_s4[Y_W-1:0])) - (Y_W + 1)'(y_re_s4);
-      diff_im_s5 <= (Y_W + 1)'(y_t'(yprev_s4[2*Y_W-1:Y_W])) - (Y_W + 1)'(y_im_s4);
+      rr_high_s4 <= high_part(y_rr_s3, signed'(rot_rr_s3[G_W-1:PART_LOW]));
+      rr_low_s4  <= low_part(y_rr_s3, rot_rr_s3[PART_LOW-1:0]);
+      ii_high_s4 <= high_part(y_ii_s3, signed'(rot_ii_s3[G_W-1:PART_LOW]));
+      ii_low_s4  <= low_part(y_ii_s3, rot_ii_s3[PART_LOW-1:0]);
+      ir_high_s4 <= high_part(y_ir_s3, signed'(rot_ir_s3[G_W-1:PART_LOW]));
+      ir_low_s4  <= low_part(y_ir_s3, rot_ir_s3[PART_LOW-1:0]);
+      ri_high_s4 <= high_part(y_ri_s3, signed'(rot_ri_s3[G_W-1:PART_LOW]));
+      ri_low_s4  <= low_part(y_ri_s3, rot_ri_s3[PART_LOW-1:0]);
+      diff_re_s4 <= (Y_W + 1)'(y_t'(yprev_d[3][Y_W-1:0])) - (Y_W + 1)'(y_rr_s3);
+      diff_im_s4 <= (Y_W + 1)'(y_t'(yprev_d[3][2*Y_W-1:Y_W])) - (Y_W + 1)'(y_ii_s3);
     end
   end
 
-  // STAGE 6: NORMALIZED SAMPLE, GARDNER PRODUCTS
+  // STAGE 5: DEROTATED SAMPLE, GARDNER PARTIAL PRODUCTS
   localparam int Z_W = Y_W + G_W + 1;
-  logic signed [Z_W-1:0] z_re;
-  logic signed [Z_W-1:0] z_im;
+  localparam int MID_LOW = 9;
+  localparam int GARD_PART_W = 2 * Y_W - MID_LOW + 2;
+
+  typedef logic signed [GARD_PART_W-1:0] gard_part_t;
+
+  logic signed [Z_W-1:0] z_re_s5;
+  logic signed [Z_W-1:0] z_im_s5;
+  gard_part_t gard_re_high_s5;
+  gard_part_t gard_re_low_s5;
+  gard_part_t gard_im_high_s5;
+  gard_part_t gard_im_low_s5;
+  y_t mid_re;
+  y_t mid_im;
+
+  assign mid_re = y_t'(ymid_d[4][Y_W-1:0]);
+  assign mid_im = y_t'(ymid_d[4][2*Y_W-1:Y_W]);
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      z_re_s5 <= ((Z_W'(rr_high_s4) + Z_W'(ii_high_s4)) <<< PART_LOW) +
+          (Z_W'(rr_low_s4) + Z_W'(ii_low_s4));
+      z_im_s5 <= ((Z_W'(ir_high_s4) - Z_W'(ri_high_s4)) <<< PART_LOW) +
+          (Z_W'(ir_low_s4) - Z_W'(ri_low_s4));
+      gard_re_high_s5 <= gard_part_t'(diff_re_s4) * gard_part_t'(signed'(mid_re[Y_W-1:MID_LOW]));
+      gard_re_low_s5 <= gard_part_t'(diff_re_s4) * gard_part_t'(signed'({1'b0, mid_re[MID_LOW-1:0]}));
+      gard_im_high_s5 <= gard_part_t'(diff_im_s4) * gard_part_t'(signed'(mid_im[Y_W-1:MID_LOW]));
+      gard_im_low_s5 <= gard_part_t'(diff_im_s4) * gard_part_t'(signed'({1'b0, mid_im[MID_LOW-1:0]}));
+    end
+  end
+
+  // STAGE 6: NORMALIZED SAMPLE, GARDNER SUM
   logic signed [Z_W-1:0] z_re_shift;
   logic signed [Z_W-1:0] z_im_shift;
   logic [4:0] norm_shift;
   logic signed [S_W-1:0] s_re_s6;
   logic signed [S_W-1:0] s_im_s6;
-  logic signed [2*Y_W+1:0] gard_re_s6;
-  logic signed [2*Y_W+1:0] gard_im_s6;
+  logic signed [2*Y_W+2:0] gard_sum_s6;
 
   function automatic logic signed [S_W-1:0] saturate_s(logic signed [Z_W-1:0] value);
     if (value > Z_W'((1 << (S_W - 1)) - 1)) return S_W'((1 << (S_W - 1)) - 1);
@@ -418,24 +459,21 @@ module jh_loops_engine
 
   // 13 - exponent keeps three fraction bits, and exponents above 13 are taken as 13
   assign norm_shift = (gexp_d[5] > 6'sd13) ? 5'd0 : 5'(unsigned'(6'sd13 - gexp_d[5]));
-  assign z_re = Z_W'(prod_rr_s5) + Z_W'(prod_ii_s5);
-  assign z_im = Z_W'(prod_ir_s5) - Z_W'(prod_ri_s5);
-  assign z_re_shift = z_re >>> norm_shift;
-  assign z_im_shift = z_im >>> norm_shift;
+  assign z_re_shift = z_re_s5 >>> norm_shift;
+  assign z_im_shift = z_im_s5 >>> norm_shift;
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
       s_re_s6 <= saturate_s(z_re_shift);
       s_im_s6 <= saturate_s(z_im_shift);
-      gard_re_s6 <= (2 * Y_W + 2)'(diff_re_s5) * (2 * Y_W + 2)'(y_t'(ymid_d[5][Y_W-1:0]));
-      gard_im_s6 <= (2 * Y_W + 2)'(diff_im_s5) * (2 * Y_W + 2)'(y_t'(ymid_d[5][2*Y_W-1:Y_W]));
+      gard_sum_s6 <= (((2 * Y_W + 3)'(gard_re_high_s5) + (2 * Y_W + 3)'(gard_im_high_s5)) <<< MID_LOW) +
+          ((2 * Y_W + 3)'(gard_re_low_s5) + (2 * Y_W + 3)'(gard_im_low_s5));
     end
   end
 
   // STAGE 7: SYMBOL, DETECTORS, GARDNER NORMALIZATION
   logic signed [S_W:0] costas;
   logic [S_W:0] amp_sum;
-  logic signed [2*Y_W+2:0] gard_sum;
   logic signed [6:0] gard_shift;
   logic signed [EN_W-1:0] gard_norm;
   logic signed [SYM_W-1:0] sym_re;
@@ -463,9 +501,8 @@ module jh_loops_engine
       (s_im_s6[S_W-1] ? -(S_W + 1)'(s_re_s6) : (S_W + 1)'(s_re_s6));
   assign amp_sum = (S_W + 1)'(unsigned'(s_re_s6[S_W-1] ? -s_re_s6 : s_re_s6)) +
       (S_W + 1)'(unsigned'(s_im_s6[S_W-1] ? -s_im_s6 : s_im_s6));
-  assign gard_sum = (2 * Y_W + 3)'(gard_re_s6) + (2 * Y_W + 3)'(gard_im_s6);
   assign gard_shift = 7'(gexp_d[6]) * 7'sd2 - 7'sd4;
-  assign gard_norm = shift_saturate(gard_sum, gard_shift);
+  assign gard_norm = shift_saturate(gard_sum_s6, gard_shift);
   assign sym_re = round_symbol(s_re_s6);
   assign sym_im = round_symbol(s_im_s6);
 
@@ -538,7 +575,8 @@ module jh_loops_engine
   logic signed [31:0] integ_s8;
   logic signed [31:0] quad_s8;
   logic signed [GM_W+1:0] gain_step_s8;
-  logic signed [EN_W+GM_W+2:0] gard_prod_s8;
+  logic signed [EN_W+GM_W-7:0] gard_high_s8;  // Gardner error times gain squared, bits 17:9
+  logic signed [EN_W+GM_W-7:0] gard_low_s8;
   logic signed [ERR_W-1:0] costas_s8;
   terr_t terr_prop_s8;
   terr_t terr_integ_s8;
@@ -576,6 +614,14 @@ module jh_loops_engine
     end
   end
 
+  // The carrier terms are zero on a sample that updates no loop, so the phase and frequency
+  // sums need no select behind their adders.
+  localparam int GAIN_LOW = 9;
+
+  logic apply_s7;
+
+  assign apply_s7 = tag_q[7].update && !tag_q[7].pad;
+
   // The timing loop applies the Gardner error of the symbol before. The next interpolation
   // would otherwise share its symbols with the error that moved it, which biases the lock
   // point by about the proportional gain in symbols.
@@ -583,12 +629,26 @@ module jh_loops_engine
     if (valid_q[7]) begin
       terr_prop_s8 <= terr_t'((round_t'(terr_prev_s7) + timing_kp_half_s7) >>> timing_kp_s7);
       terr_integ_s8 <= terr_t'((round_t'(terr_prev_s7) + timing_ki_half_s7) >>> timing_ki_s7);
-      prop_s8 <= 32'(((48'(costas_s7)) <<< 16) >>> carrier_kp);
-      integ_s8 <= 32'(((48'(costas_s7)) <<< 15) >>> carrier_ki);
-      quad_s8 <= 32'(((48'(quad_error)) <<< 15) >>> host_loops_cfg.quad_shift);
+      prop_s8 <= apply_s7 ? 32'(((48'(costas_s7)) <<< 16) >>> carrier_kp) : '0;
+      integ_s8 <= apply_s7 ? 32'(((48'(costas_s7)) <<< 15) >>> carrier_ki) : '0;
+      quad_s8 <= apply_s7 ? 32'(((48'(quad_error)) <<< 15) >>> host_loops_cfg.quad_shift) : '0;
       gain_step_s8 <= (GM_W + 2)'(((32'(amp_err_s7)) <<< 2) >>> host_loops_cfg.gain_shift);
-      gard_prod_s8 <= (EN_W + GM_W + 3)'(gard_s7) * (EN_W + GM_W + 3)'(signed'({1'b0, gm2_d[7]}));
+      gard_high_s8 <= (EN_W + GM_W - 6)'(gard_s7) *
+          (EN_W + GM_W - 6)'(signed'({1'b0, gm2_d[7][GM_W+1:GAIN_LOW]}));
+      gard_low_s8 <= (EN_W + GM_W - 6)'(gard_s7) *
+          (EN_W + GM_W - 6)'(signed'({1'b0, gm2_d[7][GAIN_LOW-1:0]}));
       costas_s8 <= costas_s7;
+    end
+  end
+
+  // STAGE 9: GARDNER ERROR TIMES GAIN SQUARED
+  // The timing error is written a cycle after the other state. The next on-time sample of the
+  // context, at least 20 cycles later, is the first to read it.
+  logic signed [EN_W+GM_W+2:0] gard_prod_s9;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[8]) begin
+      gard_prod_s9 <= ((EN_W + GM_W + 3)'(gard_high_s8) <<< GAIN_LOW) + (EN_W + GM_W + 3)'(gard_low_s8);
     end
   end
 
@@ -604,25 +664,23 @@ module jh_loops_engine
   logic [GM_W-1:0] gm_next;
 
   always_comb begin
-    if (gard_prod_s8 >>> (30 - TAU_FRAC) > (EN_W + GM_W + 3)'(1 << TAUS_W))
+    if (gard_prod_s9 >>> (30 - TAU_FRAC) > (EN_W + GM_W + 3)'(1 << TAUS_W))
       gard_err = (TAUS_W + 2)'(1 << TAUS_W);
-    else if (gard_prod_s8 >>> (30 - TAU_FRAC) < -(EN_W + GM_W + 3)'(1 << TAUS_W))
+    else if (gard_prod_s9 >>> (30 - TAU_FRAC) < -(EN_W + GM_W + 3)'(1 << TAUS_W))
       gard_err = -(TAUS_W + 2)'(1 << TAUS_W);
-    else gard_err = (TAUS_W + 2)'(gard_prod_s8 >>> (30 - TAU_FRAC));
+    else gard_err = (TAUS_W + 2)'(gard_prod_s9 >>> (30 - TAU_FRAC));
 
     tau_sum = (TAUS_W + 2)'(tau_d[8]) + (TAUS_W + 2)'(drift_d[8]) + terr_prop_s8;
     drift_sum = (TAUS_W + 2)'(drift_d[8]) + terr_integ_s8;
     gm_sum = (GM_W + 3)'(signed'({1'b0, gm_d[8]})) + (GM_W + 3)'(gain_step_s8);
 
-    theta_next = theta_d[8] + freq_d[8];
-    freq_next = freq_d[8];
+    theta_next = theta_d[8] + freq_d[8] + unsigned'(prop_s8);
+    freq_next = freq_d[8] + unsigned'(integ_s8) + unsigned'(quad_s8);
     tau_next = tau_d[8];
     drift_next = drift_d[8];
     gm_next = gm_d[8];
     // padding leaves the loop filters unchanged
     if (tag_q[8].update && !tag_q[8].pad) begin
-      theta_next = theta_d[8] + freq_d[8] + unsigned'(prop_s8);
-      freq_next = freq_d[8] + unsigned'(integ_s8) + unsigned'(quad_s8);
       tau_next = (tau_sum > (TAUS_W + 2)'(TAU_MAX)) ? TAU_MAX :
           (tau_sum < (TAUS_W + 2)'(TAU_MIN)) ? TAU_MIN : TAUS_W'(tau_sum);
       drift_next = (drift_sum > (TAUS_W + 2)'(1 << (TAU_FRAC - 2))) ? TAUS_W'(1 << (TAU_FRAC - 2)) :
@@ -661,8 +719,8 @@ module jh_loops_engine
         if (valid_q[1] && tag_q[1].slot == SLOT_W'(s)) begin
           line_q[s] <= line_t'({line_q[s][LINE-2:0], arrival});
         end
-        if (valid_q[3] && tag_q[3].slot == SLOT_W'(s)) begin
-          if (tag_q[3].strobe) yprev_q[s] <= {y_t'(sum_im >>> 8), y_t'(sum_re >>> 8)};
+        if (valid_q[2] && tag_q[2].slot == SLOT_W'(s)) begin
+          if (tag_q[2].strobe) yprev_q[s] <= {y_t'(sum_im >>> 8), y_t'(sum_re >>> 8)};
           else ymid_q[s] <= {y_t'(sum_im >>> 8), y_t'(sum_re >>> 8)};
         end
         if (valid_q[8] && tag_q[8].slot == SLOT_W'(s)) begin
@@ -671,10 +729,10 @@ module jh_loops_engine
           tau_q[s] <= tau_next;
           drift_q[s] <= drift_next;
           gm_q[s] <= gm_next;
-          if (tag_q[8].update && !tag_q[8].pad) begin
-            eprev_q[s] <= costas_s8;
-            terr_q[s]  <= gard_err;
-          end
+          if (tag_q[8].update && !tag_q[8].pad) eprev_q[s] <= costas_s8;
+        end
+        if (valid_q[9] && tag_q[9].slot == SLOT_W'(s) && tag_q[9].update && !tag_q[9].pad) begin
+          terr_q[s] <= gard_err;
         end
       end
     end

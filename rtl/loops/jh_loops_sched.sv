@@ -46,6 +46,7 @@ module jh_loops_sched
   logic [COUNT_W-1:0] grant_next;
   logic found;
   logic [SLOT_W-1:0] candidate;
+  logic [SLOTS_PER_PIPE-1:0] ends_next;  // the slot's next issue is its last
 
   // ELIGIBILITY AND ROUND ROBIN
   // Pops go ahead of padding, so an ended context never delays a live one.
@@ -68,12 +69,16 @@ module jh_loops_sched
     end
   end
 
-  // Padding moves straight to the next on-time sample, one symbol per issue.
+  // Padding moves straight to the next on-time sample, one symbol per issue. The last flag is
+  // worked out for every slot ahead of the grant, which keeps the count's adder off the grant path.
   always_comb begin
     grant_pad   = ended_q[grant_slot];
     grant_index = issued_q[grant_slot];
     if (grant_pad) grant_index[0] = 1'b1;
     grant_next = grant_index + 1'b1;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      ends_next[s] = ({issued_q[s][COUNT_W-1:1], issued_q[s][0] | ended_q[s]} + 1'b1) == total_q[s];
+    end
   end
 
   // PER-CONTEXT COUNTS
@@ -124,7 +129,7 @@ module jh_loops_sched
         engine_mf_pop_slot <= grant_slot;
         issue_pad <= grant_pad;
         pop_index <= grant_index;
-        pop_last <= grant_next == total_q[grant_slot];
+        pop_last <= ends_next[grant_slot];
       end
     end
   end
