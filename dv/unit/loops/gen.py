@@ -28,7 +28,55 @@ CASES = {
     "offset": dict(contexts=[(2, s) for s in range(8)] + [(6, 1), (6, 4)], rounds=2, length=800, seed=91),
     # eight contexts of one pipe with equal timing, all emitting in the same frames
     "peak": dict(contexts=[(3, s) for s in range(8)], rounds=1, length=1000, seed=5),
+    # noiseless bursts with a fixed phase error, one gain setting per round
+    "stage_edges": dict(contexts=[(1, 3), (4, 6)], rounds=9, length=256, seed=23),
 }
+
+# GAIN STAGE EDGES
+# In each round one stage carries a carrier proportional gain of one (shift 0) and the others
+# none (shift 31), with the same timing gains everywhere and the gain loop and quadricorrelator
+# off. The phase error then holds still until the update of the first symbol of the gained
+# stage, which the next symbol shows.
+STAGE_PHASE_ERROR = np.pi / 6
+STAGE_TIMING = (0x0D << 16) | (0x13 << 24)
+STAGE_ON = STAGE_TIMING | (0x1F << 8)
+STAGE_OFF = STAGE_ON | 0x1F
+STAGE_MISC = 0x1F << 16
+# first symbols of stages 1 and 2, and the stage that carries the gain
+STAGE_ROUNDS = [
+    (20, 90, 1),
+    (20, 90, 2),
+    (0, 50, 1),
+    (0, 0, 2),
+    (0, 0, 1),
+    (60, 60, 1),
+    (60, 60, 2),
+    (40, 120, 0),
+    (30, 4095, 2),
+]
+
+
+def stage_of(symbol, first_one, first_two):
+    """Gain stage of data symbol n under LOOP_STAGE_SYMBOLS."""
+    if symbol >= first_two:
+        return 2
+    if symbol >= first_one:
+        return 1
+    return 0
+
+
+def stage_rounds(length):
+    """Register words of each round and the first data symbol whose phase error the gained stage
+    moves, -1 for none."""
+    data_symbols = length - PREAMBLE_LEN
+    rows = []
+    for first_one, first_two, gained in STAGE_ROUNDS:
+        words = [STAGE_ON if s == gained else STAGE_OFF for s in range(3)]
+        gained_symbols = [n for n in range(data_symbols) if stage_of(n, first_one, first_two) == gained]
+        moved = gained_symbols[0] + 1 if gained_symbols and gained_symbols[0] + 1 < data_symbols else -1
+        symbols = (first_two << 16) | first_one
+        rows.append(f"{symbols:x} {words[0]:x} {words[1]:x} {words[2]:x} {STAGE_MISC:x} {moved}")
+    return rows
 
 
 def rrc_pulse(t):
@@ -68,6 +116,11 @@ def draw(case, number, count, rng):
         exact = number % 4 < 2
         freq = 0.1 * (1 if number % 2 == 0 else -1) if exact else rng.uniform(-0.1, 0.1)
         cls = 4 if exact else 3
+    elif case == "stage_edges":
+        pull_in = False
+        esn0 = math.inf
+        freq = rng.uniform(-0.1, 0.1)
+        cls = 1
     else:
         pull_in = False
         esn0 = 20.0
@@ -116,6 +169,12 @@ def main():
             est_offset = offset + 0.3
         if args.case == "peak":
             est_offset = offset
+        if args.case == "stage_edges":
+            drift = 0.0
+            est_phase = phase + STAGE_PHASE_ERROR * (1 if number % 2 == 0 else -1)
+            est_freq = freq
+            est_offset = offset
+            est_amp = amp
         tau = int(round(est_offset * 128))
 
         # wideband samples the hold gives, from the first one the filter needs
@@ -137,7 +196,7 @@ def main():
             ok = (k >= 0) & (k < length)
             x[ok] += symbols[k[ok]] * rrc_pulse(t[ok] - k[ok])
         # Es/N0 after a matched filter, white noise at the wideband rate
-        sigma = amp * math.sqrt(SPS / 10 ** (esn0_db / 10))
+        sigma = 0.0 if math.isinf(esn0_db) else amp * math.sqrt(SPS / 10 ** (esn0_db / 10))
         noise = sigma * (rng.standard_normal(len(t)) + 1j * rng.standard_normal(len(t))) / math.sqrt(2)
         # the carrier turns freq cycles per symbol
         x = amp * np.exp(1j * (phase + 2 * np.pi * freq * (m - ref) / SPS)) * x + noise
@@ -160,6 +219,9 @@ def main():
         lines.append(" ".join(f"{b:x}" for b in data_bits))
     with open(f"{args.outdir}/bursts.txt", "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    if args.case == "stage_edges":
+        with open(f"{args.outdir}/stages.txt", "w") as handle:
+            handle.write("\n".join(stage_rounds(length)) + "\n")
     print(f"{args.case}: {len(contexts)} bursts of {length} symbols")
 
 

@@ -30,6 +30,10 @@ module tb_loops;
   localparam logic [31:0] LOOP_STAGE_RESET[3] = '{32'h1107_0904, 32'h1208_0B05, 32'h1309_0D06};
   localparam logic [31:0] LOOP_STAGE_SYMBOLS_RESET = 32'h0080_0020;
   localparam logic [31:0] LOOP_MISC_RESET = 32'h0006_0106;
+  localparam int MAX_ROUNDS = 16;
+  localparam real STAGE_ERROR = 30.0;  // degrees of phase error from acquisition, +stage_edges
+  localparam real STAGE_ERROR_TOL = 6.0;
+  localparam real STAGE_STEP_MIN = 12.0;  // degrees, first correction of the gained stage
 
   logic clk = 1'b0;
   logic rst_n;
@@ -286,6 +290,8 @@ module tb_loops;
             ideal_re = data_bits[b][n][0] ? -362.039 : 362.039;
             ideal_im = data_bits[b][n][1] ? -362.039 : 362.039;
             decided  = {got_im < 0.0, got_re < 0.0};
+            got_phase[b][n] = $atan2(got_im * ideal_re - got_re * ideal_im,
+                                     got_re * ideal_re + got_im * ideal_im) * 180.0 / 3.14159265358979;
             if (n >= SETTLE) begin
               if (decided != data_bits[b][n]) symbol_errors[b]++;
               signal_power[b] += ideal_re * ideal_re + ideal_im * ideal_im;
@@ -315,6 +321,93 @@ module tb_loops;
       end
     end
   end
+
+  // LOOP REGISTERS
+  // Register words as the host writes them, unpacked by the specification's fields
+  task automatic set_loop_registers(logic [31:0] stage_words[3], logic [31:0] symbols_word,
+                                    logic [31:0] misc_word);
+    for (int s = 0; s < 3; s++) begin
+      host_loops_cfg.carrier_kp_shift[s] = stage_words[s][4:0];
+      host_loops_cfg.carrier_ki_shift[s] = stage_words[s][12:8];
+      host_loops_cfg.timing_kp_shift[s]  = stage_words[s][20:16];
+      host_loops_cfg.timing_ki_shift[s]  = stage_words[s][28:24];
+    end
+    host_loops_cfg.stage_symbols[0] = symbols_word[11:0];
+    host_loops_cfg.stage_symbols[1] = symbols_word[27:16];
+    host_loops_cfg.quad_shift = misc_word[4:0];
+    host_loops_cfg.quad_enable = misc_word[8];
+    host_loops_cfg.gain_shift = misc_word[20:16];
+  endtask
+
+  // GAIN STAGE EDGES
+  // With +stage_edges each round takes one line of stages.txt: LOOP_STAGE_SYMBOLS, LOOP_STAGE0
+  // to 2, LOOP_MISC, and the first data symbol whose phase error moves, -1 for none. Only one
+  // stage has a carrier gain, so the phase error from acquisition holds until that stage's first
+  // update.
+  bit stage_edges;
+  int stage_rounds;
+  logic [31:0] stage_symbols_word[MAX_ROUNDS];
+  logic [31:0] stage_word[MAX_ROUNDS][3];
+  logic [31:0] stage_misc_word[MAX_ROUNDS];
+  int stage_moved[MAX_ROUNDS];
+  real got_phase[MAX_BURSTS][MAX_SYMBOLS];  // degrees against the transmitted symbol
+
+  task automatic read_stages(string path);
+    int fd;
+    int n;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    stage_rounds = 0;
+    while (!$feof(fd) && stage_rounds < MAX_ROUNDS) begin
+      n = $fscanf(fd, "%h %h %h %h %h %d", stage_symbols_word[stage_rounds],
+                  stage_word[stage_rounds][0], stage_word[stage_rounds][1],
+                  stage_word[stage_rounds][2], stage_misc_word[stage_rounds],
+                  stage_moved[stage_rounds]);
+      if (n == 6) stage_rounds++;
+      else if (n > 0) $fatal(1, "bad line %0d in %s", stage_rounds, path);
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic real wrap_degrees(real value);
+    if (value > 180.0) return value - 360.0;
+    if (value < -180.0) return value + 360.0;
+    return value;
+  endfunction
+
+  function automatic real magnitude(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  task automatic check_stage_edge(int b, int real_symbols);
+    automatic int round = b / per_round;
+    automatic int moved = -1;
+    automatic real step = 0.0;
+    automatic real still = 0.0;  // largest step before the move
+    for (int n = 1; n < real_symbols && moved < 0; n++) begin
+      step = wrap_degrees(got_phase[b][n] - got_phase[b][n-1]);
+      if (step > STAGE_STEP_MIN || step < -STAGE_STEP_MIN) moved = n;
+      else if (magnitude(step) > still) still = magnitude(step);
+    end
+    $display("ctx %0d round %0d: phase error %0.1f at symbol 0, steps up to %0.1f, first moved by %0.1f on symbol %0d, expected %0d",
+             burst_ctx[b], round, got_phase[b][0], still, (moved > 0) ? step : 0.0, moved,
+             stage_moved[round]);
+    if (magnitude(got_phase[b][0]) < STAGE_ERROR - STAGE_ERROR_TOL ||
+        magnitude(got_phase[b][0]) > STAGE_ERROR + STAGE_ERROR_TOL) begin
+      $error("ctx %0d round %0d: phase error %0.1f degrees at symbol 0", burst_ctx[b], round,
+             got_phase[b][0]);
+      errors++;
+    end
+    if (moved != stage_moved[round]) begin
+      $error("ctx %0d round %0d: phase error first moved on symbol %0d, expected %0d",
+             burst_ctx[b], round, moved, stage_moved[round]);
+      errors++;
+    end else if (moved > 0 && magnitude(got_phase[b][moved]) >= magnitude(got_phase[b][moved-1])) begin
+      $error("ctx %0d round %0d: symbol %0d moved the phase error away from zero", burst_ctx[b],
+             round, moved);
+      errors++;
+    end
+  endtask
 
   // ROUNDS
   task automatic start_round(int round);
@@ -463,8 +556,14 @@ module tb_loops;
     short_feeds = $test$plusargs("short");
     common_start = $test$plusargs("common_start");
     offset_limit = $test$plusargs("offset_limit");
+    stage_edges = $test$plusargs("stage_edges");
     for (int i = 0; i < NUM_CTX; i++) burst_of_ctx[i] = 0;
     read_bursts({outdir, "/bursts.txt"});
+    if (stage_edges) begin
+      read_stages({outdir, "/stages.txt"});
+      if (stage_rounds != num_bursts / per_round) $fatal(1, "%0d stage lines for %0d rounds",
+                                                         stage_rounds, num_bursts / per_round);
+    end
     trace_fd = $fopen({outdir, "/symbols.txt"}, "w");
     for (int b = 0; b < num_bursts; b++) begin
       started[b] = 1'b0;
@@ -504,17 +603,7 @@ module tb_loops;
     plan_all_release_valid = 1'b0;
     plan_all_release_ctx = '0;
     host_loops_cfg = '0;
-    for (int s = 0; s < 3; s++) begin
-      host_loops_cfg.carrier_kp_shift[s] = LOOP_STAGE_RESET[s][4:0];
-      host_loops_cfg.carrier_ki_shift[s] = LOOP_STAGE_RESET[s][12:8];
-      host_loops_cfg.timing_kp_shift[s]  = LOOP_STAGE_RESET[s][20:16];
-      host_loops_cfg.timing_ki_shift[s]  = LOOP_STAGE_RESET[s][28:24];
-    end
-    host_loops_cfg.stage_symbols[0] = LOOP_STAGE_SYMBOLS_RESET[11:0];
-    host_loops_cfg.stage_symbols[1] = LOOP_STAGE_SYMBOLS_RESET[27:16];
-    host_loops_cfg.quad_shift = LOOP_MISC_RESET[4:0];
-    host_loops_cfg.quad_enable = LOOP_MISC_RESET[8];
-    host_loops_cfg.gain_shift = LOOP_MISC_RESET[20:16];
+    set_loop_registers(LOOP_STAGE_RESET, LOOP_STAGE_SYMBOLS_RESET, LOOP_MISC_RESET);
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1'b1;
@@ -522,6 +611,9 @@ module tb_loops;
     // rounds on the same contexts, each released before the next
     for (int round = 0; round < num_bursts / per_round; round++) begin
       if (round > 0) release_round(round - 1);
+      if (stage_edges) begin
+        set_loop_registers(stage_word[round], stage_symbols_word[round], stage_misc_word[round]);
+      end
       if (round == 1 && reset_round) run_round(1, RESET_AFTER);
       run_round(round, 0);
     end
@@ -543,6 +635,7 @@ module tb_loops;
         else if (FIRST_DATA_SAMPLE + 2 * n > entries[b] || !marker[b]) owed_pads++;
       end
       counted = real_symbols - SETTLE;
+      if (stage_edges) check_stage_edge(b, real_symbols);
       ser = real'(symbol_errors[b]) / real'(counted);
       $display("ctx %0d: %0d symbols, %0d zero padded, SER %f, MER %0.2f dB", burst_ctx[b],
                symbols[b], padded[b], ser, mer);

@@ -2,3 +2,4 @@ $(eval $(call sim_test,loops,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+
 $(eval $(call sim_test,loops_quality,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +quality,$(PYTHON) dv/unit/loops/gen.py --case mixed))
 $(eval $(call sim_test,loops_offset,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +offset_limit,$(PYTHON) dv/unit/loops/gen.py --case offset))
 $(eval $(call sim_test,loops_peak,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +common_start,$(PYTHON) dv/unit/loops/gen.py --case peak))
+$(eval $(call sim_test,loops_stage_edges,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +stage_edges,$(PYTHON) dv/unit/loops/gen.py --case stage_edges))
