@@ -11,7 +11,7 @@ module jh_loops_mf
 
     input logic                    load_mf_valid,   // start state for a context of this pipe
     input logic [      SLOT_W-1:0] load_mf_slot,
-    input logic [            31:0] load_mf_theta,
+    input logic [            31:0] load_mf_theta,   // a cycle after the other fields
     input logic [            31:0] load_mf_step,
     // the first sample's index is checked by the bound checker alone
     // verilator lint_off UNUSEDSIGNAL
@@ -263,6 +263,20 @@ module jh_loops_mf
   );
 
   // CONTEXT REGISTERS
+  // The NCO phase of a load comes a cycle after its other fields. It is in place before the
+  // slot's first pop, which comes two cycles after the load at the earliest.
+  logic theta_load_q;
+  logic [SLOT_W-1:0] theta_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) theta_load_q <= 1'b0;
+    else theta_load_q <= load_mf_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_mf_valid) theta_slot_q <= load_mf_slot;
+  end
+
   // A pop takes a credit of the slot's buffer share, and the credit comes back when the engine
   // takes the output or when the sample makes none.
   logic [SLOTS_PER_PIPE-1:0] credit_take;
@@ -314,15 +328,16 @@ module jh_loops_mf
       if (plan_mf_arm_valid && plan_mf_arm_slot == SLOT_W'(s)) begin
         total_q[s] <= {plan_mf_arm_length, 1'b0} - PREAMBLE_OUTPUTS;
       end
+      if (theta_load_q && theta_slot_q == SLOT_W'(s)) begin
+        theta_q[s] <= load_mf_theta;
+      end else if (loops_hold_pop_valid && loops_hold_pop_slot == SLOT_W'(s)) begin
+        theta_q[s] <= theta_q[s] + step_q[s];
+      end
       if (load_mf_valid && load_mf_slot == SLOT_W'(s)) begin
-        theta_q[s]  <= load_mf_theta;
         step_q[s]   <= load_mf_step;
         target_q[s] <= load_mf_target;
         frac_q[s]   <= load_mf_frac;
       end else begin
-        if (loops_hold_pop_valid && loops_hold_pop_slot == SLOT_W'(s)) begin
-          theta_q[s] <= theta_q[s] + step_q[s];
-        end
         if (emit_p2 && slot_p2 == SLOT_W'(s)) begin
           target_q[s] <= target_q[s] + {{(SAMPLE_IDX_W - 2) {1'b0}}, wrap_p2, !wrap_p2};
           frac_q[s]   <= wrap_p2 ? MF_FRAC_W'(frac_next - FRAC_WRAP) : MF_FRAC_W'(frac_next);

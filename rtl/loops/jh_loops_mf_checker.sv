@@ -23,6 +23,8 @@ module jh_loops_mf_checker
     input logic                                 loops_hold_pop_valid,
     input logic            [        SLOT_W-1:0] loops_hold_pop_slot,
     input logic            [        SLOT_W-1:0] schedule_q,
+    input logic                                 theta_load_q,
+    input logic            [        SLOT_W-1:0] theta_slot_q,
 
     input logic              valid_p2,
     input logic [SLOT_W-1:0] slot_p2,
@@ -122,6 +124,11 @@ module jh_loops_mf_checker
       engine_mf_pop_valid |-> fill_q[engine_mf_pop_slot] != '0)
   else $error("pipe %0d slot %0d: engine pop of an empty buffer", PIPE, engine_mf_pop_slot);
 
+  a_phase_before_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      theta_load_q |-> !(loops_hold_pop_valid && loops_hold_pop_slot == theta_slot_q))
+  else $error("pipe %0d slot %0d: pop before the NCO phase is loaded", PIPE, theta_slot_q);
+
   a_release_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       plan_mf_release_valid |->
@@ -148,6 +155,8 @@ bind jh_loops_mf jh_loops_mf_checker #(
     .loops_hold_pop_valid (loops_hold_pop_valid),
     .loops_hold_pop_slot  (loops_hold_pop_slot),
     .schedule_q           (schedule_q),
+    .theta_load_q         (theta_load_q),
+    .theta_slot_q         (theta_slot_q),
     .valid_p2             (valid_p2),
     .slot_p2              (slot_p2),
     .entry_p2             (entry_p2),

@@ -19,7 +19,7 @@ module jh_loops_mf_load
 
     output logic                    load_mf_valid,
     output logic [       CTX_W-1:0] load_mf_ctx,
-    output logic [            31:0] load_mf_theta,   // NCO phase at the first wideband sample
+    output logic [            31:0] load_mf_theta,   // NCO phase at the first wideband sample, a cycle later
     output logic [            31:0] load_mf_step,    // NCO step per wideband sample
     output logic [SAMPLE_IDX_W-1:0] load_mf_first,   // index of the first wideband sample
     output logic [SAMPLE_IDX_W-1:0] load_mf_target,  // newest window sample of output 0
@@ -29,15 +29,17 @@ module jh_loops_mf_load
   localparam int POS_W = 35;
   localparam int QUOT_W = 19;
   localparam logic [18:0] THIRD = 19'd174763;  // ceil(2^19 / 3), exact for quotients below 2^19
-  // 96 / 125 x 2^24 = 12,884,902, applied as two 13-bit halves to keep each product short
-  localparam logic [12:0] STEP_HIGH = 13'd1572;
-  localparam logic [12:0] STEP_LOW = 13'd7078;
+  // 96 / 125 x 2^24 = 12,884,902, applied as three bytes to keep each product short
+  localparam logic [7:0] STEP_HIGH = 8'd196;
+  localparam logic [7:0] STEP_MID = 8'd155;
+  localparam logic [7:0] STEP_LOW = 8'd166;
   localparam logic [SAMPLE_IDX_W:0] FIRST_OUTPUT = (SAMPLE_IDX_W + 1)'(2 * PREAMBLE_LEN - HOLD_HISTORY);
   localparam logic [SAMPLE_IDX_W-1:0] WINDOW_LEAD = SAMPLE_IDX_W'(MF_WINDOW_LEAD);
   localparam logic [SAMPLE_IDX_W-1:0] HISTORY = SAMPLE_IDX_W'(MF_HISTORY);
 
   localparam int GRID_W = 10;
-  localparam logic [14:0] TWELFTH = 15'd21845;  // 2^24 / 768, applied after dropping 10 bits
+  // 2^24 / 768 = 21,845 = 85 x 257, applied after dropping 10 bits
+  localparam logic [6:0] TWELFTH_BYTE = 7'd85;
   localparam logic [GRID_W:0] GRID_FULL_RATE = (GRID_W + 1)'(24);
   localparam logic [GRID_W:0] GRID_DECIMATED = (GRID_W + 1)'(792);
 
@@ -124,12 +126,14 @@ module jh_loops_mf_load
 
   // STAGE 2: FREQUENCY PRODUCTS
   logic [PHASE_W-1:0] phase_l2;
-  logic signed [FREQ_W+13:0] step_high_l2;
-  logic signed [FREQ_W+13:0] step_low_l2;
+  logic signed [FREQ_W+8:0] step_high_l2;
+  logic signed [FREQ_W+8:0] step_mid_l2;
+  logic signed [FREQ_W+8:0] step_low_l2;
   // Only bits 38:7 of freq times the preamble position reach the phase, so the partial
   // products are kept modulo 2^39.
   logic [25:0] preamble_high_l2;  // freq times preamble bits 24:13
-  logic [38:0] preamble_low_l2;  // freq times preamble bits 12:0
+  logic [38:0] preamble_mid_l2;  // freq times preamble bits 12:6
+  logic [38:0] preamble_low_l2;  // freq times preamble bits 5:0
   pos_t output_pos_l2;
   logic [QUOT_W-1:0] grid_high_l2;
   logic [QUOT_W-1:0] output_high_l2;
@@ -138,12 +142,15 @@ module jh_loops_mf_load
   always_ff @(posedge clk) begin
     if (valid_l1) begin
       phase_l2 <= phase_l1;
-      step_high_l2 <= (FREQ_W + 14)'(freq_l1) * (FREQ_W + 14)'(signed'({1'b0, STEP_HIGH}));
-      step_low_l2 <= (FREQ_W + 14)'(freq_l1) * (FREQ_W + 14)'(signed'({1'b0, STEP_LOW}));
+      step_high_l2 <= (FREQ_W + 9)'(freq_l1) * (FREQ_W + 9)'(signed'({1'b0, STEP_HIGH}));
+      step_mid_l2 <= (FREQ_W + 9)'(freq_l1) * (FREQ_W + 9)'(signed'({1'b0, STEP_MID}));
+      step_low_l2 <= (FREQ_W + 9)'(freq_l1) * (FREQ_W + 9)'(signed'({1'b0, STEP_LOW}));
       preamble_high_l2 <= unsigned'(26'((FREQ_W + 12)'(freq_l1) *
           (FREQ_W + 12)'(signed'(preamble_l1[SAMPLE_IDX_W+8:13]))));
-      preamble_low_l2 <= unsigned'(39'((FREQ_W + 14)'(freq_l1) *
-          (FREQ_W + 14)'(signed'({1'b0, preamble_l1[12:0]}))));
+      preamble_mid_l2 <= unsigned'(39'((FREQ_W + 8)'(freq_l1) *
+          (FREQ_W + 8)'(signed'({1'b0, preamble_l1[12:6]}))) << 6);
+      preamble_low_l2 <= unsigned'(39'((FREQ_W + 7)'(freq_l1) *
+          (FREQ_W + 7)'(signed'({1'b0, preamble_l1[5:0]}))));
       output_pos_l2 <= output_pos_l1;
       grid_high_l2 <= QUOT_W'(grid_pos_l1 >> 15);
       output_high_l2 <= QUOT_W'(output_pos_l1 >> 15);
@@ -163,10 +170,11 @@ module jh_loops_mf_load
 
   always_ff @(posedge clk) begin
     if (valid_l2) begin
-      step_l3 <= unsigned'(32'((((FREQ_W + 27)'(step_high_l2) <<< 13) + (FREQ_W + 27)'(step_low_l2) +
+      step_l3 <= unsigned'(32'((((FREQ_W + 27)'(step_high_l2) <<< 16) +
+          ((FREQ_W + 27)'(step_mid_l2) <<< 8) + (FREQ_W + 27)'(step_low_l2) +
           (FREQ_W + 27)'(1 << 23)) >>> 24));
       phase_l3 <= phase_l2;
-      preamble_turn_l3 <= 32'(({preamble_high_l2, 13'd0} + preamble_low_l2) >> 7);
+      preamble_turn_l3 <= 32'(({preamble_high_l2, 13'd0} + preamble_mid_l2 + preamble_low_l2) >> 7);
       output_pos_l3 <= output_pos_l2;
       grid_quot_l3 <= (2 * QUOT_W)'(grid_high_l2) * (2 * QUOT_W)'(THIRD);
       output_quot_l3 <= (2 * QUOT_W)'(output_high_l2) * (2 * QUOT_W)'(THIRD);
@@ -180,7 +188,9 @@ module jh_loops_mf_load
   pos_t output_pos_l4;
   logic [SAMPLE_IDX_W-1:0] first_l4;
   logic [QUOT_W-1:0] output_whole_l4;
-  logic signed [FREQ_W+GRID_W:0] grid_phase_l4;  // NCO step times phi in 1/768 sample
+  // NCO step times phi in 1/768 sample, from the high and low five bits of phi
+  logic signed [FREQ_W+5:0] grid_high_l4;
+  logic signed [FREQ_W+5:0] grid_low_l4;
 
   always_ff @(posedge clk) begin
     if (valid_l3) begin
@@ -189,23 +199,21 @@ module jh_loops_mf_load
       output_pos_l4 <= output_pos_l3;
       first_l4 <= SAMPLE_IDX_W'(grid_quot_l3 >> 19) - HISTORY;
       output_whole_l4 <= QUOT_W'(output_quot_l3 >> 19);
-      grid_phase_l4 <= (FREQ_W + GRID_W + 1)'(signed'(step_l3)) *
-          (FREQ_W + GRID_W + 1)'(signed'({1'b0, phi_l3}));
+      grid_high_l4 <= (FREQ_W + 6)'(signed'(step_l3)) * (FREQ_W + 6)'(signed'({1'b0, phi_l3[9:5]}));
+      grid_low_l4 <= (FREQ_W + 6)'(signed'(step_l3)) * (FREQ_W + 6)'(signed'({1'b0, phi_l3[4:0]}));
     end
   end
 
-  // STAGE 5: FIRST SAMPLE PHASE PRODUCT, OUTPUT 0 BASE
+  // STAGE 5: FIRST SAMPLE PHASE PRODUCT, OUTPUT 0 BASE, GRID PHASE
   logic [31:0] step_l5;
   logic [31:0] theta_base_l5;
   logic [31:0] first_phase_l5;
   logic [SAMPLE_IDX_W-1:0] first_l5;
   logic [SAMPLE_IDX_W-1:0] output_whole_l5;
   logic [MF_FRAC_W-1:0] output_frac_l5;
-  logic signed [FREQ_W+GRID_W+6:0] grid_turn_l5;  // grid phase over 768, 14 extra bits
+  logic signed [FREQ_W+GRID_W:0] grid_phase_l5;
   pos_t output_base;
-  logic signed [FREQ_W:0] grid_short;
 
-  assign grid_short = (FREQ_W + 1)'(grid_phase_l4 >>> 10);
   assign output_base = (pos_t'(output_whole_l4) << 16) + (pos_t'(output_whole_l4) << 15);
 
   always_ff @(posedge clk) begin
@@ -216,19 +224,36 @@ module jh_loops_mf_load
       first_l5 <= first_l4;
       output_whole_l5 <= SAMPLE_IDX_W'(output_whole_l4);
       output_frac_l5 <= MF_FRAC_W'(output_pos_l4 - output_base);
-      grid_turn_l5 <= grid_short * signed'({1'b0, TWELFTH});
+      grid_phase_l5 <= ((FREQ_W + GRID_W + 1)'(grid_high_l4) <<< 5) + (FREQ_W + GRID_W + 1)'(grid_low_l4);
     end
   end
 
-  // STAGE 6: LOAD
+  // STAGE 6: LOAD, GRID PHASE OVER 768
+  logic [31:0] theta_sum_l6;  // phase before the grid correction
+  logic signed [FREQ_W+8:0] grid_byte_l6;  // grid phase over 2^10 times 85
+  logic signed [FREQ_W:0] grid_short;
+
+  assign grid_short = (FREQ_W + 1)'(grid_phase_l5 >>> 10);
+
   always_ff @(posedge clk) begin
     if (valid_l5) begin
       load_mf_step <= step_l5;
-      load_mf_theta <= theta_base_l5 + first_phase_l5 - unsigned'(32'(grid_turn_l5 >>> 14));
       load_mf_first <= first_l5;
       load_mf_target <= output_whole_l5 + WINDOW_LEAD;
       load_mf_frac <= output_frac_l5;
+      theta_sum_l6 <= theta_base_l5 + first_phase_l5;
+      grid_byte_l6 <= (FREQ_W + 9)'(grid_short) * (FREQ_W + 9)'(signed'({1'b0, TWELFTH_BYTE}));
     end
+  end
+
+  // STAGE 7: PHASE
+  // The phase leaves a cycle after the other fields, which the filter takes into account.
+  logic signed [FREQ_W+GRID_W+6:0] grid_turn;  // grid phase over 768, 14 extra bits
+
+  assign grid_turn = ((FREQ_W + GRID_W + 7)'(grid_byte_l6) <<< 8) + (FREQ_W + GRID_W + 7)'(grid_byte_l6);
+
+  always_ff @(posedge clk) begin
+    if (load_mf_valid) load_mf_theta <= theta_sum_l6 - unsigned'(32'(grid_turn >>> 14));
   end
 
 endmodule
