@@ -35,6 +35,7 @@ module jh_loops_sched
   logic [SLOTS_PER_PIPE-1:0][COUNT_W-1:0] total_q;
   logic [SLOTS_PER_PIPE-1:0][COOL_W-1:0] cool_q;
   logic [SLOTS_PER_PIPE-1:0] ended_q;  // feed over, remaining symbols are padded
+  logic [SLOTS_PER_PIPE-1:0] done_q;  // every sample issued, issued_q equal to total_q
   logic [SLOTS_PER_PIPE-1:0] pop_eligible;
   logic [SLOTS_PER_PIPE-1:0] pad_eligible;
   logic [SLOTS_PER_PIPE-1:0] eligible;
@@ -43,18 +44,17 @@ module jh_loops_sched
   logic grant;
   logic grant_pad;
   logic [COUNT_W-1:0] grant_index;
-  logic [COUNT_W-1:0] grant_next;
   logic found;
   logic [SLOT_W-1:0] candidate;
+  logic [SLOTS_PER_PIPE-1:0][COUNT_W-1:0] next_index;  // issued_q after the slot's next issue
   logic [SLOTS_PER_PIPE-1:0] ends_next;  // the slot's next issue is its last
 
   // ELIGIBILITY AND ROUND ROBIN
   // Pops go ahead of padding, so an ended context never delays a live one.
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      pop_eligible[s] = mf_engine_ready[s] && !ended_q[s] && (issued_q[s] != total_q[s]) &&
-          (cool_q[s] == '0);
-      pad_eligible[s] = ended_q[s] && (issued_q[s] != total_q[s]) && (cool_q[s] == '0);
+      pop_eligible[s] = mf_engine_ready[s] && !ended_q[s] && !done_q[s] && (cool_q[s] == '0);
+      pad_eligible[s] = ended_q[s] && !done_q[s] && (cool_q[s] == '0);
     end
     eligible = (|pop_eligible) ? pop_eligible : pad_eligible;
     grant = |eligible;
@@ -69,15 +69,16 @@ module jh_loops_sched
     end
   end
 
-  // Padding moves straight to the next on-time sample, one symbol per issue. The last flag is
-  // worked out for every slot ahead of the grant, which keeps the count's adder off the grant path.
+  // Padding moves straight to the next on-time sample, one symbol per issue. The next count and
+  // the last flag are worked out for every slot ahead of the grant, which keeps the count's
+  // adder and compare off the grant path.
   always_comb begin
     grant_pad   = ended_q[grant_slot];
     grant_index = issued_q[grant_slot];
     if (grant_pad) grant_index[0] = 1'b1;
-    grant_next = grant_index + 1'b1;
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      ends_next[s] = ({issued_q[s][COUNT_W-1:1], issued_q[s][0] | ended_q[s]} + 1'b1) == total_q[s];
+      next_index[s] = {issued_q[s][COUNT_W-1:1], issued_q[s][0] | ended_q[s]} + 1'b1;
+      ends_next[s]  = next_index[s] == total_q[s];
     end
   end
 
@@ -88,6 +89,7 @@ module jh_loops_sched
       total_q <= '0;
       cool_q <= '0;
       ended_q <= '0;
+      done_q <= '1;
       rr_next_q <= '0;
     end else begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -100,12 +102,17 @@ module jh_loops_sched
           issued_q[s] <= '0;
           total_q[s]  <= load_total;
           ended_q[s]  <= 1'b0;
+          done_q[s]   <= load_total == '0;
         end else if (stop_valid && stop_slot == SLOT_W'(s)) begin
           issued_q[s] <= '0;
           total_q[s]  <= '0;
           ended_q[s]  <= 1'b0;
+          done_q[s]   <= 1'b1;
         end else begin
-          if (grant && grant_slot == SLOT_W'(s)) issued_q[s] <= grant_next;
+          if (grant && grant_slot == SLOT_W'(s)) begin
+            issued_q[s] <= next_index[s];
+            done_q[s]   <= ends_next[s];
+          end
           if (feed_end_valid && feed_end_slot == SLOT_W'(s)) ended_q[s] <= 1'b1;
         end
       end
