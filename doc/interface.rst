@@ -488,6 +488,14 @@ The frequency error is the acquisition estimate plus the carrier loop's
 integrator at the end of the burst. The arrival is the acquisition estimate
 of the tick of preamble symbol 0.
 
+The loops count a burst's data symbols from 0. Data symbol ``n`` is in gain
+stage 0 while ``n`` is below ``LOOP_STAGE_SYMBOLS`` bits 11:0, in stage 2
+once it reaches bits 27:16, and in stage 1 between the two. Equal fields
+therefore leave stage 1 empty, and zero in bits 11:0 starts the burst in
+stage 1. The loop update on symbol ``n`` uses the shifts of that symbol's
+stage and acts from the next sample on, so symbol ``n + 1`` is the first
+output it moves.
+
 Capacity
 --------
 
@@ -925,7 +933,8 @@ as zero with OKAY.
      - ``LOOP_STAGE_SYMBOLS``
      - RW
      - 0x00800020
-     - 11:0 first symbol of stage 1, 27:16 first symbol of stage 2
+     - 11:0 first data symbol of stage 1, 27:16 first data symbol of stage
+       2, not below bits 11:0
    * - 0x00B0
      - ``LOOP_MISC``
      - RW

@@ -317,8 +317,9 @@ placed at the acquired timing. The engine then tracks what acquisition left
 over.
 
 The filter takes its start state from ``acq_all_result`` six cycles after
-``acq_all_valid`` and only then pops the context's hold samples, from index
-``m0`` of the hold buffer. Slot ``s`` may pop only in cycle ``s`` of a
+``acq_all_valid`` (the NCO phase a cycle later, still before the first pop)
+and only then pops the context's hold samples, from index ``m0`` of the hold
+buffer. Slot ``s`` may pop only in cycle ``s`` of a
 free-running 8-cycle schedule, so a pipe pops at most one sample per cycle
 and a context one per 8 cycles. It pops when the hold shows the slot ready
 and the slot's output buffer has a free place, counting the pops still in
