@@ -575,7 +575,8 @@ module jh_loops_engine
   logic signed [31:0] integ_s8;
   logic signed [31:0] quad_s8;
   logic signed [GM_W+1:0] gain_step_s8;
-  logic signed [2:0][EN_W+GAIN_PART:0] gard_part_s8;  // Gardner error times gain squared, by part
+  localparam int GAIN_PART = 6;  // gain squared taken six bits at a time
+  logic signed [EN_W+GAIN_PART:0] gard_part_s8[3];  // Gardner error times gain squared, by part
   logic signed [ERR_W-1:0] costas_s8;
   terr_t terr_prop_s8;
   terr_t terr_integ_s8;
@@ -615,8 +616,6 @@ module jh_loops_engine
 
   // The carrier terms are zero on a sample that updates no loop, so the phase and frequency
   // sums need no select behind their adders.
-  localparam int GAIN_PART = 6;  // gain squared taken six bits at a time
-
   logic apply_s7;
 
   assign apply_s7 = tag_q[7].update && !tag_q[7].pad;
@@ -628,11 +627,11 @@ module jh_loops_engine
     if (valid_q[7]) begin
       terr_prop_s8 <= terr_t'((round_t'(terr_prev_s7) + timing_kp_half_s7) >>> timing_kp_s7);
       terr_integ_s8 <= terr_t'((round_t'(terr_prev_s7) + timing_ki_half_s7) >>> timing_ki_s7);
-      prop_s8 <= apply_s7 ? 32'(((48'(costas_s7)) <<< 16) >>> carrier_kp) : '0;
-      integ_s8 <= apply_s7 ? 32'(((48'(costas_s7)) <<< 15) >>> carrier_ki) : '0;
-      quad_s8 <= apply_s7 ? 32'(((48'(quad_error)) <<< 15) >>> host_loops_cfg.quad_shift) : '0;
+      prop_s8 <= apply_s7 ? 32'(((48'(costas_s7)) <<< 16) >>> carrier_kp) : 32'sd0;
+      integ_s8 <= apply_s7 ? 32'(((48'(costas_s7)) <<< 15) >>> carrier_ki) : 32'sd0;
+      quad_s8 <= apply_s7 ? 32'(((48'(quad_error)) <<< 15) >>> host_loops_cfg.quad_shift) : 32'sd0;
       gain_step_s8 <= (GM_W + 2)'(((32'(amp_err_s7)) <<< 2) >>> host_loops_cfg.gain_shift);
-      for (int unsigned k = 0; k < 3; k++) begin
+      for (int k = 0; k < 3; k++) begin
         gard_part_s8[k] <= (EN_W + GAIN_PART + 1)'(gard_s7) *
             (EN_W + GAIN_PART + 1)'(signed'({1'b0, gm2_d[7][GAIN_PART*k+:GAIN_PART]}));
       end
@@ -647,9 +646,8 @@ module jh_loops_engine
 
   always_ff @(posedge clk) begin
     if (valid_q[8]) begin
-      gard_prod_s9 <= ((EN_W + GM_W + 3)'(signed'(gard_part_s8[2])) <<< (2 * GAIN_PART)) +
-          ((EN_W + GM_W + 3)'(signed'(gard_part_s8[1])) <<< GAIN_PART) +
-          (EN_W + GM_W + 3)'(signed'(gard_part_s8[0]));
+      gard_prod_s9 <= ((EN_W + GM_W + 3)'(gard_part_s8[2]) <<< (2 * GAIN_PART)) +
+          ((EN_W + GM_W + 3)'(gard_part_s8[1]) <<< GAIN_PART) + (EN_W + GM_W + 3)'(gard_part_s8[0]);
     end
   end
 

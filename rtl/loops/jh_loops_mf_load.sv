@@ -149,8 +149,8 @@ module jh_loops_mf_load
           (FREQ_W + 12)'(signed'(preamble_l1[SAMPLE_IDX_W+8:13]))));
       preamble_mid_l2 <= unsigned'(39'((FREQ_W + 8)'(freq_l1) *
           (FREQ_W + 8)'(signed'({1'b0, preamble_l1[12:6]}))) << 6);
-      preamble_low_l2 <= unsigned'(39'((FREQ_W + 7)'(freq_l1) *
-          (FREQ_W + 7)'(signed'({1'b0, preamble_l1[5:0]}))));
+      preamble_low_l2 <= unsigned'((FREQ_W + 7)'(freq_l1) *
+          (FREQ_W + 7)'(signed'({1'b0, preamble_l1[5:0]})));
       output_pos_l2 <= output_pos_l1;
       grid_high_l2 <= QUOT_W'(grid_pos_l1 >> 15);
       output_high_l2 <= QUOT_W'(output_pos_l1 >> 15);
