@@ -106,20 +106,30 @@ module jh_plan
 
   // FRAME STROBE
   logic                   strobe_seen_q;
-  logic [     TICK_W-1:0] strobe_tick_q;
   logic [     TICK_W-1:0] strobe_host_time_q;
   logic                   strobe_early_q;
   logic [FRAME_NUM_W-1:0] frame_q;
-  logic [     TICK_W-1:0] strobe_gap;
   logic                   strobe_accept;
   logic                   strobe_early;
 
-  // Whether a strobe would be accepted is worked out a cycle ahead.
+  // Whether a strobe would be accepted is worked out a cycle ahead. The ticks from the
+  // last accepted strobe to the next cycle are counted in a register of their own, so the
+  // compare starts at a flop rather than behind a three-operand sum.
   logic                   strobe_gap_ok_q;
+  logic [     TICK_W-1:0] strobe_gap_q;
 
-  assign strobe_gap = tick_q + TICK_STEP - strobe_tick_q;
   assign strobe_accept = frame_plan_strobe && (!strobe_seen_q || strobe_gap_ok_q);
   assign strobe_early = frame_plan_strobe && !strobe_accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe_gap_q <= TICK_RESET + TICK_STEP;
+    end else if (strobe_accept) begin
+      strobe_gap_q <= TICK_STEP + TICK_STEP;
+    end else begin
+      strobe_gap_q <= strobe_gap_q + TICK_STEP;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,21 +137,19 @@ module jh_plan
     end else if (strobe_accept) begin
       strobe_gap_ok_q <= TICKS_PER_CYCLE >= FRAME_LEAD_TICKS;
     end else begin
-      strobe_gap_ok_q <= $signed(strobe_gap) >= $signed(TICK_W'(FRAME_LEAD_TICKS));
+      strobe_gap_ok_q <= $signed(strobe_gap_q) >= $signed(TICK_W'(FRAME_LEAD_TICKS));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       strobe_seen_q <= 1'b0;
-      strobe_tick_q <= '0;
       strobe_host_time_q <= '0;
       strobe_early_q <= 1'b0;
       frame_q <= '0;
     end else begin
       if (strobe_accept) begin
         strobe_seen_q <= 1'b1;
-        strobe_tick_q <= tick_q;
         strobe_host_time_q <= tick_q + host_plan_cfg.time_offset;
         frame_q <= frame_q + 1'b1;
       end
