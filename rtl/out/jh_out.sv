@@ -253,6 +253,10 @@ module jh_out
   logic pool_pop;
   logic reader_read;
   logic [ADDR_W-1:0] reader_addr;
+  // The banks take only the word address within a bank from the next address.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ADDR_W-1:0] reader_addr_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign w1_ctx = {w1_lane_q, w1_slot_q};
   assign w1_active = ctx_active_q[w1_ctx];
@@ -603,15 +607,20 @@ module jh_out
   // the context lookup stays off the macro pins. A reader access to the bank
   // written in that cycle waits. This stage runs on the system reset like the
   // completion stage, so a word accepted before a datapath reset still lands.
+  // Each bank's address is chosen a cycle ahead, between the word being
+  // written and the reader's next address, and held in a register of its own,
+  // because the macro pins of a bank are too heavy a load behind a select.
   logic [BANKS-1:0] bank_write_q;
   logic buffer_write_q;
   logic [BANK_W-1:0] write_bank_q;
-  logic [BANK_ADDR_W-1:0] write_addr_q;
+  logic [BANKS-1:0][BANK_ADDR_W-1:0] bank_addr_q;
   logic [AXIS_W-1:0] write_data_q;
+  logic [BANK_ADDR_W-1:0] write_addr;
   logic buffer_write;
   logic reader_hold;
 
   assign buffer_write = w1_writes && !w1_stall;
+  assign write_addr = {w1_page[PAGE_ADDR_W-1:0], ctx_word_q[w1_ctx][WORD_W-1:BANK_W]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -631,8 +640,17 @@ module jh_out
 
   always_ff @(posedge clk) begin
     if (w1_valid_q) begin
-      write_addr_q <= {w1_page[PAGE_ADDR_W-1:0], ctx_word_q[w1_ctx][WORD_W-1:BANK_W]};
       write_data_q <= w1_word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (buffer_write && (w1_bank == BANK_W'(unsigned'(bank)))) begin
+        bank_addr_q[bank] <= write_addr;
+      end else begin
+        bank_addr_q[bank] <= reader_addr_next[PAGE_ADDR_W+WORD_W-1:BANK_W];
+      end
     end
   end
 
@@ -655,7 +673,7 @@ module jh_out
         .clk   (clk),
         .enable(bank_write_q[bank] || bank_read),
         .write (bank_write_q[bank]),
-        .addr  (bank_write_q[bank] ? write_addr_q : reader_addr[PAGE_ADDR_W+WORD_W-1:BANK_W]),
+        .addr  (bank_addr_q[bank]),
         .wdata (write_data_q),
         .rdata (bank_rdata[bank])
     );
@@ -682,6 +700,7 @@ module jh_out
       .buffer_hold      (reader_hold),
       .buffer_read      (reader_read),
       .buffer_addr      (reader_addr),
+      .buffer_addr_next (reader_addr_next),
       .buffer_rdata     (bank_rdata[read_bank_q]),
       .link_read        (link_read),
       .link_addr        (link_addr),

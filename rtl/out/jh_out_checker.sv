@@ -6,7 +6,8 @@ module jh_out_checker
   import jh_pkg::*;
   import jh_out_pkg::*;
 #(
-    parameter int NUM_PAGES = OUT_PAGES
+    parameter int NUM_PAGES = OUT_PAGES,
+    localparam int BANK_ADDR_W = $clog2(NUM_PAGES * OUT_PAGE_WORDS / 4)
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,8 +34,9 @@ module jh_out_checker
     input logic plan_all_arm_valid,
     input logic out_report_valid,
     input logic [3:0] bank_write_q,
+    input logic [3:0][BANK_ADDR_W-1:0] bank_addr_q,
     input logic reader_read,
-    // Only the bank bits of the read address are checked.
+    // Only the bits that address the buffer are checked.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [PAGE_W+WORD_W-1:0] reader_addr
     /* verilator lint_on UNUSEDSIGNAL */
@@ -117,6 +119,11 @@ module jh_out_checker
   a_bank_one_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       reader_read |-> !bank_write_q[reader_addr[1:0]]);
+
+  // The bank address register was loaded from the reader's next address.
+  a_bank_read_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reader_read |-> bank_addr_q[reader_addr[1:0]] == reader_addr[BANK_ADDR_W+1:2]);
 
   a_within_reservation :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -15,6 +15,7 @@ module jh_out_reader
     input  logic                     buffer_hold,
     output logic                     buffer_read,
     output logic [PAGE_W+WORD_W-1:0] buffer_addr,
+    output logic [PAGE_W+WORD_W-1:0] buffer_addr_next,
     input  logic [       AXIS_W-1:0] buffer_rdata,
     output logic                     link_read,
     output logic [       PAGE_W-1:0] link_addr,
@@ -137,6 +138,29 @@ module jh_out_reader
   assign buffer_read = issue_read;
   assign buffer_addr = {page_q, word_q};
 
+  // NEXT BUFFER ADDRESS
+  // The address is also given a cycle ahead, so the buffer banks can take it from registers.
+  logic [PAGE_W-1:0] page_next;
+  logic [WORD_W-1:0] word_next;
+
+  always_comb begin
+    page_next = page_q;
+    word_next = word_q;
+    if (take_entry) begin
+      page_next = done_entry.head;
+      word_next = '0;
+    end else if (issue_read) begin
+      word_next = word_q + 1'b1;
+      if (!last_word && page_end) begin
+        page_next = next_page_q;
+      end
+    end else if (state_q == READ_LINK) begin
+      page_next = link_rdata;
+    end
+  end
+
+  assign buffer_addr_next = {page_next, word_next};
+
   always_comb begin
     link_read = 1'b0;
     link_addr = page_q;
@@ -183,12 +207,12 @@ module jh_out_reader
       inflight_q      <= issue_read;
       inflight_last_q <= last_word;
       inflight_keep_q <= last_word ? last_keep_q : '1;
+      page_q          <= page_next;
+      word_q          <= word_next;
 
       case (state_q)
         READ_IDLE: begin
           if (take_entry) begin
-            page_q       <= done_entry.head;
-            word_q       <= '0;
             words_left_q <= entry_words;
             pages_left_q <= done_entry.used;
             last_keep_q  <= entry_last_keep;
@@ -201,12 +225,9 @@ module jh_out_reader
         end
         READ_DATA: begin
           if (issue_read) begin
-            word_q       <= word_q + 1'b1;
             words_left_q <= words_left_q - 1'b1;
             if (last_word) begin
               state_q <= READ_IDLE;
-            end else if (page_end) begin
-              page_q <= next_page_q;
             end
           end
         end
@@ -215,7 +236,6 @@ module jh_out_reader
           state_q <= (pages_left_q == USED_W'(unsigned'(1))) ? READ_IDLE : READ_LINK;
         end
         READ_LINK: begin
-          page_q  <= link_rdata;
           state_q <= READ_FREE;
         end
         default: state_q <= READ_IDLE;
