@@ -306,6 +306,7 @@ module jh_select_pipe
   logic process_c1;
   logic first_c1;
   logic [SLOT_W-1:0] slot_c1;
+  ctx_t ctx_c1_q;
 
   assign frame_lag = buffer_pipe_read_frame - ctx_q[buffer_pipe_read_slot].start_frame;
   assign start_c0 = (ctx_q[buffer_pipe_read_slot].state == CTX_ARMED) && !frame_lag[FRAME_NUM_W-1];
@@ -365,7 +366,7 @@ module jh_select_pipe
   jh_bin_cplx_t [HB_STAGES:1][HB_TAPS-1:0] halfband_window;
   jh_bin_cplx_t [RRC_TAPS-1:0] rrc_window;
 
-  assign ctx_c1 = ctx_q[slot_c1];
+  assign ctx_c1 = ctx_c1_q;
   assign pending_c1 = pending_q[slot_c1];
   assign stage_count = LastRate - 2'(ctx_c1.rate);
   assign rrc_input = ctx_c1.pending_valid[stage_count];
@@ -439,6 +440,29 @@ module jh_select_pipe
           ctx_q[s] <= ctx_next;
         end
       end
+    end
+  end
+
+  // CONTEXT READ
+  // The slot read from the frame buffer has its context copied into a register of its own,
+  // so the update starts at a flop instead of behind the slot select. The copy takes what
+  // the context registers take on the same edge, by the same priorities.
+  ctx_t ctx_read;
+
+  always_comb begin
+    ctx_read = ctx_q[buffer_pipe_read_slot];
+    if (release_hit && (release_slot == buffer_pipe_read_slot)) begin
+      ctx_read.state = CTX_IDLE;
+    end else if (arm_valid_a4 && (arm_slot_a4 == buffer_pipe_read_slot)) begin
+      ctx_read = arm_ctx;
+    end else if (process_c1 && (slot_c1 == buffer_pipe_read_slot) && (ctx_read.state != CTX_IDLE)) begin
+      ctx_read = ctx_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (buffer_pipe_read_valid) begin
+      ctx_c1_q <= ctx_read;
     end
   end
 
