@@ -82,53 +82,30 @@ module jh_front
   logic signed [DC_W-1:0] dc_re_next;
   logic signed [DC_W-1:0] dc_im_next;
   logic dc_enable;
-  logic [4:0] dc_shift_limited;
+  logic [4:0] dc_shift;
 
-  // The clamped shift is registered so that the update path starts at a flop, in one copy per
-  // rail because each copy selects a wide shifter. A new FRONT_FILTER value takes effect one
-  // cycle later.
-  (* keep *) logic [4:0] dc_shift_q[2];
-
-  // The input term of the update, both samples of the rail shifted by the leak, is formed as
-  // the samples enter, with the shift that the update will use a cycle later. Only the leak of
-  // the estimate is then shifted inside the loop.
-  logic signed [DC_W-1:0] dc_input_re_q;
-  logic signed [DC_W-1:0] dc_input_im_q;
-
-  function automatic logic signed [DC_W-1:0] dc_input(logic signed [ADC_W-1:0] first,
-                                                      logic signed [ADC_W-1:0] second,
-                                                      logic [4:0] shift);
+  function automatic logic signed [DC_W-1:0] dc_update(
+      logic signed [DC_W-1:0] estimate, logic signed [ADC_W-1:0] first,
+      logic signed [ADC_W-1:0] second, logic [4:0] shift);
     logic signed [DC_W-1:0] both;
     both = (DC_W'(first) + DC_W'(second)) <<< DC_FRAC;
-    return both >>> shift;
+    return estimate - ((estimate <<< 1) >>> shift) + (both >>> shift);
   endfunction
 
-  function automatic logic signed [DC_W-1:0] dc_update(logic signed [DC_W-1:0] estimate,
-                                                       logic signed [DC_W-1:0] input_term,
-                                                       logic [4:0] shift);
-    return estimate - ((estimate <<< 1) >>> shift) + input_term;
-  endfunction
-
-  assign dc_shift_limited = (host_front_cfg.dc_shift > DC_SHIFT_MAX) ? DC_SHIFT_MAX
-      : host_front_cfg.dc_shift;
-
+  // The clamped shift is registered so that the update path starts at a flop. A new
+  // FRONT_FILTER value takes effect one cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_enable <= 1'b0;
-      dc_shift_q <= '{default: '0};
+      dc_shift  <= '0;
     end else begin
       dc_enable <= (host_front_cfg.dc_shift != '0);
-      dc_shift_q <= '{default: dc_shift_limited};
+      dc_shift  <= (host_front_cfg.dc_shift > DC_SHIFT_MAX) ? DC_SHIFT_MAX
+          : host_front_cfg.dc_shift;
     end
   end
-
-  always_ff @(posedge clk) begin
-    dc_input_re_q <= dc_input(adc_front_pair.s0.re, adc_front_pair.s1.re, dc_shift_limited);
-    dc_input_im_q <= dc_input(adc_front_pair.s0.im, adc_front_pair.s1.im, dc_shift_limited);
-  end
-
-  assign dc_re_next = dc_update(dc_re_q, dc_input_re_q, dc_shift_q[0]);
-  assign dc_im_next = dc_update(dc_im_q, dc_input_im_q, dc_shift_q[1]);
+  assign dc_re_next = dc_update(dc_re_q, in_pair_q.s0.re, in_pair_q.s1.re, dc_shift);
+  assign dc_im_next = dc_update(dc_im_q, in_pair_q.s0.im, in_pair_q.s1.im, dc_shift);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
