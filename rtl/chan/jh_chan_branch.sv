@@ -51,43 +51,14 @@ module jh_chan_branch
   end
 
   // PRODUCTS
-  // Each product is kept as two partial products, of the coefficient's signed upper half and of
-  // its unsigned lower half, which the adder tree joins. Half as many partial-product rows keep
-  // the multiply inside the cycle behind the heavily loaded coefficient bits.
-  localparam int LOW_W = COEF_W / 2;
-  localparam int HIGH_W = COEF_W - LOW_W;
-  localparam int LOW_PRODUCT_W = FRONT_W + LOW_W + 1;
-  localparam int HIGH_PRODUCT_W = FRONT_W + HIGH_W;
-
-  typedef logic signed [LOW_PRODUCT_W-1:0] low_product_t;
-  typedef logic signed [HIGH_PRODUCT_W-1:0] high_product_t;
-
-  function automatic low_product_t low_product(logic signed [FRONT_W-1:0] value,
-                                               logic [LOW_W-1:0] low);
-    return low_product_t'(value) * low_product_t'($signed({1'b0, low}));
-  endfunction
-
-  function automatic high_product_t high_product(logic signed [FRONT_W-1:0] value,
-                                                 logic signed [HIGH_W-1:0] high);
-    return high_product_t'(value) * high_product_t'(high);
-  endfunction
-
-  low_product_t  product_low_re_q [TAPS];
-  low_product_t  product_low_im_q [TAPS];
-  high_product_t product_high_re_q[TAPS];
-  high_product_t product_high_im_q[TAPS];
+  logic signed [PRODUCT_W-1:0] product_re_q[TAPS];
+  logic signed [PRODUCT_W-1:0] product_im_q[TAPS];
 
   always_ff @(posedge clk) begin
     if (select_valid) begin
       for (int tap = 0; tap < TAPS; tap++) begin
-        product_low_re_q[tap] <= low_product(select_taps[tap].re, select_coefs[tap][LOW_W-1:0]);
-        product_low_im_q[tap] <= low_product(select_taps[tap].im, select_coefs[tap][LOW_W-1:0]);
-        product_high_re_q[tap] <= high_product(
-            select_taps[tap].re, $signed(select_coefs[tap][COEF_W-1:LOW_W])
-        );
-        product_high_im_q[tap] <= high_product(
-            select_taps[tap].im, $signed(select_coefs[tap][COEF_W-1:LOW_W])
-        );
+        product_re_q[tap] <= PRODUCT_W'(select_taps[tap].re * $signed(select_coefs[tap]));
+        product_im_q[tap] <= PRODUCT_W'(select_taps[tap].im * $signed(select_coefs[tap]));
       end
     end
   end
@@ -98,22 +69,13 @@ module jh_chan_branch
   logic signed [  ACC_W-1:0] acc_re_q;
   logic signed [  ACC_W-1:0] acc_im_q;
 
-  function automatic logic signed [GROUP_W-1:0] join_product(high_product_t high,
-                                                              low_product_t low);
-    return (GROUP_W'(high) <<< LOW_W) + GROUP_W'(low);
-  endfunction
-
   always_ff @(posedge clk) begin
     if (product_ctrl_q.valid) begin
       for (int group = 0; group < GROUPS; group++) begin
-        group_re_q[group] <= join_product(product_high_re_q[4*group], product_low_re_q[4*group])
-            + join_product(product_high_re_q[4*group+1], product_low_re_q[4*group+1])
-            + join_product(product_high_re_q[4*group+2], product_low_re_q[4*group+2])
-            + join_product(product_high_re_q[4*group+3], product_low_re_q[4*group+3]);
-        group_im_q[group] <= join_product(product_high_im_q[4*group], product_low_im_q[4*group])
-            + join_product(product_high_im_q[4*group+1], product_low_im_q[4*group+1])
-            + join_product(product_high_im_q[4*group+2], product_low_im_q[4*group+2])
-            + join_product(product_high_im_q[4*group+3], product_low_im_q[4*group+3]);
+        group_re_q[group] <= GROUP_W'(product_re_q[4*group]) + GROUP_W'(product_re_q[4*group+1])
+            + GROUP_W'(product_re_q[4*group+2]) + GROUP_W'(product_re_q[4*group+3]);
+        group_im_q[group] <= GROUP_W'(product_im_q[4*group]) + GROUP_W'(product_im_q[4*group+1])
+            + GROUP_W'(product_im_q[4*group+2]) + GROUP_W'(product_im_q[4*group+3]);
       end
     end
   end
