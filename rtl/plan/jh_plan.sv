@@ -92,17 +92,25 @@ module jh_plan
   end
 
   // TIMEBASE
+  // The tick broadcast to the other units comes from a copy of the timebase register, so the
+  // plan's own tick compares do not share a net with every reader of the tick in the block.
   logic [TICK_W-1:0] tick_q;
+  logic [TICK_W-1:0] tick_next;
+  (* keep *) logic [TICK_W-1:0] tick_all_q;
+
+  assign tick_next = tick_q + TICK_STEP;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_q <= TICK_RESET;
+      tick_all_q <= TICK_RESET;
     end else begin
-      tick_q <= tick_q + TICK_STEP;
+      tick_q <= tick_next;
+      tick_all_q <= tick_next;
     end
   end
 
-  assign plan_all_tick = tick_q;
+  assign plan_all_tick = tick_all_q;
 
   // FRAME STROBE
   logic                   strobe_seen_q;
