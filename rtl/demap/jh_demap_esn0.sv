@@ -65,12 +65,12 @@ module jh_demap_esn0
   logic ep_valid_q;
   logic ea_valid_q;
   logic eb_valid_q;
-  logic e1_valid_q;
-  logic e2_valid_q;
-  logic e3_valid_q;
-  logic e4_valid_q;
+  logic ec_valid_q;
+  logic el_valid_q;
+  logic eg_valid_q;
+  logic ed_valid_q;
 
-  assign {e4_valid_q, e3_valid_q, e2_valid_q, e1_valid_q, eb_valid_q, ea_valid_q, ep_valid_q,
+  assign {ed_valid_q, eg_valid_q, el_valid_q, ec_valid_q, eb_valid_q, ea_valid_q, ep_valid_q,
           ei_valid_q} = valid_q;
 
   // STAGE 1: SUMS IN
@@ -91,27 +91,29 @@ module jh_demap_esn0
   end
 
   // STAGE 2: PARTIAL PRODUCTS
-  // Each square and product is split on its second operand into a high and a low part, so
-  // that no stage holds a whole wide multiplier.
+  // Each square is split on its second operand into a high and a low part, and the power sum
+  // into three parts, so that no stage holds a whole wide multiplier.
   localparam int PROJ_LO_W = PROJ_SUM_W / 2;
   localparam int QUAD_LO_W = QUAD_SUM_W / 2;
-  localparam int POWER_LO_W = POWER_SUM_W / 2;
+  localparam int POWER_PART_W = (POWER_SUM_W + 2) / 3;
 
   logic [SUM_W-1:0] ep_proj_hi_q;
   logic [SUM_W-1:0] ep_proj_lo_q;
   logic signed [SUM_W-1:0] ep_quad_hi_q;
   logic signed [SUM_W-1:0] ep_quad_lo_q;
   logic [SUM_W-1:0] ep_power_hi_q;
+  logic [SUM_W-1:0] ep_power_mid_q;
   logic [SUM_W-1:0] ep_power_lo_q;
 
   always_ff @(posedge clk) begin
     if (ei_valid_q) begin
-      ep_proj_hi_q  <= SUM_W'(ei_proj_sum_q) * SUM_W'(ei_proj_sum_q[PROJ_SUM_W-1:PROJ_LO_W]);
-      ep_proj_lo_q  <= SUM_W'(ei_proj_sum_q) * SUM_W'(ei_proj_sum_q[PROJ_LO_W-1:0]);
-      ep_quad_hi_q  <= SUM_W'(ei_quad_sum_q) * SUM_W'($signed(ei_quad_sum_q[QUAD_SUM_W-1:QUAD_LO_W]));
-      ep_quad_lo_q  <= SUM_W'(ei_quad_sum_q) * SUM_W'($signed({1'b0, ei_quad_sum_q[QUAD_LO_W-1:0]}));
-      ep_power_hi_q <= SUM_W'(ei_count_q) * SUM_W'(ei_power_sum_q[POWER_SUM_W-1:POWER_LO_W]);
-      ep_power_lo_q <= SUM_W'(ei_count_q) * SUM_W'(ei_power_sum_q[POWER_LO_W-1:0]);
+      ep_proj_hi_q   <= SUM_W'(ei_proj_sum_q) * SUM_W'(ei_proj_sum_q[PROJ_SUM_W-1:PROJ_LO_W]);
+      ep_proj_lo_q   <= SUM_W'(ei_proj_sum_q) * SUM_W'(ei_proj_sum_q[PROJ_LO_W-1:0]);
+      ep_quad_hi_q   <= SUM_W'(ei_quad_sum_q) * SUM_W'($signed(ei_quad_sum_q[QUAD_SUM_W-1:QUAD_LO_W]));
+      ep_quad_lo_q   <= SUM_W'(ei_quad_sum_q) * SUM_W'($signed({1'b0, ei_quad_sum_q[QUAD_LO_W-1:0]}));
+      ep_power_hi_q  <= SUM_W'(ei_count_q) * SUM_W'(ei_power_sum_q[POWER_SUM_W-1:2*POWER_PART_W]);
+      ep_power_mid_q <= SUM_W'(ei_count_q) * SUM_W'(ei_power_sum_q[2*POWER_PART_W-1:POWER_PART_W]);
+      ep_power_lo_q  <= SUM_W'(ei_count_q) * SUM_W'(ei_power_sum_q[POWER_PART_W-1:0]);
     end
   end
 
@@ -124,18 +126,47 @@ module jh_demap_esn0
     if (ep_valid_q) begin
       ea_proj_sq_q     <= (ep_proj_hi_q << PROJ_LO_W) + ep_proj_lo_q;
       ea_quad_sq_q     <= unsigned'((ep_quad_hi_q <<< QUAD_LO_W) + ep_quad_lo_q);
-      ea_count_power_q <= (ep_power_hi_q << POWER_LO_W) + ep_power_lo_q;
+      ea_count_power_q <= (ep_power_hi_q << (2 * POWER_PART_W)) + (ep_power_mid_q << POWER_PART_W)
+          + ep_power_lo_q;
     end
   end
 
-  // STAGE 4: SIGNAL AND NOISE TERMS
-  logic [SUM_W-1:0] eb_signal_q;
-  logic [SUM_W-1:0] eb_noise_q;
+  // STAGE 4: LOW HALVES OF THE SIGNAL AND NOISE TERMS
+  // Both terms are 52-bit sums, too long for one carry chain in a cycle, so the low halves are
+  // added first and their carries (a borrow of up to two for the noise) join the high halves in
+  // the next stage.
+  localparam int HALF_W = SUM_W / 2;
+
+  logic [HALF_W:0] eb_signal_lo_q;
+  logic signed [HALF_W+1:0] eb_noise_lo_q;
+  logic [HALF_W-1:0] eb_proj_hi_q;
+  logic [HALF_W-1:0] eb_quad_hi_q;
+  logic [HALF_W-1:0] eb_twice_power_hi_q;
 
   always_ff @(posedge clk) begin
     if (ea_valid_q) begin
-      eb_signal_q <= ea_proj_sq_q + ea_quad_sq_q;
-      eb_noise_q  <= (ea_count_power_q << 1) - ea_proj_sq_q - ea_quad_sq_q;
+      eb_signal_lo_q <= (HALF_W + 1)'(ea_proj_sq_q[HALF_W-1:0])
+          + (HALF_W + 1)'(ea_quad_sq_q[HALF_W-1:0]);
+      eb_noise_lo_q <= signed'((HALF_W + 2)'({ea_count_power_q[HALF_W-2:0], 1'b0}))
+          - signed'((HALF_W + 2)'(ea_proj_sq_q[HALF_W-1:0]))
+          - signed'((HALF_W + 2)'(ea_quad_sq_q[HALF_W-1:0]));
+      eb_proj_hi_q <= ea_proj_sq_q[SUM_W-1:HALF_W];
+      eb_quad_hi_q <= ea_quad_sq_q[SUM_W-1:HALF_W];
+      eb_twice_power_hi_q <= ea_count_power_q[SUM_W-2:HALF_W-1];
+    end
+  end
+
+  // STAGE 5: SIGNAL AND NOISE TERMS
+  logic [SUM_W-1:0] ec_signal_q;
+  logic [SUM_W-1:0] ec_noise_q;
+
+  always_ff @(posedge clk) begin
+    if (eb_valid_q) begin
+      ec_signal_q <= {eb_proj_hi_q + eb_quad_hi_q + HALF_W'(eb_signal_lo_q[HALF_W]),
+                      eb_signal_lo_q[HALF_W-1:0]};
+      ec_noise_q <= {eb_twice_power_hi_q - eb_proj_hi_q - eb_quad_hi_q
+                         + unsigned'(HALF_W'(signed'(eb_noise_lo_q[HALF_W+1:HALF_W]))),
+                     eb_noise_lo_q[HALF_W-1:0]};
     end
   end
 
@@ -146,24 +177,25 @@ module jh_demap_esn0
     end
   endfunction
 
-  // STAGE 5: LEADING ONES
-  logic [SUM_W-1:0] e1_noise_q;
-  logic [SUM_W-1:0] e1_signal_q;
-  logic [SUM_POS_W-1:0] e1_noise_pos_q;
-  logic [SUM_POS_W-1:0] e1_signal_pos_q;
+  // STAGE 6: LEADING ONES
+  logic [SUM_W-1:0] el_noise_q;
+  logic [SUM_W-1:0] el_signal_q;
+  logic [SUM_POS_W-1:0] el_noise_pos_q;
+  logic [SUM_POS_W-1:0] el_signal_pos_q;
 
   always_ff @(posedge clk) begin
-    if (eb_valid_q) begin
-      e1_noise_q      <= eb_noise_q;
-      e1_signal_q     <= eb_signal_q;
-      e1_noise_pos_q  <= leading_one(eb_noise_q);
-      e1_signal_pos_q <= leading_one(eb_signal_q);
+    if (ec_valid_q) begin
+      el_noise_q      <= ec_noise_q;
+      el_signal_q     <= ec_signal_q;
+      el_noise_pos_q  <= leading_one(ec_noise_q);
+      el_signal_pos_q <= leading_one(ec_signal_q);
     end
   end
 
-  // STAGE 6: NORMALIZE AND LOOK UP
-  logic [LOG_W-1:0] e2_noise_log_q;
-  logic [LOG_W-1:0] e2_signal_log_q;
+  // STAGE 7: NORMALIZE, LOOK UP AND RATIO IN LOG2
+  logic signed [DIFF_W-1:0] eg_diff_q;
+  logic [LOG_W-1:0] noise_log;
+  logic [LOG_W-1:0] signal_log;
   // Only the bits under the leading one index the table.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SUM_W+INDEX_W-1:0] noise_norm;
@@ -173,8 +205,8 @@ module jh_demap_esn0
   logic [FRAC_W-1:0] signal_frac;
 
   // The leading one lands on the top bit, and the bits below it index the table.
-  assign noise_norm  = {e1_noise_q, INDEX_W'(0)} << (SUM_W - 1 - int'(e1_noise_pos_q));
-  assign signal_norm = {e1_signal_q, INDEX_W'(0)} << (SUM_W - 1 - int'(e1_signal_pos_q));
+  assign noise_norm  = {el_noise_q, INDEX_W'(0)} << (SUM_W - 1 - int'(el_noise_pos_q));
+  assign signal_norm = {el_signal_q, INDEX_W'(0)} << (SUM_W - 1 - int'(el_signal_pos_q));
 
   jh_demap_log_rom u_noise_log (
       .index(noise_norm[SUM_W+INDEX_W-2-:INDEX_W]),
@@ -186,28 +218,21 @@ module jh_demap_esn0
       .value(signal_frac)
   );
 
-  always_ff @(posedge clk) begin
-    if (e1_valid_q) begin
-      e2_noise_log_q  <= {1'b0, e1_noise_pos_q, noise_frac};
-      e2_signal_log_q <= {1'b0, e1_signal_pos_q, signal_frac};
-    end
-  end
-
-  // STAGE 7: RATIO IN LOG2
-  logic signed [DIFF_W-1:0] e3_diff_q;
+  assign noise_log  = {1'b0, el_noise_pos_q, noise_frac};
+  assign signal_log = {1'b0, el_signal_pos_q, signal_frac};
 
   always_ff @(posedge clk) begin
-    if (e2_valid_q) begin
-      e3_diff_q <= signed'(DIFF_W'(e2_signal_log_q) - DIFF_W'(e2_noise_log_q));
+    if (el_valid_q) begin
+      eg_diff_q <= signed'(DIFF_W'(signal_log) - DIFF_W'(noise_log));
     end
   end
 
   // STAGE 8: DECIBELS
-  logic signed [PROD_W-1:0] e4_prod_q;
+  logic signed [PROD_W-1:0] ed_prod_q;
 
   always_ff @(posedge clk) begin
-    if (e3_valid_q) begin
-      e4_prod_q <= PROD_W'(e3_diff_q) * DB_SCALE;
+    if (eg_valid_q) begin
+      ed_prod_q <= PROD_W'(eg_diff_q) * DB_SCALE;
     end
   end
 
@@ -216,7 +241,7 @@ module jh_demap_esn0
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [PROD_W-1:0] rounded;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign rounded = (e4_prod_q + DB_HALF) >>> DB_SHIFT;
+  assign rounded = (ed_prod_q + DB_HALF) >>> DB_SHIFT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,7 +252,7 @@ module jh_demap_esn0
   end
 
   always_ff @(posedge clk) begin
-    if (e4_valid_q) begin
+    if (ed_valid_q) begin
       demap_report_end.ctx  <= ctx_q[STAGES-1];
       demap_report_end.esn0 <= signed'(rounded[DB_W-1:0]);
     end
