@@ -82,6 +82,30 @@ def main():
                  "round": round_index}
             )
 
+    # high Es/N0 up to noiseless symbols, and long bursts at full-scale rails, so that the Es/N0
+    # sums reach their widest and the noise term its smallest
+    high = np.random.default_rng(20261221)
+    for k, ctx in enumerate(high.permutation(NUM_CTX)[:24]):
+        count = int(high.integers(64, 600)) if k < 20 else 4032
+        bits = high.integers(0, 2, size=(count, 2))
+        clean = (1 - 2 * bits) * SYM_ONE / math.sqrt(2)
+        if k < 16:
+            esn0_db = float(high.uniform(20, 70))
+            noisy = clean + high.normal(0, math.sqrt(10 ** (-esn0_db / 10) / 2) * SYM_ONE, size=(count, 2))
+        elif k < 20:
+            noisy = clean
+        else:
+            noisy = (1 - 2 * bits) * (SYM_MAX - high.integers(0, 3, size=(count, 2)))
+        mant, exponent = ufloat(1e-3)
+        symbols = [
+            (int(np.clip(round(re), -SYM_MAX - 1, SYM_MAX)),
+             int(np.clip(round(im), -SYM_MAX - 1, SYM_MAX)))
+            for re, im in noisy
+        ]
+        bursts.append(
+            {"ctx": int(ctx), "mant": mant, "exp": exponent, "symbols": symbols, "round": 2}
+        )
+
     # cycle schedule: a context is armed, gets its acquisition result and then
     # its symbols on its pipe, interleaved with the other contexts of the pipe
     stim = []
