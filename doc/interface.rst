@@ -387,7 +387,14 @@ a complex tone of amplitude 2,048 ADC steps through a 0 dB amplifier.
 ``esn0`` is measured over the data symbols ``y`` with their QPSK decisions
 ``d`` of unit power. With ``S = mean(y d*)`` it is
 ``|S|^2 / mean(|y - S d|^2)``, so a gain or phase error common to the
-burst does not lower it. Acquisition's timing and gain tables are built for
+burst does not lower it. The field is ``10 log10`` of this ratio in steps of
+1/16 dB, within one step of the ratio worked out exactly from the symbols
+that leave the loops (12-bit rails, ``SYM_ONE`` = 512 at unit power). The
+arithmetic sets no ceiling of its own: a burst of 4,032 data symbols at
+unit power with no error at all reads 129 dB, so a reading is limited by
+the error that the symbols carry. Noise alone reads about 2.4 dB, because
+the decisions follow the noise.
+Acquisition's timing and gain tables are built for
 the default ``PREAMBLE``, and another preamble biases the arrival and power
 of a record.
 

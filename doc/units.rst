@@ -411,6 +411,19 @@ per symbol on ``demap_out_llr[lane]``, in symbol order per context, with
 context's ``noise``. ``demap_report_end[lane]`` gives Es/N0 in 1/16 dB
 after the last symbol.
 
+For Es/N0 each context keeps four sums over its burst: the count, the power
+``sum |y|^2``, and the real and imaginary parts of ``sum z`` with
+``z = sqrt(2) y d*``, whose rails are ``|re| + |im|`` and the signed
+quadrature part. At the last symbol the signal term ``|sum z|^2`` and the
+noise term ``2 N sum |y|^2 - |sum z|^2`` are formed exactly in 52 bits, so
+the noise term never goes negative and nothing cancels in rounding. Each
+term is then normalized to its leading one and looked up in a 256-entry
+log2 table of 10 fraction bits, and the difference is scaled to 1/16 dB.
+The reading lies within one step of ``160 log10`` of the exact ratio over
+the whole range the sums can hold, up to 144 dB, and a noise term of zero
+reads as one. The demapper test checks this from noise alone up to
+noiseless and full-scale bursts of 4,032 symbols (``make test-demap``).
+
 Soft-bit buffer
 ---------------
 
