@@ -120,14 +120,14 @@ module jh_demap_esn0
   // STAGE 3: SQUARES AND PRODUCT
   logic [SUM_W-1:0] ea_proj_sq_q;
   logic [SUM_W-1:0] ea_quad_sq_q;
-  logic [SUM_W-1:0] ea_count_power_q;
+  logic [SUM_W-2:0] ea_count_power_q;  // twice the product still fits the terms
 
   always_ff @(posedge clk) begin
     if (ep_valid_q) begin
       ea_proj_sq_q     <= (ep_proj_hi_q << PROJ_LO_W) + ep_proj_lo_q;
       ea_quad_sq_q     <= unsigned'((ep_quad_hi_q <<< QUAD_LO_W) + ep_quad_lo_q);
-      ea_count_power_q <= (ep_power_hi_q << (2 * POWER_PART_W)) + (ep_power_mid_q << POWER_PART_W)
-          + ep_power_lo_q;
+      ea_count_power_q <= (SUM_W - 1)'((ep_power_hi_q << (2 * POWER_PART_W))
+          + (ep_power_mid_q << POWER_PART_W) + ep_power_lo_q);
     end
   end
 
