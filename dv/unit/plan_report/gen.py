@@ -326,15 +326,124 @@ def store_full():
     return s, strobe2 + 70000
 
 
+def ranges():
+    """Frame-ended ranges of two frames pending at once, each pair starting at different plan indices."""
+    # A sweep of frames whose range leaves behind armed records due just before it, with the next
+    # range announced at set offsets from its first and last departure. Then a bank still draining
+    # at the second strobe after its own, which ends two frames in one cycle.
+    s = Scenario()
+    frame_cycles = m.FRAME_LEAD // 2
+    due_after_strobe = frame_cycles + m.REPORT_LATENCY
+    push_length = 350
+    # (armed records due one cycle before the range, range size, offset of its announcement
+    # from the first departure of the range before)
+    sweep = [(30, 100, None), (29, 1500, -4126), (28, 40, 750)]
+    sweep += [(30 - k % 7, 40, offset) for k, offset in enumerate(range(40 - 8, 40 + 2))]
+    sweep += [(30 - k % 5, 40, offset) for k, offset in enumerate(range(-3, 2))]
+    lump = 3000  # entries opening together 100 ticks before the next frame start
+
+    # a range leaves behind its pushers and the two records due with it
+    ahead = [pushers + 3 for pushers, _, _ in sweep]
+    spacing = [frame_cycles]
+    for k in range(1, len(sweep)):
+        spacing.append(sweep[k][2] + due_after_strobe + ahead[k - 1] - 3)
+    spacing += [frame_cycles] * 3
+    assert min(spacing) >= frame_cycles
+
+    plans = []
+    for k, (pushers, size, _) in enumerate(sweep):
+        ticks = 2 * spacing[k]
+        close_tick = ticks - 2 - s.guard - m.duration_ticks(push_length, 3)
+        plan = [entry(s.guard, modulation=1, bin_=31)]  # due with the previous frame's range
+        plan += [entry(close_tick, length=push_length, bin_=i, offset=i * 77777) for i in range(pushers)]
+        plan += [entry(close_tick + 2, length=push_length, bin_=30 + i) for i in range(2)]
+        plan += [entry(ticks + 5000 + i, bin_=i % 32) for i in range(size)]
+        plans.append(plan)
+    # still draining at the next strobe but one: the rest of it and the whole next frame end together
+    plans.append([entry(s.guard, modulation=1, bin_=31)] +
+                 [entry(2 * frame_cycles - 100 + s.guard, modulation=1, bin_=i % 32) for i in range(lump)])
+    # walked again in the frame after, where its own range ends
+    rewalked = [entry(s.guard, modulation=1, bin_=31)] + \
+        [entry(3000 + 40 * i, rate=i % 4, length=200, bin_=i) for i in range(5)] + \
+        [entry(2 * frame_cycles + 5000 + i, bin_=i % 32) for i in range(60)]
+    plans.append(rewalked)
+    plans.append(None)  # no commit: the active bank is walked again
+    plans.append([entry(s.guard, modulation=1, bin_=31), entry(3000, rate=2, length=200, bin_=3),
+                  entry(9000, rate=1, length=150, bin_=4)])
+
+    strobes = []
+    cycle = 10
+    for k, plan in enumerate(plans):
+        if plan is not None:
+            c = s.write_plan(cycle, plan)
+            s.at(c + 1, 'C', len(plan))
+        else:
+            c = cycle
+        strobe = c + 10 if k == 0 else strobes[-1] + spacing[k - 1]
+        assert strobe >= c + 10, 'plan %d written too late' % k
+        s.at(strobe, 'S')
+        strobes.append(strobe)
+        # the next bank is free once this walk's bank has stopped draining
+        cycle = strobe + 20
+    draining = len(sweep)
+
+    def check(mdl):
+        """Departures of the sweep's ranges worked out from the record rules, and the overlap each sets up."""
+        by_key = {((w >> 111) & 0xFFFF, (w >> 99) & 0xFFF): d for d, w, _ in mdl.departures}
+        for k, (pushers, size, _) in enumerate(sweep):
+            frame = k + 1
+            due = strobes[k + 1] + due_after_strobe
+            first = due + ahead[k] - 2
+            for i in range(size):
+                got = by_key[(frame, ahead[k] + i)]
+                if got != first + i:
+                    raise SystemExit('frame %d range record %d departs in cycle %d, worked out %d'
+                                     % (frame, i, got, first + i))
+            marker = by_key[(frame + 1, 0)]
+            if marker != first + size:
+                raise SystemExit('frame %d marker departs in cycle %d, worked out %d'
+                                 % (frame + 1, marker, first + size))
+            announced = [(c, index) for c, f, index in mdl.ranges if f == frame]
+            if announced != [(strobes[k + 1] + 1, ahead[k])]:
+                raise SystemExit('frame %d range announced as %s' % (frame, announced))
+            if k + 1 < len(sweep):
+                offset = strobes[k + 2] + 1 - first
+                if offset != sweep[k + 1][2]:
+                    raise SystemExit('frame %d range announced %d cycles from the first departure of frame %d, '
+                                     'expected %d' % (frame + 1, offset, frame, sweep[k + 1][2]))
+                print('frame %d range of %d from index %d leaves in cycles %d to %d; frame %d range announced '
+                      'in cycle %d' % (frame, size, ahead[k], first, first + size - 1, frame + 1, strobes[k + 2] + 1))
+        together = [(c, f, index) for c, f, index in mdl.ranges if c == strobes[draining + 2]]
+        if [f for _, f, _ in together] != [draining + 1, draining + 2] or together[1][2] != 0:
+            raise SystemExit('the draining bank and the next frame do not end together: %s' % together)
+        for (_, _, before), (_, _, after) in zip(mdl.ranges, mdl.ranges[1:]):
+            if before == after:
+                raise SystemExit('two ranges in a row start at index %d' % before)
+        print('ranges announced (cycle, frame, first index):', mdl.ranges)
+
+    s.check = check
+    return s, strobes[-1] + 40000
+
 SCENARIOS = {'lockstep': lockstep, 'drain': drain, 'reset': dp_reset, 'wrap': wrap,
              'random1': lambda: random_mix(1), 'random2': lambda: random_mix(2),
              'overload': overload, 'first': first_entry, 'release': release,
-             'lockstep_lone': lockstep_lone, 'store_full': store_full}
+             'lockstep_lone': lockstep_lone, 'store_full': store_full, 'ranges': ranges}
 
 
 def run(name, outdir):
     s, end = SCENARIOS[name]()
     mdl = m.Model(tick0=s.tick0, guard=s.guard, slots=s.slots)
+    # cycle, frame and first index of every frame-ended range the model announces
+    mdl.ranges = []
+    model_end_range = mdl.end_range
+
+    def end_range(walk, first, due_tick):
+        if first < len(walk.entries):
+            mdl.ranges.append((mdl.cycle, walk.frame, first))
+        model_end_range(walk, first, due_tick)
+
+    mdl.end_range = end_range
+    check = getattr(s, 'check', None)
     stim = []
     win_expect = []
     stim.append((0, OP_GUARD, s.guard, 0, 0, 0))
@@ -354,6 +463,8 @@ def run(name, outdir):
                 stim.append((cyc, OP_STROBE, 0, 0, 0, 0))
             elif kind == 'W':
                 err = mdl.write(ev[1], ev[2], ev[3])
+                if err and check is not None:
+                    raise SystemExit('window write refused in cycle %d' % cyc)
                 stim.append((cyc, OP_WRITE, ev[1], ev[2], ev[3], 0))
                 win_expect.append((cyc + 2, int(err), 0))
             elif kind == 'C':
@@ -378,6 +489,8 @@ def run(name, outdir):
             win_expect.append((cyc + 2, 0, mdl.read(r[1], r[2])))
     if mdl.pending_records or mdl.range_queue:
         raise SystemExit('scenario ends before every record has departed')
+    if check is not None:
+        check(mdl)
     stim.append((end, OP_END, 0, 0, 0, 0))
     stim.sort(key=lambda x: (x[0], x[1]))
 
