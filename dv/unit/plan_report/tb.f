@@ -8,3 +8,4 @@ dv/checkers/jh_control_checker.sv
 dv/unit/plan_report/tb_plan_report.sv
 dv/unit/plan_report/tb_plan_report_wrap.sv
 dv/unit/plan_report/tb_plan_report_slots.sv
+dv/unit/plan_report/tb_plan_report_time.sv

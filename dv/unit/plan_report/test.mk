@@ -9,3 +9,5 @@ $(eval $(call sim_test,plan_report_first,tb_plan_report,dv/unit/plan_report/tb.f
 $(eval $(call sim_test,plan_report_release,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py release))
 $(eval $(call sim_test,plan_report_lockstep_lone,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py lockstep_lone))
 $(eval $(call sim_test,plan_report_store_full,tb_plan_report_slots,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py store_full))
+$(eval $(call sim_test,plan_report_ranges,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py ranges))
+$(eval $(call sim_test,plan_report_time,tb_plan_report_time,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py release))
