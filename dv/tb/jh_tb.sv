@@ -20,6 +20,11 @@ module jh_tb;
   localparam logic [AXIL_ADDR_W-1:0] IRQ_ENABLE_ADDR = 'h0014;
   localparam logic [AXIL_ADDR_W-1:0] GAIN_MANUAL_ADDR = 'h0040;
   localparam int AGC_ENABLE_BIT = 1;
+  localparam logic [AXIL_ADDR_W-1:0] TIME_LO_ADDR = 'h0020;
+  localparam logic [AXIL_ADDR_W-1:0] TIME_HI_ADDR = 'h0024;
+  localparam logic [AXIL_ADDR_W-1:0] STROBE_TIME_LO_ADDR = 'h0028;
+  localparam logic [AXIL_ADDR_W-1:0] STROBE_TIME_HI_ADDR = 'h002C;
+  localparam int TIME_IN_FORCE = 3;  // cycles from the TIME_HI write to the new offset in force
   localparam int SETTLE_AFTER_WRITE = 16;  // cycles a register write may take to reach a port
 
   // CLOCK AND PORTS
@@ -254,7 +259,19 @@ module jh_tb;
   bit aw_done = 1'b0;
   bit w_done = 1'b0;
   bit addr_done = 1'b0;
+  longint b_first = -1;  // cycle the write response was first presented
+  longint ar_cycle = -1;  // cycle the read address was accepted
+  longint r_first = -1;  // cycle the read data was first presented
   int host_done_line = 0;  // last host.txt line whose action has completed
+
+  // Host time as the testbench works it out from its own TIME_HI writes
+  logic [AXIL_DATA_W-1:0] time_lo_written = '0;
+  logic [TICK_W-1:0] time_set_value = '0;
+  longint time_set_cycle = -1;  // cycle in which host time read time_set_value
+  logic [15:0] time_hi_latched = '0;
+  bit time_hi_known = 1'b0;
+  logic [TICK_W-1:0] strobe_host_time = '0;
+  bit strobe_time_known = 1'b0;
 
   // Loads the case and queues the host actions
   function automatic bit setup();
@@ -322,7 +339,12 @@ module jh_tb;
     if (!axil_busy) return;
     if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
     if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
-    if (s_axil_arvalid && s_axil_arready) addr_done = 1'b1;
+    if (s_axil_arvalid && s_axil_arready) begin
+      addr_done = 1'b1;
+      ar_cycle  = now;
+    end
+    if (axil_now.kind == HOST_WRITE && s_axil_bvalid && b_first < 0) b_first = now;
+    if (axil_now.kind == HOST_READ && s_axil_rvalid && r_first < 0) r_first = now;
 
     if (axil_now.kind == HOST_WRITE && s_axil_bvalid && s_axil_bready) begin
       if (!(aw_done && w_done))
@@ -338,13 +360,15 @@ module jh_tb;
                 ));
       if (s_axil_bresp == 2'b00) begin
         register_written(now, axil_now.addr, axil_now.data);
+        time_written(axil_now.addr, axil_now.data);
         scoreboard.plan.write(now, axil_now.addr, axil_now.data);
       end
       axil_busy = 1'b0;
       host_done_line = axil_now.line;
     end
     if (axil_now.kind == HOST_READ && s_axil_rvalid && s_axil_rready) begin
-      if (s_axil_rdata !== axil_now.data)
+      if (axil_now.time_window) time_read(now, s_axil_rdata);
+      else if (s_axil_rdata !== axil_now.data)
         tb_fail($sformatf(
                 "host.txt line %0d: read 0x%05h returned 0x%08h, expected 0x%08h",
                 axil_now.line,
@@ -394,11 +418,84 @@ module jh_tb;
     last_port_write = now;
   endfunction
 
+  // HOST TIME
+  // A TIME_HI write sets host time to the written value in the cycle before its response is
+  // first presented, and host time advances by two ticks a cycle from there.
+  function automatic void time_written(logic [AXIL_ADDR_W-1:0] addr, logic [AXIL_DATA_W-1:0] data);
+    if (addr == TIME_LO_ADDR) time_lo_written = data;
+    if (addr == TIME_HI_ADDR) begin
+      time_set_value = {data[15:0], time_lo_written};
+      time_set_cycle = b_first - 1;
+    end
+  endfunction
+
+  function automatic logic [TICK_W-1:0] host_time_at(longint cycle);
+    return time_set_value + TICK_W'(2 * (cycle - time_set_cycle));
+  endfunction
+
+  // A read samples host time in some cycle from its address handshake to its data, so TIME_LO
+  // must be host time of one of those cycles, and TIME_HI the upper bits of that same time.
+  function automatic void time_read(longint now, logic [AXIL_DATA_W-1:0] data);
+    logic [TICK_W-1:0] earliest;
+    logic [TICK_W-1:0] sampled;
+    logic [AXIL_DATA_W-1:0] step;
+    string where;
+    where = $sformatf("host.txt line %0d: read 0x%05h", axil_now.line, axil_now.addr);
+    if (s_axil_rresp != 2'b00) tb_fail($sformatf("%s answered %0d", where, s_axil_rresp));
+    case (axil_now.addr)
+      TIME_LO_ADDR: begin
+        if (time_set_cycle < 0 || ar_cycle < time_set_cycle + TIME_IN_FORCE - 1) begin
+          tb_fail($sformatf("%s: no TIME_HI write in force before it", where));
+          return;
+        end
+        earliest = host_time_at(ar_cycle);
+        step = data - earliest[AXIL_DATA_W-1:0];
+        if (step[0] || longint'(step) > 2 * (r_first - ar_cycle)) begin
+          tb_fail($sformatf(
+                  "%s returned 0x%08h, expected host time 0x%012h to 0x%012h of cycles %0d to %0d",
+                  where,
+                  data,
+                  earliest,
+                  host_time_at(r_first),
+                  ar_cycle,
+                  r_first
+                  ));
+          time_hi_known = 1'b0;
+          return;
+        end
+        sampled = earliest + TICK_W'(step);
+        time_hi_latched = sampled[TICK_W-1:AXIL_DATA_W];
+        time_hi_known = 1'b1;
+        $display("cycle %0d: TIME_LO 0x%08h, host time 0x%012h of cycle %0d, window %0d to %0d",
+                 now, data, sampled, ar_cycle + longint'(step) / 2, ar_cycle, r_first);
+      end
+      TIME_HI_ADDR: begin
+        if (!time_hi_known) tb_fail($sformatf("%s: no TIME_LO read checked before it", where));
+        else if (data !== AXIL_DATA_W'(time_hi_latched))
+          tb_fail($sformatf("%s returned 0x%08h, expected 0x%04h", where, data, time_hi_latched));
+      end
+      STROBE_TIME_LO_ADDR, STROBE_TIME_HI_ADDR: begin
+        logic [AXIL_DATA_W-1:0] expected;
+        expected = (axil_now.addr == STROBE_TIME_LO_ADDR) ? strobe_host_time[AXIL_DATA_W-1:0] :
+            AXIL_DATA_W'(strobe_host_time[TICK_W-1:AXIL_DATA_W]);
+        if (!strobe_time_known)
+          tb_fail($sformatf("%s: the last strobe came before any offset was in force", where));
+        else if (data !== expected)
+          tb_fail($sformatf("%s returned 0x%08h, expected 0x%08h", where, data, expected));
+      end
+      default: tb_fail($sformatf("%s: expect_time of an address that holds no host time", where));
+    endcase
+  endfunction
+
   function automatic void registers_reset();
     amp_latency_q = AMP_LATENCY_RESET;
     ctrl_copy = '0;
     irq_enable_copy = '0;
     gain_manual_copy = GAIN_W'(GAIN_UNITY);
+    time_lo_written = '0;
+    time_set_cycle = -1;
+    time_hi_known = 1'b0;
+    strobe_time_known = 1'b0;
   endfunction
 
   // With every interrupt disabled irq stays low, and with the AGC off the gain word is GAIN_MANUAL
@@ -429,6 +526,9 @@ module jh_tb;
       aw_done = 1'b0;
       w_done = 1'b0;
       addr_done = 1'b0;
+      b_first = -1;
+      ar_cycle = -1;
+      r_first = -1;
       aw_cycle = now;
       w_cycle = now;
       if (axil_random.chance(50)) aw_cycle += axil_random.range(0, 2);
@@ -481,6 +581,7 @@ module jh_tb;
     read.data = ID_VALUE;
     read.resp_given = 1'b1;
     read.resp = 2'b00;
+    read.time_window = 1'b0;
     read.line = 0;
     return read;
   endfunction
@@ -530,7 +631,12 @@ module jh_tb;
                 ));
       pulse = 1'b1;
     end
-    if (pulse) scoreboard.plan.strobe(now);
+    if (pulse) begin
+      scoreboard.plan.strobe(now);
+      // an early strobe is not checked here, so a case reads STROBE_TIME only after accepted ones
+      strobe_time_known = time_set_cycle >= 0 && now >= time_set_cycle + TIME_IN_FORCE;
+      strobe_host_time = host_time_at(now);
+    end
     frame_strobe <= pulse;
   endfunction
 

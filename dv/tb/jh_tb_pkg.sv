@@ -280,6 +280,7 @@ package jh_tb_pkg;
     logic [AXIL_DATA_W-1:0] data;
     bit resp_given;
     logic [1:0] resp;
+    bit time_window;  // host time read, checked against the cycles of the read
     int line;
   } host_action_t;
 
@@ -310,6 +311,7 @@ package jh_tb_pkg;
       action.resp = 2'b00;
       action.addr = '0;
       action.data = '0;
+      action.time_window = 1'b0;
       good = fields.size() >= 2 && to_decimal(fields[0], action.cycle);
       if (good && fields[1] == "strobe" && fields.size() == 2) begin
         action.kind = HOST_STROBE;
@@ -331,6 +333,11 @@ package jh_tb_pkg;
           else if (fields[4] == "slverr") action.resp = 2'b10;
           else good = 1'b0;
         end
+      end else if (good && fields[1] == "expect_time" && fields.size() == 3) begin
+        action.kind = HOST_READ;
+        action.time_window = 1'b1;
+        good &= to_hex(fields[2], number);
+        action.addr = number[AXIL_ADDR_W-1:0];
       end else begin
         good = 1'b0;
       end
