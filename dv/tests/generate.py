@@ -1197,6 +1197,7 @@ GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_nei
              "edge_early_2m", "edge_late_2m", "all_detect_64", "pipe_peak", "lockstep_lone"] + DETECTION_CASES
 
 import corner_cases  # noqa: E402,F401  adds its own cases to both lists
+import host_cases  # noqa: E402,F401  adds its own cases to both lists
 
 
 def summary(name, model):

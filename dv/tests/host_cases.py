@@ -1,0 +1,188 @@
+import math
+import sys
+
+import numpy as np
+
+# Loaded by generate.py after corner_cases, whose tables and case classes it uses.
+generate = sys.modules.get("generate") or sys.modules["__main__"]
+corner_cases = sys.modules["corner_cases"]
+control = generate.control
+waveform = generate.waveform
+entry = generate.entry
+offset_word = generate.offset_word
+AXI_SPACING = generate.AXI_SPACING
+
+REG_GUARD = generate.REG_GUARD
+REG_TIME_LO = generate.REG_TIME_LO
+REG_TIME_HI = generate.REG_TIME_HI
+REG_STROBE_TIME_LO = 0x0028
+REG_STROBE_TIME_HI = 0x002C
+REG_TBG_PATTERN = 0x015C
+REG_TBG_FLIP = 0x0168
+TBG_FIXED = 1 << 31
+TICK_MOD = 1 << 48
+
+
+def popcount(value):
+    return bin(value).count("1")
+
+
+# HOST TIME READ BACK
+class HostTimeCase(corner_cases.CornerCase):
+    """Reads of host time that the testbench checks against its own count of cycles."""
+
+    def time_read(self, addr, cycle=None, behind=False):
+        """behind: queued in the given cycle, straight behind the action before it."""
+        cycle = cycle if behind else max(self.cursor, cycle or 0)
+        self.extra_actions.append((cycle, "%d expect_time %x" % (cycle, addr)))
+        self.cursor = cycle + AXI_SPACING
+        return cycle
+
+    def set_time(self, value):
+        """Host time set to value; the first read is queued behind the TIME_HI write."""
+        self.write(REG_TIME_LO, value & 0xFFFFFFFF)
+        cycle = self.write(REG_TIME_HI, value >> 32)
+        # A read back by tick minus offset lands near twice the timebase minus the value, so a
+        # value close to the timebase of its write would not tell the two apart.
+        timebase = 2 * cycle + corner_cases.TIMEBASE_AT_CYCLE_0
+        apart = (2 * timebase - 2 * value) % TICK_MOD
+        assert 1024 < apart < TICK_MOD - 1024, "time value too close to the timebase"
+        self.time_read(REG_TIME_LO, cycle + 1, behind=True)
+        self.time_read(REG_TIME_HI)
+        return cycle
+
+
+def case_host_time_read():
+    """Host time set and read back: plain, behind the timebase, across bits 31 and 32 and across the wrap."""
+    case = HostTimeCase("host_time_read", seed=4700, guard=256)
+    case.write(REG_GUARD, case.guard)
+    values = [0x0123456789AB,
+              0x000000000100,  # behind the timebase, so the offset is negative
+              0x0042FFFFFFFE,  # carries into TIME_HI before the first read
+              0x00077FFFFFFE,  # sets bit 31 before the first read
+              0xFFFFFFFFFFFE]  # wraps to zero before the first read
+    for value in values:
+        cycle = case.set_time(value)
+        # later reads of the same setting, after host time has run on
+        case.time_read(REG_TIME_LO, cycle + 700)
+        case.time_read(REG_TIME_HI)
+
+    # a strobe and a burst after the last setting; the strobe's host time is exact
+    burst_entry = entry(4000, 3, 256, 7, offset_word(0.3e6))
+    case.load_plan([burst_entry])
+    strobe = case.strobe()
+    case.burst(1, 0, burst_entry, timing=0.15, freq=0.01)
+    case.time_read(REG_STROBE_TIME_LO, strobe + 16)
+    case.time_read(REG_STROBE_TIME_HI)
+
+    # set again while the burst is in its aperture, and read on both sides of TIME_LO's wrap
+    open_cycle = (case.frame_start(1) + burst_entry.tick - case.guard) // 2
+    case.cursor = max(case.cursor, open_cycle + 200)
+    cycle = case.set_time(0x5555FFFFFF00)
+    case.time_read(REG_TIME_LO, cycle + 200)
+    case.time_read(REG_TIME_HI)
+    case.model_results = False
+    return case
+
+
+# TEST BURST GENERATOR ERRORS
+def flipped_count(payload_bits, flip):
+    """Bit errors that TBG_FLIP puts into a payload, by the specification's formula."""
+    whole, part = divmod(payload_bits, 32)
+    return whole * popcount(flip) + popcount(flip & ((1 << part) - 1))
+
+
+class TbgFlipCase(corner_cases.TbgCase):
+    """Generated bursts with a fixed pattern or the PRBS, and payload bits inverted by TBG_FLIP."""
+
+    def flipped_burst(self, frame, index, plan_entry, timing, offset, level, pattern, flip):
+        """Burst as sent, with payload d_n = b_n XOR f_n; returns the checker's bits and errors."""
+        count = 2 * (plan_entry.length - control.PREAMBLE_LEN)
+        n = np.arange(count)
+        if pattern is None:
+            payload = corner_cases.prbs_bits(count)
+        else:
+            payload = (pattern >> (n % 32)) & 1
+        sent = payload ^ ((flip >> (n % 32)) & 1)
+        errors = flipped_count(count, flip)
+        assert int(np.sum(sent != payload)) == errors, "formula and direct count disagree"
+        period = waveform.symbol_ticks(plan_entry.rate)
+        arrival = self.frame_start(frame) + plan_entry.tick + timing * period
+        burst = waveform.Burst(bin=plan_entry.bin, offset=offset, rate=plan_entry.rate, length=plan_entry.length,
+                               arrival=int(round(arrival)),
+                               amplitude=level * math.sqrt(2) / corner_cases.TBG_PULSE_PEAK,
+                               freq_error=(offset - plan_entry.offset) * waveform.F_BIN / 2 ** 32,
+                               bits=sent, tags={"generated": True})
+        self.bursts[(frame, index)] = burst
+        return burst, count, errors
+
+    def start(self, burst, plan_entry, pattern, flip, start_cycle):
+        start = burst.arrival + corner_cases.TIMEBASE_AT_CYCLE_0
+        fmt = plan_entry.length | (plan_entry.rate << 16) | (plan_entry.bin << 24)
+        if pattern is not None:
+            fmt |= TBG_FIXED
+        self.write(REG_TBG_FLIP, flip, cycle=start_cycle)
+        self.write(REG_TBG_PATTERN, pattern or 0)
+        self.write(corner_cases.REG_TBG_FORMAT, fmt)
+        self.write(corner_cases.REG_TBG_OFFSET, burst.offset)
+        self.write(corner_cases.REG_TBG_LEVEL, self.level)
+        self.write(corner_cases.REG_TBG_START_LO, start & 0xFFFFFFFF)
+        self.write(corner_cases.REG_TBG_START_HI, start >> 32)
+        self.write(corner_cases.REG_TBG_CTRL, corner_cases.TBG_START)
+        period = waveform.symbol_ticks(plan_entry.rate)
+        assert 2 * self.cursor + corner_cases.TIMEBASE_AT_CYCLE_0 < start - 6 * period - 4000, \
+            "generator started too late"
+
+
+def case_tbg_errors():
+    """Generated bursts with known bit errors, from one bit to many, on whole and partial payload words."""
+    case = TbgFlipCase("tbg_errors", seed=4600, guard=256, noise_rms=0.0)
+    case.level = 300
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    pattern = 0xA5C30F96
+    # (fixed pattern or None for the PRBS, length, TBG_FLIP); payloads of 128, 272 and 146 bits
+    plan = [(None, 128, 0x00000001), (None, 200, 0x81000410), (None, 137, 0xFFFF0003),
+            (pattern, 128, 0x00008000), (pattern, 200, 0x070000E0), (pattern, 137, 0x80020001)]
+
+    # Each burst starts once the one before has been checked and its counts read.
+    entries = []
+    tick = 6000
+    for k, (_, length, _) in enumerate(plan):
+        entries.append(entry(tick, rate, length, 3 + 5 * k, offset_word(0.25e6 * (k - 2))))
+        tick += control.burst_ticks_ceil(length, rate) + 2 * case.guard + 2 * control.REPORT_LATENCY + 9000
+    case.load_plan(entries)
+    strobe = case.strobe()
+
+    flipped = []
+    for k, (fixed, _, flip) in enumerate(plan):
+        e = entries[k]
+        offset = e.offset + offset_word(0.01 * waveform.symbol_rate(rate))
+        flipped.append(case.flipped_burst(1, k, e, timing=0.1 * (k % 3) - 0.1, offset=offset, level=case.level,
+                                          pattern=fixed, flip=flip))
+    departures = {r.index: r for r in control.run(case.actions, case.detector).departures()}
+
+    start_cycle = strobe + 16
+    for k, (fixed, _, flip) in enumerate(plan):
+        burst, bits, errors = flipped[k]
+        case.start(burst, entries[k], fixed, flip, start_cycle)
+        record = departures[k]
+        assert record.status == control.DETECTED
+        case.read(corner_cases.REG_TBG_BITS, bits, cycle=record.departure + 500)
+        case.read(corner_cases.REG_TBG_ERRORS, errors)
+        case.read(corner_cases.REG_TBG_STATUS, corner_cases.tbg_status_after(record.ctx))
+        start_cycle = case.cursor + AXI_SPACING
+    case.closing_reads[corner_cases.REG_IRQ_STATUS] = generate.IRQ_FRAME | corner_cases.IRQ_TBG_CHECKED
+
+    # Es/N0 of a burst on a silent input is set by the arithmetic alone.
+    case.unchecked = {"esn0"}
+    case.model_results = False
+    return case
+
+
+HOST_CASES = {
+    "host_time_read": case_host_time_read,
+    "tbg_errors": case_tbg_errors,
+}
+generate.CASES.update(HOST_CASES)
+generate.GENERATED.extend(HOST_CASES)
