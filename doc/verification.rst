@@ -130,7 +130,10 @@ case, because the constant of the block's own timebase cannot be observed.
        ``<cycle> strobe`` or ``<cycle> expect_read <addr> <data>``, with
        address and data in hex. A write or read may end with ``okay`` or
        ``slverr``, which is then checked. ``<cycle> reset <cycles>`` asserts
-       ``rst_n`` for that many cycles.
+       ``rst_n`` for that many cycles. ``<cycle> expect_time <addr>`` reads
+       ``TIME_LO``, ``TIME_HI``, ``STROBE_TIME_LO`` or ``STROBE_TIME_HI``
+       and checks it against host time worked out by the testbench (see
+       What is checked).
    * - ``records.txt``
      - Expected records in departure order: ``<departure cycle> <frame>
        <index> <status> <dropped> <arrival> <freq_error> <power> <esn0>``
@@ -213,6 +216,15 @@ What is checked
    * - Register reads
      - host master
      - ``expect_read`` actions
+   * - ``TIME_LO`` equal to host time of one cycle from the read's address
+       handshake to the first cycle its data is presented, where host time
+       is the value of the last ``TIME_HI`` write in the cycle before its
+       response was first presented plus two ticks a cycle; ``TIME_HI``
+       equal to the upper bits of that same time; ``STROBE_TIME_LO`` and
+       ``STROBE_TIME_HI`` equal to host time of the cycle of the last strobe
+       the testbench drove
+     - host master, ``expect_time`` actions
+     - specification and the testbench's own cycle count
    * - ``ID`` read presented in the first cycle after the reset release, not
        accepted during the two release cycles, and answered OKAY
      - host master and AXI4-Lite checker, in every run
@@ -725,6 +737,26 @@ the case module.
        generator's PRBS with no error, ``TBG_BITS`` the payload bits,
        ``TBG_ERRORS`` zero and ``TBG_STATUS`` sent and checked on the
        entry's context.
+   * - ``tbg_errors``
+     - Six generated 16 Msym/s bursts in turn, three with the PRBS and three
+       with a fixed ``TBG_PATTERN``, each with its own ``TBG_FLIP``: one
+       bit, a few bits, and words with bits above the last partial payload
+       word (payloads of 128, 272 and 146 bits). Each record carries the
+       set arrival, offset and power, the packet the sent bits with the
+       flips, ``TBG_BITS`` the payload bits and ``TBG_ERRORS`` the count of
+       the specification's formula, which the generator also counts bit by
+       bit.
+   * - ``host_time_read``
+     - Host time set five times with ``TIME_LO`` and ``TIME_HI`` (a plain
+       value, one behind the timebase so that the offset is negative, and
+       values that carry into ``TIME_HI``, set bit 31 and wrap past
+       ``2^48`` before the first read), read back at once and 700 cycles
+       later with ``expect_time``, ``STROBE_TIME_LO`` and ``STROBE_TIME_HI``
+       read after a strobe, and a sixth setting while a burst is in its
+       aperture, read on both sides of the wrap of ``TIME_LO``. The record
+       is unchanged. A read back as the timebase minus the offset falls
+       outside the window by at least 1,024 ticks, which the generator
+       checks for every setting.
 
 Results
 """""""
@@ -1009,6 +1041,33 @@ With ``TB_COVERAGE=1`` the top is built with line, branch and user coverage
 into ``build/tb_coverage``, and each run writes ``coverage.dat`` into its
 folder. A unit testbench is built once per top module and file list into
 ``build/unit`` and shared by the unit tests that use it.
+
+Plan and report unit tests
+--------------------------
+
+``make test-plan_report_<name>`` runs ``jh_plan`` and ``jh_report`` with
+stub units behind them on a scenario of ``dv/unit/plan_report/gen.py``.
+The unit model (``dv/unit/plan_report/model.py``) gives every arm, release,
+window response and record with its departure cycle, and the testbench
+compares them exactly. Two of the scenarios:
+
+* ``plan_report_ranges`` has frame-ended ranges of two frames pending at
+  once. In 17 pairs of frames the first range leaves behind 24 to 30 armed
+  records due one cycle before it, and the next frame's range is announced
+  4,126 cycles before the first one's first departure, in mid-range (a
+  range of 1,500), from 8 cycles before to one cycle after its last
+  departure, and from 3 cycles before to one after its first. Then a bank still draining at the second strobe
+  after its own ends two frames in one cycle. Consecutive ranges start at
+  different plan indices. The generator also works out every departure of
+  the sweep's ranges, and of a record of the next frame due in the same
+  cycle, from the record rules and refuses the scenario if the model
+  disagrees.
+* ``plan_report_time`` runs the ``release`` scenario while
+  ``tb_plan_report_time`` changes the host time offset every 40 cycles
+  (host time across bit 31, bit 32 and the 48-bit wrap, behind the
+  timebase, zero and random) and checks ``time_now`` against the timebase
+  plus the offset in every cycle from two cycles after each change. The
+  arms, releases and records of the scenario must not move.
 
 Host and generator unit tests
 -----------------------------
