@@ -31,6 +31,8 @@ Timebase
 
 ``plan_all_tick`` is the free timebase, the tick of ``s0`` of the ADC pair
 at the top's port in the same cycle. It advances by two every cycle.
+The plan shows host time on ``plan_host_status.time_now``: ``plan_all_tick``
+plus the time offset of its configuration copy, both of the same cycle.
 
 Front to channelizer
 --------------------

@@ -1066,7 +1066,8 @@ compares them exactly. Two of the scenarios:
   ``tb_plan_report_time`` changes the host time offset every 40 cycles
   (host time across bit 31, bit 32 and the 48-bit wrap, behind the
   timebase, zero and random) and checks ``time_now`` against the timebase
-  plus the offset in every cycle from two cycles after each change. The
+  plus the offset in every cycle, from the first whole cycle in which the
+  plan's copy holds a new offset (Timebase in the unit interfaces note). The
   arms, releases and records of the scenario must not move.
 
 Host and generator unit tests

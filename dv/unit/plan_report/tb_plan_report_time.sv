@@ -6,7 +6,7 @@ module tb_plan_report_time
   tb_plan_report u_tb ();
 
   localparam int HOLD = 40;  // cycles each offset is held
-  localparam int SETTLE = 2;  // cycles after a change before host time is checked
+  localparam int SETTLE = 1;  // cycles after a change before host time is checked
   localparam int KINDS = 8;
 
   logic [TICK_W-1:0] offset = '0;
@@ -31,7 +31,8 @@ module tb_plan_report_time
   endfunction
 
   // CHECK AND CHANGE
-  // The offset is applied at the falling edge, so the plan sees it from the next rising edge.
+  // The offset changes at a falling edge and is checked from the next falling edge, in the first
+  // whole cycle in which the plan's copy holds it.
   always @(negedge u_tb.clk) begin
     if (u_tb.rst_n) begin
       if (held >= SETTLE) begin
