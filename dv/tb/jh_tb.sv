@@ -437,6 +437,7 @@ module jh_tb;
   // must be host time of one of those cycles, and TIME_HI the upper bits of that same time.
   function automatic void time_read(longint now, logic [AXIL_DATA_W-1:0] data);
     logic [TICK_W-1:0] earliest;
+    logic [TICK_W-1:0] latest;
     logic [TICK_W-1:0] sampled;
     logic [AXIL_DATA_W-1:0] step;
     string where;
@@ -449,6 +450,7 @@ module jh_tb;
           return;
         end
         earliest = host_time_at(ar_cycle);
+        latest = host_time_at(r_first);
         step = data - earliest[AXIL_DATA_W-1:0];
         if (step[0] || longint'(step) > 2 * (r_first - ar_cycle)) begin
           tb_fail($sformatf(
@@ -456,7 +458,7 @@ module jh_tb;
                   where,
                   data,
                   earliest,
-                  host_time_at(r_first),
+                  latest,
                   ar_cycle,
                   r_first
                   ));
@@ -635,7 +637,7 @@ module jh_tb;
       scoreboard.plan.strobe(now);
       // an early strobe is not checked here, so a case reads STROBE_TIME only after accepted ones
       strobe_time_known = time_set_cycle >= 0 && now >= time_set_cycle + TIME_IN_FORCE;
-      strobe_host_time = host_time_at(now);
+      strobe_host_time  = host_time_at(now);
     end
     frame_strobe <= pulse;
   endfunction

@@ -1,7 +1,6 @@
 // Plan-and-report testbench with the host time offset changed every few cycles and host time checked.
-module tb_plan_report_time
+module tb_plan_report_time;
   import jh_pkg::*;
-;
 
   tb_plan_report u_tb ();
 
@@ -41,8 +40,14 @@ module tb_plan_report_time
         if (u_tb.plan_status.time_now !== expected) begin
           failures++;
           if (failures <= 10)
-            $error("cycle %0d: host time %h with timebase %h and offset %h, expected %h",
-                   u_tb.cycle, u_tb.plan_status.time_now, u_tb.tick, offset, expected);
+            $error(
+                "cycle %0d: host time %h with timebase %h and offset %h, expected %h",
+                u_tb.cycle,
+                u_tb.plan_status.time_now,
+                u_tb.tick,
+                offset,
+                expected
+            );
         end
       end
       held++;
