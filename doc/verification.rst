@@ -765,8 +765,10 @@ On this revision's ``.ci/run`` every case of this section passes except
 ``hop_strong_16m``, ``hop_strong_2m``, ``agc_step_16m`` and
 ``agc_step_2m``, which are known issues. ``dc_busy`` now sets a leak shift
 of 12 so that the estimate settles within the case, and ``host_refresh``
-expects the frame-started status bit that stays set. ``tbg_errors`` is not
-built.
+expects the frame-started status bit that stays set. ``tbg_errors`` and
+``host_time_read`` came later. Each passes with ``make test-<case>`` on the
+tree with the generator's ``TBG_FLIP`` and ``NO_CONTEXT`` merged, as do
+``tbg_clean`` and ``host_time`` on that build of the testbench.
 
 Earlier, each case was run once with ``make test-<case>`` on two trees. The
 first is the RTL before the wideband hold buffer, the loops' matched filter,
@@ -846,9 +848,6 @@ move that by up to two cycles, which is added to the arrival tolerance.
 
 Not built:
 
-* ``tbg_errors``: the generator and the checker take the same copy of
-  ``TBG_PATTERN`` at ``START``, so no register setting gives a known count
-  of bit errors, and the testbench has no hook between the two.
 * A stream handshake in the first cycle after ``rst_n``: both streams are
   empty after the reset, so no beat can be offered then.
 * ``wstrb`` other than all ones, which the host master never drives.
@@ -1069,6 +1068,9 @@ compares them exactly. Two of the scenarios:
   plus the offset in every cycle, from the first whole cycle in which the
   plan's copy holds a new offset (Timebase in the unit interfaces note). The
   arms, releases and records of the scenario must not move.
+
+All 13 plan and report tests pass with ``make test-plan_report_<name>`` on
+this branch, the two above included.
 
 Host and generator unit tests
 -----------------------------
