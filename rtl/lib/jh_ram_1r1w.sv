@@ -20,10 +20,14 @@ module jh_ram_1r1w #(
 
   if (UseMacro) begin : g_macro
 `ifdef JH_ASAP7_MACROS
+    // MACRO CHOICE
+    // An array of up to 32 words takes the 32-word register file, which stores a bit in less
+    // than half the area of a flop or of a 128-word register file holding 8 or 16 words.
+    localparam bit ShortMacro = DEPTH <= 32;
     localparam int ADDR_W = $clog2(DEPTH);
-    localparam int MACRO_DEPTH = 128;
-    localparam int MACRO_WIDTH = 64;
-    localparam int MACRO_ADDR_W = 7;
+    localparam int MACRO_DEPTH = ShortMacro ? 32 : 128;
+    localparam int MACRO_WIDTH = ShortMacro ? 46 : 64;
+    localparam int MACRO_ADDR_W = ShortMacro ? 5 : 7;
     // MACRO TILING
     localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -52,21 +56,39 @@ module jh_ram_1r1w #(
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        fakeregfile_128x64 u_macro (
-            .wclk     (clk),
-            .rclk     (clk),
-            .wen_in   (wr_en && (wr_row == ROW_W'(row))),
-            .ren_in   (rd_en && (rd_row == ROW_W'(row))),
-            .waddr_in (MACRO_ADDR_W'(wr_addr)),
-            .raddr_in (MACRO_ADDR_W'(rd_addr)),
-            .wdata_in (wdata_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in ({MACRO_WIDTH{1'b1}}),
-            .rdata_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        if (ShortMacro) begin : g_short
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk),
+              .rclk     (clk),
+              .wen_in   (wr_en && (wr_row == ROW_W'(row))),
+              .ren_in   (rd_en && (rd_row == ROW_W'(row))),
+              .waddr_in (MACRO_ADDR_W'(wr_addr)),
+              .raddr_in (MACRO_ADDR_W'(rd_addr)),
+              .wdata_in (wdata_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rdata_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_tall
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk),
+              .rclk     (clk),
+              .wen_in   (wr_en && (wr_row == ROW_W'(row))),
+              .ren_in   (rd_en && (rd_row == ROW_W'(row))),
+              .waddr_in (MACRO_ADDR_W'(wr_addr)),
+              .raddr_in (MACRO_ADDR_W'(rd_addr)),
+              .wdata_in (wdata_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rdata_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
       end
     end
 
-    assign rd_data = row_rdata[rd_row_q][WIDTH-1:0];
+    if (ROWS > 1) begin : g_row_mux
+      assign rd_data = row_rdata[rd_row_q][WIDTH-1:0];
+    end else begin : g_one_row_out
+      assign rd_data = row_rdata[0][WIDTH-1:0];
+    end
 `endif
   end else begin : g_flops
     // FLOP ARRAY
