@@ -25,7 +25,7 @@ module jh_sob_decide
 
     input logic                                seg_acq_valid,
     input logic          [  TAG_W-1:0]         seg_acq_tag,
-    input sob_acq_pair_t [NUM_HYP-1:0]         seg_acq_sums,  // h = -1, 0, +1
+    input sob_hyp_sums_t                       seg_acq_sums,
 
     output logic        sob_all_outcome_valid,
     output jh_outcome_t sob_all_outcome,
@@ -358,37 +358,29 @@ module jh_sob_decide
     return (hypothesis <<< 3) + (bin <<< 1) + half;
   endfunction
 
-  // ACQUISITION SUMS OF EVERY STEP, KEPT UNTIL ITS DECISION
-  // All three hypotheses are kept. The step records the sums of the hypothesis nearest its
-  // strongest cell, so acquisition can tell the derotation from the cell alone.
+  // SEGMENT SUMS OF EVERY STEP, KEPT UNTIL ITS DECISION
+  // The segment sums of all three hypotheses are kept, and only those of the hypothesis nearest
+  // the step's strongest cell are turned into acquisition sums, in the four stages up to the
+  // decision. The record then tells the derotation from the cell alone.
   localparam logic signed [CELL_W-1:0] NEAR_LIMIT = 5;
+  localparam int DELAY_W = $bits(sob_hyp_sums_t);
+  localparam int READ_STAGE = 1;
 
-  localparam int DELAY_W = NUM_HYP * $bits(sob_acq_pair_t);
-  typedef sob_acq_pair_t [NUM_HYP-1:0] acq_hyps_t;
-
-  acq_hyps_t delayed_sums;
+  sob_hyp_sums_t delayed_sums;
   logic [DELAY_W-1:0] delayed_word;
+  sob_seg_t [1:0][NUM_SEGMENTS-1:0] nearest_sums;
   sob_acq_pair_t winning_sums;
-  sob_acq_pair_t record_sums;
   logic signed [CELL_W-1:0] step_cell;
   logic [1:0] nearest_hypothesis_q;  // 0 to 2 for h = -1 to +1
 
-  assign step_cell = cell_of(position_q[DECIDE_STAGE-1]);
+  assign step_cell = cell_of(position_q[READ_STAGE]);
 
   always_ff @(posedge clk) begin
-    if (valid_q[DECIDE_STAGE-1]) begin
+    if (valid_q[READ_STAGE]) begin
       if (step_cell >= NEAR_LIMIT) nearest_hypothesis_q <= 2'd2;
       else if (step_cell <= -NEAR_LIMIT) nearest_hypothesis_q <= 2'd0;
       else nearest_hypothesis_q <= 2'd1;
     end
-  end
-
-  always_comb begin
-    case (nearest_hypothesis_q)
-      2'd0: winning_sums = delayed_sums[0];
-      2'd2: winning_sums = delayed_sums[2];
-      default: winning_sums = delayed_sums[1];
-    endcase
   end
 
   jh_ram_1r1w #(
@@ -399,15 +391,33 @@ module jh_sob_decide
       .wr_en  (seg_acq_valid),
       .wr_addr(seg_acq_tag),
       .wr_data(DELAY_W'(seg_acq_sums)),
-      .rd_en  (valid_q[DECIDE_STAGE-1]),
-      .rd_addr(meta_q[DECIDE_STAGE-1].tag),
+      .rd_en  (valid_q[READ_STAGE]),
+      .rd_addr(meta_q[READ_STAGE].tag),
       .rd_data(delayed_word)
   );
 
-  assign delayed_sums = acq_hyps_t'(delayed_word);
+  assign delayed_sums = sob_hyp_sums_t'(delayed_word);
+
+  for (genvar phase = 0; phase < 2; phase++) begin : g_nearest
+    always_comb begin
+      case (nearest_hypothesis_q)
+        2'd0: nearest_sums[phase] = delayed_sums[phase][0];
+        2'd2: nearest_sums[phase] = delayed_sums[phase][2];
+        default: nearest_sums[phase] = delayed_sums[phase][1];
+      endcase
+    end
+  end
+
+  jh_sob_rotate u_rotate (
+      .clk    (clk),
+      .enable (valid_q[READ_STAGE+4:READ_STAGE+1]),
+      .sums   (nearest_sums),
+      .rotated(winning_sums)
+  );
 
   // RECORD QUEUE
   // The record of the lowest pending slot is read when the output is free or being taken.
+  sob_acq_pair_t record_sums;
   logic [SLOT_W-1:0] lowest_pending;
 
   always_comb begin

@@ -58,7 +58,7 @@ module jh_sob_engine
   sob_seg_t [NUM_HYP-1:0][NUM_SEGMENTS-1:0] seg_sums;
   logic seg_acq_valid;
   logic [TAG_W-1:0] seg_acq_tag;
-  sob_acq_pair_t [NUM_HYP-1:0] seg_acq_sums;
+  sob_hyp_sums_t seg_acq_sums;
 
   jh_sob_seg u_seg (
       .clk               (clk),

@@ -45,6 +45,8 @@ package jh_sob_pkg;
     logic signed [SEG_W-1:0] re;
   } sob_seg_t;
 
+  typedef sob_seg_t [1:0][NUM_HYP-1:0][NUM_SEGMENTS-1:0] sob_hyp_sums_t;  // [phase][h][segment]
+
   // STEP RECORD CARRIED ALONG THE PIPELINE
   localparam int TAG_W = 4;
 

@@ -1,4 +1,4 @@
-// Preamble segment sums under three frequency hypotheses, and the acquisition sums.
+// Preamble segment sums of both sample phases under three frequency hypotheses.
 module jh_sob_seg
   import jh_pkg::*;
   import jh_sob_pkg::*;
@@ -17,13 +17,11 @@ module jh_sob_seg
     output sob_seg_t      [NUM_HYP-1:0][NUM_SEGMENTS-1:0] seg_dft_sums,   // h = -1, 0, +1
     output logic                                          seg_acq_valid,
     output logic          [  TAG_W-1:0]                   seg_acq_tag,
-    output sob_acq_pair_t [      NUM_HYP-1:0]             seg_acq_sums    // h = -1, 0, +1
+    output sob_hyp_sums_t                                 seg_acq_sums
 );
 
-  localparam int LATENCY = 9;
+  localparam int LATENCY = 5;
   localparam int ROUND_BIT = TW_FRAC - 1;
-  localparam int ROT_SUM_W = SEG_W + 1;
-  localparam int ROT_PROD_W = ROT_SUM_W + ROT_W;
 
   typedef logic signed [Y_W-1:0] y_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -193,7 +191,7 @@ module jh_sob_seg
   // Under h = +1 or -1 the segment start advances by half a turn per segment, so odd
   // segments change sign after rounding. Every output array is written by one process,
   // because its elements share one packed variable.
-  sob_seg_t [1:0][NUM_HYP-1:0][NUM_SEGMENTS-1:0] sums_q5;  // [phase]
+  sob_hyp_sums_t sums_q5;
 
   function automatic logic signed [SEG_W-1:0] round_hyp(hyp_sum_t sum, logic negate);
     logic signed [SEG_W-1:0] scaled;
@@ -220,99 +218,11 @@ module jh_sob_seg
     end
   end
 
-  assign seg_dft_sums = sums_q5[ONTIME];
-
-  // STAGES 6 TO 9: ACQUISITION SUMS
-  // Every sum is turned by (1 - j) / sqrt(2) to take off the diagonal of the preamble. The
-  // constant product is formed on the two bytes of the constant and added a stage later.
-  localparam logic signed [ROT_PROD_W-1:0] ROT_HALF = ROT_PROD_W'(1) <<< (ROT_FRAC - 1);
-
-  logic signed [ROT_SUM_W-1:0] rotate_q6[2][NUM_HYP][NUM_SEGMENTS][2];  // re + im, im - re
-  localparam logic signed [ROT_W-1:0] ROT_HIGH = ROT_W'(ROT_CONST >> 8);
-  localparam logic signed [ROT_W-1:0] ROT_LOW = ROT_W'(ROT_CONST % 256);
-
-  logic signed [ROT_PROD_W-1:0] rotate_high_q7[2][NUM_HYP][NUM_SEGMENTS][2];
-  logic signed [ROT_PROD_W-1:0] rotate_low_q7[2][NUM_HYP][NUM_SEGMENTS][2];
-  logic signed [ROT_PROD_W-1:0] rotate_product_q8[2][NUM_HYP][NUM_SEGMENTS][2];
-  sob_acq_pair_t [NUM_HYP-1:0] acq_q9;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      for (int phase = 0; phase < 2; phase++) begin
-        for (int hypothesis = 0; hypothesis < NUM_HYP; hypothesis++) begin
-          for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
-            rotate_q6[phase][hypothesis][segment][0] <=
-                ROT_SUM_W'(sums_q5[phase][hypothesis][segment].re) +
-                ROT_SUM_W'(sums_q5[phase][hypothesis][segment].im);
-            rotate_q6[phase][hypothesis][segment][1] <=
-                ROT_SUM_W'(sums_q5[phase][hypothesis][segment].im) -
-                ROT_SUM_W'(sums_q5[phase][hypothesis][segment].re);
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[6]) begin
-      for (int phase = 0; phase < 2; phase++) begin
-        for (int hypothesis = 0; hypothesis < NUM_HYP; hypothesis++) begin
-          for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
-            for (int part = 0; part < 2; part++) begin
-              rotate_high_q7[phase][hypothesis][segment][part] <=
-                  ROT_PROD_W'(rotate_q6[phase][hypothesis][segment][part]) * ROT_PROD_W'(ROT_HIGH);
-              rotate_low_q7[phase][hypothesis][segment][part] <=
-                  ROT_PROD_W'(rotate_q6[phase][hypothesis][segment][part]) * ROT_PROD_W'(ROT_LOW);
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[7]) begin
-      for (int phase = 0; phase < 2; phase++) begin
-        for (int hypothesis = 0; hypothesis < NUM_HYP; hypothesis++) begin
-          for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
-            for (int part = 0; part < 2; part++) begin
-              rotate_product_q8[phase][hypothesis][segment][part] <=
-                  (rotate_high_q7[phase][hypothesis][segment][part] <<< 8) +
-                  rotate_low_q7[phase][hypothesis][segment][part];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  function automatic logic signed [ACQ_SUM_W-1:0] round_rot(
-      logic signed [ROT_PROD_W-1:0] product);
-    return ACQ_SUM_W'((product + ROT_HALF) >>> ROT_FRAC);
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (valid_q[8]) begin
-      for (int hypothesis = 0; hypothesis < NUM_HYP; hypothesis++) begin
-        for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
-          acq_q9[hypothesis].seg_on[segment].re <=
-              round_rot(rotate_product_q8[ONTIME][hypothesis][segment][0]);
-          acq_q9[hypothesis].seg_on[segment].im <=
-              round_rot(rotate_product_q8[ONTIME][hypothesis][segment][1]);
-          acq_q9[hypothesis].seg_mid[segment].re <=
-              round_rot(rotate_product_q8[MID][hypothesis][segment][0]);
-          acq_q9[hypothesis].seg_mid[segment].im <=
-              round_rot(rotate_product_q8[MID][hypothesis][segment][1]);
-        end
-      end
-    end
-  end
-
-  assign seg_acq_sums  = acq_q9;
-
+  assign seg_dft_sums  = sums_q5[ONTIME];
+  assign seg_acq_sums  = sums_q5;
   assign seg_dft_valid = valid_q[5];
   assign seg_dft_meta  = meta_q[5];
-  assign seg_acq_valid = valid_q[9];
-  assign seg_acq_tag   = meta_q[9].tag;
+  assign seg_acq_valid = valid_q[5];
+  assign seg_acq_tag   = meta_q[5].tag;
 
 endmodule

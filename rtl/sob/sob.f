@@ -3,6 +3,7 @@ jh_sob_recip_rom.sv
 jh_sob_wide_mul.sv
 jh_sob_window.sv
 jh_sob_seg.sv
+jh_sob_rotate.sv
 jh_sob_dft.sv
 jh_sob_peak.sv
 jh_sob_metric.sv

@@ -5,6 +5,7 @@ rtl/sob/jh_sob_recip_rom.sv
 rtl/sob/jh_sob_wide_mul.sv
 rtl/sob/jh_sob_window.sv
 rtl/sob/jh_sob_seg.sv
+rtl/sob/jh_sob_rotate.sv
 rtl/sob/jh_sob_dft.sv
 rtl/sob/jh_sob_peak.sv
 rtl/sob/jh_sob_metric.sv
