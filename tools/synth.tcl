@@ -36,6 +36,7 @@ foreach lib {
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
   fakeram7_2048x39.lib
   fakeregfile_128x64.lib
+  fakeregfile_32x46.lib
 } {
   read_liberty $lib_dir/$lib
 }
