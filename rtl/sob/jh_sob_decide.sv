@@ -98,35 +98,22 @@ module jh_sob_decide
     end
   end
 
-  // STAGE 1: OPERANDS
-  // Each product gets registers of its own, so the context's best and the step's energy reach
-  // the multipliers from flops with few loads.
-  logic [ENERGY_W-1:0] energy_low_q1;
-  logic [ENERGY_W-1:0] energy_high_q1;
-  logic [ENERGY_W-1:0] energy_best_q1;
-  logic [ENERGY_W-1:0] best_energy_q1;
-  logic [POWER_W-1:0] power_new_q1;
-  logic [POWER_W-1:0] best_power_q1;
-
-  always_ff @(posedge clk) begin
-    if (peak_decide_valid) begin
-      energy_low_q1 <= peak_decide_meta.energy;
-      energy_high_q1 <= peak_decide_meta.energy;
-      energy_best_q1 <= peak_decide_meta.energy;
-      best_energy_q1 <= slot_best_energy[peak_decide_meta.slot];
-      power_new_q1 <= peak_decide_power;
-      best_power_q1 <= slot_best_power[peak_decide_meta.slot];
-    end
-  end
-
-  // STAGES 2 TO 5: CROSS PRODUCTS
+  // STAGES 1 TO 5: CROSS PRODUCTS
+  // Each multiplier registers its own copies of its operands in stage 1, so the context's best
+  // and the step's energy reach the limb products from flops with few loads.
+  logic [ENERGY_W-1:0] step_energy;
+  logic [ENERGY_W-1:0] best_energy;
+  logic [POWER_W-1:0] best_power;
   logic [THRESH_W+ENERGY_W-1:0] low_product;
   logic [THRESH_W+ENERGY_W-1:0] high_product;
   logic [POWER_W+ENERGY_W-1:0] new_product;  // this step's power x best energy
   logic [POWER_W+ENERGY_W-1:0] best_product;  // best power x this step's energy
-  logic [3:0] mul_enable;
+  logic [4:0] mul_enable;
 
-  assign mul_enable = {valid_q[4], valid_q[3], valid_q[2], valid_q[1]};
+  assign step_energy = peak_decide_meta.energy;
+  assign best_energy = slot_best_energy[peak_decide_meta.slot];
+  assign best_power = slot_best_power[peak_decide_meta.slot];
+  assign mul_enable = {valid_q[4], valid_q[3], valid_q[2], valid_q[1], peak_decide_valid};
 
   jh_sob_wide_mul #(
       .A_W(THRESH_W),
@@ -134,7 +121,7 @@ module jh_sob_decide
   ) u_low_mul (
       .clk    (clk),
       .a      (host_sob_threshold_low),
-      .b      (energy_low_q1),
+      .b      (step_energy),
       .enable (mul_enable),
       .product(low_product)
   );
@@ -145,7 +132,7 @@ module jh_sob_decide
   ) u_high_mul (
       .clk    (clk),
       .a      (host_sob_threshold_high),
-      .b      (energy_high_q1),
+      .b      (step_energy),
       .enable (mul_enable),
       .product(high_product)
   );
@@ -155,8 +142,8 @@ module jh_sob_decide
       .B_W(ENERGY_W)
   ) u_new_mul (
       .clk    (clk),
-      .a      (power_new_q1),
-      .b      (best_energy_q1),
+      .a      (peak_decide_power),
+      .b      (best_energy),
       .enable (mul_enable),
       .product(new_product)
   );
@@ -166,8 +153,8 @@ module jh_sob_decide
       .B_W(ENERGY_W)
   ) u_best_mul (
       .clk    (clk),
-      .a      (best_power_q1),
-      .b      (energy_best_q1),
+      .a      (best_power),
+      .b      (step_energy),
       .enable (mul_enable),
       .product(best_product)
   );

@@ -1,4 +1,4 @@
-// Unsigned product of two wide operands, split into 16-bit limbs over four stages.
+// Unsigned product of two wide operands, split into 16-bit limbs over five stages.
 module jh_sob_wide_mul #(
     parameter int A_W = 44,
     parameter int B_W = 40
@@ -7,7 +7,7 @@ module jh_sob_wide_mul #(
 
     input  logic [    A_W-1:0] a,
     input  logic [    B_W-1:0] b,
-    input  logic [        3:0] enable,  // one per stage
+    input  logic [        4:0] enable,  // one per stage
     output logic [A_W+B_W-1:0] product
 );
 
@@ -34,21 +34,38 @@ module jh_sob_wide_mul #(
     b_padded[B_W-1:0] = b;
   end
 
-  // STAGE 1: LIMB PRODUCTS
-  logic [PART_W-1:0] part_q1[A_LIMBS][B_LIMBS];
+  // STAGE 1: OPERANDS
+  // Every limb product takes its own copy of its two limbs, so an operand bit drives the
+  // sixteen partial products of one multiplier only.
+  logic [LIMB_W-1:0] a_limb_q1[A_LIMBS][B_LIMBS];
+  logic [LIMB_W-1:0] b_limb_q1[A_LIMBS][B_LIMBS];
 
-  for (genvar i = 0; i < A_LIMBS; i++) begin : g_a
-    for (genvar j = 0; j < B_LIMBS; j++) begin : g_b
+  for (genvar i = 0; i < A_LIMBS; i++) begin : g_a_copy
+    for (genvar j = 0; j < B_LIMBS; j++) begin : g_b_copy
       always_ff @(posedge clk) begin
         if (enable[0]) begin
-          part_q1[i][j] <= a_padded[i*LIMB_W+:LIMB_W] * b_padded[j*LIMB_W+:LIMB_W];
+          a_limb_q1[i][j] <= a_padded[i*LIMB_W+:LIMB_W];
+          b_limb_q1[i][j] <= b_padded[j*LIMB_W+:LIMB_W];
         end
       end
     end
   end
 
-  // STAGE 2: DIAGONAL SUMS
-  logic [DIAG_W-1:0] diag_q2[DIAGONALS];
+  // STAGE 2: LIMB PRODUCTS
+  logic [PART_W-1:0] part_q2[A_LIMBS][B_LIMBS];
+
+  for (genvar i = 0; i < A_LIMBS; i++) begin : g_a
+    for (genvar j = 0; j < B_LIMBS; j++) begin : g_b
+      always_ff @(posedge clk) begin
+        if (enable[1]) begin
+          part_q2[i][j] <= a_limb_q1[i][j] * b_limb_q1[i][j];
+        end
+      end
+    end
+  end
+
+  // STAGE 3: DIAGONAL SUMS
+  logic [DIAG_W-1:0] diag_q3[DIAGONALS];
 
   for (genvar d = 0; d < DIAGONALS; d++) begin : g_diag
     logic [DIAG_W-1:0] sum;
@@ -56,46 +73,46 @@ module jh_sob_wide_mul #(
       sum = '0;
       for (int i = 0; i < A_LIMBS; i++) begin
         if (d - i >= 0 && d - i < B_LIMBS) begin
-          sum = sum + DIAG_W'(part_q1[i][d-i]);
+          sum = sum + DIAG_W'(part_q2[i][d-i]);
         end
       end
     end
     always_ff @(posedge clk) begin
-      if (enable[1]) begin
-        diag_q2[d] <= sum;
+      if (enable[2]) begin
+        diag_q3[d] <= sum;
       end
     end
   end
 
-  // STAGE 3: NEIGHBOUR DIAGONALS
-  logic [PAIR_W-1:0] pair_q3[PAIRS];
+  // STAGE 4: NEIGHBOUR DIAGONALS
+  logic [PAIR_W-1:0] pair_q4[PAIRS];
 
   for (genvar q = 0; q < PAIRS; q++) begin : g_pair
     logic [PAIR_W-1:0] sum;
     if (2 * q + 1 < DIAGONALS) begin : g_two
-      assign sum = PAIR_W'(diag_q2[2*q]) + (PAIR_W'(diag_q2[2*q+1]) << LIMB_W);
+      assign sum = PAIR_W'(diag_q3[2*q]) + (PAIR_W'(diag_q3[2*q+1]) << LIMB_W);
     end else begin : g_one
-      assign sum = PAIR_W'(diag_q2[2*q]);
+      assign sum = PAIR_W'(diag_q3[2*q]);
     end
     always_ff @(posedge clk) begin
-      if (enable[2]) begin
-        pair_q3[q] <= sum;
+      if (enable[3]) begin
+        pair_q4[q] <= sum;
       end
     end
   end
 
-  // STAGE 4: FINAL SUM
+  // STAGE 5: FINAL SUM
   logic [OUT_W-1:0] total;
 
   always_comb begin
     total = '0;
     for (int q = 0; q < PAIRS; q++) begin
-      total = total + (OUT_W'(pair_q3[q]) << (2 * LIMB_W * q));
+      total = total + (OUT_W'(pair_q4[q]) << (2 * LIMB_W * q));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (enable[3]) begin
+    if (enable[4]) begin
       product <= total;
     end
   end
