@@ -36,9 +36,10 @@ module jh_sob_wide_mul #(
 
   // STAGE 1: OPERANDS
   // Every limb product takes its own copy of its two limbs, so an operand bit drives the
-  // sixteen partial products of one multiplier only.
-  logic [LIMB_W-1:0] a_limb_q1[A_LIMBS][B_LIMBS];
-  logic [LIMB_W-1:0] b_limb_q1[A_LIMBS][B_LIMBS];
+  // sixteen partial products of one multiplier only. The copies are kept because synthesis
+  // otherwise joins equal registers, which also takes in a caller's register of the same value.
+  (* keep *) logic [LIMB_W-1:0] a_limb_q1[A_LIMBS][B_LIMBS];
+  (* keep *) logic [LIMB_W-1:0] b_limb_q1[A_LIMBS][B_LIMBS];
 
   for (genvar i = 0; i < A_LIMBS; i++) begin : g_a_copy
     for (genvar j = 0; j < B_LIMBS; j++) begin : g_b_copy
