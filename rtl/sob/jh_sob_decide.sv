@@ -348,10 +348,10 @@ module jh_sob_decide
   // SEGMENT SUMS OF EVERY STEP, KEPT UNTIL ITS DECISION
   // The segment sums of all three hypotheses are kept, and only those of the hypothesis nearest
   // the step's strongest cell are turned into acquisition sums, in the four stages up to the
-  // decision. The record then tells the derotation from the cell alone.
+  // one after the decision. The record then tells the derotation from the cell alone.
   localparam logic signed [CELL_W-1:0] NEAR_LIMIT = 5;
   localparam int DELAY_W = $bits(sob_hyp_sums_t);
-  localparam int READ_STAGE = 1;
+  localparam int READ_STAGE = 2;
 
   sob_hyp_sums_t delayed_sums;
   logic [DELAY_W-1:0] delayed_word;
@@ -404,6 +404,8 @@ module jh_sob_decide
 
   // RECORD QUEUE
   // The record of the lowest pending slot is read when the output is free or being taken.
+  // A take is written a cycle after the decision, from registers, because the write address
+  // and enable reach every macro of the record.
   sob_acq_pair_t record_sums;
   logic [SLOT_W-1:0] lowest_pending;
 
@@ -422,8 +424,8 @@ module jh_sob_decide
       .WIDTH($bits(sob_acq_pair_t))
   ) u_record (
       .clk    (clk),
-      .wr_en  (active && take),
-      .wr_addr(slot),
+      .wr_en  (update_q[1]),
+      .wr_addr(late_slot_q[1]),
       .wr_data(winning_sums),
       .rd_en  (issue),
       .rd_addr(issue_slot),
