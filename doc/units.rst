@@ -528,7 +528,10 @@ The figures below come from one ``make synth`` of the whole hub build at
 1,805,536 um\ :sup:`2`). Synthesis flattens the design and names only
 registers and macros, so flops and macros are counted by instance name per
 unit. Cells per unit come from ``make synth-unit`` runs of single units,
-which were not repeated for every unit on this revision.
+which were not repeated for every unit on this revision. The rows of
+``jh_select``, ``jh_sob`` and ``jh_loops`` come from ``make synth-unit`` runs
+after the change of the RAM wrapper's macro choice and of the search's
+storage, which the whole build has not been synthesized with yet.
 
 .. list-table::
    :header-rows: 1
@@ -537,9 +540,11 @@ which were not repeated for every unit on this revision.
      - Flops
      - ``fakeram7_2048x39``
      - ``fakeregfile_128x64``
+     - ``fakeregfile_32x46``
      - Cells (``synth-unit``)
    * - ``jh_front``
      - 2,139
+     - 0
      - 0
      - 0
      - 11,682
@@ -547,34 +552,41 @@ which were not repeated for every unit on this revision.
      - 38,555
      - 0
      - 0
+     - 0
      - 187,444
    * - ``jh_select``
-     - 103,289
+     - 103,281
      - 0
-     - 336
-     - 675,067
+     - 0
+     - 464
+     - 676,499
    * - ``jh_sob``
-     - 668,662
+     - 620,566
      - 0
-     - 704
-     - not run alone
+     - 0
+     - 952
+     - 3,721,950
    * - hold buffers
      - 2,960
      - 0
      - 256
+     - 0
      - not run alone
    * - ``jh_acq``
      - 23,303
      - 0
      - 0
+     - 0
      - not run alone
    * - ``jh_loops``
-     - 148,613
+     - 148,766
      - 0
-     - 144
-     - 780,246
+     - 0
+     - 200
+     - 853,918
    * - ``jh_demap``
      - 14,739
+     - 0
      - 0
      - 0
      - 72,952
@@ -582,24 +594,29 @@ which were not repeated for every unit on this revision.
      - 24,246
      - 128
      - 34
+     - 0
      - 92,551
    * - ``jh_plan``
      - 3,582
      - 16
+     - 0
      - 0
      - 17,275
    * - ``jh_report``
      - 13,399
      - 0
      - 80
+     - 0
      - 67,786
    * - ``jh_host`` and the configuration copies
      - 1,695
      - 0
      - 0
+     - 0
      - not run alone
    * - ``jh_tbg``
      - 2,024
+     - 0
      - 0
      - 0
      - not run alone
@@ -623,27 +640,33 @@ Each array against the bits its job needs:
      - 2 x 32 x 36 = 2,304
      - none
    * - Select context state (delay lines)
-     - 336 macros, 2,752,512
-     - at most 64 x 2,688 = 172,032
-     - One 2,688-bit word holds all of a context's taps, 42 macros wide,
-       and only 8 of each macro's 128 rows are used.
+     - 464 small macros, 683,008
+     - 64 x 2,628 = 168,192
+     - One 2,628-bit word holds all of a context's taps, 58 macros wide,
+       and 8 of each macro's 32 rows are used.
    * - Search windows
-     - 320 macros, 2,621,440
+     - 448 small macros, 659,456
      - 8 x 8 x 128 x 20 = 163,840
-     - One word per context again, 8 of 128 rows used.
-   * - Search decision delay and step records
-     - 384 macros, 3,145,728
-     - at most 64 x 3,072 = 196,608
-     - One word per context, 48 macros wide per pipe, 8 of 128 rows
-       used.
+     - One word per context again, 56 macros wide, 8 of 32 rows used.
+   * - Search step delay
+     - 368 small macros, 541,696
+     - 8 x 16 x 2,112 = 270,336
+     - The segment sums of both sample phases under the three
+       hypotheses, 2,112 bits and 46 macros wide, in 16 entries by step
+       tag, 16 of 32 rows used.
+   * - Search step records
+     - 136 small macros, 200,192
+     - 64 x 768 = 49,152
+     - The acquisition sums of a context's best step, 17 macros wide, 8
+       of 32 rows used.
    * - Hold buffers
      - 256 macros, 2,097,152
      - 8 x 8 x 512 x 37 = 1,212,416
      - 37 of each macro's 64 bits are used.
    * - Loops' matched-filter delay lines
-     - 144 macros, 1,179,648
-     - 64 x 32 x 36 = 73,728
-     - One word per context, 8 of 128 rows used.
+     - 200 small macros, 294,400
+     - 64 x 31 x 36 = 71,424
+     - One word per context, 25 macros wide, 8 of 32 rows used.
    * - Loop contexts
      - flops in the loop engine
      - 64 x about 600 = 38,400
@@ -662,7 +685,79 @@ Each array against the bits its job needs:
      - 8,192 entries, two whole banks of rejects
      - none beyond the word width
 
-The register-file macros of select, the search and the loops' filter use 8
-of their 128 rows, because each holds one wide word per context. Held in
-flops, those arrays would need about 6% of the macro bits. This is listed
-as a known weakness; it was found on this revision and not yet changed.
+Small macros are ``fakeregfile_32x46``. The other macros are
+``fakeregfile_128x64`` or ``fakeram7_2048x39``, as the first table counts
+them.
+
+The wrappers keep every array of up to 4,096 bits in flops. Above that,
+``jh_ram_1r1w`` takes ``fakeregfile_32x46`` for arrays of up to 32 words and
+``fakeregfile_128x64`` for deeper ones, and ``jh_ram_sp`` takes
+``fakeram7_2048x39``. The choice rests on the area per stored bit at the
+8 and 16 words that the per-context arrays hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Area (um\ :sup:`2`)
+     - Per stored bit at 8 words
+     - Per stored bit at 16 words
+   * - ``fakeregfile_128x64`` (8.36 x 33.6 um in its LEF)
+     - 281
+     - 0.55
+     - 0.27
+   * - ``fakeregfile_32x46`` (6.08 x 16.8 um in its LEF)
+     - 102
+     - 0.28
+     - 0.14
+   * - Flops, 8 words of 512 bits with write enables and read multiplexer
+     - 2,346
+     - 0.57
+     - about 0.57
+
+The flop figure comes from one synthesis of a plain 8 x 512 flop array with
+the script and libraries of ``make synth-unit``, which is not kept as a
+target. Flops are no smaller than the large register file at 8 words, so
+moving these arrays into flops would have added over 700,000 registers
+for no area. The small register file stores a bit in about half the area
+of either, at the cost of more macros: 1,616 small macros replace 1,184
+large ones in select, the search and the loops. Their rows are still only
+a quarter full for the per-context words, because the platform has no
+register file shallower than 32 words. This is listed as a known weakness.
+
+The search keeps the segment sums of all three hypotheses for each step in
+its step delay and forms acquisition sums only for the hypothesis nearest
+the step's strongest cell, after reading them back, in the four stages up
+to the one after the decision. Forming them for all three hypotheses before
+the delay took 90,240 registers, against 30,848 now, and a 2,304-bit word
+in the delay instead of 2,112 bits.
+
+``make synth-unit`` gave, before and after these two changes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Registers
+     - Area (um\ :sup:`2`)
+     - Macros
+   * - ``select``
+     - 103,289 to 103,281
+     - 188,843 to 134,770
+     - 336 large to 464 small
+   * - ``sob``
+     - 673,334 to 620,566
+     - 778,099 to 623,172
+     - 704 large to 952 small
+   * - ``loops``
+     - 148,774 to 148,766
+     - 162,649 to 139,576
+     - 144 large to 200 small
+
+Synthesis maps the arrays that the wrappers keep in flops, and every other
+register array of the RTL, to flip-flops and multiplexers, so the netlist
+that layout reads holds no memory left to infer. The layout flow's limit of
+4,096 bits on an inferred memory applies only where that flow synthesizes
+the RTL itself, which it does not here. Layout receives the macros as
+instances of the three macros above, and its configuration must list the
+LEF and Liberty files of all three.
