@@ -21,8 +21,8 @@ module jh_ram_1r1w #(
   if (UseMacro) begin : g_macro
 `ifdef JH_ASAP7_MACROS
     // MACRO CHOICE
-    // An array of up to 32 words takes the 32-word register file, which stores a bit in less
-    // than half the area of a flop or of a 128-word register file holding 8 or 16 words.
+    // An array of up to 32 words takes the 32-word register file, which stores a bit in about
+    // half the area of a flop or of a 128-word register file holding 8 or 16 words.
     localparam bit ShortMacro = DEPTH <= 32;
     localparam int ADDR_W = $clog2(DEPTH);
     localparam int MACRO_DEPTH = ShortMacro ? 32 : 128;
