@@ -25,7 +25,7 @@ module jh_sob_decide
 
     input logic                                seg_acq_valid,
     input logic          [  TAG_W-1:0]         seg_acq_tag,
-    input sob_acq_pair_t [NUM_HYP-1:0]         seg_acq_sums,  // h = -1, 0, +1
+    input sob_hyp_sums_t                       seg_acq_sums,
 
     output logic        sob_all_outcome_valid,
     output jh_outcome_t sob_all_outcome,
@@ -98,35 +98,22 @@ module jh_sob_decide
     end
   end
 
-  // STAGE 1: OPERANDS
-  // Each product gets registers of its own, so the context's best and the step's energy reach
-  // the multipliers from flops with few loads.
-  logic [ENERGY_W-1:0] energy_low_q1;
-  logic [ENERGY_W-1:0] energy_high_q1;
-  logic [ENERGY_W-1:0] energy_best_q1;
-  logic [ENERGY_W-1:0] best_energy_q1;
-  logic [POWER_W-1:0] power_new_q1;
-  logic [POWER_W-1:0] best_power_q1;
-
-  always_ff @(posedge clk) begin
-    if (peak_decide_valid) begin
-      energy_low_q1 <= peak_decide_meta.energy;
-      energy_high_q1 <= peak_decide_meta.energy;
-      energy_best_q1 <= peak_decide_meta.energy;
-      best_energy_q1 <= slot_best_energy[peak_decide_meta.slot];
-      power_new_q1 <= peak_decide_power;
-      best_power_q1 <= slot_best_power[peak_decide_meta.slot];
-    end
-  end
-
-  // STAGES 2 TO 5: CROSS PRODUCTS
+  // STAGES 1 TO 5: CROSS PRODUCTS
+  // Each multiplier registers its own copies of its operands in stage 1, so the context's best
+  // and the step's energy reach the limb products from flops with few loads.
+  logic [ENERGY_W-1:0] step_energy;
+  logic [ENERGY_W-1:0] best_energy;
+  logic [POWER_W-1:0] best_power;
   logic [THRESH_W+ENERGY_W-1:0] low_product;
   logic [THRESH_W+ENERGY_W-1:0] high_product;
   logic [POWER_W+ENERGY_W-1:0] new_product;  // this step's power x best energy
   logic [POWER_W+ENERGY_W-1:0] best_product;  // best power x this step's energy
-  logic [3:0] mul_enable;
+  logic [4:0] mul_enable;
 
-  assign mul_enable = {valid_q[4], valid_q[3], valid_q[2], valid_q[1]};
+  assign step_energy = peak_decide_meta.energy;
+  assign best_energy = slot_best_energy[peak_decide_meta.slot];
+  assign best_power = slot_best_power[peak_decide_meta.slot];
+  assign mul_enable = {valid_q[4], valid_q[3], valid_q[2], valid_q[1], peak_decide_valid};
 
   jh_sob_wide_mul #(
       .A_W(THRESH_W),
@@ -134,7 +121,7 @@ module jh_sob_decide
   ) u_low_mul (
       .clk    (clk),
       .a      (host_sob_threshold_low),
-      .b      (energy_low_q1),
+      .b      (step_energy),
       .enable (mul_enable),
       .product(low_product)
   );
@@ -145,7 +132,7 @@ module jh_sob_decide
   ) u_high_mul (
       .clk    (clk),
       .a      (host_sob_threshold_high),
-      .b      (energy_high_q1),
+      .b      (step_energy),
       .enable (mul_enable),
       .product(high_product)
   );
@@ -155,8 +142,8 @@ module jh_sob_decide
       .B_W(ENERGY_W)
   ) u_new_mul (
       .clk    (clk),
-      .a      (power_new_q1),
-      .b      (best_energy_q1),
+      .a      (peak_decide_power),
+      .b      (best_energy),
       .enable (mul_enable),
       .product(new_product)
   );
@@ -166,8 +153,8 @@ module jh_sob_decide
       .B_W(ENERGY_W)
   ) u_best_mul (
       .clk    (clk),
-      .a      (best_power_q1),
-      .b      (energy_best_q1),
+      .a      (best_power),
+      .b      (step_energy),
       .enable (mul_enable),
       .product(best_product)
   );
@@ -358,37 +345,29 @@ module jh_sob_decide
     return (hypothesis <<< 3) + (bin <<< 1) + half;
   endfunction
 
-  // ACQUISITION SUMS OF EVERY STEP, KEPT UNTIL ITS DECISION
-  // All three hypotheses are kept. The step records the sums of the hypothesis nearest its
-  // strongest cell, so acquisition can tell the derotation from the cell alone.
+  // SEGMENT SUMS OF EVERY STEP, KEPT UNTIL ITS DECISION
+  // The segment sums of all three hypotheses are kept, and only those of the hypothesis nearest
+  // the step's strongest cell are turned into acquisition sums, in the four stages up to the
+  // one after the decision. The record then tells the derotation from the cell alone.
   localparam logic signed [CELL_W-1:0] NEAR_LIMIT = 5;
+  localparam int DELAY_W = $bits(sob_hyp_sums_t);
+  localparam int READ_STAGE = 2;
 
-  localparam int DELAY_W = NUM_HYP * $bits(sob_acq_pair_t);
-  typedef sob_acq_pair_t [NUM_HYP-1:0] acq_hyps_t;
-
-  acq_hyps_t delayed_sums;
+  sob_hyp_sums_t delayed_sums;
   logic [DELAY_W-1:0] delayed_word;
+  sob_seg_t [1:0][NUM_SEGMENTS-1:0] nearest_sums;
   sob_acq_pair_t winning_sums;
-  sob_acq_pair_t record_sums;
   logic signed [CELL_W-1:0] step_cell;
   logic [1:0] nearest_hypothesis_q;  // 0 to 2 for h = -1 to +1
 
-  assign step_cell = cell_of(position_q[DECIDE_STAGE-1]);
+  assign step_cell = cell_of(position_q[READ_STAGE]);
 
   always_ff @(posedge clk) begin
-    if (valid_q[DECIDE_STAGE-1]) begin
+    if (valid_q[READ_STAGE]) begin
       if (step_cell >= NEAR_LIMIT) nearest_hypothesis_q <= 2'd2;
       else if (step_cell <= -NEAR_LIMIT) nearest_hypothesis_q <= 2'd0;
       else nearest_hypothesis_q <= 2'd1;
     end
-  end
-
-  always_comb begin
-    case (nearest_hypothesis_q)
-      2'd0: winning_sums = delayed_sums[0];
-      2'd2: winning_sums = delayed_sums[2];
-      default: winning_sums = delayed_sums[1];
-    endcase
   end
 
   jh_ram_1r1w #(
@@ -399,15 +378,35 @@ module jh_sob_decide
       .wr_en  (seg_acq_valid),
       .wr_addr(seg_acq_tag),
       .wr_data(DELAY_W'(seg_acq_sums)),
-      .rd_en  (valid_q[DECIDE_STAGE-1]),
-      .rd_addr(meta_q[DECIDE_STAGE-1].tag),
+      .rd_en  (valid_q[READ_STAGE]),
+      .rd_addr(meta_q[READ_STAGE].tag),
       .rd_data(delayed_word)
   );
 
-  assign delayed_sums = acq_hyps_t'(delayed_word);
+  assign delayed_sums = sob_hyp_sums_t'(delayed_word);
+
+  for (genvar phase = 0; phase < 2; phase++) begin : g_nearest
+    always_comb begin
+      case (nearest_hypothesis_q)
+        2'd0: nearest_sums[phase] = delayed_sums[phase][0];
+        2'd2: nearest_sums[phase] = delayed_sums[phase][2];
+        default: nearest_sums[phase] = delayed_sums[phase][1];
+      endcase
+    end
+  end
+
+  jh_sob_rotate u_rotate (
+      .clk    (clk),
+      .enable (valid_q[READ_STAGE+4:READ_STAGE+1]),
+      .sums   (nearest_sums),
+      .rotated(winning_sums)
+  );
 
   // RECORD QUEUE
   // The record of the lowest pending slot is read when the output is free or being taken.
+  // A take is written a cycle after the decision, from registers, because the write address
+  // and enable reach every macro of the record.
+  sob_acq_pair_t record_sums;
   logic [SLOT_W-1:0] lowest_pending;
 
   always_comb begin
@@ -425,8 +424,8 @@ module jh_sob_decide
       .WIDTH($bits(sob_acq_pair_t))
   ) u_record (
       .clk    (clk),
-      .wr_en  (active && take),
-      .wr_addr(slot),
+      .wr_en  (update_q[1]),
+      .wr_addr(late_slot_q[1]),
       .wr_data(winning_sums),
       .rd_en  (issue),
       .rd_addr(issue_slot),
