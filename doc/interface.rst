@@ -208,8 +208,11 @@ cycles of ``L`` for the release queue and the record's formation, which
 take at most 72.
 
 The burst's arrival is the tick at which the centre of preamble symbol 0
-lies. The search accepts only arrivals within ``G`` of ``F + T``, so an
-accepted burst always ends before its aperture closes.
+lies. The search accepts a burst by its half-symbol step, and only steps
+whose candidate arrival lies within ``G`` of ``F + T`` are eligible. The
+reported arrival is acquisition's finer estimate, so it can lie up to about
+a quarter symbol beyond ``G``. The eligible range and the steps evaluated
+around it are given in Unit interfaces (Start-of-burst search).
 
 Plan entries and banks
 ----------------------

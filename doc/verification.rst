@@ -1100,8 +1100,9 @@ compares them exactly. Two of the scenarios:
   records due one cycle before it, and the next frame's range is announced
   4,126 cycles before the first one's first departure, in mid-range (a
   range of 1,500), from 8 cycles before to one cycle after its last
-  departure, and from 3 cycles before to one after its first. Then a bank still draining at the second strobe
-  after its own ends two frames in one cycle. Consecutive ranges start at
+  departure, and from 3 cycles before to one after its first. Then a bank
+  still draining at the second strobe after its own ends two frames in one
+  cycle. Consecutive ranges start at
   different plan indices. The generator also works out every departure of
   the sweep's ranges, and of a record of the next frame due in the same
   cycle, from the record rules and refuses the scenario if the model
@@ -1114,8 +1115,23 @@ compares them exactly. Two of the scenarios:
   plan's copy holds a new offset (Timebase in the unit interfaces note). The
   arms, releases and records of the scenario must not move.
 
-All 13 plan and report tests pass with ``make test-plan_report_<name>`` on
-this branch, the two above included.
+All 13 plan and report tests pass with ``make test-plan_report_<name>``,
+the two above included.
+
+Loops unit tests
+----------------
+
+``make test-loops_stage_edges`` runs noiseless bursts through ``jh_loops``
+with a phase error of plus or minus 30 degrees left by acquisition, a
+carrier proportional gain in one stage only and equal timing gains in all
+three, and the gain loop and quadricorrelator off. For nine settings of
+``LOOP_STAGE_SYMBOLS`` (boundaries of zero, equal boundaries, a boundary past
+the burst, and the gain in stage 0, 1 or 2) the generator gives, from the
+stage rule of the specification, the first data symbol whose phase may
+move. Before it the phase may step by at most 1.5 degrees a symbol, and the
+move itself must pass 12 degrees. The integral and timing shifts change on
+the same stage, but no test checks the symbol on which they do
+(``weak_stage_edges_scope``).
 
 Host and generator unit tests
 -----------------------------
