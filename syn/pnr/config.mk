@@ -1,0 +1,40 @@
+# Layout of one unit (jh_$(PNR_UNIT)) from its synthesized netlist, at the slow
+# (WC) and fast (BC) corners of ASAP7. The make rule passes PNR_UNIT, the
+# netlist (SYNTH_NETLIST_FILES) and the folders of the run.
+export PLATFORM    = asap7
+export DESIGN_NAME = jh_$(PNR_UNIT)
+export SDC_FILE    = $(PNR_CONFIG_DIR)/jh_unit.sdc
+
+# CORNERS
+# The cell libraries of the slow corner drive every step. The macros have one
+# Liberty view each, which both corners read.
+export CORNER         = WC
+export CORNERS        = WC BC
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export WC_LIB_FILES   = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES   = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN
+export CORE_UTILIZATION  ?= 45
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+export MACRO_PLACE_HALO   = 2 2
+
+# A unit has thousands of ports, more than a die of its own size has pin
+# places at every second track, so pins take every track.
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
+
+# TIMING REPAIR
+# Hold is repaired against the fast corner with a small margin, because the
+# sign-off reads both corners after extraction.
+export HOLD_SLACK_MARGIN  ?= 20
+export SETUP_SLACK_MARGIN ?= 0
+export TNS_END_PERCENT    = 100
+
+# PER-UNIT SETTINGS
+-include $(PNR_CONFIG_DIR)/$(PNR_UNIT).mk
