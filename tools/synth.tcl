@@ -1,4 +1,4 @@
-lassign $argv top file_list sdc_file out_dir threads
+lassign $argv top file_list sdc_file out_dir threads stages_dir
 
 # FILE LIST
 # Plain paths count from the current folder in a list given by -f and from
@@ -49,7 +49,12 @@ read_rtl -top $top -define JH_ASAP7_MACROS {*}[expand_list $file_list [pwd]]
 set_design_rules -same_polarity
 read_sdc $sdc_file
 
-synthesize
+# The layout step keeps the stages for the equivalence check.
+if {$stages_dir ne ""} {
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 
 # REPORTS
 report_results > $out_dir/results.txt

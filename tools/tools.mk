@@ -91,3 +91,109 @@ synth-unit:
 		[ -s $(SYNTH_UNIT_DIR)/$$f ] || { echo "FAIL: $(SYNTH_UNIT_DIR)/$$f is missing"; exit 1; }; \
 	done; \
 	cat $(SYNTH_UNIT_DIR)/results.txt $(SYNTH_UNIT_DIR)/worst_slack.txt
+
+# LAYOUT
+# make pnr takes each unit of PNR_UNITS through synthesis, the stock
+# OpenROAD-flow-scripts on laypnr at both ASAP7 corners, a sign-off timing
+# pass, and an equivalence check of the routed netlist against the RTL, one
+# unit after the other. make pnr-unit PNR_UNIT=NAME runs one. A unit starts
+# only with PNR_MIN_FREE_GB of memory available, because the machine is
+# shared, and waits for it up to PNR_MEM_WAIT_S. The routed netlist then runs from unknown state through reset in
+# Poppy, with the platform's cell models. The flow's own files are read where they lie; the run's copies go
+# under $(PNR_DIR).
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+PNR_UNITS ?= host tbg front plan report demap acq
+PNR_UNIT ?= host
+PNR_CORES ?= 2
+PNR_MIN_FREE_GB ?= 8
+PNR_MEM_WAIT_S ?= 1800
+PNR_EQ_WALL_S ?= 1800
+PNR_DIR := $(abspath $(BUILD))/pnr
+PNR_CONFIG_DIR := $(CURDIR)/syn/pnr
+PNR_UNIT_DIR := $(PNR_DIR)/$(PNR_UNIT)
+PNR_FLOW_RESULTS := $(PNR_UNIT_DIR)/flow/results/asap7/jh_$(PNR_UNIT)/base
+PNR_LIBS_SS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	fakeram7_2048x39.lib fakeregfile_128x64.lib)
+PNR_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+PNR_FLOW_ARGS := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG_DIR)/config.mk \
+	PNR_UNIT=$(PNR_UNIT) PNR_CONFIG_DIR=$(PNR_CONFIG_DIR) WORK_HOME=$(PNR_UNIT_DIR)/flow \
+	SYNTH_NETLIST_FILES=$(PNR_UNIT_DIR)/synth/jh_$(PNR_UNIT).v OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
+	NUM_CORES=$(PNR_CORES) -o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc
+
+# Each stage leaves its exit code in NAME.rc and its wall time in NAME.time.
+# $(1) stage name, $(2) command
+define pnr_stage
+	start=$$(date +%s); ( $(2) ) > $(PNR_UNIT_DIR)/$(1).log 2>&1; rc=$$?; \
+	echo $$rc > $(PNR_UNIT_DIR)/$(1).rc; echo $$(( $$(date +%s) - start )) > $(PNR_UNIT_DIR)/$(1).time; \
+	echo "$(PNR_UNIT) $(1): exit $$rc"
+endef
+
+.PHONY: pnr pnr-unit pnr-summary
+pnr:
+	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit; done
+	@$(MAKE) --no-print-directory pnr-summary
+
+pnr-summary:
+	@$(PYTHON) syn/pnr/summary.py $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/summary.txt; rc=$$?; \
+	cat $(PNR_DIR)/summary.txt; exit $$rc
+
+pnr-unit:
+	@[ -n "$$FLOW_HOME" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@[ -f rtl/$(PNR_UNIT)/$(PNR_UNIT).f ] || { echo "no file list rtl/$(PNR_UNIT)/$(PNR_UNIT).f"; exit 1; }
+	@waited=0; while free_gb=$$(awk '/MemAvailable/ {print int($$2 / 1048576)}' /proc/meminfo); \
+		[ $$free_gb -lt $(PNR_MIN_FREE_GB) ]; do \
+		if [ $$waited -ge $(PNR_MEM_WAIT_S) ]; then \
+			echo "$(PNR_UNIT): only $$free_gb GB available after $$waited s, $(PNR_MIN_FREE_GB) needed; not started"; exit 1; fi; \
+		sleep 30; waited=$$((waited + 30)); done
+	@rm -rf $(PNR_UNIT_DIR); mkdir -p $(PNR_UNIT_DIR)/synth/stages $(PNR_FLOW_RESULTS) $(PNR_UNIT_DIR)/eq/in
+	@printf '%s\n' rtl/jh_pkg.sv rtl/lib/jh_rst_sync.sv rtl/lib/jh_ram_sp.sv rtl/lib/jh_ram_1r1w.sv \
+		$(if $(wildcard rtl/$(PNR_UNIT)/$(PNR_UNIT)_deps.f),'-F rtl/$(PNR_UNIT)/$(PNR_UNIT)_deps.f') \
+		'-F rtl/$(PNR_UNIT)/$(PNR_UNIT).f' > $(PNR_UNIT_DIR)/files.f
+
+	@# synthesis with the layout constraints
+	@$(call pnr_stage,synth,TMPDIR=/tmp $(GATESYN) --run-record $(PNR_UNIT_DIR)/synth/run.json tools/synth.tcl \
+		jh_$(PNR_UNIT) $(PNR_UNIT_DIR)/files.f $(PNR_CONFIG_DIR)/jh_unit.sdc $(PNR_UNIT_DIR)/synth $(PNR_CORES) \
+		$(PNR_UNIT_DIR)/synth/stages && ! grep -q SDC-002 $(PNR_UNIT_DIR)/synth.log)
+
+	@# layout, from the synthesized netlist
+	@cp -p $(PNR_UNIT_DIR)/synth/jh_$(PNR_UNIT).v $(PNR_FLOW_RESULTS)/1_2_yosys.v
+	@cp -p $(PNR_CONFIG_DIR)/jh_unit.sdc $(PNR_FLOW_RESULTS)/1_2_yosys.sdc
+	@if [ "$$(cat $(PNR_UNIT_DIR)/synth.rc)" = 0 ]; then \
+		$(call pnr_stage,flow,$(MAKE) --no-print-directory $(PNR_FLOW_ARGS) finish); fi
+
+	@# sign-off timing at each corner, wiring and routing checks
+	@if [ -s $(PNR_FLOW_RESULTS)/6_final.odb ]; then \
+		$(call pnr_stage,signoff,cd $(PNR_UNIT_DIR) && PNR_RESULTS=$(PNR_FLOW_RESULTS) PNR_OUT=$(PNR_UNIT_DIR)/signoff.txt \
+		PNR_CONFIG_DIR=$(PNR_CONFIG_DIR) $(LAYPNR) -exit $(PNR_CONFIG_DIR)/signoff.tcl); fi
+
+	@# routed netlist against the RTL
+	@if [ -s $(PNR_FLOW_RESULTS)/6_final.v ]; then \
+		$(call pnr_stage,eq,TMPDIR=/tmp $(GATESYN) ref --top jh_$(PNR_UNIT) $(addprefix --lib ,$(PNR_LIBS_SS)) -D JH_ASAP7_MACROS \
+		-f $(PNR_UNIT_DIR)/files.f -o $(PNR_UNIT_DIR)/eq/in/ref.v && \
+		cp $(PNR_FLOW_RESULTS)/6_final.v $(PNR_UNIT_DIR)/eq/in/net.v && cp -r $(PNR_UNIT_DIR)/synth/stages $(PNR_UNIT_DIR)/eq/in/ && \
+		$(call pnr_eq_job,jh_$(PNR_UNIT)) > $(PNR_UNIT_DIR)/eq/job.yaml && \
+		cd $(PNR_UNIT_DIR)/eq && $(EQCHECK) --config job.yaml); fi
+
+	@# routed netlist from unknown state through reset
+	@if [ -s $(PNR_FLOW_RESULTS)/6_final.v ]; then \
+		$(call pnr_stage,gl,mkdir -p $(PNR_UNIT_DIR)/gl && cd $(PNR_UNIT_DIR)/gl && \
+		$(PYTHON) $(CURDIR)/dv/gl/reset_tb.py $(PNR_FLOW_RESULTS)/6_final.v jh_$(PNR_UNIT) tb_gl_reset.sv && \
+		timeout 1800 $(POPPY) sim tb_gl_reset.sv $(PNR_FLOW_RESULTS)/6_final.v $(PNR_CELL_MODELS) $(CURDIR)/dv/gl/fakeram7_2048x39.sv \
+		$(CURDIR)/dv/gl/fakeregfile_128x64.sv --top tb_gl_reset --seed $(POPPY_SEED) -nospecify && grep -q '^TEST PASSED' $(PNR_UNIT_DIR)/gl.log); fi
+	@$(PYTHON) syn/pnr/summary.py $(PNR_DIR) $(PNR_UNIT) | tail -n +2
+
+# Job of the equivalence check: the routed netlist against the RTL as written
+# by gatesyn ref, with the macros compared at their pins.
+pnr_eq_job = printf '%s\n' "input_paths:" \
+	"  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
+	"verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" \
+	"liberty_files: [$(subst $(space),$(comma) ,$(strip $(foreach lib,$(PNR_LIBS_SS),'$(lib)')))]" \
+	"mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
+	"report_json: 'report.json'" "log_file: 'eq.log'" "budget_wall_s: $(PNR_EQ_WALL_S)" "threads: $(PNR_CORES)"
+comma := ,
+empty :=
+space := $(empty) $(empty)
