@@ -8,7 +8,7 @@ from pathlib import Path
 STAGES = ["synth", "flow", "signoff", "eq", "gl"]
 SIGNOFF_KEYS = [f"{corner}_{check}_{figure}" for corner in ("wc", "bc")
                 for check in ("setup", "hold") for figure in ("wns", "tns")]
-COLUMNS = ["unit", "synth_cells", "cells", "area_um2", "util_pct", "unrouted", "drc",
+COLUMNS = ["unit", "synth_cells", "cells", "macros", "area_um2", "util_pct", "unrouted", "drc",
            "wc_wns", "wc_tns", "wc_hold", "bc_wns", "bc_tns", "bc_hold",
            "equivalence", "reset_x", "wall_s", "result"]
 
@@ -51,7 +51,8 @@ def unit_row(pnr_dir, unit):
     cells = [line.split()[1] for line in synth.splitlines() if line.startswith("cells ")]
     row["synth_cells"] = cells[0] if cells else "-"
     for column, key, scale in (("cells", "finish__design__instance__count__stdcell", 1),
-                               ("area_um2", "finish__design__instance__area__stdcell", 1),
+                               ("macros", "finish__design__instance__count__macros", 1),
+                               ("area_um2", "finish__design__instance__area", 1),
                                ("util_pct", "finish__design__instance__utilization", 100)):
         if key in final:
             row[column] = f"{final[key] * scale:.0f}"
