@@ -2,12 +2,13 @@ import re
 import sys
 
 # Every reset input (a name ending in rst_n) is held low for RESET_CYCLES with
-# the other inputs at zero, then released. The one-bit outputs are the unit's
-# valid, ready, last, interrupt and flag signals, and each must be known on
-# every cycle of CHECK_CYCLES after the release. Wider outputs are data and
-# are only counted.
+# the other inputs at zero, then released. The control outputs, every one-bit
+# output and every output named as a valid, ready, last or pop vector, must
+# be known on every cycle of CHECK_CYCLES after the release. The other outputs
+# are data and are only counted.
 RESET_CYCLES = 4
 CHECK_CYCLES = 32
+CONTROL_NAME = re.compile(r"valid|ready|last|pop")
 
 
 def read_ports(netlist, top):
@@ -37,10 +38,10 @@ def main():
     if not resets:
         sys.exit(f"{top} has no reset input")
     inputs = [(n, w) for d, n, w in ports if d == "input" and n != "clk" and n not in resets]
-    controls = [n for d, n, w in ports if d == "output" and w == 1]
-    data = [(n, w) for d, n, w in ports if d == "output" and w > 1]
+    controls = [n for d, n, w in ports if d == "output" and (w == 1 or CONTROL_NAME.search(n))]
+    data = [(n, w) for d, n, w in ports if d == "output" and n not in controls]
     if not controls:
-        sys.exit(f"{top} has no one-bit output")
+        sys.exit(f"{top} has no control output")
 
     lines = ["`timescale 1ns / 1ps", "", "module tb_gl_reset;", ""]
     lines.append("  logic clk = 1'b0;")
