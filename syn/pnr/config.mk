@@ -1,6 +1,5 @@
-# Layout of one unit (jh_$(PNR_UNIT)) from its synthesized netlist, at the slow
-# (WC) and fast (BC) corners of ASAP7. The make rule passes PNR_UNIT, the
-# netlist (SYNTH_NETLIST_FILES) and the folders of the run.
+# PNR_UNIT, PNR_CONFIG_DIR and the netlist (SYNTH_NETLIST_FILES) come from
+# the make rule.
 export PLATFORM    = asap7
 export DESIGN_NAME = jh_$(PNR_UNIT)
 export SDC_FILE    = $(PNR_CONFIG_DIR)/jh_unit.sdc

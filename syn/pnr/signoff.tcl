@@ -1,6 +1,3 @@
-# Times the routed unit at each corner on the extracted parasitics, and
-# counts the signal nets that the router left without wires. Writes one
-# "name value" line for each figure into $PNR_OUT.
 set results $env(PNR_RESULTS)
 set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set macro_libs [list $lib_dir/fakeram7_2048x39.lib $lib_dir/fakeregfile_128x64.lib]
@@ -26,6 +23,7 @@ set_propagated_clock [all_clocks]
 source $env(FLOW_HOME)/platforms/asap7/setRC.tcl
 read_spef $results/6_final.spef
 
+# One "name value" line for each figure.
 set out [open $env(PNR_OUT) w]
 
 # WIRING
