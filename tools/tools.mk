@@ -93,17 +93,17 @@ synth-unit:
 	cat $(SYNTH_UNIT_DIR)/results.txt $(SYNTH_UNIT_DIR)/worst_slack.txt
 
 # LAYOUT
-# make pnr takes each unit of PNR_UNITS through synthesis, the stock
-# OpenROAD-flow-scripts on laypnr at both ASAP7 corners, a sign-off timing
-# pass, and an equivalence check of the routed netlist against the RTL, one
-# unit after the other. make pnr-unit PNR_UNIT=NAME runs one. A unit starts
-# only with PNR_MIN_FREE_GB of memory available, because the machine is
-# shared, and waits for it up to PNR_MEM_WAIT_S. The routed netlist then runs from unknown state through reset in
-# Poppy, with the platform's cell models. The flow's own files are read where they lie; the run's copies go
-# under $(PNR_DIR).
+# make pnr takes each unit of PNR_UNITS, one after the other, through
+# synthesis, the stock OpenROAD-flow-scripts on laypnr at both ASAP7 corners,
+# a sign-off timing pass, an equivalence check of the routed netlist against
+# the RTL, and a run of the routed netlist in Poppy from unknown state through
+# reset with the platform's cell models. make pnr-unit PNR_UNIT=NAME runs one.
+# A unit starts only with PNR_MIN_FREE_GB of memory available, and waits up
+# to PNR_MEM_WAIT_S for it, because the machine is shared. The flow's own
+# files are read where they lie, and every copy goes under $(PNR_DIR).
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
-PNR_UNITS ?= host tbg front plan report demap acq
+PNR_UNITS ?= host tbg front plan report demap acq chan
 PNR_UNIT ?= host
 PNR_CORES ?= 2
 PNR_MIN_FREE_GB ?= 8
