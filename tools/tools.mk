@@ -183,7 +183,7 @@ pnr-unit:
 		$(call pnr_stage,gl,mkdir -p $(PNR_UNIT_DIR)/gl && cd $(PNR_UNIT_DIR)/gl && \
 		$(PYTHON) $(CURDIR)/dv/gl/reset_tb.py $(PNR_FLOW_RESULTS)/6_final.v jh_$(PNR_UNIT) tb_gl_reset.sv && \
 		timeout 1800 $(POPPY) sim tb_gl_reset.sv $(PNR_FLOW_RESULTS)/6_final.v $(PNR_CELL_MODELS) $(CURDIR)/dv/gl/fakeram7_2048x39.sv \
-		$(CURDIR)/dv/gl/fakeregfile_128x64.sv --top tb_gl_reset --seed $(POPPY_SEED) -nospecify && grep -q '^TEST PASSED' $(PNR_UNIT_DIR)/gl.log); fi
+		$(CURDIR)/dv/gl/fakeregfile_128x64.sv $(CURDIR)/dv/gl/fakeregfile_32x46.sv --top tb_gl_reset --seed $(POPPY_SEED) -nospecify && grep -q '^TEST PASSED' $(PNR_UNIT_DIR)/gl.log); fi
 	@$(PYTHON) syn/pnr/summary.py $(PNR_DIR) $(PNR_UNIT) | tail -n +2
 
 # Job of the equivalence check: the routed netlist against the RTL as written
