@@ -78,6 +78,9 @@ burst modulator) is not built yet.
 - Test burst generator: a QPSK burst (preamble, then a PRBS or a fixed
   pattern) shaped to the bin rate and added into one bin of the bin frame at
   a host-set tick, with a bit-error checker on that burst's soft-bit signs.
+  A host-set flip word inverts chosen payload bits as they are sent, so a
+  burst carries a known count of bit errors, and the checker gives up with
+  a status bit when no plan entry covers the burst.
 
 8PSK, 16QAM and the terminal build are not built.
 
@@ -100,7 +103,9 @@ plan's cover points), then `make mutants` (the one-line faults of
 (the SymbiYosys proofs of the control logic) alongside. A failing test that
 is listed in `dv/known_issues.txt` is reported without failing the run.
 `.ci/run` installs the Python packages the model uses
-(`dv/requirements.txt`) and runs `make check`. The commands of the
+(`dv/requirements.txt`) and runs `make check`. `make synth` (the whole
+build) and `make pnr` (layout unit by unit at both corners) run outside it.
+The commands of the
 synthesis, simulation and equivalence tools, their versions and which step
 each runs are in [tools/](tools/README.rst).
 
@@ -131,7 +136,8 @@ the row says otherwise. The targets are the requirements'.
 | Control proofs | `context_once` (depth 24), `atomic_swap` (16), `record_order` (20, with the record store and the drain-time release) and the unbounded soft-bit reader proof pass | `make formal` |
 | Line and branch coverage of 90%, with the test plan's cover points | lines 98.4%, branches 98.4% over 124 passing tests; all 22 cover points hit | `make coverage` |
 | 30 one-line faults caught, proved equivalent or waived (at most two) | 21 killed, 2 proved equivalent, 1 waived; 6 survive and are listed as known issues (6 rows left the table when their lines were rewritten, and 6 were drawn to replace them) | `make mutants` |
-| 333 MHz in ASAP7 | missed: worst slack -190.8 ps at the slow corner on ideal clocks before repair, total -7.49 ns, and 212 ps by the synthesis layout estimate (see `tools/README.rst`) | `make synth` |
+| 333 MHz in ASAP7 | whole build: missed by 36.3 ps at the slow corner on ideal clocks before repair (11 endpoints, total -121.2 ps), met with 9 ps by the synthesis layout estimate (see `tools/README.rst`) | `make synth` |
+| Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL | met unit by unit for host, tbg, front, plan, demap and acq; chan routed and timed clean with its equivalence check unfinished; report fails in the router; select, sob, loops and out not laid out (see `tools/README.rst`) | `make pnr` |
 
 The coverage, proof and mutant figures come from one `.ci/run` on this
 revision, which took 39 minutes of wall time on an eight-core machine. The
