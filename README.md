@@ -105,9 +105,8 @@ is listed in `dv/known_issues.txt` is reported without failing the run.
 `.ci/run` installs the Python packages the model uses
 (`dv/requirements.txt`) and runs `make check`. `make synth` (the whole
 build) and `make pnr` (layout unit by unit at both corners) run outside it.
-The commands of the
-synthesis, simulation and equivalence tools, their versions and which step
-each runs are in [tools/](tools/README.rst).
+The commands of the synthesis, layout, simulation and equivalence tools,
+their versions and which step each runs are in [tools/](tools/README.rst).
 
 ## Documents
 
