@@ -2,6 +2,7 @@ rtl/jh_pkg.sv
 rtl/lib/jh_rst_sync.sv
 rtl/lib/jh_ram_sp.sv
 rtl/lib/jh_ram_1r1w.sv
+rtl/lib/jh_tag_shift.sv
 -F rtl/front/front.f
 -F rtl/chan/chan.f
 -F rtl/select/select.f

@@ -36,30 +36,23 @@ module jh_demap_esn0
   localparam logic signed [PROD_W-1:0] DB_HALF = 1 <<< (DB_SHIFT - 1);
 
   // VALID AND CONTEXT
-  // One shift register carries the valid flag and the context past every stage below.
   localparam int STAGES = 8;
 
   logic [STAGES-1:0] valid_q;
   logic [STAGES-1:0][CTX_W-1:0] ctx_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[STAGES-2:0], end_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (end_valid) begin
-      ctx_q[0] <= end_ctx;
-    end
-    for (int stage = 1; stage < STAGES; stage++) begin
-      if (valid_q[stage-1]) begin
-        ctx_q[stage] <= ctx_q[stage-1];
-      end
-    end
-  end
+  jh_tag_shift #(
+      .STAGES(STAGES),
+      .TAG_W (CTX_W)
+  ) u_tag_shift (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (end_valid),
+      .in_tag     (end_ctx),
+      .flush      (1'b0),
+      .stage_valid(valid_q),
+      .stage_tag  (ctx_q)
+  );
 
   logic ei_valid_q;
   logic ep_valid_q;

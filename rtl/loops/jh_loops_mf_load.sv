@@ -63,30 +63,23 @@ module jh_loops_mf_load
   end
 
   // VALID AND CONTEXT
-  // One shift register carries the valid flag and the context past every stage to the load.
   localparam int STAGES = 6;
 
   logic [STAGES-1:0] valid_q;
   logic [STAGES-1:0][CTX_W-1:0] ctx_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[STAGES-2:0], acq_all_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (acq_all_valid) begin
-      ctx_q[0] <= acq_all_result.ctx;
-    end
-    for (int stage = 1; stage < STAGES; stage++) begin
-      if (valid_q[stage-1]) begin
-        ctx_q[stage] <= ctx_q[stage-1];
-      end
-    end
-  end
+  jh_tag_shift #(
+      .STAGES(STAGES),
+      .TAG_W (CTX_W)
+  ) u_tag_shift (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (acq_all_valid),
+      .in_tag     (acq_all_result.ctx),
+      .flush      (1'b0),
+      .stage_valid(valid_q),
+      .stage_tag  (ctx_q)
+  );
 
   logic valid_l1;
   logic valid_l2;

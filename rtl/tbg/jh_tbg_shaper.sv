@@ -168,8 +168,8 @@ module jh_tbg_shaper
   end
 
   // STAGE TAGS
-  // One shift register carries every stage's valid flag, frame and last flag, stage s in
-  // entry s - 1. A stop clears the flags in flight, and the issue into stage 1 excludes it.
+  // Stage s takes entry s - 1. A stop clears the flags in flight, and the issue into stage 1
+  // excludes it.
   localparam int STAGES = 10;
 
   typedef struct packed {
@@ -177,27 +177,26 @@ module jh_tbg_shaper
     logic [BIN_FRAME_W-1:0] frame;
   } tag_t;
 
+  tag_t issue_tag;
+  tag_t last_tag;
   logic [STAGES-1:0] stage_valid_q;
-  tag_t [STAGES-1:0] stage_tag_q;
+  logic [STAGES-1:0][$bits(tag_t)-1:0] stage_tag_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_valid_q <= '0;
-    end else begin
-      stage_valid_q <= {stage_valid_q[STAGES-2:0] & {(STAGES - 1) {!tbg_shaper_stop}}, issue};
-    end
-  end
+  assign issue_tag = '{last: issue_last, frame: frame_q};
+  assign last_tag  = tag_t'(stage_tag_q[STAGES-1]);
 
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      stage_tag_q[0] <= '{last: issue_last, frame: frame_q};
-    end
-    for (int s = 1; s < STAGES; s++) begin
-      if (stage_valid_q[s-1]) begin
-        stage_tag_q[s] <= stage_tag_q[s-1];
-      end
-    end
-  end
+  jh_tag_shift #(
+      .STAGES(STAGES),
+      .TAG_W ($bits(tag_t))
+  ) u_tag_shift (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (issue),
+      .in_tag     (issue_tag),
+      .flush      (tbg_shaper_stop),
+      .stage_valid(stage_valid_q),
+      .stage_tag  (stage_tag_q)
+  );
 
   // STAGE 1: CAPTURE
   logic [ACC_W-1:0] s1_acc_q;
@@ -451,8 +450,8 @@ module jh_tbg_shaper
     end
     if (fifo_push) begin
       fifo_q[push_index] <= '{
-          frame: stage_tag_q[STAGES-1].frame,
-          last: stage_tag_q[STAGES-1].last,
+          frame: last_tag.frame,
+          last: last_tag.last,
           data: s10_data_q
       };
     end
