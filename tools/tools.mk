@@ -79,7 +79,7 @@ synth-unit:
 	@[ -n "$$FLOW_HOME" ] || { echo "FLOW_HOME is not set"; exit 1; }
 	@[ -f rtl/$(SYNTH_UNIT)/$(SYNTH_UNIT).f ] || { echo "no file list rtl/$(SYNTH_UNIT)/$(SYNTH_UNIT).f"; exit 1; }
 	@rm -rf $(SYNTH_UNIT_DIR); mkdir -p $(SYNTH_UNIT_DIR)
-	@printf '%s\n' rtl/jh_pkg.sv rtl/lib/jh_rst_sync.sv rtl/lib/jh_ram_sp.sv rtl/lib/jh_ram_1r1w.sv \
+	@printf '%s\n' rtl/jh_pkg.sv rtl/lib/jh_rst_sync.sv rtl/lib/jh_ram_sp.sv rtl/lib/jh_ram_1r1w.sv rtl/lib/jh_tag_shift.sv \
 		$(if $(wildcard rtl/$(SYNTH_UNIT)/$(SYNTH_UNIT)_deps.f),'-F rtl/$(SYNTH_UNIT)/$(SYNTH_UNIT)_deps.f') \
 		'-F rtl/$(SYNTH_UNIT)/$(SYNTH_UNIT).f' > $(SYNTH_UNIT_DIR)/files.f
 	@TMPDIR=/tmp $(GATESYN) --run-record $(SYNTH_UNIT_DIR)/run.json tools/synth.tcl jh_$(SYNTH_UNIT) \
@@ -150,7 +150,7 @@ pnr-unit:
 			echo "$(PNR_UNIT): only $$free_gb GB available after $$waited s, $(PNR_MIN_FREE_GB) needed; not started"; exit 1; fi; \
 		sleep 30; waited=$$((waited + 30)); done
 	@rm -rf $(PNR_UNIT_DIR); mkdir -p $(PNR_UNIT_DIR)/synth/stages $(PNR_FLOW_RESULTS) $(PNR_UNIT_DIR)/eq/in
-	@printf '%s\n' rtl/jh_pkg.sv rtl/lib/jh_rst_sync.sv rtl/lib/jh_ram_sp.sv rtl/lib/jh_ram_1r1w.sv \
+	@printf '%s\n' rtl/jh_pkg.sv rtl/lib/jh_rst_sync.sv rtl/lib/jh_ram_sp.sv rtl/lib/jh_ram_1r1w.sv rtl/lib/jh_tag_shift.sv \
 		$(if $(wildcard rtl/$(PNR_UNIT)/$(PNR_UNIT)_deps.f),'-F rtl/$(PNR_UNIT)/$(PNR_UNIT)_deps.f') \
 		'-F rtl/$(PNR_UNIT)/$(PNR_UNIT).f' > $(PNR_UNIT_DIR)/files.f
 
