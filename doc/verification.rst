@@ -748,12 +748,12 @@ the case module.
        ``TBG_ERRORS`` zero and ``TBG_STATUS`` sent and checked on the
        entry's context.
    * - ``tbg_errors``
-     - Six generated 16 Msym/s bursts in turn, three with the PRBS and three
-       with a fixed ``TBG_PATTERN``, each with its own ``TBG_FLIP``: one
-       bit, a few bits, and words with bits above the last partial payload
-       word (payloads of 128, 272 and 146 bits). Each record carries the
-       set arrival, offset and power, the packet the sent bits with the
-       flips, ``TBG_BITS`` the payload bits and ``TBG_ERRORS`` the count of
+     - Six generated bursts in turn, at 16, 8, 4, 2, 16 and 4 Msym/s,
+       three with the PRBS and three with a fixed ``TBG_PATTERN``, each with
+       its own ``TBG_FLIP``: one bit, a few bits, and words with bits above
+       the last partial payload word (payloads of 128, 272 and 146 bits).
+       Each record carries the set arrival, offset and power, the packet the
+       sent bits with the flips, ``TBG_BITS`` the payload bits and ``TBG_ERRORS`` the count of
        the specification's formula, which the generator also counts bit by
        bit.
    * - ``host_time_read``

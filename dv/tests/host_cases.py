@@ -139,23 +139,23 @@ def case_tbg_errors():
     case = TbgFlipCase("tbg_errors", seed=4600, guard=256, noise_rms=0.0)
     case.level = 300
     case.write(REG_GUARD, case.guard)
-    rate = 3
     pattern = 0xA5C30F96
-    # (fixed pattern or None for the PRBS, length, TBG_FLIP); payloads of 128, 272 and 146 bits
-    plan = [(None, 128, 0x00000001), (None, 200, 0x81000410), (None, 137, 0xFFFF0003),
-            (pattern, 128, 0x00008000), (pattern, 200, 0x070000E0), (pattern, 137, 0x80020001)]
+    # (fixed pattern or None for the PRBS, length, TBG_FLIP, rate); payloads of 128, 272 and 146
+    # bits, every rate at least once
+    plan = [(None, 128, 0x00000001, 3), (None, 200, 0x81000410, 2), (None, 137, 0xFFFF0003, 1),
+            (pattern, 128, 0x00008000, 0), (pattern, 200, 0x070000E0, 3), (pattern, 137, 0x80020001, 1)]
 
     # Each burst starts once the one before has been checked and its counts read.
     entries = []
     tick = 6000
-    for k, (_, length, _) in enumerate(plan):
+    for k, (_, length, _, rate) in enumerate(plan):
         entries.append(entry(tick, rate, length, 3 + 5 * k, offset_word(0.25e6 * (k - 2))))
         tick += control.burst_ticks_ceil(length, rate) + 2 * case.guard + 2 * control.REPORT_LATENCY + 9000
     case.load_plan(entries)
     strobe = case.strobe()
 
     flipped = []
-    for k, (fixed, _, flip) in enumerate(plan):
+    for k, (fixed, _, flip, rate) in enumerate(plan):
         e = entries[k]
         offset = e.offset + offset_word(0.01 * waveform.symbol_rate(rate))
         flipped.append(case.flipped_burst(1, k, e, timing=0.1 * (k % 3) - 0.1, offset=offset, level=case.level,
@@ -163,7 +163,7 @@ def case_tbg_errors():
     departures = {r.index: r for r in control.run(case.actions, case.detector).departures()}
 
     start_cycle = strobe + 16
-    for k, (fixed, _, flip) in enumerate(plan):
+    for k, (fixed, _, flip, _) in enumerate(plan):
         burst, bits, errors = flipped[k]
         case.start(burst, entries[k], fixed, flip, start_cycle)
         record = departures[k]
