@@ -1234,7 +1234,7 @@ Results
 
 The figures below come from the coverage step of one ``.ci/run`` on this
 revision's RTL, in which ``make check`` ran the whole test list once on the
-coverage builds and merged the 124 coverage files of the passing tests.
+coverage builds and merged the 130 coverage files of the passing tests.
 
 .. list-table::
    :header-rows: 1
@@ -1250,44 +1250,44 @@ coverage builds and merged the 124 coverage files of the passing tests.
      - 286/286 (100.0%)
      - 86/86 (100.0%)
    * - demap
-     - 237/245 (96.7%)
-     - 85/86 (98.8%)
+     - 200/208 (96.2%)
+     - 69/70 (98.6%)
    * - front
      - 229/230 (99.6%)
      - 55/56 (98.2%)
    * - host
-     - 372/372 (100.0%)
+     - 373/373 (100.0%)
      - 101/101 (100.0%)
    * - lib
-     - 17/17 (100.0%)
-     - 10/10 (100.0%)
+     - 28/28 (100.0%)
+     - 16/16 (100.0%)
    * - loops
-     - 667/685 (97.4%)
-     - 259/268 (96.6%)
+     - 680/698 (97.4%)
+     - 257/266 (96.6%)
    * - out
-     - 448/449 (99.8%)
-     - 155/156 (99.4%)
+     - 461/462 (99.8%)
+     - 161/162 (99.4%)
    * - plan
-     - 415/416 (99.8%)
+     - 422/423 (99.8%)
      - 117/118 (99.2%)
    * - report
-     - 268/275 (97.5%)
-     - 104/108 (96.3%)
+     - 270/275 (98.2%)
+     - 105/108 (97.2%)
    * - select
-     - 418/430 (97.2%)
-     - 143/146 (97.9%)
+     - 429/441 (97.3%)
+     - 147/150 (98.0%)
    * - sob
-     - 636/646 (98.5%)
+     - 624/634 (98.4%)
      - 219/220 (99.5%)
    * - tbg
-     - 350/359 (97.5%)
-     - 101/104 (97.1%)
+     - 289/298 (97.0%)
+     - 81/84 (96.4%)
    * - total
-     - 4701/4776 (98.4%)
-     - 1555/1581 (98.4%)
+     - 4649/4722 (98.5%)
+     - 1534/1559 (98.4%)
 
-Both figures are over the 90% target. The five failing known issues
-(``model``, ``hop_strong_16m``, ``hop_strong_2m``, ``agc_step_16m`` and
+Both figures are over the 90% target. The four failing known issues
+(``hop_strong_16m``, ``hop_strong_2m``, ``agc_step_16m`` and
 ``agc_step_2m``) are left out of the merge. All 22 cover points are hit by
 passing top-level cases.
 

@@ -131,15 +131,15 @@ the row says otherwise. The targets are the requirements'.
 | Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete; MER of the loops' symbols against the sent ones 19.617 dB against the model's 19.757 dB over 96 bursts with offsets over plus and minus 10%; Es/N0 reading 0.192 dB below the model's on average | `make test-throughput` |
 | Record departure depends on the plan alone | every departure cycle equal to the control model's in every top-level case with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | missed: 134 symbols with the default configuration (`capacity_min`), and the documented no-free-context records at 133 (`capacity_short`) | `make test-capacity_min` |
-| Test list | 125 of 130 pass; `model`, `hop_strong_16m`, `hop_strong_2m`, `agc_step_16m` and `agc_step_2m` fail as known issues | `make test` |
+| Test list | 131 of 135 pass; `hop_strong_16m`, `hop_strong_2m`, `agc_step_16m` and `agc_step_2m` fail as known issues | `make test` |
 | Control proofs | `context_once` (depth 24), `atomic_swap` (16), `record_order` (20, with the record store and the drain-time release) and the unbounded soft-bit reader proof pass | `make formal` |
-| Line and branch coverage of 90%, with the test plan's cover points | lines 98.4%, branches 98.4% over 124 passing tests; all 22 cover points hit | `make coverage` |
-| 30 one-line faults caught, proved equivalent or waived (at most two) | 21 killed, 2 proved equivalent, 1 waived; 6 survive and are listed as known issues (6 rows left the table when their lines were rewritten, and 6 were drawn to replace them) | `make mutants` |
+| Line and branch coverage of 90%, with the test plan's cover points | lines 98.5%, branches 98.4% over the 130 passing tests that simulate; all 22 cover points hit | `make coverage` |
+| 30 one-line faults caught, proved equivalent or waived (at most two) | 25 killed, 2 proved equivalent, 1 waived; M05 and M22 survive and are listed as known issues | `make mutants` |
 | 333 MHz in ASAP7 | whole build: missed by 36.3 ps at the slow corner on ideal clocks before repair (11 endpoints, total -121.2 ps), met with 9 ps by the synthesis layout estimate (see `tools/README.rst`) | `make synth` |
 | Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL | met unit by unit for host, tbg, front, plan, demap and acq; chan routed and timed clean with its equivalence check unfinished; report fails in the router; select, sob, loops and out not laid out (see `tools/README.rst`) | `make pnr` |
 
 The coverage, proof and mutant figures come from one `.ci/run` on this
-revision, which took 39 minutes of wall time on an eight-core machine. The
+revision, which took 34 minutes of wall time on an eight-core machine. The
 details are in `doc/verification.rst` and `dv/mutants/README.rst`.
 
 ## Known issues
