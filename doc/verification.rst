@@ -1209,9 +1209,9 @@ files are left out for the bound checkers and the generated constant tables.
 Single lines are left out only where no input of the hub build reaches them:
 
 * the default arms of three state cases whose registers hold only named
-  states after reset (``jh_out`` sweep, ``jh_out_reader`` read, ``jh_host``
-  write);
-* the error arm of the plan-window merge in ``jh_host``, because the plan
+  states after reset (``jh_out`` sweep, ``jh_out_reader`` read,
+  ``jh_host_axil`` write);
+* the error arm of the plan-window merge in ``jh_host_axil``, because the plan
   window answers SLVERR only to writes and commits;
 * the power clamp above 0xFFFF in ``jh_front_agc``, which the logarithm of
   the longest window cannot exceed.

@@ -19,8 +19,8 @@ module jh_host_checker
     input logic [1:0] s_axil_rresp,
     input logic host_plan_win_valid,
     input logic plan_host_win_valid,
-    input logic reg_write,
-    input logic time_apply_q
+    input logic axil_all_write,
+    input logic regs_refresh_time_apply
 );
 
   logic [PLAN_WIN_LATENCY-1:0] win_issued_q;
@@ -66,7 +66,7 @@ module jh_host_checker
   // The new offset goes to the plan's copy two cycles after the TIME_HI write, and no register
   // write may take the copy port in that cycle.
   a_time_apply_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) time_apply_q |-> !reg_write);
+  assert property (@(posedge clk) disable iff (!rst_n) regs_refresh_time_apply |-> !axil_all_write);
 
 endmodule
 

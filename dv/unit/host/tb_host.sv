@@ -578,7 +578,7 @@ module tb_host;
 
   int write_meets_visit = 0;
   always @(negedge clk) begin
-    if (rst_n && dut.reg_write && dut.refresh_active_q) write_meets_visit++;
+    if (rst_n && dut.axil_all_write && dut.u_refresh.refresh_active_q) write_meets_visit++;
   end
 
   // HOST TO GENERATOR PULSES
