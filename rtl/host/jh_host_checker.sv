@@ -20,7 +20,9 @@ module jh_host_checker
     input logic host_plan_win_valid,
     input logic plan_host_win_valid,
     input logic axil_all_write,
-    input logic regs_refresh_time_apply
+    input logic regs_refresh_time_apply,
+    input logic [TICK_W-1:0] regs_all_time_offset,
+    input logic host_tbg_clear
 );
 
   logic [PLAN_WIN_LATENCY-1:0] win_issued_q;
@@ -67,6 +69,15 @@ module jh_host_checker
   // write may take the copy port in that cycle.
   a_time_apply_alone :
   assert property (@(posedge clk) disable iff (!rst_n) regs_refresh_time_apply |-> !axil_all_write);
+
+  // The generator's start tick is formed over the START write and the cycle after it, with
+  // one time offset. The clear pulse follows those two cycles.
+  a_start_offset_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) host_tbg_clear |-> $past(
+      regs_all_time_offset
+  ) == $past(
+      regs_all_time_offset, 2
+  ));
 
 endmodule
 

@@ -39,7 +39,6 @@ module jh_host_tbg
   logic tbg_pending_q;  // START accepted, the generator commanded in the next cycle
   logic tbg_pending_arm_q;
   logic tbg_rejected_q;
-  logic [TICK_W-1:0] tbg_start_host_q;
 
   assign wr_is_tbg_ctrl = axil_all_write_addr == ADDR_TBG_CTRL;
   assign ctrl_bits = axil_all_write_data[1:0] & {2{axil_all_write_strb[0]}};
@@ -53,6 +52,27 @@ module jh_host_tbg
   assign tbg_format_bad = (regs_all_words[RW_TBG_FORMAT][21:20] != MOD_QPSK)
       || (tbg_length < LEN_W'(unsigned'(LEN_MIN))) || (tbg_length > LEN_W'(unsigned'(LEN_MAX)));
 
+  // START TICK
+  // The start tick is host time less the time offset, taken over two cycles: the low half
+  // and its borrow at the START write, the high half in the next cycle. The offset cannot
+  // change in between, because no register write is taken while a new offset is on its way.
+  localparam int START_LOW_W = TICK_W / 2;
+  localparam int START_HIGH_W = TICK_W - START_LOW_W;
+
+  logic start_accept;
+  logic [TICK_W-1:0] start_host;
+  logic [START_LOW_W:0] start_low_diff;
+  logic [START_HIGH_W-1:0] start_high_diff;
+  logic [START_LOW_W:0] start_low_q;  // top bit is the borrow
+  logic [START_HIGH_W-1:0] start_high_q;
+  logic [START_HIGH_W-1:0] offset_high_q;
+
+  assign start_accept = axil_all_write && tbg_start_write && !tbg_busy;
+  assign start_host = {regs_all_words[RW_TBG_START_HI][15:0], regs_all_words[RW_TBG_START_LO]};
+  assign start_low_diff = {1'b0, start_host[START_LOW_W-1:0]}
+      - {1'b0, regs_all_time_offset[START_LOW_W-1:0]};
+  assign start_high_diff = start_high_q - offset_high_q - START_HIGH_W'(start_low_q[START_LOW_W]);
+
   // GENERATOR COMMANDS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,24 +83,24 @@ module jh_host_tbg
       tbg_rejected_q <= 1'b0;
       tbg_pending_q <= 1'b0;
       tbg_pending_arm_q <= 1'b0;
-      tbg_start_host_q <= '0;
+      start_low_q <= '0;
+      start_high_q <= '0;
+      offset_high_q <= '0;
     end else begin
       host_tbg_abort <= axil_all_write && tbg_abort_write;
       host_tbg_clear <= tbg_pending_q;
       host_tbg_start <= tbg_pending_q && tbg_pending_arm_q;
-      tbg_pending_q  <= axil_all_write && tbg_start_write && !tbg_busy;
+      tbg_pending_q  <= start_accept;
 
-      // The start tick is converted to the free timebase in the cycle after the write, so
-      // the subtraction starts from registers.
       if (tbg_pending_q) begin
-        host_tbg_burst.start_tick <= tbg_start_host_q - regs_all_time_offset;
+        host_tbg_burst.start_tick <= {start_high_diff, start_low_q[START_LOW_W-1:0]};
       end
-      if (axil_all_write && tbg_start_write && !tbg_busy) begin
+      if (start_accept) begin
+        start_low_q <= start_low_diff;
+        start_high_q <= start_host[TICK_W-1:START_LOW_W];
+        offset_high_q <= regs_all_time_offset[TICK_W-1:START_LOW_W];
         tbg_pending_arm_q <= !tbg_format_bad;
         tbg_rejected_q <= tbg_format_bad;
-        tbg_start_host_q <= {
-          regs_all_words[RW_TBG_START_HI][15:0], regs_all_words[RW_TBG_START_LO]
-        };
         host_tbg_burst.length <= tbg_length;
         host_tbg_burst.rate <= jh_rate_e'(regs_all_words[RW_TBG_FORMAT][17:16]);
         host_tbg_burst.bin <= regs_all_words[RW_TBG_FORMAT][28:24];
