@@ -970,7 +970,8 @@ as zero with OKAY.
      - RW
      - 0x00800020
      - 11:0 first data symbol of stage 1, 27:16 first data symbol of stage
-       2, not below bits 11:0
+       2, not below bits 11:0; a write that would leave bits 27:16 below
+       bits 11:0 answers SLVERR and changes nothing
    * - 0x00B0
      - ``LOOP_MISC``
      - RW
@@ -1098,4 +1099,7 @@ as zero with OKAY.
      - entry ``e`` word ``w`` at ``0x10000 + 16 e + 4 w``, shadow bank
 
 A plan-window write to the protected shadow answers SLVERR and changes
-nothing. RO registers ignore writes and answer OKAY.
+nothing. RO registers ignore writes and answer OKAY. The order of the two
+fields of ``LOOP_STAGE_SYMBOLS`` is judged on the value the register would
+hold after the write, with the bytes of a partial ``wstrb`` merged into the
+old value.

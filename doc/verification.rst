@@ -756,6 +756,14 @@ the case module.
        sent bits with the flips, ``TBG_BITS`` the payload bits and ``TBG_ERRORS`` the count of
        the specification's formula, which the generator also counts bit by
        bit.
+   * - ``host_stage_order``
+     - ``LOOP_STAGE_SYMBOLS`` set to stages from symbols 16 and 96, then
+       written with stage 2 before stage 1 twice before the plan is loaded
+       and once while a 16 Msym/s burst is in its aperture. Each write
+       answers SLVERR and the register, read from the loops' operational
+       copy, keeps 16 and 96. The two bursts (192 and 96 data symbols)
+       pass the records' and the hard decisions' checks, and the signal
+       model that writes ``model.txt`` runs with the kept stages.
    * - ``host_time_read``
      - Host time set five times with ``TIME_LO`` and ``TIME_HI`` (a plain
        value, one behind the timebase so that the offset is negative, and
@@ -1157,7 +1165,13 @@ register, plan-window and host-time checks it covers:
   register or copy;
 * ``TBG_CTRL``: the burst settings taken at ``START`` (``TBG_FLIP`` among
   them, and a later ``TBG_FLIP`` write leaving the burst in hand alone), the
-  refused formats, SLVERR while busy, and ``ABORT``.
+  refused formats, SLVERR while busy, and ``ABORT``;
+* the order rule of ``LOOP_STAGE_SYMBOLS``: writes that would put stage 2
+  before stage 1, whole and by single bytes, answer SLVERR, leave the
+  register and the loops' copy as they were and write no copy, and writes
+  with equal fields, zero fields or reserved bits are taken. Every random
+  write to the register elsewhere in the test expects the response that the
+  rule gives.
 
 ``make test-tbg`` runs ``jh_tbg`` alone on a channelizer stream of random
 samples, some at full scale. ``dv/unit/tbg/gen.py`` builds 13 bursts

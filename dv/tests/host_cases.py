@@ -17,6 +17,7 @@ REG_TIME_LO = generate.REG_TIME_LO
 REG_TIME_HI = generate.REG_TIME_HI
 REG_STROBE_TIME_LO = 0x0028
 REG_STROBE_TIME_HI = 0x002C
+REG_LOOP_STAGE_SYMBOLS = 0x00AC
 REG_TBG_PATTERN = 0x015C
 REG_TBG_FLIP = 0x0168
 TBG_FIXED = 1 << 31
@@ -180,9 +181,43 @@ def case_tbg_errors():
     return case
 
 
+# LOOP STAGE ORDER
+def stage_word(first, second):
+    return first | (second << 16)
+
+
+def case_host_stage_order():
+    """LOOP_STAGE_SYMBOLS writes that put stage 2 before stage 1 are refused and leave the loops' stages."""
+    case = corner_cases.CornerCase("host_stage_order", seed=4800, guard=256)
+    case.write(REG_GUARD, case.guard)
+    kept = (16, 96)
+    case.write(REG_LOOP_STAGE_SYMBOLS, stage_word(*kept))
+    case.model_settings = generate.receiver.Settings(stage_symbols=kept)
+
+    # refused before the plan is loaded; the read comes from the loops' operational copy
+    case.response_write(REG_LOOP_STAGE_SYMBOLS, stage_word(96, 16), "slverr")
+    case.response_write(REG_LOOP_STAGE_SYMBOLS, stage_word(0xFFF, 0x800), "slverr")
+    case.response_read(REG_LOOP_STAGE_SYMBOLS, stage_word(*kept), "okay")
+
+    # 192 and 96 data symbols, so each burst passes through all three stages
+    entries = [entry(3000, 3, 256, 11, offset_word(0.3e6)), entry(20000, 2, 160, 23, offset_word(-0.4e6))]
+    case.load_plan(entries)
+    case.strobe()
+    case.burst(1, 0, entries[0], esn0=15.0, timing=0.2, freq=0.01)
+    case.burst(1, 1, entries[1], esn0=15.0, timing=-0.1, freq=-0.02)
+
+    # refused again while the first burst is in its aperture, then read back
+    open_cycle = (case.frame_start(1) + entries[0].tick - case.guard) // 2
+    case.response_write(REG_LOOP_STAGE_SYMBOLS, stage_word(17, 16), "slverr", cycle=open_cycle + 300)
+    case.response_read(REG_LOOP_STAGE_SYMBOLS, stage_word(*kept), "okay")
+    case.read(REG_LOOP_STAGE_SYMBOLS, stage_word(*kept))
+    return case
+
+
 HOST_CASES = {
     "host_time_read": case_host_time_read,
     "tbg_errors": case_tbg_errors,
+    "host_stage_order": case_host_stage_order,
 }
 generate.CASES.update(HOST_CASES)
 generate.GENERATED.extend(HOST_CASES)

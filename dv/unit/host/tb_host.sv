@@ -715,6 +715,22 @@ module tb_host;
     if (resp !== OKAY) fail($sformatf("read of %s answered %0d", name, resp));
   endtask
 
+  // A read-write register written with the response that the register rules give: a write
+  // that would leave LOOP_STAGE_SYMBOLS with stage 2 before stage 1 answers SLVERR and changes
+  // nothing. Returns whether the write was taken.
+  function automatic bit stage_order_ok(int addr, logic [31:0] value);
+    return reg_name[addr] != "LOOP_STAGE_SYMBOLS" || value[27:16] >= value[11:0];
+  endfunction
+
+  task automatic write_rw(int addr, logic [31:0] data, logic [3:0] strb, output bit taken);
+    logic [31:0] merged, bits;
+    bits = strb_bits(strb) & reg_mask[addr];
+    merged = (expected[addr] & ~bits) | (data & bits);
+    taken = stage_order_ok(addr, merged);
+    write_expect(18'(addr), data, strb, taken ? OKAY : SLVERR);
+    if (taken) expected[addr] = merged;
+  endtask
+
   task automatic write_reg(string name, logic [31:0] value);
     write_expect(18'(addr_of(name)), value, 4'hF, OKAY);
     expected[addr_of(name)] = value & reg_mask[addr_of(name)];
@@ -763,6 +779,8 @@ module tb_host;
   logic [31:0] data, value;
   logic [1:0] resp, resp2;
   int a;
+  bit taken;
+  int taken_writes;
   int holes[$] = '{
       'h0000C,
       'h0001C,
@@ -816,16 +834,11 @@ module tb_host;
     foreach (reg_access[addr]) begin
       if (reg_access[addr] == ACC_RW && !(reg_name[addr] inside {"TIME_LO", "TIME_HI"})) begin
         for (int k = 0; k < 3; k++) begin
-          data = $urandom;
-          write_expect(18'(addr), data, 4'hF, OKAY);
-          expected[addr] = data & reg_mask[addr];
+          write_rw(addr, $urandom, 4'hF, taken);
           read_expect(18'(addr), expected[addr], OKAY);
         end
         // partial strobe
-        data  = $urandom;
-        value = strb_bits(4'b0101);
-        write_expect(18'(addr), data, 4'b0101, OKAY);
-        expected[addr] = (expected[addr] & ~value) | (data & value & reg_mask[addr]);
+        write_rw(addr, $urandom, 4'b0101, taken);
         read_expect(18'(addr), expected[addr], OKAY);
       end
     end
@@ -1034,11 +1047,11 @@ module tb_host;
       monitor_strict = 0;
       monitor_on = 1;
       set_refresh_period(1);
+      taken_writes = 0;
       for (int k = 0; k < 60; k++) begin
         a = addr_of(cfg_names[$urandom_range(1, 19)]);
-        data = $urandom;
-        write_expect(18'(a), data, 4'hF, OKAY);
-        expected[a] = data & reg_mask[a];
+        write_rw(a, $urandom, 4'hF, taken);
+        taken_writes += int'(taken);
         if ($urandom_range(1)) read_expect(18'(a), expected[a], OKAY);
       end
       set_refresh_period(0);
@@ -1046,10 +1059,13 @@ module tb_host;
       read_value("REFRESH_FIXES", value);
       if (value !== fixes1) fail("a host write beside a refresh visit was counted as a mismatch");
       read_value("REFRESH_PASSES", value0);
-      if (copy_write_cycles != 21 * int'(value0 - passes1) + 60)
+      if (copy_write_cycles != 21 * int'(value0 - passes1) + taken_writes)
         fail(
             $sformatf(
-            "%0d copy writes for %0d passes and 60 host writes", copy_write_cycles, value0 - passes1
+            "%0d copy writes for %0d passes and %0d host writes",
+            copy_write_cycles,
+            value0 - passes1,
+            taken_writes
             ));
       if (write_meets_visit == 0) fail("no host write met a refresh visit");
       check_readback();
@@ -1199,6 +1215,47 @@ module tb_host;
         read_expect(18'(addr), expected[addr], OKAY);
     end
     check_cfg();
+
+    // loop stage order: refused writes change neither the register nor the loops' copy
+    begin
+      int stage_addr;
+      int accepted;
+      stage_addr = addr_of("LOOP_STAGE_SYMBOLS");
+      set_refresh_period(0);
+      write_reg("LOOP_STAGE_SYMBOLS", 32'h0040_0010);
+      copy_write_cycles = 0;
+      monitor_strict = 0;
+      monitor_on = 1;
+      accepted = 0;
+      // stage 2 before stage 1, whole word and by single bytes
+      write_rw(stage_addr, 32'h0010_0040, 4'hF, taken);
+      accepted += int'(taken);
+      write_rw(stage_addr, 32'h0000_0041, 4'h1, taken);
+      accepted += int'(taken);
+      write_rw(stage_addr, 32'h000F_0000, 4'h4, taken);
+      accepted += int'(taken);
+      write_rw(stage_addr, 32'hF000_0FFF, 4'hF, taken);
+      accepted += int'(taken);
+      if (accepted != 0) fail("a write of stage 2 before stage 1 was expected to be taken");
+      read_expect(18'(stage_addr), 32'h0040_0010, OKAY);
+      check_cfg();
+      if (copy_write_cycles != 0) fail("a refused stage write reached the loops' copy");
+      // equal fields, zero and reserved bits are taken
+      write_rw(stage_addr, 32'h0040_0040, 4'hF, taken);
+      accepted += int'(taken);
+      write_rw(stage_addr, 32'hF000_F000, 4'hF, taken);
+      accepted += int'(taken);
+      write_rw(stage_addr, 32'h0FFF_0000, 4'h4, taken);
+      accepted += int'(taken);
+      write_rw(stage_addr, 32'h0000_00F0, 4'h3, taken);
+      accepted += int'(taken);
+      monitor_on = 0;
+      if (accepted != 4) fail("an ordered stage write was expected to be refused");
+      if (copy_write_cycles != 4) fail($sformatf("%0d copy writes for 4 stage writes",
+                                                 copy_write_cycles));
+      read_expect(18'(stage_addr), 32'h00FF_00F0, OKAY);
+      check_cfg();
+    end
 
     // datapath reset bit
     write_expect(18'(addr_of("CTRL")), 32'h1, 4'hF, OKAY);
