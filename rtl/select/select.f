@@ -9,3 +9,4 @@ jh_select_pipe.sv
 jh_select.sv
 jh_select_checker.sv
 jh_select_pipe_checker.sv
+jh_select_nco_checker.sv
