@@ -26,14 +26,17 @@ running. While it is asserted:
 
 * arming stops, and every entry whose context is held when it was
   asserted is reported with status aborted at its normal due cycle;
-* entries of the current frame that are not armed by the end of the frame
-  are reported as frame ended;
+* an entry waiting in an arm queue is rejected as aborted when the arm
+  stage takes it;
+* entries of the current frame that are not examined by the end of the
+  frame are reported as frame ended;
 * the packet on the soft-bit stream completes, and each burst still being
   written leaves as a descriptor-only packet with the dropped flag;
 * the gain word holds its last value.
 
-Arming resumes at the first accepted frame strobe after ``DATAPATH_RESET``
-is cleared. No AXI4-Lite transfer is accepted while ``rst_n`` is asserted or
+The walk resumes at the first accepted frame strobe after
+``DATAPATH_RESET`` is cleared, and entries still waiting in the arm queues
+when it is cleared are armed as usual. No AXI4-Lite transfer is accepted while ``rst_n`` is asserted or
 during the two cycles of its synchronous release; the first transfer may be
 presented in the cycle after that and is accepted normally.
 
@@ -131,12 +134,22 @@ first frame is number 1.
    * - ``FRAME_LEAD``
      - 16,384 ticks
      - Strobe to frame start.
-   * - ``A``
-     - 2,816 ticks
-     - Arming lookahead before an aperture opens.
+   * - ``A(r)``
+     - by rate, see below
+     - Arming lookahead of rate code ``r`` before an aperture opens.
+   * - ``A_max``
+     - 2,688 ticks
+     - ``A(0)``, the walk's lookahead.
    * - ``ARM_MIN_LEAD``
      - 64 ticks
      - Least time between examining an entry and its open tick.
+   * - ``ARM_QUEUE``
+     - 64 entries
+     - Depth of the arm queue of each rate.
+   * - ``ARM_MARGIN``
+     - 64 cycles
+     - Arming share of ``A(r)``, the longest an entry of a plan within
+       capacity waits past its arm cycle.
    * - ``G``
      - register ``GUARD``, 0 to 16,383 ticks
      - Guard on each side of the scheduled tick.
@@ -153,6 +166,7 @@ plan tick ``T`` and length ``N`` symbols (preamble included):
 
 * ``open = F + T - G``;
 * ``close = F + T + G + ceil(N x 125 D / 3)``;
+* the arm tick is ``open - A(r)``;
 * the due tick is ``close + 2 L``, and the due cycle is the first cycle
   whose timebase reads at least the due tick;
 * the drain tick is ``close + DRAIN(r, S)``, and the drain cycle is the
@@ -198,7 +212,7 @@ Each search step adds 21 ticks because a longer max search decides later,
 and at 16 Msym/s the matched filter behind the search never gains on real
 time. At the lower rates the filter reads faster than samples arrive and
 works the delay off before the close, which ``DRAIN_CREDIT`` accounts for.
-An entry examined 8 or more cycles after a write of ``SOB_SEARCH`` takes
+An entry armed 8 or more cycles after a write of ``SOB_SEARCH`` takes
 its drain from the new value. The search of a context in flight follows the
 register as it changes, so the host must change ``SOB_SEARCH`` only while
 no context is held (``CTX_BUSY_LO`` and ``CTX_BUSY_HI`` read zero).
@@ -206,6 +220,47 @@ no context is held (``CTX_BUSY_LO`` and ``CTX_BUSY_HI`` read zero).
 The largest drain, 3,912 cycles at 16 Msym/s with ``S`` = 255, leaves 184
 cycles of ``L`` for the release queue and the record's formation, which
 take at most 72.
+
+The lookahead of each rate comes from one history rule. Select starts a
+context ``H(r)`` bin frames before the frame of its open tick, so that
+output 0 has the full history of its filters: the 15 decimated samples of
+the RRC before output 0 (``15 D`` bin frames) and the delays of the
+half-bands in use (``7 (D - 1)`` bin frames), less the channelizer's delay
+of 15 bin frames, which already lies inside the frame of the open tick. Over
+every position of the open tick within its frame this needs 155, 67, 23
+and 0 frames. Select rounds the figure up to a whole decimated sample and
+keeps 3 frames at 16 Msym/s. The lookahead is then
+
+``A(r) = 16 H(r) + 2 ARM_MARGIN`` ticks.
+
+The ``2 ARM_MARGIN`` ticks cover up to 64 entries that become due in one
+cycle and are armed one per cycle. Select's start margin of two frames
+covers the arm pipeline and the rounding of the arm cycle (see Unit
+interfaces, Select outputs).
+
+.. list-table:: Arming lookahead
+   :header-rows: 1
+
+   * - Rate code
+     - ``H(r)`` (bin frames)
+     - ``A(r)`` (ticks)
+     - Symbol periods
+   * - 0 (2 Msym/s)
+     - 160
+     - 2,688
+     - 8.1
+   * - 1 (4 Msym/s)
+     - 68
+     - 1,216
+     - 7.3
+   * - 2 (8 Msym/s)
+     - 24
+     - 512
+     - 6.1
+   * - 3 (16 Msym/s)
+     - 3
+     - 176
+     - 4.2
 
 The burst's arrival is the tick at which the centre of preamble symbol 0
 lies. The search accepts a burst by its half-symbol step, and only steps
@@ -267,8 +322,11 @@ At the next accepted strobe the pending bank becomes the next active bank.
 The old active bank goes on being walked for the entries that open before
 the new frame start, and only then does the engine move to the new bank
 (the old bank is draining). The old bank stays write protected while it
-drains, and becomes the shadow after. Entries of the old bank not armed
-when it stops draining are reported as frame ended. If no bank is pending
+drains, and becomes the shadow after. Entries of the old bank not examined
+when it stops draining are reported as frame ended. Entries already
+examined wait in the arm queues with their own frame start and are armed
+after the swap like any other, so a burst that spans the frame boundary
+keeps its context. If no bank is pending
 at a strobe, the active bank is walked again for the new frame. After
 ``rst_n`` neither bank is valid, and a strobe with nothing committed arms
 nothing.
@@ -282,7 +340,7 @@ The walk
 
 The engine examines one entry per cycle in plan order. Entry ``e`` is
 examined in cycle ``w(e)``, the later of ``w(e-1) + 1`` and the first cycle
-whose timebase reads at least ``open(e) - A``. The walk of a bank begins in
+whose timebase reads at least ``open(e) - A_max``. The walk of a bank begins in
 the cycle after the strobe for a bank that was idle, or in the cycle after
 the old bank stops draining. The old bank stops draining at the first entry
 whose open tick is at or past the new frame start, or at its last entry.
@@ -294,25 +352,62 @@ An examined entry is rejected in this order of precedence:
   ``T - G`` before the frame start;
 * late: fewer than ``ARM_MIN_LEAD`` ticks remain from the timebase in
   ``w(e)`` to ``open(e)``;
-* no free context: all 64 contexts are held, or all 256 slots of the
-  record store are taken.
+* no free context: the arm queue of its rate holds ``ARM_QUEUE`` entries,
+  or all 512 slots of the record store are taken.
 
-Otherwise it takes the lowest-numbered free context and a record slot. A rejected entry has
-an empty aperture at the later of ``open(e)`` and ``t(w(e)) + A``, and its
-due tick is that tick plus ``2 L``. Frame-ended entries are due at
-``F' + 2 L``, where ``F'`` is the start of the frame that ended the walk.
-While ``DATAPATH_RESET`` is set the walk examines nothing, so every
-remaining entry of the frame becomes frame ended.
+Otherwise the entry takes a record slot and joins the arm queue of its
+rate, from which it can be taken in cycle ``w(e) + 1``.
+
+Arming
+^^^^^^
+
+Each rate has a first-in first-out arm queue of ``ARM_QUEUE`` entries. The
+arm cycle ``a(e)`` of a queued entry is the later of ``w(e) + 1`` and the
+first cycle whose timebase reads at least its arm tick ``open(e) - A(r)``.
+In every cycle the arm stage looks at the heads of the four queues, and of
+those whose arm cycle has come it takes the one with the earliest arm
+tick, ties going to the lower frame number and then the lower plan index.
+It takes at most one entry per cycle. Because a plan is in tick order and
+``A(r)`` is fixed per rate, each queue is in arm order, so the entry taken
+is the earliest due. An entry whose tick is out of order waits behind the
+head of its queue even if its own arm cycle has come.
+
+An entry taken in cycle ``c`` is rejected in this order of precedence:
+
+* aborted: ``DATAPATH_RESET`` is set in cycle ``c``;
+* late: fewer than ``ARM_MIN_LEAD - 4`` ticks remain from the timebase in
+  ``c`` to ``open(e)``;
+* no free context: all 64 contexts are held.
+
+Otherwise it takes the lowest-numbered free context and is armed.
+
+An entry of a plan within capacity is taken at most 63 cycles after its
+arm cycle. Every entry taken in the meantime is due no later than it and
+takes a context that it holds for far longer than 64 cycles, so a wait of
+64 cycles would need 65 contexts. ``A(r)`` keeps ``ARM_MARGIN`` for this
+wait, so such an entry is armed with the full lookahead that select needs.
+A queue is full only in a plan past capacity at that rate: the 64 entries
+waiting are all armed within ``A_max - A(r)`` ticks of each other and are
+then held together with the new one.
+
+A rejected entry has an empty aperture at ``t(c) + A_max``, where ``c`` is
+the cycle of its rejection (``w(e)`` for a rejection at examination) and
+``t(c)`` the timebase in that cycle. That tick is never before ``open(e)``,
+and the entry's due tick is that tick plus ``2 L``. Frame-ended entries are
+due at ``F' + 2 L``, where ``F'`` is the start of the frame that ended the
+walk. While ``DATAPATH_RESET`` is set the walk examines nothing, so every
+entry of the frame that is not yet examined becomes frame ended.
 
 A context is held from the cycle it is taken until the cycle before its
 release, and is free in the release cycle. In every cycle, of the held
 contexts whose drain cycle has come, the lowest-numbered is released, so
 contexts that drain in the same cycle are released on consecutive cycles
-in context order. An entry examined in the release cycle or later may take
-the context. A record slot is taken in the cycle
-the entry is examined and returned in the cycle after its record departs.
-An entry examined in that cycle or later may take the slot. The store is
-sized so that legal plans never find it full.
+in context order. An entry taken by the arm stage in the release cycle or
+later may take the context. A record slot is taken in the cycle the entry
+is examined. It is returned in the cycle after its record departs, or in
+the cycle after the arm stage rejects the entry, and an entry examined in
+that cycle or later may take the slot. The store is sized so that plans within capacity never
+find it full.
 
 Records
 -------
@@ -509,53 +604,75 @@ output it moves.
 Capacity
 --------
 
-A context is held from its arming, about ``A`` before its aperture opens,
-until its release at the drain tick, so for ``A + 2 G + N`` symbol periods
-``+ DRAIN(r, S)``. The record waits in the record store after the release,
-and the store never limits a legal plan.
+A context is held from its arming, at its arm tick ``open - A(r)`` or up
+to ``ARM_MARGIN`` later, until its release at the drain tick, so for
+``A(r) + 2 G + N`` symbol periods ``+ DRAIN(r, S)``. The record waits in
+the record store after the release, and the store never limits a plan
+within capacity.
 
 Back-to-back bursts on one carrier are spaced by their duration
 ``ceil(N x 125 D / 3)`` ticks, so their apertures overlap by ``2 G`` and a
 carrier needs two contexts at each seam. The context of burst ``k`` is
 then free for burst ``k + 2`` when
 
-``ceil(N x 125 D / 3) >= A + 2 G + DRAIN(r, S)`` ticks,
+``ceil(N x 125 D / 3) >= A(r) + 2 G + DRAIN(r, S)`` ticks,
 
-and 64 contexts serve 32 such carriers. The shortest back-to-back lengths
-for 32 carriers with the default ``GUARD`` of 64 ticks are:
+and 64 contexts serve 32 such carriers. Carriers that share a seam are
+released one per cycle in context order, and their next entries are armed
+one per cycle in the same cycles or later, so the seams need no more than
+this. The shortest back-to-back lengths for 32 carriers with the default
+``GUARD`` of 64 ticks are:
 
 .. list-table::
    :header-rows: 1
 
    * - Rate code
-     - ``S`` = 8 (default)
-     - ``S`` = 255
+     - ``A(r) + 2 G + DRAIN`` at ``S`` = 8
+     - Shortest length at ``S`` = 8 (default)
+     - ``A(r) + 2 G + DRAIN`` at ``S`` = 255
+     - Shortest length at ``S`` = 255
    * - 0 (2 Msym/s)
+     - 8,704 ticks
      - 128 (the rule gives 27)
+     - 8,704 ticks
      - 128 (27)
    * - 1 (4 Msym/s)
-     - 128 (37)
-     - 128 (37)
+     - 4,560 ticks
+     - 128 (28)
+     - 4,560 ticks
+     - 128 (28)
    * - 2 (8 Msym/s)
-     - 128 (58)
-     - 128 (110)
+     - 2,520 ticks
+     - 128 (31)
+     - 6,789 ticks
+     - 128 (82)
    * - 3 (16 Msym/s)
-     - 134
-     - 259
+     - 2,941 ticks
+     - 128 (71)
+     - 8,128 ticks
+     - 196
 
-At 16 Msym/s with the default configuration the shortest legal length of
-128 symbols is therefore not admitted on all 32 carriers at once: 134
-symbols is the shortest that is. At 133 symbols, entries examined before
-the contexts of the bursts two back on their carriers have been released
-are rejected with status no free context. Each further search step adds
-21 ticks, about half a 16 Msym/s symbol, to the 16 Msym/s figure, while
-the lower rates stay at 128 up to the longest search. A larger guard
-adds ``2 G`` ticks.
+Every rate therefore admits the shortest legal length of 128 symbols on
+all 32 carriers with the default configuration. A guard adds ``2 G`` ticks
+to the need. At 16 Msym/s with ``S`` = 8 a 128-symbol burst lasts 5,334
+ticks, so the rule admits a guard of up to 1,260 ticks (30.2 symbol
+periods). At 1,261 ticks, entries taken before the contexts of the bursts
+two back on their carriers have been released are rejected with status no
+free context.
+
+A longer max search raises the need of the two upper rates only. Once
+``21 S`` passes ``DRAIN_CREDIT(r)`` (past 51 steps at 8 Msym/s, and from the
+first step at 16 Msym/s) each step adds 21 ticks, about half a 16 Msym/s
+symbol. At 16 Msym/s with the default guard, 128 symbols are admitted up
+to ``S`` = 121, and
+``S`` = 255 needs 196 symbols. At 8 Msym/s 128 symbols are admitted at
+every ``S``. The lower rates do not depend on ``S``.
 
 64 carriers get one context each, which needs a gap of at least
-``A + 2 G + DRAIN(r, S)`` ticks between the end of one burst and the start
-of the next (5,581 ticks, 134 symbol periods, at 16 Msym/s with the
-defaults). Soft-bit reservations fit 64 bursts of 4,096 16QAM symbols.
+``A(r) + 2 G + DRAIN(r, S)`` ticks between the end of one burst and the
+start of the next (2,941 ticks, 71 symbol periods, at 16 Msym/s with the
+defaults). The arm queues never limit a plan within capacity. Soft-bit
+reservations fit 64 bursts of 4,096 16QAM symbols.
 
 Configuration readback and refresh
 ----------------------------------

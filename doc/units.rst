@@ -19,9 +19,10 @@ per cycle. Every unit keeps its own copy of what it needs from the arm
 command. ``plan_all_release_valid`` with ``plan_all_release_ctx`` releases
 a context at its drain time, and the context is free from that cycle. A
 context is never armed again before its release, the arm comes two cycles
-after the examination and so at least two cycles after the release, and
-its aperture opens at least ``ARM_MIN_LEAD - 4`` ticks after the arm
-cycle. Every unit must have
+after the arm stage takes the entry and so at least two cycles after the
+release, and its aperture opens at least ``ARM_MIN_LEAD - 8`` ticks after
+the arm cycle. Arms come in the arm stage's order, which is not plan
+order when rates are mixed. Every unit must have
 finished a context, with nothing of it in flight, by its release. The
 drain time guarantees that when every latency budget in "Plan to report"
 is met, and each unit's checker asserts it.
@@ -93,24 +94,26 @@ is flagged ``last``. The flush gives the loops the interpolator and Gardner
 samples after the last symbol of a burst that arrives at the late edge. The output of sample ``n``
 leaves select within 2,600 cycles of the tick it stands for, at every rate.
 
-A context starts 160, 68, 24 or 3 bin frames (rate codes 0 to 3) before
-the frame of its open tick, but no earlier than 2 frames before the frame
-of its arm cycle. A lead cut short by a late arm is rounded down to a
-multiple of ``D``. Output 0 therefore has full filter history when the arm
-comes at least ``(H - 2) x 16`` ticks before the open, ``H`` being that
-frame count, which is 2,528 ticks at 2 Msym/s. With ``A`` at 2,816 ticks
-every rate has full history at its open tick: the 64th entry opening on
-one tick is armed 64 cycles after the first, still 2,688 ticks ahead, and
-the plan's own arm pipeline takes a few cycles of the remaining 160 ticks.
-The carrier phase of select outputs follows the start frame.
+A context starts ``H`` = 160, 68, 24 or 3 bin frames (rate codes 0 to 3)
+before the frame of its open tick, but no earlier than 2 frames before the
+frame of its arm cycle. A lead cut short by a late arm is rounded down to a
+multiple of ``D``. Output 0 therefore has full filter history when the
+frame of the open tick is at least ``H - 2`` frames after the frame of the
+arm cycle, which holds whenever the arm comes at least ``16 (H - 2) + 15``
+ticks before the open. In a plan within capacity the arm comes at most
+131 ticks after the arm tick ``open - A(r)``: 63 cycles of waiting in the
+arm stage, one tick of rounding to the arm cycle and the two cycles of the
+arm pipeline. With ``A(r) = 16 H + 128`` every rate thus has its full
+history with 14 ticks to spare. The carrier phase of select outputs
+follows the start frame.
 
 ``make test-select_lookahead`` checks this at every rate with the arm
-``A`` ahead of the open, and at 2 Msym/s also ``A - 128`` and ``A - 144``
-ticks ahead. Every output, output 0 included, matches a model fed with 64
-more frames of history to the test's tolerance of 2 LSB. In the model the
-two agree exactly, while a context with a quarter of its history would be
-off by over 40 LSB in its first outputs. At 16 Msym/s output 0 needs no
-sample before the frame of its open tick.
+``A(r)`` and ``A(r) - 131`` ticks ahead of the open, and at 2 Msym/s also
+16 ticks later than that. Every output, output 0 included, matches a model
+fed with 64 more frames of history to the test's tolerance of 2 LSB. In the
+model the two agree exactly, while a context with a quarter of its history
+would be off by over 40 LSB in its first outputs. At 16 Msym/s output 0
+needs no sample before the frame of its open tick.
 
 ``select_hold_valid[p]`` and ``select_hold_sample[p]`` carry the wideband
 feed of pipe ``p``, at most one sample per cycle. A wideband sample is the
@@ -442,10 +445,20 @@ the soft-bit stream, never its contents.
 Plan to report
 --------------
 
-``plan_report_sched`` announces every plan entry once, in the order the
-walk decides it, with its context (if any), its reject status (or
-detected for an armed entry) and its due tick. The report orders records
-by due cycle, then frame, then index.
+``plan_report_sched`` announces every plan entry once, with its context
+(if any), its reject status (or detected for an armed entry) and its due
+tick. An armed entry is announced three cycles after the arm stage takes
+it, one cycle after its arm command, so armed entries arrive in arm order.
+Rejected entries, from the walk and from the arm stage, go through a queue
+of ``4 x ARM_QUEUE`` entries in the plan that yields the port to armed
+entries. They leave it in the order of their rejection cycles, the arm
+stage's reject of a cycle ahead of the walk's, and so in due order,
+because every reject is due ``A_max / 2 + L`` cycles after its rejection
+cycle. The queue never holds more than the entries that were waiting in
+the arm queues, so it cannot overflow and delays a reject by at most 256
+cycles. Frame-ended ranges take the cycles that are left. The report
+orders records by due cycle, then frame, then index, and its list of armed
+records applies that order to armed entries that arrive out of it.
 
 The plan releases each context on ``plan_all_release_*`` at its drain
 time, without waiting for the record. The report collects a context's
@@ -514,27 +527,36 @@ cycles, within ``L`` = 4,096.
 Record store
 ^^^^^^^^^^^^
 
-A slot is held from the entry's examination until its record departs. Per
-context there is at most one record whose context is still held, plus
-records waiting between their release and their departure. A wait lasts
-at most ``L - 940 + B`` cycles, 940 being the shortest drain and ``B`` the
-longest a departure trails its due cycle. Records enter the due order at
-no more than one per cycle from the walk, except for a frame-ended range
-of up to 4,096 records due in one cycle and up to 64 armed records closing
-together, so ``B`` stays below 4,200 cycles. Two closes of one context are
-at least the shortest drain plus ``ARM_MIN_LEAD`` plus the shortest burst
-apart (940 + 32 + 2,667 = 3,639 cycles, with ``G`` = 0 at 16 Msym/s), so
-at most ``floor((4,096 - 940 + 4,200) / 3,639) + 1 = 3`` records of one
-context wait. The store holds ``64 x (1 + 3) = 256`` records
-(``RECORD_SLOTS``).
+A slot is held from the entry's examination until its record departs, or
+until the arm stage rejects the entry. Per context there is at most one
+record whose context is still held, plus records waiting between their
+release and their departure. A wait lasts at most ``L - 940 + B`` cycles,
+940 being the shortest drain and ``B`` the longest a departure trails its
+due cycle. Records become due at no more than two per cycle, one
+rejected at examination and one taken by the arm stage, except for a
+frame-ended range of up to 4,096 records due in one cycle, up to 64 armed
+records closing together and the up to 256 entries of the arm queues, so
+``B`` stays below 4,500 cycles. Two closes of one context are at least the
+shortest drain plus ``ARM_MIN_LEAD - 8`` plus the shortest burst apart
+(940 + 28 + 2,667 = 3,635 cycles, with ``G`` = 0 at 16 Msym/s), so at most
+``floor((4,096 - 940 + 4,500) / 3,635) + 1 = 3`` records of one context
+wait.
+
+Entries waiting in the arm queues hold slots as well. In a plan within
+capacity they number at most 64, because those waiting in one cycle are
+all armed within ``A_max - A(3) + 126`` ticks, well inside the shortest
+hold, and then hold their contexts together. The store therefore needs
+``64 x (1 + 3) + 64 = 320`` records, and holds 512 (``RECORD_SLOTS``), the
+next power of two, which its free list and queues need.
 
 Inside the report, records of armed entries are kept in due order in a
 64-entry list while their contexts are held, and are moved to a first-in
 first-out queue ``MOVE_LEAD`` = 3,264 cycles before their due cycle. That
 is no later than the release (``L - 940 + 63 < 3,264``) and always after
-the schedule, which comes at least ``L + 2,696`` cycles before the due
-cycle, so the queue stays in due order and the list never holds more than
-one record per context.
+the schedule, which comes at least ``L + 2,690`` cycles before the due
+cycle, because an entry is armed at least ``ARM_MIN_LEAD - 8`` ticks
+before its open. The queue thus stays in due order and the list never
+holds more than one record per context.
 
 Storage and area
 ----------------

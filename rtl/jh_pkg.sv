@@ -6,8 +6,23 @@ package jh_pkg;
   localparam int PLAN_TICK_W = 32;  // plan tick, relative to the frame start
   localparam int TICKS_PER_CYCLE = 2;
   localparam int FRAME_LEAD = 16384;  // ticks from frame strobe to frame start
-  localparam int ARM_LEAD = 2816;  // lookahead A in ticks
+  localparam int ARM_LEAD = 2816;  // lookahead of the walk that arms at examination
   localparam int ARM_MIN_LEAD = 64;  // ticks an entry needs between examination and open
+
+  // ARM LOOKAHEAD
+  // A(r) = 16 H(r) + 2 ARM_MARGIN ticks, H(r) being the bin frames of filter history that select
+  // starts a context with before the frame of its open tick.
+  localparam int ARM_LEAD_2M = 2688;  // A(0) in ticks
+  localparam int ARM_LEAD_4M = 1216;  // A(1)
+  localparam int ARM_LEAD_8M = 512;  // A(2)
+  localparam int ARM_LEAD_16M = 176;  // A(3)
+  localparam int ARM_LEAD_MAX = ARM_LEAD_2M;  // A_max, the walk's lookahead
+  localparam int ARM_LEAD_W = 12;
+  localparam logic [3:0][ARM_LEAD_W-1:0] ARM_LEAD_RATE = {
+    12'(ARM_LEAD_16M), 12'(ARM_LEAD_8M), 12'(ARM_LEAD_4M), 12'(ARM_LEAD_2M)
+  };
+  localparam int ARM_QUEUE = 64;  // entries per rate
+  localparam int ARM_MARGIN = 64;  // cycles an entry of a plan within capacity may wait past its arm cycle
   localparam int REPORT_LATENCY = 4096;  // L in cycles, aperture close to record due
   localparam int GUARD_W = 14;  // guard G in ticks
   localparam int FRAME_NUM_W = 16;
