@@ -12,7 +12,7 @@ reach: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -D JH_PROVE_ATOMIC_SWAP jh_pkg.sv jh_rst_sync.sv jh_ram_sp.sv jh_ram_1r1w.sv jh_plan_pkg.sv jh_plan_bank.sv jh_plan_store.sv jh_plan.sv jh_report_fifo.sv jh_report_order.sv jh_report.sv jh_plan_report_formal.sv --top jh_plan_report_formal
+read_slang -D JH_PROVE_ATOMIC_SWAP jh_pkg.sv jh_rst_sync.sv jh_ram_sp.sv jh_ram_1r1w.sv jh_plan_pkg.sv jh_plan_bank.sv jh_plan_store.sv jh_plan_walk.sv jh_plan_arm.sv jh_plan_release.sv jh_plan.sv jh_report_fifo.sv jh_report_order.sv jh_report.sv jh_plan_report_formal.sv --top jh_plan_report_formal
 prep -top jh_plan_report_formal
 async2sync
 
@@ -24,6 +24,9 @@ async2sync
 ../../rtl/plan/jh_plan_pkg.sv
 ../../rtl/plan/jh_plan_bank.sv
 ../../rtl/plan/jh_plan_store.sv
+../../rtl/plan/jh_plan_walk.sv
+../../rtl/plan/jh_plan_arm.sv
+../../rtl/plan/jh_plan_release.sv
 ../../rtl/plan/jh_plan.sv
 ../../rtl/report/jh_report_fifo.sv
 ../../rtl/report/jh_report_order.sv

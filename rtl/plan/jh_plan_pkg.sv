@@ -18,4 +18,12 @@ package jh_plan_pkg;
     fields_t fields;
   } walk_entry_t;
 
+  // Entries of one frame reported as frame ended, all due at one tick
+  typedef struct packed {
+    logic [FRAME_NUM_W-1:0] frame;
+    logic [PLAN_IDX_W-1:0] first;
+    logic [PLAN_IDX_W-1:0] last;
+    logic [TICK_W-1:0] due_tick;
+  } plan_range_t;
+
 endpackage

@@ -1,0 +1,385 @@
+// Plan walk: the bank being walked, the draining old bank, examination and frame-ended ranges.
+module jh_plan_walk
+  import jh_pkg::*;
+  import jh_plan_pkg::*;
+#(
+    parameter int NUM_ENTRIES = PLAN_ENTRIES,
+    parameter int FRAME_LEAD_TICKS = FRAME_LEAD,
+    parameter int ARM_LEAD_TICKS = ARM_LEAD,
+    parameter int REPORT_LATENCY_CYCLES = REPORT_LATENCY,
+    parameter logic [TICK_W-1:0] TICK_RESET = '0,
+    localparam int ADDR_W = $clog2(NUM_ENTRIES),
+    localparam int IDX_W = PLAN_COUNT_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic dp_rst_n,
+
+    input logic [     TICK_W-1:0] tick_q,
+    input logic                   strobe_accept,
+    input logic [FRAME_NUM_W-1:0] frame_q,
+    input logic [    GUARD_W-1:0] guard_q,
+    input logic [  GUARD_W+1-1:0] guard_lead_q,   // G + A
+    input logic [  GUARD_W+1-1:0] guard_min_q,    // G + ARM_MIN_LEAD
+
+    // BANKS
+    input  logic                                active_q,
+    input  logic                                pending_q,
+    input  logic        [       1:0]            bank_valid_q,
+    input  logic        [       1:0][IDX_W-1:0] bank_count_q,
+    input  walk_entry_t [       1:0]            bank_entry,
+    input  walk_entry_t [       1:0]            first_entry,
+    input  logic        [       1:0]            first_ready,
+    output logic                                cur_valid_q,
+    output logic                                cur_bank_q,
+    output logic                                nxt_valid_q,
+    output logic        [ADDR_W-1:0]            engine_addr,
+
+    // CONTEXTS AND SLOTS
+    input  logic             no_context,
+    input  logic [CTX_W-1:0] free_ctx,
+    output logic             arm_now,
+
+    // EXAMINED ENTRY
+    output logic                          exam_valid_q,
+    output logic                          exam_has_ctx_q,
+    output jh_status_e                    exam_status_q,
+    output logic        [     TICK_W-1:0] exam_reject_due_q,
+    output logic        [      CTX_W-1:0] exam_ctx_q,
+    output logic        [FRAME_NUM_W-1:0] exam_frame_q,
+    output logic        [ PLAN_IDX_W-1:0] exam_index_q,
+    output walk_entry_t                   exam_entry_q,
+    output logic        [     TICK_W-1:0] exam_start_q,
+    output logic        [     TICK_W-1:0] exam_open_base_q,   // F - G
+    output logic        [     TICK_W-1:0] exam_close_base_q,  // F + G
+    output logic        [    GUARD_W-1:0] exam_guard_q,
+
+    // FRAME-ENDED RANGES
+    input  logic        range_pop,
+    output logic        range_valid,
+    output plan_range_t range_head
+);
+
+  localparam int REL_W = 36;  // tick relative to a frame start, signed
+  localparam int RANGE_DEPTH = 4;
+  localparam int RANGE_PTR_W = 2;
+  localparam logic [TICK_W-1:0] TICK_STEP = TICK_W'($unsigned(TICKS_PER_CYCLE));
+  localparam logic [TICK_W-1:0] DUE_LEAD = TICK_W'($unsigned(
+      TICKS_PER_CYCLE * REPORT_LATENCY_CYCLES
+  ));
+  localparam logic [TICK_W-1:0] FRAME_LEAD_T = TICK_W'($unsigned(FRAME_LEAD_TICKS));
+  localparam logic [TICK_W-1:0] REJECT_LEAD = TICK_W'($unsigned(ARM_LEAD_TICKS)) + DUE_LEAD;
+  localparam logic signed [REL_W-1:0] REL_START = REL_W'(TICKS_PER_CYCLE - FRAME_LEAD_TICKS);
+  localparam logic signed [REL_W-1:0] REL_STEP = REL_W'(TICKS_PER_CYCLE);
+  localparam logic signed [REL_W-1:0] REL_MAX = {2'b01, {(REL_W - 2) {1'b0}}};
+  localparam logic [LEN_W-1:0] LEN_LOW = LEN_W'($unsigned(LEN_MIN));
+  localparam logic [LEN_W-1:0] LEN_HIGH = LEN_W'($unsigned(LEN_MAX));
+
+  // WALK STATE
+  logic [FRAME_NUM_W-1:0] cur_frame_q;
+  logic [TICK_W-1:0] cur_start_q;  // frame start F
+  logic signed [REL_W-1:0] cur_rel_q;  // timebase minus F
+  logic [IDX_W-1:0] cur_count_q;
+  logic [IDX_W-1:0] cur_idx_q;
+  logic cur_blocked_q;
+
+  logic nxt_bank_q;
+  logic [FRAME_NUM_W-1:0] nxt_frame_q;
+  logic [TICK_W-1:0] nxt_start_q;
+  logic signed [REL_W-1:0] nxt_rel_q;
+  logic [IDX_W-1:0] nxt_count_q;
+  logic nxt_blocked_q;
+  logic signed [REL_W-1:0] nxt_delta_q;  // F of the next walk minus F of this one
+
+  // The walk's limits are kept as sums in their own registers, a cycle behind GUARD.
+  logic signed [REL_W-1:0] rel_open_lead_q;  // cur_rel_q + G + A
+  logic signed [REL_W-1:0] rel_open_min_q;  // cur_rel_q + G + ARM_MIN_LEAD
+  logic signed [REL_W-1:0] next_open_limit_q;  // nxt_delta_q + G
+
+  // HEAD OF THE WALK
+  walk_entry_t head;
+  logic head_valid;
+  logic head_first;
+
+  assign head_first = (cur_idx_q == '0);
+  assign head = head_first ? first_entry[cur_bank_q] : bank_entry[cur_bank_q];
+  assign head_valid = !head_first || first_ready[cur_bank_q];
+
+  // EXAMINATION
+  logic signed [REL_W-1:0] head_tick;
+  logic signed [REL_W-1:0] rel_open_lead;  // timebase minus (open - A), relative to T
+  logic signed [REL_W-1:0] rel_open_min;
+  logic signed [REL_W-1:0] next_open_limit;
+  logic exhausted;
+  logic head_ok;
+  logic due_now;
+  logic late;
+  logic invalid;
+  logic opens_past;
+  logic drain_stop;
+  logic examine;
+  logic [IDX_W-1:0] idx_next;
+
+  assign head_tick = $signed(REL_W'(head.tick));
+  assign rel_open_lead = rel_open_lead_q;
+  assign rel_open_min = rel_open_min_q;
+  assign next_open_limit = next_open_limit_q;
+
+  assign exhausted = cur_idx_q >= cur_count_q;
+  assign head_ok = cur_valid_q && !exhausted && head_valid;
+  assign due_now = rel_open_lead >= head_tick;
+  assign late = rel_open_min > head_tick;
+  assign invalid = (head.fields.modulation != MOD_QPSK) ||
+      (head.fields.length < LEN_LOW) || (head.fields.length > LEN_HIGH) ||
+      (head.tick < PLAN_TICK_W'(guard_q));
+  assign opens_past = nxt_valid_q && (head_tick >= next_open_limit);
+  assign drain_stop = cur_valid_q && nxt_valid_q &&
+      (exhausted || cur_blocked_q || !dp_rst_n || (head_ok && opens_past));
+  assign examine = head_ok && !cur_blocked_q && dp_rst_n && due_now && !opens_past;
+  assign arm_now = examine && !invalid && !late && !no_context;
+  assign idx_next = cur_idx_q + IDX_W'(examine);
+
+  // Engine reads the entry after the head, so it is ready when the head is examined.
+  assign engine_addr = (idx_next == '0) ? ADDR_W'(1) : ADDR_W'(idx_next);
+
+  // EXAMINED ENTRY
+  jh_status_e exam_status;
+
+  always_comb begin
+    if (invalid) begin
+      exam_status = STATUS_INVALID;
+    end else if (late) begin
+      exam_status = STATUS_LATE;
+    end else if (no_context) begin
+      exam_status = STATUS_NO_CONTEXT;
+    end else begin
+      exam_status = STATUS_DETECTED;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exam_valid_q <= 1'b0;
+      exam_has_ctx_q <= 1'b0;
+      exam_status_q <= STATUS_DETECTED;
+      exam_reject_due_q <= '0;
+      exam_ctx_q <= '0;
+    end else begin
+      exam_valid_q <= examine;
+      if (examine) begin
+        exam_has_ctx_q <= arm_now;
+        exam_status_q <= exam_status;
+        exam_reject_due_q <= tick_q + REJECT_LEAD;
+        exam_ctx_q <= arm_now ? free_ctx : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (examine) begin
+      exam_frame_q <= cur_frame_q;
+      exam_index_q <= PLAN_IDX_W'(cur_idx_q);
+      exam_entry_q <= head;
+      exam_start_q <= cur_start_q;
+      exam_open_base_q <= cur_start_q - TICK_W'(guard_q);
+      exam_close_base_q <= cur_start_q + TICK_W'(guard_q);
+      exam_guard_q <= guard_q;
+    end
+  end
+
+  // FRAME-ENDED RANGES
+  plan_range_t [RANGE_DEPTH-1:0] range_q;
+  logic [RANGE_PTR_W-1:0] range_rd_q;
+  logic [RANGE_PTR_W-1:0] range_wr_q;
+  logic [RANGE_PTR_W:0] range_count_q;
+  logic range_push_a;
+  logic range_push_b;
+  plan_range_t range_a;
+  plan_range_t range_b;
+
+  assign range_valid = range_count_q != '0;
+  assign range_head  = range_q[range_rd_q];
+
+  // WALK CONTROL
+  logic [TICK_W-1:0] job_start;
+  logic job_bank;
+  logic [IDX_W-1:0] job_count;
+  logic [TICK_W-1:0] delta_full;
+  logic signed [REL_W-1:0] job_delta;
+  logic [PLAN_IDX_W-1:0] cur_last;
+  logic cur_remaining;
+
+  // The frame start of a strobe in this cycle, registered from the timebase a cycle ahead.
+  logic [TICK_W-1:0] job_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_start_q <= TICK_RESET + FRAME_LEAD_T;
+    end else begin
+      job_start_q <= tick_q + TICK_STEP + FRAME_LEAD_T;
+    end
+  end
+
+  assign job_start = job_start_q;
+  assign job_bank = pending_q ? !active_q : active_q;
+  assign job_count = bank_valid_q[job_bank] ? bank_count_q[job_bank] : '0;
+  assign delta_full = job_start - cur_start_q;
+  assign job_delta = (delta_full >= TICK_W'($unsigned(
+      REL_MAX
+  ))) ? REL_MAX : $signed(
+      REL_W'(delta_full)
+  );
+  assign cur_last = PLAN_IDX_W'(cur_count_q - 1'b1);
+  assign cur_remaining = cur_valid_q && (idx_next < cur_count_q);
+
+  always_comb begin
+    range_push_a = 1'b0;
+    range_push_b = 1'b0;
+    range_a.frame = cur_frame_q;
+    range_a.first = PLAN_IDX_W'(idx_next);
+    range_a.last = cur_last;
+    range_a.due_tick = nxt_start_q + DUE_LEAD;
+    range_b.frame = nxt_frame_q;
+    range_b.first = '0;
+    range_b.last = PLAN_IDX_W'(nxt_count_q - 1'b1);
+    range_b.due_tick = job_start + DUE_LEAD;
+    if (strobe_accept) begin
+      if (nxt_valid_q) begin
+        range_push_a = cur_remaining;
+        range_push_b = nxt_count_q != '0;
+      end else if (cur_remaining && (cur_blocked_q || !dp_rst_n)) begin
+        range_push_a = 1'b1;
+        range_a.due_tick = job_start + DUE_LEAD;
+      end
+    end else if (drain_stop) begin
+      range_push_a = cur_remaining;
+    end
+  end
+
+  // WALK LIMITS
+  logic walk_defer;
+  logic walk_restart;
+  logic walk_switch;
+  logic signed [REL_W-1:0] cur_rel_step;
+  logic signed [REL_W-1:0] switch_rel;
+
+  assign walk_defer = strobe_accept && cur_remaining && !nxt_valid_q && !cur_blocked_q && dp_rst_n;
+  assign walk_restart = strobe_accept && !walk_defer;
+  assign walk_switch = !strobe_accept && drain_stop;
+  assign cur_rel_step = (cur_rel_q >= REL_MAX) ? cur_rel_q : cur_rel_q + REL_STEP;
+  assign switch_rel = nxt_rel_q + REL_STEP;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_open_lead_q <= '0;
+      rel_open_min_q <= '0;
+      next_open_limit_q <= '0;
+    end else begin
+      logic signed [REL_W-1:0] lead_step;
+      logic signed [REL_W-1:0] lead_start;
+      logic signed [REL_W-1:0] lead_switch;
+      logic signed [REL_W-1:0] min_step;
+      logic signed [REL_W-1:0] min_start;
+      logic signed [REL_W-1:0] min_switch;
+      lead_step = cur_rel_step + $signed(REL_W'(guard_lead_q));
+      lead_start = REL_START + $signed(REL_W'(guard_lead_q));
+      lead_switch = switch_rel + $signed(REL_W'(guard_lead_q));
+      min_step = cur_rel_step + $signed(REL_W'(guard_min_q));
+      min_start = REL_START + $signed(REL_W'(guard_min_q));
+      min_switch = switch_rel + $signed(REL_W'(guard_min_q));
+      if (walk_restart) begin
+        rel_open_lead_q <= lead_start;
+        rel_open_min_q  <= min_start;
+      end else if (walk_switch) begin
+        rel_open_lead_q <= lead_switch;
+        rel_open_min_q  <= min_switch;
+      end else begin
+        rel_open_lead_q <= lead_step;
+        rel_open_min_q  <= min_step;
+      end
+      next_open_limit_q <= (walk_defer ? job_delta : nxt_delta_q) + $signed(REL_W'(guard_q));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid_q <= 1'b0;
+      cur_bank_q <= 1'b0;
+      cur_frame_q <= '0;
+      cur_start_q <= '0;
+      cur_rel_q <= '0;
+      cur_count_q <= '0;
+      cur_idx_q <= '0;
+      cur_blocked_q <= 1'b0;
+      nxt_valid_q <= 1'b0;
+      nxt_bank_q <= 1'b0;
+      nxt_frame_q <= '0;
+      nxt_start_q <= '0;
+      nxt_rel_q <= '0;
+      nxt_count_q <= '0;
+      nxt_blocked_q <= 1'b0;
+      nxt_delta_q <= '0;
+    end else begin
+      cur_rel_q <= cur_rel_step;
+      nxt_rel_q <= (nxt_rel_q >= REL_MAX) ? nxt_rel_q : nxt_rel_q + REL_STEP;
+      cur_blocked_q <= cur_blocked_q || !dp_rst_n;
+      nxt_blocked_q <= nxt_blocked_q || !dp_rst_n;
+      cur_idx_q <= idx_next;
+
+      if (walk_defer) begin
+        // The old walk drains while the new one waits.
+        nxt_valid_q <= 1'b1;
+        nxt_bank_q <= job_bank;
+        nxt_frame_q <= frame_q + 1'b1;
+        nxt_start_q <= job_start;
+        nxt_rel_q <= REL_START;
+        nxt_count_q <= job_count;
+        nxt_blocked_q <= 1'b0;
+        nxt_delta_q <= job_delta;
+      end else if (strobe_accept) begin
+        cur_valid_q <= 1'b1;
+        cur_bank_q <= job_bank;
+        cur_frame_q <= frame_q + 1'b1;
+        cur_start_q <= job_start;
+        cur_rel_q <= REL_START;
+        cur_count_q <= job_count;
+        cur_idx_q <= '0;
+        cur_blocked_q <= !dp_rst_n;
+        nxt_valid_q <= 1'b0;
+      end else if (drain_stop) begin
+        cur_bank_q <= nxt_bank_q;
+        cur_frame_q <= nxt_frame_q;
+        cur_start_q <= nxt_start_q;
+        cur_rel_q <= switch_rel;
+        cur_count_q <= nxt_count_q;
+        cur_idx_q <= '0;
+        cur_blocked_q <= nxt_blocked_q || !dp_rst_n;
+        nxt_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // RANGE QUEUE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_rd_q <= '0;
+      range_wr_q <= '0;
+      range_count_q <= '0;
+    end else begin
+      range_rd_q <= range_rd_q + RANGE_PTR_W'(range_pop);
+      range_wr_q <= range_wr_q + RANGE_PTR_W'(range_push_a) + RANGE_PTR_W'(range_push_b);
+      range_count_q <= range_count_q + (RANGE_PTR_W + 1)'(range_push_a) +
+          (RANGE_PTR_W + 1)'(range_push_b) - (RANGE_PTR_W + 1)'(range_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (range_push_a) begin
+      range_q[range_wr_q] <= range_a;
+    end
+    if (range_push_b) begin
+      range_q[range_wr_q+RANGE_PTR_W'(range_push_a)] <= range_b;
+    end
+  end
+
+endmodule
