@@ -248,3 +248,65 @@ architecture, so the plan was reviewed again in the same way.
        leaving, and software computes every departure from the plan.
      - Top-level ``lockstep_lone`` and the control model's departure check
        in every top-level case, ``plan_report_lockstep_lone``.
+
+Review of the per-rate lookahead
+--------------------------------
+
+Arming each rate at its own lookahead, so that 32 carriers of
+back-to-back 128-symbol bursts fit at 16 Msym/s, changed the architecture
+again, and the plan was reviewed once more. The capacity row of the first
+review is superseded by these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With the plan ordered by arm tick and the walk leaving the old bank
+       at the strobe, a 16 Msym/s burst opening in the last
+       ``FRAME_LEAD - A(3)`` ticks of a frame, one that spans the boundary
+       among them, had its arm tick after the strobe and was reported frame
+       ended. Mixed-rate entries of the old and new banks also interleave
+       in arm order near the frame start, which one pointer cannot walk.
+     - critical
+     - The walk still examines in tick order at ``A_max = A(0)``, so the
+       swap and the draining of the old bank are as before. An examined
+       entry waits in the arm queue of its rate (64 deep), and the arm
+       stage takes the earliest due head, one per cycle, at
+       ``open - A(r)``. A full queue rejects the entry as no free context,
+       which only a plan past capacity at that rate reaches. Waiting
+       entries hold record slots, so the store counts them (320 needed,
+       512 built), and the report's due list breaks ties on frame and
+       index because arms no longer come in plan order.
+     - ``plan_report_arm_order`` (a spanning 16 Msym/s burst armed after
+       the swap, old- and new-bank entries of four rates armed out of plan
+       order, equal arm ticks in and out of tick order),
+       ``plan_report_queue_full`` (65 entries in one queue window, 64 on
+       one arm tick), the proofs ``context_once``, ``record_order`` and
+       ``atomic_swap`` with mixed rates and the arm queues, and the arming
+       margin proved in ``context_once`` and asserted in every simulation.
+       Top-level ``swap`` with a spanning burst, the mixed-rate arm-order
+       case and the 65-entry queue case are written by the verification
+       team against the control model (not yet run on this revision).
+   * - The plan put ``A(3)`` at about 13 symbol periods, while its own
+       definition (history plus the arming of 64 entries on one arm tick)
+       gave 15 to 18 with the RRC's full span, and the 2 Msym/s figure of
+       160 bin frames only fits the RRC's half span.
+     - major
+     - One history rule gives every lookahead: select's start history
+       ``H(r)`` (the RRC's 15 samples before output 0 and the half-band
+       delays, less the channelizer's delay) plus 64 cycles of arming,
+       ``A(r) = 16 H(r) + 128`` = 2,688, 1,216, 512 and 176 ticks. At
+       16 Msym/s a 128-symbol burst admits a guard of up to 1,260 ticks
+       with the default max search, and 128 symbols fit on 32 carriers at
+       every rate. Select checks at elaboration that the package's
+       lookahead matches its history.
+     - Unit ``select_lookahead`` (every rate armed at ``A(r)``, at
+       ``A(r) - 135`` and at the least lead select needs, outputs equal to
+       a model with 64 more frames of history). Top-level ``capacity_min``
+       at 128 symbols with a 64-tick guard and with the largest guard the
+       rule admits, and ``capacity_short``, written by the verification
+       team against the control model (not yet run on this revision).

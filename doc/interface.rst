@@ -356,13 +356,13 @@ An examined entry is rejected in this order of precedence:
   or all 512 slots of the record store are taken.
 
 Otherwise the entry takes a record slot and joins the arm queue of its
-rate, from which it can be taken in cycle ``w(e) + 1``.
+rate in cycle ``w(e) + 1``.
 
 Arming
 ^^^^^^
 
 Each rate has a first-in first-out arm queue of ``ARM_QUEUE`` entries. The
-arm cycle ``a(e)`` of a queued entry is the later of ``w(e) + 1`` and the
+arm cycle ``a(e)`` of a queued entry is the later of ``w(e) + 2`` and the
 first cycle whose timebase reads at least its arm tick ``open(e) - A(r)``.
 In every cycle the arm stage looks at the heads of the four queues, and of
 those whose arm cycle has come it takes the one with the earliest arm
@@ -375,17 +375,21 @@ head of its queue even if its own arm cycle has come.
 An entry taken in cycle ``c`` is rejected in this order of precedence:
 
 * aborted: ``DATAPATH_RESET`` is set in cycle ``c``;
-* late: fewer than ``ARM_MIN_LEAD - 4`` ticks remain from the timebase in
+* late: fewer than ``ARM_MIN_LEAD / 2`` ticks remain from the timebase in
   ``c`` to ``open(e)``;
 * no free context: all 64 contexts are held.
 
 Otherwise it takes the lowest-numbered free context and is armed.
 
 An entry of a plan within capacity is taken at most 63 cycles after its
-arm cycle. Every entry taken in the meantime is due no later than it and
-takes a context that it holds for far longer than 64 cycles, so a wait of
-64 cycles would need 65 contexts. ``A(r)`` keeps ``ARM_MARGIN`` for this
-wait, so such an entry is armed with the full lookahead that select needs.
+arm cycle, or after the latest arm cycle of the entries ahead of it in its
+queue if that is later (an entry out of tick order). While it waits the
+arm stage takes an entry in every cycle, and each takes a context that it
+holds for far longer than 64 cycles, so a wait of 64 cycles would need 65
+contexts. ``A(r)`` keeps ``ARM_MARGIN`` for this
+wait, so such an entry is armed with the full lookahead that select needs,
+and even the last of 64 entries on one arm tick at 16 Msym/s is taken 45
+ticks before its open, clear of the late limit.
 A queue is full only in a plan past capacity at that rate: the 64 entries
 waiting are all armed within ``A_max - A(r)`` ticks of each other and are
 then held together with the new one.

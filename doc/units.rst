@@ -20,8 +20,8 @@ command. ``plan_all_release_valid`` with ``plan_all_release_ctx`` releases
 a context at its drain time, and the context is free from that cycle. A
 context is never armed again before its release, the arm comes two cycles
 after the arm stage takes the entry and so at least two cycles after the
-release, and its aperture opens at least ``ARM_MIN_LEAD - 8`` ticks after
-the arm cycle. Arms come in the arm stage's order, which is not plan
+release, and its aperture opens at least ``ARM_MIN_LEAD / 2 - 4`` ticks
+after the arm cycle. Arms come in the arm stage's order, which is not plan
 order when rates are mixed. Every unit must have
 finished a context, with nothing of it in flight, by its release. The
 drain time guarantees that when every latency budget in "Plan to report"
@@ -101,15 +101,15 @@ multiple of ``D``. Output 0 therefore has full filter history when the
 frame of the open tick is at least ``H - 2`` frames after the frame of the
 arm cycle, which holds whenever the arm comes at least ``16 (H - 2) + 15``
 ticks before the open. In a plan within capacity the arm comes at most
-131 ticks after the arm tick ``open - A(r)``: 63 cycles of waiting in the
-arm stage, one tick of rounding to the arm cycle and the two cycles of the
-arm pipeline. With ``A(r) = 16 H + 128`` every rate thus has its full
-history with 14 ticks to spare. The carrier phase of select outputs
+135 ticks after the arm tick ``open - A(r)``: 63 cycles of waiting in the
+arm stage, the two cycles from examination to the queue (at 2 Msym/s,
+where the walk examines at the arm tick), one tick of rounding to the
+cycle and the two cycles of the arm pipeline. With ``A(r) = 16 H + 128``
+every rate thus has its full history with 10 ticks to spare. The carrier phase of select outputs
 follows the start frame.
 
 ``make test-select_lookahead`` checks this at every rate with the arm
-``A(r)`` and ``A(r) - 131`` ticks ahead of the open, and at 2 Msym/s also
-16 ticks later than that. Every output, output 0 included, matches a model
+``A(r)``, ``A(r) - 135`` and ``16 (H - 2) + 15`` ticks ahead of the open. Every output, output 0 included, matches a model
 fed with 64 more frames of history to the test's tolerance of 2 LSB. In the
 model the two agree exactly, while a context with a quarter of its history
 would be off by over 40 LSB in its first outputs. At 16 Msym/s output 0
@@ -450,13 +450,13 @@ Plan to report
 tick. An armed entry is announced three cycles after the arm stage takes
 it, one cycle after its arm command, so armed entries arrive in arm order.
 Rejected entries, from the walk and from the arm stage, go through a queue
-of ``4 x ARM_QUEUE`` entries in the plan that yields the port to armed
-entries. They leave it in the order of their rejection cycles, the arm
+in the plan of 512 words, each holding the rejects of one cycle, which
+yields the port to armed entries. They leave it in the order of their rejection cycles, the arm
 stage's reject of a cycle ahead of the walk's, and so in due order,
 because every reject is due ``A_max / 2 + L`` cycles after its rejection
-cycle. The queue never holds more than the entries that were waiting in
-the arm queues, so it cannot overflow and delays a reject by at most 256
-cycles. Frame-ended ranges take the cycles that are left. The report
+cycle. Its backlog never exceeds the entries that were waiting in the arm
+queues (256) and the few in the pipeline, so it cannot overflow and delays
+a reject by at most about 260 cycles. Frame-ended ranges take the cycles that are left. The report
 orders records by due cycle, then frame, then index, and its list of armed
 records applies that order to armed entries that arrive out of it.
 
@@ -537,10 +537,10 @@ rejected at examination and one taken by the arm stage, except for a
 frame-ended range of up to 4,096 records due in one cycle, up to 64 armed
 records closing together and the up to 256 entries of the arm queues, so
 ``B`` stays below 4,500 cycles. Two closes of one context are at least the
-shortest drain plus ``ARM_MIN_LEAD - 8`` plus the shortest burst apart
-(940 + 28 + 2,667 = 3,635 cycles, with ``G`` = 0 at 16 Msym/s), so at most
-``floor((4,096 - 940 + 4,500) / 3,635) + 1 = 3`` records of one context
-wait.
+shortest drain plus ``ARM_MIN_LEAD / 2 - 4`` plus the shortest burst
+apart (940 + 14 + 2,667 = 3,621 cycles, with ``G`` = 0 at 16 Msym/s), so at
+most ``floor((4,096 - 940 + 4,500) / 3,621) + 1 = 3`` records of one
+context wait.
 
 Entries waiting in the arm queues hold slots as well. In a plan within
 capacity they number at most 64, because those waiting in one cycle are
@@ -553,8 +553,8 @@ Inside the report, records of armed entries are kept in due order in a
 64-entry list while their contexts are held, and are moved to a first-in
 first-out queue ``MOVE_LEAD`` = 3,264 cycles before their due cycle. That
 is no later than the release (``L - 940 + 63 < 3,264``) and always after
-the schedule, which comes at least ``L + 2,690`` cycles before the due
-cycle, because an entry is armed at least ``ARM_MIN_LEAD - 8`` ticks
+the schedule, which comes at least ``L + 2,680`` cycles before the due
+cycle, because an entry is armed at least ``ARM_MIN_LEAD / 2 - 4`` ticks
 before its open. The queue thus stays in due order and the list never
 holds more than one record per context.
 

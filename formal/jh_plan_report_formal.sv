@@ -15,6 +15,9 @@ module jh_plan_report_formal
 
   localparam int NUM_ENTRIES = 2;
   localparam int NUM_CONTEXTS = 2;
+  localparam int QUEUE_DEPTH = 2;
+  // A(r) for rate codes 3 to 0: mixed rates arm out of plan order
+  localparam logic [3:0][ARM_LEAD_W-1:0] LEADS = {12'd2, 12'd2, 12'd3, 12'd4};
   localparam int NUM_SLOTS = 4;
   localparam int FRAME_SLOTS = 8;  // frames told apart by their low three bits
   localparam int STALE_TICKS = 64;
@@ -59,7 +62,8 @@ module jh_plan_report_formal
       assume (win_req.wdata < 32'd16);
     end
     if (win_valid && win_req.write && !win_req.commit && win_req.addr[1:0] == 2'd2) begin
-      assume (win_req.wdata[12:8] == 5'd0 && win_req.wdata[17:16] == 2'd3);
+      // rate codes 0 and 3, the longest and the shortest lookahead
+      assume (win_req.wdata[12:8] == 5'd0 && win_req.wdata[17] == win_req.wdata[16]);
     end
 `ifdef JH_RECORDS_ALWAYS_READY
     assume (rec_tready);
@@ -79,7 +83,9 @@ module jh_plan_report_formal
       .NUM_ENTRIES          (NUM_ENTRIES),
       .NUM_CONTEXTS         (NUM_CONTEXTS),
       .FRAME_LEAD_TICKS     (8),
-      .ARM_LEAD_TICKS       (4),
+      .ARM_LEAD_TICKS       (LEADS),
+      .QUEUE_DEPTH          (QUEUE_DEPTH),
+      .REJECT_WORDS         (8),
       .REPORT_LATENCY_CYCLES(8),
       .ARM_MIN_LEAD_TICKS   (2),
       .DURATION_SHIFT       (12),
@@ -157,6 +163,68 @@ module jh_plan_report_formal
         end else if (release_valid && release_ctx == CTX_W'(c)) begin
           held_q[c] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // NO ENTRY WAITS PAST ITS ARM CYCLE BY MORE THAN THE MARGIN
+  // With two contexts the margin is two cycles. The first cycle an entry may be taken is the
+  // later of its arm cycle, the cycle after its write into its queue and that of the entry
+  // ahead of it. A longer wait needs a rejection at the arm stage in the meantime or of the
+  // entry itself.
+  localparam int MARGIN_TICKS = TICKS_PER_CYCLE * NUM_CONTEXTS;
+  logic [3:0][QUEUE_DEPTH-1:0][TICK_W-1:0] ready_q;
+  logic [3:0][TICK_W-1:0] last_ready_q;
+  logic [3:0] wr_q;
+  logic [3:0] rd_q;
+  logic reject_seen_q;
+  logic [TICK_W-1:0] reject_tick_q;
+  logic [3:0] push;
+  logic [3:0] take;
+  logic [TICK_W-1:0] push_arm_tick;
+
+  assign push = u_plan.u_arm.push;
+  assign take = u_plan.u_arm.take_pick;
+  assign push_arm_tick = u_plan.u_arm.push_arm_tick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_q <= '0;
+      rd_q <= '0;
+      last_ready_q <= '0;
+      reject_seen_q <= 1'b0;
+    end else begin
+      for (int r = 0; r < 4; r++) begin
+        if (push[r]) begin
+          logic [TICK_W-1:0] ready;
+          ready = ($signed(push_arm_tick - (tick + 48'd2)) > 0) ? push_arm_tick : tick + 48'd2;
+          if ($signed(last_ready_q[r] - ready) > 0) begin
+            ready = last_ready_q[r];
+          end
+          ready_q[r][wr_q[r]] <= ready;
+          last_ready_q[r] <= ready;
+          wr_q[r] <= !wr_q[r];
+        end
+        if (take[r]) begin
+          rd_q[r] <= !rd_q[r];
+        end
+      end
+      if (u_plan.u_arm.arm_reject) begin
+        reject_seen_q <= 1'b1;
+        reject_tick_q <= tick;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < 4; r++) begin
+      if (rst_n && take[r]) begin
+        logic [TICK_W-1:0] wait_ticks;
+        logic [TICK_W-1:0] since_reject;
+        wait_ticks = tick - ready_q[r][rd_q[r]];
+        since_reject = reject_tick_q - ready_q[r][rd_q[r]];
+        assert ($signed(wait_ticks) < MARGIN_TICKS || u_plan.u_arm.arm_reject ||
+                (reject_seen_q && !since_reject[TICK_W-1]));
       end
     end
   end

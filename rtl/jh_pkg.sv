@@ -6,7 +6,6 @@ package jh_pkg;
   localparam int PLAN_TICK_W = 32;  // plan tick, relative to the frame start
   localparam int TICKS_PER_CYCLE = 2;
   localparam int FRAME_LEAD = 16384;  // ticks from frame strobe to frame start
-  localparam int ARM_LEAD = 2816;  // lookahead of the walk that arms at examination
   localparam int ARM_MIN_LEAD = 64;  // ticks an entry needs between examination and open
 
   // ARM LOOKAHEAD
@@ -58,7 +57,7 @@ package jh_pkg;
   localparam logic [3:0][DRAIN_W+1-1:0] DRAIN_CREDIT = {
     -15'sd1257, 15'sd1086, 15'sd5772, 15'sd15145
   };
-  localparam int RECORD_SLOTS = 256;
+  localparam int RECORD_SLOTS = 512;  // 320 needed, a power of two for the report's lists
   localparam int MOVE_LEAD = 3264;  // cycles before due that a record moves to the queue
 
   // PLAN

@@ -226,6 +226,7 @@ module jh_control_checker
   logic [NUM_CTX-1:0] draining;
   logic [NUM_CTX-1:0] aborted;  // held during a datapath reset, closed later by the buffer's sweep
   bit released_key[int unsigned];
+  bit armed_keys[int unsigned];  // an aborted record may also be an arm-stage reject
 
   function automatic logic [TICK_W-1:0] drain_ticks(input jh_rate_e rate, input logic [7:0] steps);
     int extra;
@@ -238,6 +239,7 @@ module jh_control_checker
       draining = '0;
       aborted  = '0;
       released_key.delete();
+      armed_keys.delete();
       release_wrong_q <= 1'b0;
       record_before_release_q <= 1'b0;
       out_busy_at_release_q <= 1'b0;
@@ -269,13 +271,16 @@ module jh_control_checker
         drain_of[plan_all_arm.ctx] = plan_all_arm.close_tick +
             drain_ticks(plan_all_arm.entry.rate, sob_cfg_copy.search_steps);
         armed_key[plan_all_arm.ctx] = entry_key(plan_all_arm.frame, plan_all_arm.index);
+        armed_keys[armed_key[plan_all_arm.ctx]] = 1'b1;
       end
       if (m_axis_rec_tvalid && m_axis_rec_tready) begin
         jh_record_t r;
         r = m_axis_rec_tdata;
-        if (r.status inside {STATUS_DETECTED, STATUS_MISSED, STATUS_ABORTED}) begin
+        if (r.status inside {STATUS_DETECTED, STATUS_MISSED} ||
+            (r.status == STATUS_ABORTED && armed_keys.exists(entry_key(r.frame, r.index)))) begin
           int unsigned k;
           k = entry_key(r.frame, r.index);
+          armed_keys.delete(k);
           if (!released_key.exists(k)) begin
             record_before_release_q <= 1'b1;
           end else begin
@@ -359,8 +364,17 @@ module jh_control_checker
   bit bank_valid[2];
   int frame_entries[int unsigned];  // entries of each frame's bank
   int frame_announced[int unsigned];  // entries announced to the report so far
-  int unsigned last_arm_key;
-  bit have_arm;
+  // Arms of one rate leave in walk order, rates interleave by arm tick. Examined entries may
+  // be armed after their bank has become the shadow again, so every frame keeps a copy of its
+  // bank as it stood at its strobe.
+  typedef struct {
+    logic [PLAN_TICK_W-1:0] tick;
+    logic [OFFSET_W-1:0] offset;
+    logic [AXIL_DATA_W-1:0] word2;
+  } entry_copy_t;
+  entry_copy_t frame_copy[int unsigned][];
+  int unsigned last_arm_key[4];
+  bit have_arm[4];
   jh_plan_win_req_t req_pipe[2];
   logic [1:0] req_valid_pipe;
   logic strobe_q;
@@ -376,7 +390,8 @@ module jh_control_checker
       frame_entries.delete();
       frame_announced.delete();
       frame_incomplete_q <= 1'b0;
-      have_arm = 1'b0;
+      have_arm = '{4{1'b0}};
+      frame_copy.delete();
       req_valid_pipe <= '0;
       strobe_q <= 1'b0;
       frame_q <= '0;
@@ -415,6 +430,19 @@ module jh_control_checker
           pending = 1'b0;
         end
         frame_bank[32'(plan_host_status.frame)] = active;
+        begin
+          int unsigned f;
+          f = 32'(plan_host_status.frame);
+          frame_copy[f] = new[bank_valid[active] ? bank_count[active] : 0];
+          foreach (frame_copy[f][i]) begin
+            frame_copy[f][i].tick = bank_tick[active][i];
+            frame_copy[f][i].offset = bank_offset[active][i];
+            frame_copy[f][i].word2 = bank_word2[active][i];
+          end
+          if (frame_copy.exists(32'(FRAME_NUM_W'(plan_host_status.frame - 4)))) begin
+            frame_copy.delete(32'(FRAME_NUM_W'(plan_host_status.frame - 4)));
+          end
+        end
         frame_entries[32'(plan_host_status.frame)] = bank_valid[active] ? bank_count[active] : 0;
         frame_announced[32'(plan_host_status.frame)] = 0;
         // Every entry of a frame is announced before the third frame after it starts.
@@ -437,26 +465,26 @@ module jh_control_checker
 
       if (plan_all_arm_valid) begin
         int unsigned k;
-        bit b;
         logic [AXIL_DATA_W-1:0] w2;
         k = entry_key(plan_all_arm.frame, plan_all_arm.index);
-        if (have_arm) begin
+        if (have_arm[plan_all_arm.entry.rate]) begin
           logic [FRAME_NUM_W-1:0] frame_step;
-          frame_step = plan_all_arm.frame - last_arm_key[27:12];
-          if (frame_step[FRAME_NUM_W-1] ||
-              (frame_step == '0 && plan_all_arm.index <= last_arm_key[11:0])) begin
+          frame_step = plan_all_arm.frame - last_arm_key[plan_all_arm.entry.rate][27:12];
+          if (frame_step[FRAME_NUM_W-1] || (frame_step == '0 &&
+              plan_all_arm.index <= last_arm_key[plan_all_arm.entry.rate][11:0])) begin
             arm_out_of_order_q <= 1'b1;
           end
         end
-        have_arm = 1'b1;
-        last_arm_key = k;
-        if (!frame_bank.exists(32'(plan_all_arm.frame))) begin
+        have_arm[plan_all_arm.entry.rate] = 1'b1;
+        last_arm_key[plan_all_arm.entry.rate] = k;
+        if (!frame_copy.exists(32'(plan_all_arm.frame)) ||
+            int'(plan_all_arm.index) >= frame_copy[32'(plan_all_arm.frame)].size()) begin
           arm_wrong_bank_q <= 1'b1;
         end else begin
-          b  = frame_bank[32'(plan_all_arm.frame)];
-          w2 = bank_word2[b][plan_all_arm.index];
-          if (bank_tick[b][plan_all_arm.index] != plan_all_arm.entry.tick ||
-              bank_offset[b][plan_all_arm.index] != plan_all_arm.entry.offset ||
+          entry_copy_t c;
+          c  = frame_copy[32'(plan_all_arm.frame)][plan_all_arm.index];
+          w2 = c.word2;
+          if (c.tick != plan_all_arm.entry.tick || c.offset != plan_all_arm.entry.offset ||
               w2[LEN_W-1:0] != plan_all_arm.entry.length ||
               w2[17:16] != plan_all_arm.entry.rate ||
               w2[21:20] != plan_all_arm.entry.modulation ||
@@ -553,6 +581,6 @@ module jh_control_checker
   else $error("arm does not match the bank of its frame");
   p_arm_order :
   assert property (!arm_out_of_order_q)
-  else $error("arms out of walk order");
+  else $error("arms of one rate out of walk order");
 
 endmodule

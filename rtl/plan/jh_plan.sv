@@ -1,4 +1,4 @@
-// Tick timebase, frame strobe, double-buffered time plan and the arming walk.
+// Tick timebase, frame strobe, double-buffered time plan, the walk and the arm queues.
 module jh_plan
   import jh_pkg::*;
   import jh_plan_pkg::*;
@@ -6,7 +6,9 @@ module jh_plan
     parameter int NUM_ENTRIES = PLAN_ENTRIES,
     parameter int NUM_CONTEXTS = NUM_CTX,
     parameter int FRAME_LEAD_TICKS = FRAME_LEAD,
-    parameter int ARM_LEAD_TICKS = ARM_LEAD,
+    parameter logic [3:0][ARM_LEAD_W-1:0] ARM_LEAD_TICKS = ARM_LEAD_RATE,  // A(r), A(0) the largest
+    parameter int QUEUE_DEPTH = ARM_QUEUE,
+    parameter int REJECT_WORDS = 8 * ARM_QUEUE,
     parameter int REPORT_LATENCY_CYCLES = REPORT_LATENCY,
     parameter int ARM_MIN_LEAD_TICKS = ARM_MIN_LEAD,
     parameter int DURATION_SHIFT = 0,  // shortens bursts for proofs at small sizes
@@ -47,7 +49,7 @@ module jh_plan
   localparam int ADDR_W = $clog2(NUM_ENTRIES);
   localparam int IDX_W = PLAN_COUNT_W;
   localparam logic [TICK_W-1:0] TICK_STEP = TICK_W'($unsigned(TICKS_PER_CYCLE));
-  localparam logic [GUARD_W:0] ARM_LEAD_G = (GUARD_W + 1)'($unsigned(ARM_LEAD_TICKS));
+  localparam logic [GUARD_W:0] ARM_LEAD_G = (GUARD_W + 1)'(ARM_LEAD_TICKS[0]);
   localparam logic [GUARD_W:0] ARM_MIN_G = (GUARD_W + 1)'($unsigned(ARM_MIN_LEAD_TICKS));
 
   // A record must reach the report a few cycles before its due cycle.
@@ -194,33 +196,27 @@ module jh_plan
   );
 
   // WALK
-  logic no_context;
   logic no_slot;
-  logic [CTX_W-1:0] free_ctx;
-  logic [NUM_CONTEXTS-1:0] held_q;
-  logic arm_now;
+  logic [3:0] queue_full;
+  logic queue_now;
+  jh_rate_e queue_rate;
   logic exam_valid_q;
-  logic exam_has_ctx_q;
+  logic exam_queued_q;
   jh_status_e exam_status_q;
   logic [TICK_W-1:0] exam_reject_due_q;
-  logic [CTX_W-1:0] exam_ctx_q;
   logic [FRAME_NUM_W-1:0] exam_frame_q;
   logic [PLAN_IDX_W-1:0] exam_index_q;
   walk_entry_t exam_entry_q;
-  logic [TICK_W-1:0] exam_start_q;
   logic [TICK_W-1:0] exam_open_base_q;
-  logic [TICK_W-1:0] exam_close_base_q;
   logic [GUARD_W-1:0] exam_guard_q;
   logic range_pop;
   logic range_valid;
   plan_range_t range_head;
 
-  assign no_context = (&held_q) || no_slot;
-
   jh_plan_walk #(
       .NUM_ENTRIES          (NUM_ENTRIES),
       .FRAME_LEAD_TICKS     (FRAME_LEAD_TICKS),
-      .ARM_LEAD_TICKS       (ARM_LEAD_TICKS),
+      .ARM_LEAD_MAX_TICKS   (int'(ARM_LEAD_TICKS[0])),
       .REPORT_LATENCY_CYCLES(REPORT_LATENCY_CYCLES),
       .TICK_RESET           (TICK_RESET)
   ) u_walk (
@@ -244,47 +240,65 @@ module jh_plan
       .cur_bank_q       (cur_bank_q),
       .nxt_valid_q      (nxt_valid_q),
       .engine_addr      (engine_addr),
-      .no_context       (no_context),
-      .free_ctx         (free_ctx),
-      .arm_now          (arm_now),
+      .queue_full       (queue_full),
+      .no_slot          (no_slot),
+      .queue_now        (queue_now),
+      .queue_rate       (queue_rate),
       .exam_valid_q     (exam_valid_q),
-      .exam_has_ctx_q   (exam_has_ctx_q),
+      .exam_queued_q    (exam_queued_q),
       .exam_status_q    (exam_status_q),
       .exam_reject_due_q(exam_reject_due_q),
-      .exam_ctx_q       (exam_ctx_q),
       .exam_frame_q     (exam_frame_q),
       .exam_index_q     (exam_index_q),
       .exam_entry_q     (exam_entry_q),
-      .exam_start_q     (exam_start_q),
       .exam_open_base_q (exam_open_base_q),
-      .exam_close_base_q(exam_close_base_q),
       .exam_guard_q     (exam_guard_q),
       .range_pop        (range_pop),
       .range_valid      (range_valid),
       .range_head       (range_head)
   );
 
-  // ARM AND SCHEDULE
+  // ARM QUEUES, ARM STAGE AND SCHEDULE
+  logic [CTX_W-1:0] free_ctx;
+  logic [NUM_CONTEXTS-1:0] held_q;
+  logic arm_now;
+  logic arm_reject;
+  logic take1_ctx_q;
+  logic [CTX_W-1:0] take1_ctx_id_q;
   logic arm_valid_q;
   jh_arm_t arm_q;
 
   jh_plan_arm #(
-      .REPORT_LATENCY_CYCLES(REPORT_LATENCY_CYCLES)
+      .NUM_CONTEXTS         (NUM_CONTEXTS),
+      .ARM_LEAD_TICKS       (ARM_LEAD_TICKS),
+      .QUEUE_DEPTH          (QUEUE_DEPTH),
+      .REJECT_WORDS         (REJECT_WORDS),
+      .REPORT_LATENCY_CYCLES(REPORT_LATENCY_CYCLES),
+      .ARM_MIN_LEAD_TICKS   (ARM_MIN_LEAD_TICKS),
+      .TICK_RESET           (TICK_RESET)
   ) u_arm (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .dp_rst_n               (dp_rst_n),
+      .tick_q                 (tick_q),
+      .queue_now              (queue_now),
+      .queue_rate             (queue_rate),
+      .queue_full             (queue_full),
       .exam_valid_q           (exam_valid_q),
-      .exam_has_ctx_q         (exam_has_ctx_q),
+      .exam_queued_q          (exam_queued_q),
       .exam_status_q          (exam_status_q),
       .exam_reject_due_q      (exam_reject_due_q),
-      .exam_ctx_q             (exam_ctx_q),
       .exam_frame_q           (exam_frame_q),
       .exam_index_q           (exam_index_q),
       .exam_entry_q           (exam_entry_q),
-      .exam_start_q           (exam_start_q),
       .exam_open_base_q       (exam_open_base_q),
-      .exam_close_base_q      (exam_close_base_q),
       .exam_guard_q           (exam_guard_q),
+      .held_q                 (held_q),
+      .free_ctx               (free_ctx),
+      .arm_now                (arm_now),
+      .arm_reject             (arm_reject),
+      .take1_ctx_q            (take1_ctx_q),
+      .take1_ctx_id_q         (take1_ctx_id_q),
       .range_valid            (range_valid),
       .range_head             (range_head),
       .range_pop              (range_pop),
@@ -308,13 +322,14 @@ module jh_plan
       .rst_n                 (rst_n),
       .tick_q                (tick_q),
       .host_plan_search      (host_plan_search),
+      .queue_now             (queue_now),
       .arm_now               (arm_now),
+      .arm_reject            (arm_reject),
       .free_ctx              (free_ctx),
       .held_q                (held_q),
       .no_slot               (no_slot),
-      .exam_valid_q          (exam_valid_q),
-      .exam_has_ctx_q        (exam_has_ctx_q),
-      .exam_ctx_q            (exam_ctx_q),
+      .take1_ctx_q           (take1_ctx_q),
+      .take1_ctx_id_q        (take1_ctx_id_q),
       .arm_valid_q           (arm_valid_q),
       .arm_q                 (arm_q),
       .plan_all_release_valid(plan_all_release_valid),

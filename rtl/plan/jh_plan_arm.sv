@@ -1,26 +1,44 @@
-// Arm command and record schedule of an examined entry.
+// Arm queues of the four rates, the arm stage and the record schedule to the report.
 module jh_plan_arm
   import jh_pkg::*;
   import jh_plan_pkg::*;
 #(
-    parameter int REPORT_LATENCY_CYCLES = REPORT_LATENCY
+    parameter int NUM_CONTEXTS = NUM_CTX,
+    parameter logic [3:0][ARM_LEAD_W-1:0] ARM_LEAD_TICKS = ARM_LEAD_RATE,
+    parameter int QUEUE_DEPTH = ARM_QUEUE,
+    parameter int REJECT_WORDS = 8 * QUEUE_DEPTH,  // rejects of one cycle per word
+    parameter int REPORT_LATENCY_CYCLES = REPORT_LATENCY,
+    parameter int ARM_MIN_LEAD_TICKS = ARM_MIN_LEAD,
+    parameter logic [TICK_W-1:0] TICK_RESET = '0,
+    localparam int OCC_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
+    input logic dp_rst_n,
 
-    // EXAMINED ENTRY
-    input logic                          exam_valid_q,
-    input logic                          exam_has_ctx_q,
-    input jh_status_e                    exam_status_q,
-    input logic        [     TICK_W-1:0] exam_reject_due_q,
-    input logic        [      CTX_W-1:0] exam_ctx_q,
-    input logic        [FRAME_NUM_W-1:0] exam_frame_q,
-    input logic        [ PLAN_IDX_W-1:0] exam_index_q,
-    input walk_entry_t                   exam_entry_q,
-    input logic        [     TICK_W-1:0] exam_start_q,
-    input logic        [     TICK_W-1:0] exam_open_base_q,
-    input logic        [     TICK_W-1:0] exam_close_base_q,
-    input logic        [    GUARD_W-1:0] exam_guard_q,
+    input logic [TICK_W-1:0] tick_q,
+
+    // EXAMINATION
+    input  logic                          queue_now,          // entry accepted in this cycle
+    input  jh_rate_e                      queue_rate,
+    output logic        [            3:0] queue_full,
+    input  logic                          exam_valid_q,
+    input  logic                          exam_queued_q,
+    input  jh_status_e                    exam_status_q,
+    input  logic        [     TICK_W-1:0] exam_reject_due_q,
+    input  logic        [FRAME_NUM_W-1:0] exam_frame_q,
+    input  logic        [ PLAN_IDX_W-1:0] exam_index_q,
+    input  walk_entry_t                   exam_entry_q,
+    input  logic        [     TICK_W-1:0] exam_open_base_q,
+    input  logic        [    GUARD_W-1:0] exam_guard_q,
+
+    // CONTEXTS
+    input  logic [NUM_CONTEXTS-1:0] held_q,
+    input  logic [       CTX_W-1:0] free_ctx,
+    output logic                    arm_now,
+    output logic                    arm_reject,
+    output logic                    take1_ctx_q,    // context on its way to the arm command
+    output logic [       CTX_W-1:0] take1_ctx_id_q,
 
     // FRAME-ENDED RANGES
     input  logic        range_valid,
@@ -33,80 +51,316 @@ module jh_plan_arm
     output jh_sched_t plan_report_sched
 );
 
+  localparam int CMP_W = 24;  // queued ticks lie within 2^23 ticks of the timebase
   localparam logic [TICK_W-1:0] DUE_LEAD = TICK_W'($unsigned(
       TICKS_PER_CYCLE * REPORT_LATENCY_CYCLES
   ));
+  localparam logic [TICK_W-1:0] REJECT_LEAD = TICK_W'(ARM_LEAD_TICKS[0]) + DUE_LEAD;
+  localparam logic [CMP_W-1:0] ARM_LATE = CMP_W'($unsigned(ARM_MIN_LEAD_TICKS / 2));
 
-  // ARM STAGE
-  // The aperture ticks take a stage of their own after the bank read.
-  logic sched_entry_valid_q;
-  logic sched_has_ctx_q;
-  jh_status_e sched_status_q;
-  logic [TICK_W-1:0] sched_reject_due_q;
-  logic [TICK_W-1:0] exam_sched_tick;
+  // Rejects are due A_max + 2 L after a cycle's tick, which keeps them on the cycle grid.
+  if (ARM_LEAD_TICKS[0][0]) begin : g_even_check
+    $error("the walk's lookahead must be a whole number of cycles");
+  end
 
-  assign exam_sched_tick = exam_start_q + TICK_W'(exam_entry_q.tick);
+  for (genvar r = 1; r < 4; r++) begin : g_lead_check
+    if (ARM_LEAD_TICKS[r] > ARM_LEAD_TICKS[0]) begin : g_lead
+      $error("every lookahead must be at most the walk's, the lookahead of rate code 0");
+    end
+  end
+
+  typedef struct packed {
+    logic [FRAME_NUM_W-1:0] frame;
+    logic [PLAN_IDX_W-1:0] index;
+    walk_entry_t entry;
+    logic [TICK_W-1:0] open_tick;
+    logic [TICK_W-1:0] arm_tick;
+    logic [GUARD_W-1:0] guard;
+  } waiting_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [FRAME_NUM_W-1:0] frame;
+    logic [PLAN_IDX_W-1:0] index;
+    jh_status_e status;
+  } reject_item_t;
+
+  // Rejects of one cycle share a due tick, the arm stage's ahead of the walk's.
+  typedef struct packed {
+    logic [TICK_W-1:0] due_tick;
+    reject_item_t arm;
+    reject_item_t walk;
+  } reject_pair_t;
+
+  // QUEUE OCCUPANCY
+  // Counted from the examination, a cycle ahead of the write, so a full queue is seen at once.
+  logic [3:0][OCC_W-1:0] occ_q;
+  logic [3:0] take_pick;
+  logic take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arm_valid_q <= 1'b0;
-      sched_entry_valid_q <= 1'b0;
-      sched_has_ctx_q <= 1'b0;
-      sched_status_q <= STATUS_DETECTED;
-      sched_reject_due_q <= '0;
+      occ_q <= '0;
     end else begin
-      arm_valid_q <= exam_valid_q && exam_has_ctx_q;
-      sched_entry_valid_q <= exam_valid_q;
-      if (exam_valid_q) begin
-        sched_has_ctx_q <= exam_has_ctx_q;
-        sched_status_q <= exam_status_q;
-        sched_reject_due_q <= exam_reject_due_q;
+      for (int r = 0; r < 4; r++) begin
+        occ_q[r] <= occ_q[r] + OCC_W'(queue_now && (queue_rate == jh_rate_e'(r))) -
+            OCC_W'(take_pick[r]);
+      end
+    end
+  end
+
+  for (genvar r = 0; r < 4; r++) begin : g_full
+    assign queue_full[r] = occ_q[r] == OCC_W'($unsigned(QUEUE_DEPTH));
+  end
+
+  // ARM QUEUES
+  waiting_t push_word;
+  logic [TICK_W-1:0] push_arm_tick;
+  logic [3:0] push;
+  logic [3:0] push_accept;
+  logic [3:0] head_valid;
+  waiting_t [3:0] head;
+
+  always_comb begin
+    push_word.frame = exam_frame_q;
+    push_word.index = exam_index_q;
+    push_word.entry = exam_entry_q;
+    push_word.open_tick = exam_open_base_q + TICK_W'(exam_entry_q.tick);
+    push_word.arm_tick = exam_open_base_q + TICK_W'(exam_entry_q.tick) -
+        TICK_W'(ARM_LEAD_TICKS[exam_entry_q.fields.rate]);
+    push_word.guard = exam_guard_q;
+  end
+
+  assign push_arm_tick = push_word.arm_tick;
+
+  for (genvar r = 0; r < 4; r++) begin : g_queue
+    assign push[r] = exam_valid_q && exam_queued_q && (exam_entry_q.fields.rate == jh_rate_e'(r));
+
+    jh_report_fifo #(
+        .DEPTH(QUEUE_DEPTH),
+        .WIDTH($bits(waiting_t))
+    ) u_queue (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .push_valid (push[r]),
+        .push_data  (push_word),
+        .push_accept(push_accept[r]),  // the occupancy count keeps it from filling
+        .pop        (take_pick[r]),
+        .head_valid (head_valid[r]),
+        .head_data  (head[r])
+    );
+  end
+
+  // ARM STAGE
+  // Of the heads whose arm tick has come, the earliest goes, ties to the lower frame and index.
+  logic [3:0] due;
+  logic [3:0][3:0] ahead;  // head r goes before head s
+  waiting_t taken;
+  logic [CMP_W-1:0] taken_lead;
+  logic late;
+  logic no_context;
+
+  for (genvar r = 0; r < 4; r++) begin : g_due
+    logic [CMP_W-1:0] wait_ticks;
+    assign wait_ticks = tick_q[CMP_W-1:0] - head[r].arm_tick[CMP_W-1:0];
+    assign due[r] = head_valid[r] && !wait_ticks[CMP_W-1];
+    for (genvar s = 0; s < 4; s++) begin : g_order
+      if (r == s) begin : g_self
+        assign ahead[r][s] = 1'b1;
+      end else begin : g_other
+        logic [CMP_W-1:0] tick_diff;
+        logic [FRAME_NUM_W-1:0] frame_diff;
+        assign tick_diff = head[r].arm_tick[CMP_W-1:0] - head[s].arm_tick[CMP_W-1:0];
+        assign frame_diff = head[r].frame - head[s].frame;
+        assign ahead[r][s] = (tick_diff != '0) ? tick_diff[CMP_W-1] :
+            (frame_diff != '0) ? frame_diff[FRAME_NUM_W-1] : (head[r].index < head[s].index);
+      end
+    end
+    assign take_pick[r] = due[r] && (&(ahead[r] | ~due));
+  end
+
+  always_comb begin
+    taken = head[0];
+    for (int r = 1; r < 4; r++) begin
+      if (take_pick[r]) begin
+        taken = head[r];
+      end
+    end
+  end
+
+  assign take = |take_pick;
+  assign taken_lead = taken.open_tick[CMP_W-1:0] - tick_q[CMP_W-1:0];
+  assign late = $signed(taken_lead) < $signed(ARM_LATE);
+  assign no_context = &held_q;
+  assign arm_now = take && dp_rst_n && !late && !no_context;
+  assign arm_reject = take && !arm_now;
+
+  // TAKEN ENTRY
+  logic take1_q;
+  jh_status_e take1_status_q;
+  logic [TICK_W-1:0] take1_reject_due_q;
+  // verilator lint_off UNUSEDSIGNAL
+  waiting_t take1_word_q;  // its arm tick has served
+  // verilator lint_on UNUSEDSIGNAL
+  jh_status_e take_status;
+
+  always_comb begin
+    if (!dp_rst_n) begin
+      take_status = STATUS_ABORTED;
+    end else if (late) begin
+      take_status = STATUS_LATE;
+    end else if (no_context) begin
+      take_status = STATUS_NO_CONTEXT;
+    end else begin
+      take_status = STATUS_DETECTED;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take1_q <= 1'b0;
+      take1_ctx_q <= 1'b0;
+      take1_ctx_id_q <= '0;
+      take1_status_q <= STATUS_DETECTED;
+      take1_reject_due_q <= '0;
+    end else begin
+      take1_q <= take;
+      take1_ctx_q <= arm_now;
+      if (take) begin
+        take1_ctx_id_q <= arm_now ? free_ctx : '0;
+        take1_status_q <= take_status;
+        take1_reject_due_q <= tick_q + REJECT_LEAD;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (exam_valid_q) begin
-      arm_q.ctx <= exam_ctx_q;
-      arm_q.frame <= exam_frame_q;
-      arm_q.index <= exam_index_q;
-      arm_q.entry.tick <= exam_entry_q.tick;
-      arm_q.entry.offset <= exam_entry_q.offset;
-      arm_q.entry.bin <= exam_entry_q.fields.bin;
-      arm_q.entry.rate <= exam_entry_q.fields.rate;
-      arm_q.entry.modulation <= exam_entry_q.fields.modulation;
-      arm_q.entry.length <= exam_entry_q.fields.length;
-      arm_q.sched_tick <= exam_sched_tick;
-      arm_q.open_tick <= exam_open_base_q + TICK_W'(exam_entry_q.tick);
-      arm_q.close_tick <= exam_close_base_q + TICK_W'(exam_entry_q.tick) +
-          TICK_W'(exam_entry_q.fields.duration);
-      arm_q.guard <= exam_guard_q;
+    if (take) begin
+      take1_word_q <= taken;
+    end
+  end
+
+  // ARM COMMAND
+  // The aperture ticks take a stage of their own after the queue read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_valid_q <= 1'b0;
+    end else begin
+      arm_valid_q <= take1_ctx_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take1_ctx_q) begin
+      arm_q.ctx <= take1_ctx_id_q;
+      arm_q.frame <= take1_word_q.frame;
+      arm_q.index <= take1_word_q.index;
+      arm_q.entry.tick <= take1_word_q.entry.tick;
+      arm_q.entry.offset <= take1_word_q.entry.offset;
+      arm_q.entry.bin <= take1_word_q.entry.fields.bin;
+      arm_q.entry.rate <= take1_word_q.entry.fields.rate;
+      arm_q.entry.modulation <= take1_word_q.entry.fields.modulation;
+      arm_q.entry.length <= take1_word_q.entry.fields.length;
+      arm_q.sched_tick <= take1_word_q.open_tick + TICK_W'(take1_word_q.guard);
+      arm_q.open_tick <= take1_word_q.open_tick;
+      arm_q.close_tick <= take1_word_q.open_tick + TICK_W'({take1_word_q.guard, 1'b0}) +
+          TICK_W'(take1_word_q.entry.fields.duration);
+      arm_q.guard <= take1_word_q.guard;
+    end
+  end
+
+  // REJECTS IN ORDER
+  reject_pair_t reject_push;
+  logic reject_push_valid;
+  logic reject_accept;
+  logic reject_valid;
+  reject_pair_t reject_head;
+  logic reject_second_q;  // the head pair's arm-stage item has gone
+  // verilator lint_off UNUSEDSIGNAL
+  reject_item_t reject_item;  // valid by the choice that made it
+  // verilator lint_on UNUSEDSIGNAL
+  logic reject_send;
+  logic reject_pop;
+
+  always_comb begin
+    reject_push.due_tick = (take1_q && !take1_ctx_q) ? take1_reject_due_q : exam_reject_due_q;
+    reject_push.arm.valid = take1_q && !take1_ctx_q;
+    reject_push.arm.frame = take1_word_q.frame;
+    reject_push.arm.index = take1_word_q.index;
+    reject_push.arm.status = take1_status_q;
+    reject_push.walk.valid = exam_valid_q && !exam_queued_q;
+    reject_push.walk.frame = exam_frame_q;
+    reject_push.walk.index = exam_index_q;
+    reject_push.walk.status = exam_status_q;
+  end
+
+  assign reject_push_valid = reject_push.arm.valid || reject_push.walk.valid;
+
+  jh_report_fifo #(
+      .DEPTH(REJECT_WORDS),
+      .WIDTH($bits(reject_pair_t))
+  ) u_rejects (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (reject_push_valid),
+      .push_data  (reject_push),
+      .push_accept(reject_accept),      // the backlog stays within what the arm queues held
+      .pop        (reject_pop),
+      .head_valid (reject_valid),
+      .head_data  (reject_head)
+  );
+
+  assign reject_item = (reject_head.arm.valid && !reject_second_q) ? reject_head.arm :
+      reject_head.walk;
+  assign reject_send = !arm_valid_q && reject_valid;
+  assign reject_pop = reject_send &&
+      (reject_second_q || !reject_head.arm.valid || !reject_head.walk.valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reject_second_q <= 1'b0;
+    end else if (reject_send) begin
+      reject_second_q <= !reject_pop;
     end
   end
 
   // SCHEDULE
+  // Armed entries go first, rejects in their order next, and frame-ended ranges in the cycles left.
   logic sched_valid_q;
   jh_sched_t sched_q;
+  logic [TICK_W-1:0] armed_due;
 
-  assign range_pop = !sched_entry_valid_q && range_valid;
+  // A due tick is raised to the tick of its due cycle, so that records due in one cycle meet
+  // the report's tie-break on frame and index whatever the parity of their close ticks.
+  assign armed_due = arm_q.close_tick + DUE_LEAD + TICK_W'(arm_q.close_tick[0] ^ TICK_RESET[0]);
+
+  assign range_pop = !arm_valid_q && !reject_valid && range_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_valid_q <= 1'b0;
     end else begin
-      sched_valid_q <= sched_entry_valid_q || range_pop;
+      sched_valid_q <= arm_valid_q || reject_send || range_pop;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sched_entry_valid_q) begin
+    if (arm_valid_q) begin
       sched_q.frame <= arm_q.frame;
       sched_q.index <= arm_q.index;
       sched_q.last_index <= arm_q.index;
-      sched_q.has_ctx <= sched_has_ctx_q;
+      sched_q.has_ctx <= 1'b1;
       sched_q.ctx <= arm_q.ctx;
-      sched_q.status <= sched_status_q;
-      sched_q.due_tick <= sched_has_ctx_q ? arm_q.close_tick + DUE_LEAD : sched_reject_due_q;
+      sched_q.status <= STATUS_DETECTED;
+      sched_q.due_tick <= armed_due;
+    end else if (reject_send) begin
+      sched_q.frame <= reject_item.frame;
+      sched_q.index <= reject_item.index;
+      sched_q.last_index <= reject_item.index;
+      sched_q.has_ctx <= 1'b0;
+      sched_q.ctx <= '0;
+      sched_q.status <= reject_item.status;
+      sched_q.due_tick <= reject_head.due_tick;
     end else if (range_pop) begin
       sched_q.frame <= range_head.frame;
       sched_q.index <= range_head.first;

@@ -28,6 +28,8 @@ module jh_plan_checker
     // verilator lint_on UNUSEDSIGNAL
 );
 
+  localparam int ARM_LEAD_AFTER = ARM_MIN_LEAD_TICKS / 2 - 4;  // open after the arm command
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -49,7 +51,7 @@ module jh_plan_checker
   assert property (plan_all_arm_valid |-> $signed(
       plan_all_arm.open_tick - plan_all_tick
   ) >= $signed(
-      TICK_W'(ARM_MIN_LEAD_TICKS - 4)
+      TICK_W'(ARM_LEAD_AFTER)
   ))
   else $error("aperture opens too soon after its arm");
   p_arm_after_release :

@@ -16,15 +16,16 @@ module jh_plan_release
     input logic [       7:0] host_plan_search,
 
     // ALLOCATION
+    input  logic                    queue_now,
     input  logic                    arm_now,
+    input  logic                    arm_reject,
     output logic [       CTX_W-1:0] free_ctx,
     output logic [NUM_CONTEXTS-1:0] held_q,
     output logic                    no_slot,
 
     // CONTEXTS ON THEIR WAY TO THE ARM
-    input logic                exam_valid_q,
-    input logic                exam_has_ctx_q,
-    input logic    [CTX_W-1:0] exam_ctx_q,
+    input logic                take1_ctx_q,
+    input logic    [CTX_W-1:0] take1_ctx_id_q,
     input logic                arm_valid_q,
     // verilator lint_off UNUSEDSIGNAL
     input jh_arm_t             arm_q,           // context, close tick and rate
@@ -102,14 +103,14 @@ module jh_plan_release
 
   assign release_ready = drained_q & held_q;
 
-  // A context on its way from examination to arm still has its old drain tick.
+  // A context on its way from the arm stage to the arm command still has its old drain tick.
   always_comb begin
     drain_stale = '0;
     if (arm_now) begin
       drain_stale[free_ctx] = 1'b1;
     end
-    if (exam_valid_q && exam_has_ctx_q) begin
-      drain_stale[exam_ctx_q] = 1'b1;
+    if (take1_ctx_q) begin
+      drain_stale[take1_ctx_id_q] = 1'b1;
     end
     if (arm_valid_q) begin
       drain_stale[arm_q.ctx] = 1'b1;
@@ -174,7 +175,8 @@ module jh_plan_release
     if (!rst_n) begin
       slots_used_q <= '0;
     end else begin
-      slots_used_q <= slots_used_q + SLOT_COUNT_W'(arm_now) - SLOT_COUNT_W'(report_plan_slot_valid);
+      slots_used_q <= slots_used_q + SLOT_COUNT_W'(queue_now) - SLOT_COUNT_W'(arm_reject) -
+          SLOT_COUNT_W'(report_plan_slot_valid);
     end
   end
 

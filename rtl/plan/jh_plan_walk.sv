@@ -5,7 +5,7 @@ module jh_plan_walk
 #(
     parameter int NUM_ENTRIES = PLAN_ENTRIES,
     parameter int FRAME_LEAD_TICKS = FRAME_LEAD,
-    parameter int ARM_LEAD_TICKS = ARM_LEAD,
+    parameter int ARM_LEAD_MAX_TICKS = ARM_LEAD_MAX,
     parameter int REPORT_LATENCY_CYCLES = REPORT_LATENCY,
     parameter logic [TICK_W-1:0] TICK_RESET = '0,
     localparam int ADDR_W = $clog2(NUM_ENTRIES),
@@ -19,7 +19,7 @@ module jh_plan_walk
     input logic                   strobe_accept,
     input logic [FRAME_NUM_W-1:0] frame_q,
     input logic [    GUARD_W-1:0] guard_q,
-    input logic [  GUARD_W+1-1:0] guard_lead_q,   // G + A
+    input logic [  GUARD_W+1-1:0] guard_lead_q,   // G + A_max
     input logic [  GUARD_W+1-1:0] guard_min_q,    // G + ARM_MIN_LEAD
 
     // BANKS
@@ -35,23 +35,21 @@ module jh_plan_walk
     output logic                                nxt_valid_q,
     output logic        [ADDR_W-1:0]            engine_addr,
 
-    // CONTEXTS AND SLOTS
-    input  logic             no_context,
-    input  logic [CTX_W-1:0] free_ctx,
-    output logic             arm_now,
+    // ARM QUEUES AND SLOTS
+    input  logic     [3:0] queue_full,
+    input  logic           no_slot,
+    output logic           queue_now,
+    output jh_rate_e       queue_rate,
 
     // EXAMINED ENTRY
     output logic                          exam_valid_q,
-    output logic                          exam_has_ctx_q,
+    output logic                          exam_queued_q,
     output jh_status_e                    exam_status_q,
     output logic        [     TICK_W-1:0] exam_reject_due_q,
-    output logic        [      CTX_W-1:0] exam_ctx_q,
     output logic        [FRAME_NUM_W-1:0] exam_frame_q,
     output logic        [ PLAN_IDX_W-1:0] exam_index_q,
     output walk_entry_t                   exam_entry_q,
-    output logic        [     TICK_W-1:0] exam_start_q,
     output logic        [     TICK_W-1:0] exam_open_base_q,   // F - G
-    output logic        [     TICK_W-1:0] exam_close_base_q,  // F + G
     output logic        [    GUARD_W-1:0] exam_guard_q,
 
     // FRAME-ENDED RANGES
@@ -68,7 +66,7 @@ module jh_plan_walk
       TICKS_PER_CYCLE * REPORT_LATENCY_CYCLES
   ));
   localparam logic [TICK_W-1:0] FRAME_LEAD_T = TICK_W'($unsigned(FRAME_LEAD_TICKS));
-  localparam logic [TICK_W-1:0] REJECT_LEAD = TICK_W'($unsigned(ARM_LEAD_TICKS)) + DUE_LEAD;
+  localparam logic [TICK_W-1:0] REJECT_LEAD = TICK_W'($unsigned(ARM_LEAD_MAX_TICKS)) + DUE_LEAD;
   localparam logic signed [REL_W-1:0] REL_START = REL_W'(TICKS_PER_CYCLE - FRAME_LEAD_TICKS);
   localparam logic signed [REL_W-1:0] REL_STEP = REL_W'(TICKS_PER_CYCLE);
   localparam logic signed [REL_W-1:0] REL_MAX = {2'b01, {(REL_W - 2) {1'b0}}};
@@ -92,7 +90,7 @@ module jh_plan_walk
   logic signed [REL_W-1:0] nxt_delta_q;  // F of the next walk minus F of this one
 
   // The walk's limits are kept as sums in their own registers, a cycle behind GUARD.
-  logic signed [REL_W-1:0] rel_open_lead_q;  // cur_rel_q + G + A
+  logic signed [REL_W-1:0] rel_open_lead_q;  // cur_rel_q + G + A_max
   logic signed [REL_W-1:0] rel_open_min_q;  // cur_rel_q + G + ARM_MIN_LEAD
   logic signed [REL_W-1:0] next_open_limit_q;  // nxt_delta_q + G
 
@@ -107,7 +105,7 @@ module jh_plan_walk
 
   // EXAMINATION
   logic signed [REL_W-1:0] head_tick;
-  logic signed [REL_W-1:0] rel_open_lead;  // timebase minus (open - A), relative to T
+  logic signed [REL_W-1:0] rel_open_lead;  // timebase minus (open - A_max), relative to T
   logic signed [REL_W-1:0] rel_open_min;
   logic signed [REL_W-1:0] next_open_limit;
   logic exhausted;
@@ -118,6 +116,7 @@ module jh_plan_walk
   logic opens_past;
   logic drain_stop;
   logic examine;
+  logic no_room;
   logic [IDX_W-1:0] idx_next;
 
   assign head_tick = $signed(REL_W'(head.tick));
@@ -136,7 +135,9 @@ module jh_plan_walk
   assign drain_stop = cur_valid_q && nxt_valid_q &&
       (exhausted || cur_blocked_q || !dp_rst_n || (head_ok && opens_past));
   assign examine = head_ok && !cur_blocked_q && dp_rst_n && due_now && !opens_past;
-  assign arm_now = examine && !invalid && !late && !no_context;
+  assign no_room = queue_full[head.fields.rate] || no_slot;
+  assign queue_now = examine && !invalid && !late && !no_room;
+  assign queue_rate = head.fields.rate;
   assign idx_next = cur_idx_q + IDX_W'(examine);
 
   // Engine reads the entry after the head, so it is ready when the head is examined.
@@ -150,7 +151,7 @@ module jh_plan_walk
       exam_status = STATUS_INVALID;
     end else if (late) begin
       exam_status = STATUS_LATE;
-    end else if (no_context) begin
+    end else if (no_room) begin
       exam_status = STATUS_NO_CONTEXT;
     end else begin
       exam_status = STATUS_DETECTED;
@@ -160,17 +161,15 @@ module jh_plan_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exam_valid_q <= 1'b0;
-      exam_has_ctx_q <= 1'b0;
+      exam_queued_q <= 1'b0;
       exam_status_q <= STATUS_DETECTED;
       exam_reject_due_q <= '0;
-      exam_ctx_q <= '0;
     end else begin
       exam_valid_q <= examine;
       if (examine) begin
-        exam_has_ctx_q <= arm_now;
+        exam_queued_q <= queue_now;
         exam_status_q <= exam_status;
         exam_reject_due_q <= tick_q + REJECT_LEAD;
-        exam_ctx_q <= arm_now ? free_ctx : '0;
       end
     end
   end
@@ -180,9 +179,7 @@ module jh_plan_walk
       exam_frame_q <= cur_frame_q;
       exam_index_q <= PLAN_IDX_W'(cur_idx_q);
       exam_entry_q <= head;
-      exam_start_q <= cur_start_q;
       exam_open_base_q <= cur_start_q - TICK_W'(guard_q);
-      exam_close_base_q <= cur_start_q + TICK_W'(guard_q);
       exam_guard_q <= guard_q;
     end
   end

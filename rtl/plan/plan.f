@@ -6,5 +6,6 @@ jh_plan_arm.sv
 jh_plan_release.sv
 jh_plan.sv
 jh_plan_walk_checker.sv
+jh_plan_arm_checker.sv
 jh_plan_release_checker.sv
 jh_plan_checker.sv

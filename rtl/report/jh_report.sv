@@ -63,6 +63,7 @@ module jh_report
   localparam int REJECT_W = DUE_W + FRAME_NUM_W + PLAN_IDX_W + 4;
   localparam logic [STORE_SLOT_W:0] SLOTS_ALL = (STORE_SLOT_W + 1)'($unsigned(NUM_SLOTS));
 
+  // The due list orders by frame and index, which lead the word.
   typedef struct packed {
     logic [FRAME_NUM_W-1:0] frame;
     logic [PLAN_IDX_W-1:0] index;
@@ -242,8 +243,9 @@ module jh_report
   );
 
   // REJECTED ENTRIES
-  // Rejects are due A / 2 + L cycles after their examination, so arrival order is due order.
-  // The queue holds that many cycles of rejects plus the longest departure backlog.
+  // Rejects are due A_max / 2 + L cycles after their rejection and the plan sends them in the
+  // order of their rejection, so arrival order is due order. The queue holds that many cycles
+  // of rejects plus the longest departure backlog.
   reject_t reject_push;
   reject_t reject_head;
   logic reject_valid;

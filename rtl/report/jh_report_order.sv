@@ -1,4 +1,4 @@
-// Due list of armed records, kept sorted by due tick in flops; equal ticks keep arrival order.
+// Due list of armed records in flops, sorted by due tick, then frame, then plan index.
 module jh_report_order
   import jh_pkg::*;
 #(
@@ -24,7 +24,15 @@ module jh_report_order
   logic [DEPTH-1:0][DUE_W-1:0] due_q;
   logic [DEPTH-1:0][DATA_W-1:0] data_q;
 
-  // An entry stays ahead of the new one when its due tick is not later, by modular difference.
+  // The top bits of a word are its frame and plan index. An entry stays ahead of the new one
+  // when its due tick is earlier, by modular difference, or equal with an earlier frame or a
+  // lower index, because arms come in arm order rather than plan order.
+  localparam int KEY_W = FRAME_NUM_W + PLAN_IDX_W;
+  logic [FRAME_NUM_W-1:0] insert_frame;
+  logic [ PLAN_IDX_W-1:0] insert_index;
+
+  assign {insert_frame, insert_index} = insert_data[DATA_W-1-:KEY_W];
+
   logic [DEPTH:0] stays;
   logic [DEPTH-1:0][DUE_W-1:0] due_next;
   logic [DEPTH-1:0][DATA_W-1:0] data_next;
@@ -36,8 +44,16 @@ module jh_report_order
     stays = '0;
     for (int i = 0; i < DEPTH; i++) begin
       logic [DUE_W-1:0] diff;
+      logic [FRAME_NUM_W-1:0] frame;
+      logic [PLAN_IDX_W-1:0] index;
+      logic [FRAME_NUM_W-1:0] frame_diff;
+      logic key_before;
       diff = due_q[i] - insert_due;
-      stays[i] = (COUNT_W'($unsigned(i)) < count_q) && (diff[DUE_W-1] || (diff == '0));
+      {frame, index} = data_q[i][DATA_W-1-:KEY_W];
+      frame_diff = frame - insert_frame;
+      key_before = (frame_diff != '0) ? frame_diff[FRAME_NUM_W-1] : (index < insert_index);
+      stays[i] = (COUNT_W'($unsigned(i)) < count_q) &&
+          (diff[DUE_W-1] || ((diff == '0) && key_before));
     end
   end
 

@@ -26,6 +26,10 @@ module jh_select
     output logic select_front_active
 );
 
+  if (!jh_select_pkg::LEADS_MATCH) begin : g_lead_check
+    $error("the plan's lookahead A(r) is not the start history 16 H(r) plus 2 ARM_MARGIN");
+  end
+
   logic buffer_pipe_read_valid;
   logic [SLOT_W-1:0] buffer_pipe_read_slot;
   logic [FRAME_NUM_W-1:0] buffer_pipe_read_frame;

@@ -24,6 +24,11 @@ package jh_select_pkg;
   // output 0 has full filter history, but no earlier than START_MARGIN_FRAMES before the frame
   // of its arm cycle. A lead cut by the arm is rounded down to a multiple of D.
   localparam int HISTORY_FRAMES[4] = '{160, 68, 24, 3};
+  // The plan's lookahead of each rate is this history and the arming margin.
+  localparam bit LEADS_MATCH = (ARM_LEAD_2M == 16 * HISTORY_FRAMES[0] + 2 * ARM_MARGIN) &&
+      (ARM_LEAD_4M == 16 * HISTORY_FRAMES[1] + 2 * ARM_MARGIN) &&
+      (ARM_LEAD_8M == 16 * HISTORY_FRAMES[2] + 2 * ARM_MARGIN) &&
+      (ARM_LEAD_16M == 16 * HISTORY_FRAMES[3] + 2 * ARM_MARGIN);
   localparam int START_MARGIN_FRAMES = 2;
   // The wideband feed runs this many samples past the newest sample of the last RRC window.
   localparam int WIDE_TAIL = MF_HISTORY - RRC_TAPS / 2;

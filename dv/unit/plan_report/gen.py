@@ -143,8 +143,9 @@ def dp_reset():
     s.at(strobe3 + 30, 'D', 0)
     strobe4 = strobe3 + spacing
     s.at(strobe4, 'S')
-    # the first arm of a frame is broadcast at this many cycles after its strobe
-    first_arm = (16384 + 100 - 64 - m.ARM_LEAD) // 2 + m.ARM_DELAY
+    # the first arm of a frame (rate 0, taken as soon as it joins its queue) is broadcast at
+    # this many cycles after its strobe
+    first_arm = (16384 + 100 - 64 - m.ARM_LEAD_MAX) // 2 + m.QUEUE_DELAY + m.ARM_DELAY
     strobe5 = strobe4 + spacing
     s.at(strobe5, 'S')
     s.at(strobe5 + first_arm + 1, 'D', 1)  # rises one cycle after the arm
@@ -285,7 +286,7 @@ def release():
     dur = m.duration_ticks(128, 3)
     drain = t0 + s.guard + dur + m.drain_ticks(3, 8)
     # open - A on the first tick at or after the drain tick, and one cycle earlier
-    reuse = drain + (drain % 2) + m.ARM_LEAD + s.guard
+    reuse = drain + (drain % 2) + m.ARM_LEAD[3] + s.guard
     lockstep = [entry(t0, length=128, bin_=k % 32) for k in range(64)]
     lockstep += [entry(reuse - 2, bin_=7), entry(reuse, bin_=8), entry(reuse, bin_=9)]
     c = s.write_plan(strobe3 + 10, lockstep)
@@ -424,10 +425,90 @@ def ranges():
     s.check = check
     return s, strobes[-1] + 40000
 
+def arm_order():
+    """Mixed rates in tick order whose arm order differs from plan order, across a plan swap
+    with a 16 Msym/s burst spanning the frame boundary, and equal arm ticks of two rates."""
+    s = Scenario()
+    spacing = 20000  # frames of 40,000 ticks
+    a_plan = [entry(39000, rate=3, length=256, bin_=1),  # spans the boundary
+              entry(39700, rate=3, length=128, bin_=2),  # opens in the last FRAME_LEAD - A(3) ticks
+              entry(39950, rate=1, length=128, bin_=3),
+              entry(41000, rate=0, length=128, bin_=4)]  # past the new frame start: frame ended
+    c = s.write_plan(0, a_plan)
+    s.at(c + 1, 'C', len(a_plan))
+    strobe1 = c + 10
+    s.at(strobe1, 'S')
+    # equal arm ticks at 16 and 8 Msym/s in tick order and out of it, and a 2 Msym/s entry one
+    # tick ahead of them, which still waits the two cycles from its examination
+    tie = 9000
+    tie2 = 14000
+    b_plan = [entry(100, rate=0, length=128, bin_=5),
+              entry(2000, rate=2, length=128, bin_=6),
+              entry(2100, rate=3, length=128, bin_=7),
+              entry(tie, rate=3, length=128, bin_=8),
+              entry(tie + m.ARM_LEAD[2] - m.ARM_LEAD[3], rate=2, length=128, bin_=9),
+              entry(tie + m.ARM_LEAD[0] - m.ARM_LEAD[3] - 1, rate=0, length=128, bin_=10),
+              entry(tie2, rate=2, length=128, bin_=11),
+              entry(tie2 - m.ARM_LEAD[2] + m.ARM_LEAD[3], rate=3, length=128, bin_=12)]
+    c = s.write_plan(strobe1 + 20, b_plan)
+    s.at(c + 1, 'C', len(b_plan))
+    strobe2 = strobe1 + spacing
+    s.at(strobe2, 'S')
+    strobe3 = strobe2 + spacing
+    s.at(strobe3, 'S')
+
+    def check(mdl):
+        order = [(frame, index) for _, _, frame, index, _, _, _ in sorted(mdl.arms)]
+        print('arm order (frame, index):', order)
+        first = order[:8]
+        if first[:4] != [(2, 0), (1, 2), (1, 0), (1, 1)]:
+            raise SystemExit('arms around the swap in order %s' % first[:4])
+        ties = [key for key in order if key[0] == 2 and key[1] in (3, 4, 5, 6, 7)]
+        if ties != [(2, 3), (2, 4), (2, 5), (2, 6), (2, 7)]:
+            raise SystemExit('equal arm ticks taken in order %s' % ties)
+        ended = [(d, w) for d, w, _ in mdl.departures
+                 if ((w >> 111) & 0xFFFF, (w >> 99) & 0xFFF) == (1, 3)]
+        if not ended or ((ended[0][1] >> 89) & 0xF) != m.FRAME_ENDED:
+            raise SystemExit('the entry opening past the new frame start is not frame ended')
+        spanning = [a for a in mdl.arms if (a[2], a[3]) == (1, 0)]
+        if not spanning or spanning[0][0] <= strobe2:
+            raise SystemExit('the spanning burst was not armed after the swap')
+
+    s.check = check
+    return s, strobe3 + 40000
+
+
+def queue_full():
+    """65 entries of one rate in one queue window, 64 of them on one arm tick, and 64 entries
+    of 2 Msym/s on one open tick."""
+    s = Scenario()
+    plan = [entry(20000, rate=3, length=128, bin_=k % 32) for k in range(65)]
+    plan += [entry(34000, rate=0, length=128, bin_=k % 32) for k in range(64)]
+    c = s.write_plan(0, plan)
+    s.at(c + 1, 'C', len(plan))
+    strobe1 = c + 10
+    s.at(strobe1, 'S')
+
+    def check(mdl):
+        status = {((w >> 99) & 0xFFF): (w >> 89) & 0xF for _, w, _ in mdl.departures}
+        if status[64] != m.NO_CONTEXT or any(status[i] == m.NO_CONTEXT for i in range(64)):
+            raise SystemExit('the 65th entry of a full queue is not the one rejected')
+        for rate in (3, 0):
+            waits = [cyc - ready for cyc, r, _, _, ready in mdl.takes if r == rate]
+            if len(waits) != 64 or max(waits) > 63:
+                raise SystemExit('rate %d: %d entries taken, longest wait %d cycles'
+                                 % (rate, len(waits), max(waits)))
+            print('rate %d: 64 entries taken, longest wait past the arm cycle %d cycles'
+                  % (rate, max(waits)))
+
+    s.check = check
+    return s, strobe1 + 60000
+
 SCENARIOS = {'lockstep': lockstep, 'drain': drain, 'reset': dp_reset, 'wrap': wrap,
              'random1': lambda: random_mix(1), 'random2': lambda: random_mix(2),
              'overload': overload, 'first': first_entry, 'release': release,
-             'lockstep_lone': lockstep_lone, 'store_full': store_full, 'ranges': ranges}
+             'lockstep_lone': lockstep_lone, 'store_full': store_full, 'ranges': ranges,
+             'arm_order': arm_order, 'queue_full': queue_full}
 
 
 def run(name, outdir):
@@ -487,7 +568,7 @@ def run(name, outdir):
         # a read reaches the bank one cycle after the request
         for r in [r for r in reads if r[0] == cyc]:
             win_expect.append((cyc + 2, 0, mdl.read(r[1], r[2])))
-    if mdl.pending_records or mdl.range_queue:
+    if mdl.pending_records or mdl.range_queue or any(mdl.queues):
         raise SystemExit('scenario ends before every record has departed')
     if check is not None:
         check(mdl)

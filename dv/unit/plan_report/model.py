@@ -2,18 +2,21 @@ import heapq
 
 TICK_MOD = 1 << 48
 FRAME_LEAD = 16384
-ARM_LEAD = 2816
+ARM_LEAD = (2688, 1216, 512, 176)  # A(r) in ticks by rate code
+ARM_LEAD_MAX = ARM_LEAD[0]
 ARM_MIN_LEAD = 64
+ARM_QUEUE = 64
 REPORT_LATENCY = 4096
 NUM_CTX = 64
 RECORD_FIFO_DEPTH = 512
-RECORD_SLOTS = 256
+RECORD_SLOTS = 512
 SEARCH_DEFAULT = 8
 # drain ticks after the close: DRAIN_BASE[r] + max(0, DRAIN_STEP x search - DRAIN_CREDIT[r])
 DRAIN_BASE = (5888, 3216, 1880, 1212)
 DRAIN_CREDIT = (15145, 5772, 1086, -1257)
 DRAIN_STEP = 21
-ARM_DELAY = 2  # examination to arm broadcast, cycles
+ARM_DELAY = 2  # arm stage to arm broadcast, cycles
+QUEUE_DELAY = 2  # examination to the first cycle the arm stage may take the entry
 
 DETECTED, MISSED, INVALID, LATE, NO_CONTEXT, FRAME_ENDED, ABORTED = range(7)
 
@@ -116,6 +119,8 @@ class Model:
         self.range_queue = []
         self.departures = []  # (cycle, word, ctx)
         self.arms = []  # (cycle of broadcast, ctx, frame, index, sched, open, close)
+        self.queues = [[] for _ in range(4)]  # waiting entries of each rate, in examination order
+        self.takes = []  # (cycle, rate, frame, index, arm cycle) of every entry the arm stage took
         self.rises = []  # cycles at which the datapath reset rose
         self.dp_bit = False
         self.dp_low_until = 1  # dp_rst_n is low through this cycle
@@ -197,22 +202,50 @@ class Model:
         else:
             self.slots_used -= sum(1 for c in self.slot_free_at if c <= self.cycle)
             self.slot_free_at = [c for c in self.slot_free_at if c > self.cycle]
-            free = [c for c in range(NUM_CTX) if not self.held[c]]
-            status = DETECTED if free and self.slots_used < self.slots else NO_CONTEXT
+            room = len(self.queues[e.rate]) < ARM_QUEUE and self.slots_used < self.slots
+            status = DETECTED if room else NO_CONTEXT
         if status != DETECTED:
-            self.add_record(t + ARM_LEAD + 2 * REPORT_LATENCY, walk.frame, index,
+            self.add_record(t + ARM_LEAD_MAX + 2 * REPORT_LATENCY, walk.frame, index,
                             ('reject', status))
+            return
+        self.slots_used += 1
+        arm_tick = open_ - ARM_LEAD[e.rate]
+        arm_cycle = max(self.cycle + QUEUE_DELAY, self.due_cycle(arm_tick))
+        self.queues[e.rate].append((arm_tick, walk.frame, index, walk.start, e, arm_cycle, open_,
+                                   self.guard))
+
+    def arm_stage(self, dp_low):
+        """Takes the earliest due head of the four queues, ties to the lower frame and index."""
+        heads = [(q[0][0], q[0][1], q[0][2], r) for r, q in enumerate(self.queues)
+                 if q and q[0][5] <= self.cycle]
+        if not heads:
+            return
+        rate = min(heads)[3]
+        arm_tick, frame, index, start, e, arm_cycle, open_, guard = self.queues[rate].pop(0)
+        self.takes.append((self.cycle, rate, frame, index, arm_cycle))
+        t = self.tick()
+        free = [c for c in range(NUM_CTX) if not self.held[c]]
+        if dp_low:
+            status = ABORTED
+        elif open_ - t < ARM_MIN_LEAD // 2:
+            status = LATE
+        elif not free:
+            status = NO_CONTEXT
+        else:
+            status = DETECTED
+        if status != DETECTED:
+            self.slot_free_at.append(self.cycle + 1)
+            self.add_record(t + ARM_LEAD_MAX + 2 * REPORT_LATENCY, frame, index, ('reject', status))
             return
         ctx = free[0]
         self.held[ctx] = True
         self.held_since[ctx] = self.cycle
-        self.slots_used += 1
-        sched = walk.start + e.tick
-        close = sched + self.guard + duration_ticks(e.length, e.rate)
+        sched = start + e.tick
+        close = sched + guard + duration_ticks(e.length, e.rate)
         self.drain[ctx] = close + drain_ticks(e.rate, self.search)
-        self.arms.append((self.cycle + ARM_DELAY, ctx, walk.frame, index, sched, open_, close))
+        self.arms.append((self.cycle + ARM_DELAY, ctx, frame, index, sched, open_, close))
         self.release_of[ctx] = [None]  # filled in with the release cycle
-        self.add_record(close + 2 * REPORT_LATENCY, walk.frame, index,
+        self.add_record(close + 2 * REPORT_LATENCY, frame, index,
                         ('ctx', ctx, self.cycle, self.release_of[ctx]))
 
     def end_range(self, walk, first, due_tick):
@@ -247,12 +280,14 @@ class Model:
                     drain_stop = True
             if not drain_stop and remaining and not cur.blocked:
                 e = cur.entries[cur.idx]
-                if t >= self.open_tick(cur, e) - ARM_LEAD:
+                if t >= self.open_tick(cur, e) - ARM_LEAD_MAX:
                     self.examine(cur, e)
                     cur.idx += 1
                     examined = True
         if self.nxt is not None and dp_low:
             self.nxt.blocked = True
+
+        self.arm_stage(dp_low)
 
         # strobe
         accepted = False

@@ -11,3 +11,5 @@ $(eval $(call sim_test,plan_report_lockstep_lone,tb_plan_report,dv/unit/plan_rep
 $(eval $(call sim_test,plan_report_store_full,tb_plan_report_slots,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py store_full))
 $(eval $(call sim_test,plan_report_ranges,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py ranges))
 $(eval $(call sim_test,plan_report_time,tb_plan_report_time,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py release))
+$(eval $(call sim_test,plan_report_arm_order,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py arm_order))
+$(eval $(call sim_test,plan_report_queue_full,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py queue_full))

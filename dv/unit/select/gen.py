@@ -13,7 +13,8 @@ MER_LIMIT_DB = 30.0
 HISTORY_MER_LIMIT_DB = 40.0  # first symbols after a burst on the same carrier, full history
 LATENCY_TICKS = 5200
 WIDE_FIRST_CHECKED = 16  # outputs from here on have their whole window at wideband index 0 or later
-ARM_LEAD = 2816  # the specification's arm lookahead A in ticks
+ARM_LEAD = (2688, 1216, 512, 176)  # the specification's lookahead A(r) in ticks by rate code
+ARM_LATEST = 135  # ticks past open - A(r) that an arm of a plan within capacity may come
 DUE_TICKS = 8192  # close to due tick, the earliest a record can leave and free its context
 
 
@@ -54,7 +55,7 @@ class Scenario:
     # COMMANDS
     def arm(self, ctx, open_tick, close_tick, rate, bin_index, offset, lead):
         tick = (open_tick - lead) & ~1
-        assert open_tick - tick >= 62
+        assert open_tick - tick >= 28
         command = ["A", tick, ctx, open_tick, close_tick, rate, bin_index, offset, 0]
         self.commands.append(command)
         arm = dict(ctx=ctx, open=open_tick, close=close_tick, rate=rate, bin=bin_index, offset=offset,
@@ -78,7 +79,7 @@ class Scenario:
         for c in arms:
             while c[1] in used:
                 c[1] -= 2
-            assert c[3] - c[1] >= 62
+            assert c[3] - c[1] >= 28
             used.add(c[1])
 
     # OUTPUT FILES
@@ -338,20 +339,26 @@ def scenario_history(outdir):
 
 
 def scenario_lookahead(outdir):
-    """Contexts armed the full lookahead before their open, checked against a model with a much
-    longer history, so output 0 must already have its whole filter history. One 2 Msym/s
-    context is armed 64 cycles late, as the last of 64 entries opening on one tick."""
+    """Contexts armed A(r) before their open, A(r) - 135 ticks before it (the latest arm of a plan
+    within capacity, the last of 64 entries on one arm tick), and at the least lead with which
+    select keeps the full history, checked against a model with a much longer history, so
+    output 0 must already have its whole filter history."""
     sc = Scenario(seed=53, frames=1500)
     rng = sc.rng
     sc.add_noise(5000.0)
     end_tick = 0
-    cases = [(0, 3, 0), (1, 9, 0), (2, 14, 0), (3, 20, 0), (0, 27, 128), (0, 30, 128 + 16)]
-    for ctx, (rate, b, late) in enumerate(cases):
+    bins = ((3, 27, 30), (9, 5, 6), (14, 11, 12), (20, 17, 18))
+    cases = []
+    for rate in range(4):
+        least = 16 * (model.HISTORY_FRAMES[rate] - 2) + 15
+        cases += [(rate, bins[rate][0], ARM_LEAD[rate]), (rate, bins[rate][1], ARM_LEAD[rate] - ARM_LATEST),
+                  (rate, bins[rate][2], least)]
+    for ctx, (rate, b, lead) in enumerate(cases):
         d = model.decimation(rate)
         offset = int(round(rng.uniform(-0.05, 0.05) / d * 2**32))
         open_tick = 6000 + 37 * ctx + int(rng.integers(0, 16))
         close_tick = open_tick + span_ticks(rate, 40)
-        arm = sc.arm(ctx, open_tick, close_tick, rate, b, offset, ARM_LEAD - late)
+        arm = sc.arm(ctx, open_tick, close_tick, rate, b, offset, lead)
         arm_tick = arm["command"][1]
         # reference: 64 frames more history, a multiple of every D so the grid is unchanged
         arm["extra_history"] = 64
@@ -360,7 +367,7 @@ def scenario_lookahead(outdir):
         full = np.abs(own - reference).max()
         assert model.start_lead(open_tick, arm_tick, rate) == model.HISTORY_FRAMES[rate]
         assert full < 1 / 16, "the start rule leaves the outputs short of history"
-        message = f"rate {rate} armed {ARM_LEAD - late} ticks ahead: outputs off the reference by {full:.1e} LSB"
+        message = f"rate {rate} armed {lead} ticks ahead: outputs off the reference by {full:.1e} LSB"
         # A quarter of the history must be visible in the first outputs, or the check would be
         # blind. At 16 Msym/s output 0 needs nothing before the frame of its open tick.
         if rate < 3:

@@ -45,8 +45,9 @@ burst modulator) is not built yet.
   32-bit NCO for the per-burst hop, zero to three half-band decimators and a
   64-phase interpolating root-raised-cosine filter to two samples per
   symbol for the search. A second output per pipe carries the half-band
-  (wideband) samples to the hold buffer. The arm lookahead of 2,816 ticks
-  gives every rate its full filter history at the aperture open.
+  (wideband) samples to the hold buffer. Each rate is armed at its own
+  lookahead (2,688 ticks at 2 Msym/s down to 176 at 16 Msym/s), which gives
+  it its full filter history at the aperture open.
 - Start-of-burst search: 64-symbol preamble correlation in eight segments,
   three frequency hypotheses, two 8-point DFTs per hypothesis (48 cells),
   and a max and double-threshold decision that only accepts arrivals within
@@ -68,8 +69,10 @@ burst modulator) is not built yet.
 - Soft-bit buffer: 65,536 words in 64-word pages, reservation at arming,
   whole drops, packets in completion order.
 - Plan and report: 48-bit free timebase, double-buffered plan of 4,096
-  entries per bank swapped at the frame strobe, contexts released a drain
-  time after their aperture closes, a record store of 256 slots, and one
+  entries per bank swapped at the frame strobe, a walk in tick order that
+  feeds an arm queue per rate, contexts armed at their rate's lookahead and
+  released a drain time after their aperture closes, a record store of 512
+  slots, and one
   record per entry at a departure cycle that depends on the plan alone.
 - Host: AXI4-Lite registers and plan window, interrupt, readback of the
   units' operational configuration copies with a periodic refresh that
