@@ -1115,8 +1115,27 @@ compares them exactly. Two of the scenarios:
   plan's copy holds a new offset (Timebase in the unit interfaces note). The
   arms, releases and records of the scenario must not move.
 
-All 13 plan and report tests pass with ``make test-plan_report_<name>``,
-the two above included.
+* ``plan_report_arm_order`` swaps banks with a 16 Msym/s burst spanning
+  the frame boundary and another opening in the last ``FRAME_LEAD - A(3)``
+  ticks of the frame, both armed after the strobe, while a 2 Msym/s entry
+  of the new bank and a 4 Msym/s entry of the old arm ahead of them, so
+  arms leave out of plan order across the two banks. Entries of 8 and
+  16 Msym/s with equal arm ticks, in tick order and out of it, are taken
+  in plan-index order. The generator refuses the scenario if the model's
+  arm order, the frame-ended entry past the new frame start or the arm of
+  the spanning burst differ from these.
+* ``plan_report_queue_full`` puts 65 entries of 16 Msym/s in one queue
+  window and 64 of 2 Msym/s on one open tick. The 65th is rejected as no
+  free context at examination, the 64 that share an arm tick are taken
+  on 64 consecutive cycles (the last 63 cycles after its arm cycle), and
+  the bound checker's arming-margin assertion holds for every entry.
+
+All 15 plan and report tests pass with ``make test-plan_report_<name>``,
+the four above included. Planted faults on copies of the design were
+seen to fail them: ties between arm queue heads going to the higher plan
+index (``plan_report_arm_order``), a queue counted full one entry early
+and entries becoming due 65 cycles late (``plan_report_queue_full``, the
+second through the arming-margin assertion).
 
 Loops unit tests
 ----------------

@@ -172,20 +172,24 @@ module jh_plan_report_formal
   // later of its arm cycle, the cycle after its write into its queue and that of the entry
   // ahead of it. A longer wait needs a rejection at the arm stage in the meantime or of the
   // entry itself.
+  // Ticks are compared on 16 bits, exact for the spans a bounded run reaches.
   localparam int MARGIN_TICKS = TICKS_PER_CYCLE * NUM_CONTEXTS;
-  logic [3:0][QUEUE_DEPTH-1:0][TICK_W-1:0] ready_q;
-  logic [3:0][TICK_W-1:0] last_ready_q;
+  localparam int SPAN_W = 16;
+  logic [3:0][QUEUE_DEPTH-1:0][SPAN_W-1:0] ready_q;
+  logic [3:0][SPAN_W-1:0] last_ready_q;
   logic [3:0] wr_q;
   logic [3:0] rd_q;
   logic reject_seen_q;
-  logic [TICK_W-1:0] reject_tick_q;
+  logic [SPAN_W-1:0] reject_tick_q;
   logic [3:0] push;
   logic [3:0] take;
-  logic [TICK_W-1:0] push_arm_tick;
+  logic [SPAN_W-1:0] push_arm_tick;
+  logic [SPAN_W-1:0] now;
 
   assign push = u_plan.u_arm.push;
   assign take = u_plan.u_arm.take_pick;
-  assign push_arm_tick = u_plan.u_arm.push_arm_tick;
+  assign push_arm_tick = u_plan.u_arm.push_arm_tick[SPAN_W-1:0];
+  assign now = tick[SPAN_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -196,8 +200,8 @@ module jh_plan_report_formal
     end else begin
       for (int r = 0; r < 4; r++) begin
         if (push[r]) begin
-          logic [TICK_W-1:0] ready;
-          ready = ($signed(push_arm_tick - (tick + 48'd2)) > 0) ? push_arm_tick : tick + 48'd2;
+          logic [SPAN_W-1:0] ready;
+          ready = ($signed(push_arm_tick - (now + 16'd2)) > 0) ? push_arm_tick : now + 16'd2;
           if ($signed(last_ready_q[r] - ready) > 0) begin
             ready = last_ready_q[r];
           end
@@ -211,7 +215,7 @@ module jh_plan_report_formal
       end
       if (u_plan.u_arm.arm_reject) begin
         reject_seen_q <= 1'b1;
-        reject_tick_q <= tick;
+        reject_tick_q <= now;
       end
     end
   end
@@ -219,12 +223,12 @@ module jh_plan_report_formal
   always_comb begin
     for (int r = 0; r < 4; r++) begin
       if (rst_n && take[r]) begin
-        logic [TICK_W-1:0] wait_ticks;
-        logic [TICK_W-1:0] since_reject;
-        wait_ticks = tick - ready_q[r][rd_q[r]];
+        logic [SPAN_W-1:0] wait_ticks;
+        logic [SPAN_W-1:0] since_reject;
+        wait_ticks = now - ready_q[r][rd_q[r]];
         since_reject = reject_tick_q - ready_q[r][rd_q[r]];
         assert ($signed(wait_ticks) < MARGIN_TICKS || u_plan.u_arm.arm_reject ||
-                (reject_seen_q && !since_reject[TICK_W-1]));
+                (reject_seen_q && !since_reject[SPAN_W-1]));
       end
     end
   end
@@ -264,6 +268,10 @@ module jh_plan_report_formal
   logic pending_q;
   logic [FRAME_SLOTS-1:0] frame_bank_q;
   logic [FRAME_SLOTS-1:0] frame_known_q;
+  // An examined entry may arm after its bank has become the shadow and been written again, so
+  // each frame keeps the tags of its bank as they stood at its strobe.
+  logic [FRAME_SLOTS-1:0][NUM_ENTRIES-1:0][3:0] frame_tag_q;
+  logic [FRAME_SLOTS-1:0][NUM_ENTRIES-1:0] frame_tagged_q;
   logic [1:0] req_valid_q;
   jh_plan_win_req_t [1:0] req_q;
   logic strobe_q;
@@ -317,6 +325,8 @@ module jh_plan_report_formal
         end
         frame_bank_q[plan_status.frame[2:0]]  <= active_now;
         frame_known_q[plan_status.frame[2:0]] <= 1'b1;
+        frame_tag_q[plan_status.frame[2:0]]   <= bank_tag_q[active_now];
+        frame_tagged_q[plan_status.frame[2:0]] <= bank_tagged_q[active_now];
       end
       active_q  <= active_now;
       pending_q <= pending_now;
@@ -327,13 +337,13 @@ module jh_plan_report_formal
     if (rst_n && arm_valid) begin
       assert (frame_known_q[arm_slot]);
       assert (arm.index < PLAN_IDX_W'(NUM_ENTRIES));
-      if (frame_known_q[arm_slot] && bank_tagged_q[arm_bank][arm.index[0]]) begin
-        assert (arm.entry.offset == 32'(bank_tag_q[arm_bank][arm.index[0]]));
+      if (frame_known_q[arm_slot] && frame_tagged_q[arm_slot][arm.index[0]]) begin
+        assert (arm.entry.offset == 32'(frame_tag_q[arm_slot][arm.index[0]]));
       end
     end
     // an arm of a tagged entry in a frame whose bank differs from the previous frame's
     if (rst_n) begin
-      cover (arm_valid && frame_known_q[arm_slot] && bank_tagged_q[arm_bank][arm.index[0]] &&
+      cover (arm_valid && frame_known_q[arm_slot] && frame_tagged_q[arm_slot][arm.index[0]] &&
              frame_known_q[prev_slot] && (frame_bank_q[prev_slot] != arm_bank));
     end
   end

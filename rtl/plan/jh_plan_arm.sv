@@ -156,14 +156,17 @@ module jh_plan_arm
   logic [3:0] due;
   logic [3:0][3:0] ahead;  // head r goes before head s
   waiting_t taken;
-  logic [CMP_W-1:0] taken_lead;
+  logic [3:0] head_late;  // worked out for every head, beside the choice
   logic late;
   logic no_context;
 
   for (genvar r = 0; r < 4; r++) begin : g_due
     logic [CMP_W-1:0] wait_ticks;
     assign wait_ticks = tick_q[CMP_W-1:0] - head[r].arm_tick[CMP_W-1:0];
+    logic [CMP_W-1:0] lead_ticks;
     assign due[r] = head_valid[r] && !wait_ticks[CMP_W-1];
+    assign lead_ticks = head[r].open_tick[CMP_W-1:0] - tick_q[CMP_W-1:0];
+    assign head_late[r] = $signed(lead_ticks) < $signed(ARM_LATE);
     for (genvar s = 0; s < 4; s++) begin : g_order
       if (r == s) begin : g_self
         assign ahead[r][s] = 1'b1;
@@ -189,8 +192,7 @@ module jh_plan_arm
   end
 
   assign take = |take_pick;
-  assign taken_lead = taken.open_tick[CMP_W-1:0] - tick_q[CMP_W-1:0];
-  assign late = $signed(taken_lead) < $signed(ARM_LATE);
+  assign late = |(take_pick & head_late);
   assign no_context = &held_q;
   assign arm_now = take && dp_rst_n && !late && !no_context;
   assign arm_reject = take && !arm_now;
