@@ -170,8 +170,8 @@ module jh_plan_report_formal
   // NO ENTRY WAITS PAST ITS ARM CYCLE BY MORE THAN THE MARGIN
   // With two contexts the margin is two cycles. The first cycle an entry may be taken is the
   // later of its arm cycle, the cycle after its write into its queue and that of the entry
-  // ahead of it. A longer wait needs a rejection at the arm stage in the meantime or of the
-  // entry itself.
+  // ahead of it. A longer wait needs a rejection at the arm stage in the meantime, or every
+  // context held when the entry is taken.
   // Ticks are compared on 16 bits, exact for the spans a bounded run reaches.
   localparam int MARGIN_TICKS = TICKS_PER_CYCLE * NUM_CONTEXTS;
   localparam int SPAN_W = 16;
@@ -227,7 +227,7 @@ module jh_plan_report_formal
         logic [SPAN_W-1:0] since_reject;
         wait_ticks = now - ready_q[r][rd_q[r]];
         since_reject = reject_tick_q - ready_q[r][rd_q[r]];
-        assert ($signed(wait_ticks) < MARGIN_TICKS || u_plan.u_arm.arm_reject ||
+        assert ($signed(wait_ticks) < MARGIN_TICKS || u_plan.u_arm.no_context ||
                 (reject_seen_q && !since_reject[SPAN_W-1]));
       end
     end

@@ -20,7 +20,8 @@ module jh_plan_arm_checker
     input logic [3:0] due,
     input logic [TICK_W-1:0] push_arm_tick,
     input logic [3:0] take_pick,
-    input logic arm_reject
+    input logic arm_reject,
+    input logic no_context
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -53,7 +54,8 @@ module jh_plan_arm_checker
   // An entry may first be taken at the later of its arm cycle and the cycle after its write
   // into the queue, or later still behind an entry of its queue whose tick was out of order.
   // An entry of a plan within capacity waits at most MARGIN_CYCLES - 1 cycles past that, so a
-  // longer wait needs a rejection at the arm stage in the meantime or of the entry itself.
+  // longer wait needs a rejection at the arm stage in the meantime, or every context held when
+  // the entry is taken.
   logic [3:0][QUEUE_DEPTH-1:0][TICK_W-1:0] ready_tick_q;
   logic [3:0][TICK_W-1:0] last_ready_q;
   logic [3:0][PTR_W-1:0] wr_q;
@@ -106,7 +108,7 @@ module jh_plan_arm_checker
         wait_ticks
     ) < $signed(
         TICK_W'($unsigned(TICKS_PER_CYCLE * MARGIN_CYCLES))
-    ) || arm_reject || (reject_seen_q && !since_reject[TICK_W-1]))
+    ) || no_context || (reject_seen_q && !since_reject[TICK_W-1]))
     else $error("entry of rate %0d waited %0d ticks past its arm cycle", r, wait_ticks);
   end
 
