@@ -388,8 +388,8 @@ arm stage takes an entry in every cycle, and each takes a context that it
 holds for far longer than 64 cycles, so a wait of 64 cycles would need 65
 contexts. ``A(r)`` keeps ``ARM_MARGIN`` for this
 wait, so such an entry is armed with the full lookahead that select needs,
-and even the last of 64 entries on one arm tick at 16 Msym/s is taken 45
-ticks before its open, clear of the late limit.
+and even the last of 64 entries on one arm tick at 16 Msym/s is taken at
+least 49 ticks before its open, clear of the late limit.
 A queue is full only in a plan past capacity at that rate: the 64 entries
 waiting are all armed within ``A_max - A(r)`` ticks of each other and are
 then held together with the new one.
