@@ -289,8 +289,8 @@ review is superseded by these.
        ``atomic_swap`` with mixed rates and the arm queues, and the arming
        margin proved in ``context_once`` and asserted in every simulation.
        Top-level ``swap`` with a spanning burst, the mixed-rate arm-order
-       case and the 65-entry queue case are written by the verification
-       team against the control model (not yet run on this revision).
+       case and the 65-entry queue case, against the control model of the
+       per-rate lookahead (not yet run on this revision).
    * - The plan put ``A(3)`` at about 13 symbol periods, while its own
        definition (history plus the arming of 64 entries on one arm tick)
        gave 15 to 18 with the RRC's full span, and the 2 Msym/s figure of
@@ -308,5 +308,5 @@ review is superseded by these.
        ``A(r) - 135`` and at the least lead select needs, outputs equal to
        a model with 64 more frames of history). Top-level ``capacity_min``
        at 128 symbols with a 64-tick guard and with the largest guard the
-       rule admits, and ``capacity_short``, written by the verification
-       team against the control model (not yet run on this revision).
+       rule admits, and ``capacity_short``, against the control model of
+       the per-rate lookahead (not yet run on this revision).
