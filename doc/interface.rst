@@ -397,9 +397,9 @@ arithmetic sets no ceiling of its own: a burst of 4,032 data symbols at
 unit power with no error at all reads 129 dB, so a reading is limited by
 the error that the symbols carry. Noise alone reads about 2.4 dB, because
 the decisions follow the noise.
-Acquisition's timing and gain tables are built for
-the default ``PREAMBLE``, and another preamble biases the arrival and power
-of a record.
+Acquisition's timing, gain and bias tables are built for
+the default ``PREAMBLE``, and another preamble biases the arrival, frequency
+error and power of a record.
 
 Soft-bit packets
 ----------------

@@ -297,6 +297,17 @@ magnitude of ``freq_cell``. The segment slope, the phase centre and the
 segment loss follow the residual ``freq_cell - 8 hn`` of the derotated
 sums, and ``freq`` counts from the whole cell.
 
+The offset pulse also turns the preamble's segment sums by amounts that
+depend on the pattern and move with the delay, so the segment slope and the
+phase carried back from the window centre to symbol 0 are biased. At 10%
+offset and a quarter symbol of delay the frequency is off by about 4e-4
+cycles per symbol, which puts the carrier about 0.1 rad off at the first
+data symbol. That is below the noise at Es/N0 10 dB but costs a 35 dB burst
+2 to 3 dB of MER while the carrier loop pulls it in. Acq removes the
+noiseless error of both, taken for the default ``PREAMBLE`` from a table by
+the magnitude of ``freq_cell`` and by ``tau`` (1/256 symbol, held to plus
+and minus half a symbol), negated for a negative cell.
+
 The estimates must meet these limits against the true values over offsets
 of plus and minus 10% of the symbol rate and timing of plus and minus half a
 symbol, on the preamble alone (``make test-acq``):
@@ -306,7 +317,11 @@ symbol, on the preamble alone (``make test-acq``):
 * at Es/N0 10 dB and at Eb/N0 2 dB, the RMS errors of the results in phase,
   frequency, timing, amplitude and noise are within 1.25 times those of the
   float model on the same bursts, and no burst misses by more than five
-  times the float model's RMS error.
+  times the float model's RMS error;
+* at Es/N0 35 dB with the carrier alternately 10% above and below the plan,
+  the same holds for phase and frequency. Timing, amplitude and noise are
+  not judged there, because the result's steps (1/256 symbol for ``tau``)
+  and the share table set them more than the estimators do.
 
 Loops
 -----

@@ -48,6 +48,10 @@ module jh_acq_post
   localparam int unsigned FINE_BITS = AMP_W + AMP_FINE;
   localparam logic [4:0] FINE_TOP = 5'(AMP_W + AMP_FINE - 1);
   localparam logic [AMP_W+AMP_FINE-1:0] FINE_HALF = 1 << (AMP_FINE - 1);
+  localparam int BIAS_FREQ_W = 13;  // frequency bias in 2^22 per cycle per symbol
+  localparam int BIAS_PHASE_W = 13;  // phase bias in 2^16 per turn
+  localparam int BIAS_W = BIAS_FREQ_W + BIAS_PHASE_W;
+  localparam int BIAS_FREQ_SHIFT = 9;  // to the result's 2^32 per cycle per sample
 
   logic [STAGES:1] valid_q;
 
@@ -65,6 +69,7 @@ module jh_acq_post
     logic [15:0] energy_mant;
     logic [ARRIVAL_W-1:0] guard_term;
     logic [3:0] row;  // |cell|, clamped
+    logic negative;  // cell below zero
     logic [PHASE_W-1:0] phase;
     logic signed [FREQ_W-1:0] freq;
     logic signed [TAU_W-1:0] tau;
@@ -128,6 +133,7 @@ module jh_acq_post
           energy_mant: in_energy_mant,
           guard_term: in_guard_term,
           row: timing_row,
+          negative: in_cell[CELL_W-1],
           default: '0
       };
       step_q1 <= step;
@@ -192,15 +198,27 @@ module jh_acq_post
     end
   end
 
-  // STAGE 3: TIMING LOSS, ARRIVAL
+  // STAGE 3: TIMING LOSS, ESTIMATOR BIAS, ARRIVAL
   logic [15:0] timing_comp;
   logic [7:0] tau_abs;
+  logic [7:0] tau_column;
+  logic [BIAS_W-1:0] bias;
 
   assign tau_abs = 8'(unsigned'(tau_q2[TAU_W-1] ? -tau_q2 : tau_q2));
+  assign tau_column = (tau_q2 > TAU_W'(127)) ? 8'h7F :
+      (tau_q2 < -TAU_W'(128)) ? 8'h80 : tau_q2[7:0];
 
   jh_acq_timing_table u_timing_table (
       .index({carry_q[2].row, tau_abs}),
       .value(timing_comp)
+  );
+
+  // The offset pulse gives the segment slope and the phase carried back to symbol 0 an error
+  // that follows the delay, up to several times the bound at Es/N0 10 dB near 10% offset. The
+  // table holds the noiseless error of a positive cell, and a negative cell takes it negated.
+  jh_acq_bias_table u_bias_table (
+      .index({carry_q[2].row, tau_column}),
+      .value(bias)
   );
 
   logic [15:0] timing_comp_q3;
@@ -211,10 +229,12 @@ module jh_acq_post
   logic signed [FREQ_W-1:0] freq_q3;
   logic signed [TAU_W-1:0] tau_q3;
   logic signed [ARRIVAL_W-1:0] arrival_q3;
+  logic [BIAS_W-1:0] bias_q3;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       timing_comp_q3 <= timing_comp;
+      bias_q3 <= bias;
       slope_comp_q3 <= slope_comp_q2;
       seg_comp_q3 <= seg_comp_q2;
       mag_q3 <= mag_q2;
@@ -225,20 +245,33 @@ module jh_acq_post
     end
   end
 
-  // STAGE 4: SLOPE AND TIMING COMPENSATION, PHASE
+  // STAGE 4: SLOPE AND TIMING COMPENSATION, PHASE AND FREQUENCY LESS THE BIAS
   // The phase needs no timing term, because the pulse of an offset carrier through the matched
   // filter already carries the carrier phase of the symbol centre.
   logic [17:0] comp_q4;  // UQ4.14
   logic [15:0] seg_comp_q4;
   logic [MAG_W-1:0] mag_q4;
   logic [PHASE_W-1:0] phase_q4;
+  logic signed [FREQ_W-1:0] freq_q4;
+  logic signed [BIAS_FREQ_W:0] bias_freq;
+  logic signed [BIAS_PHASE_W:0] bias_phase;
+
+  always_comb begin
+    bias_freq  = (BIAS_FREQ_W + 1)'(signed'(bias_q3[BIAS_FREQ_W-1:0]));
+    bias_phase = (BIAS_PHASE_W + 1)'(signed'(bias_q3[BIAS_W-1:BIAS_FREQ_W]));
+    if (carry_q[3].negative) begin
+      bias_freq  = -bias_freq;
+      bias_phase = -bias_phase;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       comp_q4 <= 18'((32'(slope_comp_q3) * 32'(timing_comp_q3)) >> 14);
       seg_comp_q4 <= seg_comp_q3[15:0];
       mag_q4 <= mag_q3;
-      phase_q4 <= phase_b_q3 + {seg_comp_q3[16], 15'd0};
+      phase_q4 <= phase_b_q3 + {seg_comp_q3[16], 15'd0} - unsigned'(PHASE_W'(bias_phase));
+      freq_q4 <= freq_q3 - (FREQ_W'(bias_freq) <<< BIAS_FREQ_SHIFT);
     end
   end
 
@@ -451,7 +484,7 @@ module jh_acq_post
   // results joining the carried fields
   always_comb begin
     for (int unsigned i = 2; i <= LAST_STAGE; i++) carry_next[i] = carry_q[i-1];
-    carry_next[4].freq = freq_q3;
+    carry_next[5].freq = freq_q4;
     carry_next[4].tau = tau_q3;
     carry_next[4].arrival = arrival_q3;
     carry_next[5].phase = phase_q4;

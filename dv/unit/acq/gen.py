@@ -18,7 +18,14 @@ SUM_MAX = 2**23 - 1
 N = 64  # preamble symbols
 RANGE_CASES = 160  # levels and Es/N0 over a wide range, for the fixed-point checks
 GROUP_CASES = 96  # per Es/N0 group
-GROUPS = (("esn0_10", 10.0), ("ebn0_2", 2.0 + 10 * math.log10(2)))
+# (name, Es/N0 in dB, carrier offset in symbol rates, alternately plus and minus, or None for the
+# usual mix, and the quantities judged). At 35 dB the noise no longer hides an estimator's own
+# error at 10% offset, so that group judges phase and frequency. Its timing, amplitude and noise
+# are set by the result's steps (1/256 symbol, the share table) more than by the estimators.
+ALL_JUDGED = (1, 1, 1, 1, 1)
+GROUPS = (("esn0_10", 10.0, None, ALL_JUDGED),
+          ("ebn0_2", 2.0 + 10 * math.log10(2), None, ALL_JUDGED),
+          ("esn0_35_offset", 35.0, 0.1, (1, 1, 0, 0, 0)))
 SPREAD_TRIALS = 500
 OUTLIER_SPREADS = 5.0  # a case's error against the truth, in the model's RMS at its Es/N0
 RMS_FACTOR = 1.25  # the design's RMS against the truth over the model's
@@ -159,7 +166,29 @@ def window_share(row):
     return _SHARES[row]
 
 
-def estimate(seg_on, seg_mid, energy, cell):
+_BIASES = {}
+
+
+def bias_curve(row):
+    """Noiseless phase and frequency errors of the estimates against delay, for the carrier of a
+    positive cell row, as estimate() makes them before it removes them."""
+    if row not in _BIASES:
+        freq = row / 128
+        deltas = np.arange(-128, 128) / 256
+        pulses = pulse_matrix(freq, deltas, N)
+        t = np.arange(FIRST, FIRST + COUNT)[None, :] / 2 - deltas[:, None]
+        x = np.exp(2j * np.pi * freq * t) * (pulses @ (SIGNS * DIAG))
+        phase_errors, freq_errors = [], []
+        for window in x[:, -FIRST:-FIRST + 2 * N]:
+            seg_on, seg_mid, energy = sums(window, nearest_hypothesis(row))
+            phase, half_freq = estimate(seg_on, seg_mid, energy, row, unbiased=False)[:2]
+            phase_errors.append(math.remainder(phase, 2 * math.pi))
+            freq_errors.append(2 * half_freq - freq)
+        _BIASES[row] = (deltas, np.array(phase_errors), np.array(freq_errors))
+    return _BIASES[row]
+
+
+def estimate(seg_on, seg_mid, energy, cell, unbiased=True):
     hypothesis = nearest_hypothesis(cell)
     r = cell - 8 * hypothesis
     row = min(abs(cell), 15)
@@ -178,7 +207,17 @@ def estimate(seg_on, seg_mid, energy, cell):
         phase += np.pi
     amp = abs(rotated) / (64 * abs(seg_loss) * slope_loss * np.interp(delta, curve[0], curve[2]))
     noise = max(energy / (128 * amp**2) - window_share(row), 2.0**-14)
-    return phase, omega / (2 * np.pi) / 2, delta, amp, noise
+    freq = omega / (2 * np.pi) / 2
+
+    # The pulse of an offset carrier leaves the slope and the phase carried back to symbol 0 off
+    # by an amount that follows the delay; the noiseless errors at the estimated delay are removed.
+    if unbiased:
+        deltas, phase_errors, freq_errors = bias_curve(row)
+        sign = -1.0 if cell < 0 else 1.0
+        at = np.clip(round(delta * 256) / 256, deltas[0], deltas[-1])
+        phase -= sign * float(np.interp(at, deltas, phase_errors))
+        freq -= sign * float(np.interp(at, deltas, freq_errors)) / 2
+    return phase, freq, delta, amp, noise
 
 
 def draw(rng, esn0_db, amp, offset=None):
@@ -228,9 +267,11 @@ def main():
 
     # the model's own spread at each group's Es/N0, on bursts of its own
     spreads = []
-    for name, esn0_db in GROUPS:
+    for name, esn0_db, offset, _ in GROUPS:
         spread_rng = np.random.default_rng(SEED + 1 + len(spreads))
-        errs = np.array([errors(*draw(spread_rng, esn0_db, 1000.0)[5:]) for _ in range(SPREAD_TRIALS)])
+        offsets = [None if offset is None else offset * (1 - 2 * (k % 2))
+                   for k in range(SPREAD_TRIALS)]
+        errs = np.array([errors(*draw(spread_rng, esn0_db, 1000.0, o)[5:]) for o in offsets])
         rms = np.sqrt(np.mean(errs**2, axis=0))
         crb = bounds(esn0_db)
         spreads.append(rms)
@@ -246,7 +287,10 @@ def main():
     plan = [(-1, None, None)] * RANGE_CASES
     for g in range(len(GROUPS)):
         for i in range(GROUP_CASES):
-            offset = (0.1, -0.1)[i % 2] if i % 8 < 2 else None
+            if GROUPS[g][2] is not None:
+                offset = GROUPS[g][2] * (1 - 2 * (i % 2))
+            else:
+                offset = (0.1, -0.1)[i % 2] if i % 8 < 2 else None
             plan.append((g, GROUPS[g][1], offset))
     for case, (group, esn0_db, offset) in enumerate(plan):
         pipe = case % 8
@@ -286,8 +330,9 @@ def main():
         rows.append(" ".join(f"{v:x}" for v in fields))
 
     # limits per group: outliers against the model's spread, and the model's RMS for the RMS check
-    for rms in spreads:
-        limits.append(" ".join(f"{v:.6e}" for v in list(OUTLIER_SPREADS * rms) + list(rms)))
+    for rms, group in zip(spreads, GROUPS):
+        limits.append(" ".join(f"{v:.6e}" for v in list(OUTLIER_SPREADS * rms) + list(rms)) + " " +
+                      " ".join(str(flag) for flag in group[3]))
     with open(f"{out}/cases.txt", "w") as handle:
         handle.write(f"{len(rows):x}\n")
         handle.write("\n".join(rows) + "\n")

@@ -19,7 +19,8 @@ module tb_acq;
 
   // ERRORS AGAINST THE TRUTH
   // Limits per Es/N0 group come from the generator: a case may miss by a number of the model's
-  // RMS errors, and the group's RMS may reach a factor of the model's.
+  // RMS errors, and the group's RMS may reach a factor of the model's. A group judges only the
+  // quantities the generator marks, and prints the others.
   localparam int MAX_GROUPS = 4;
   localparam int QTYS = 5;  // phase, frequency, timing, relative amplitude and noise
   localparam real PI = 3.14159265358979;
@@ -82,6 +83,7 @@ module tb_acq;
   real rms_factor;
   real outlier_limit[MAX_GROUPS][QTYS];
   real model_rms[MAX_GROUPS][QTYS];
+  int judged[MAX_GROUPS][QTYS];
   real square_sum[MAX_GROUPS][QTYS];
   int group_count[MAX_GROUPS];
   int errors = 0;
@@ -175,6 +177,11 @@ module tb_acq;
         n = $fscanf(fd, "%f", model_rms[g][q]);
         if (n != 1) $fatal(1, "short limits line %0d", g);
       end
+      for (int q = 0; q < QTYS; q++) begin
+        n = $fscanf(fd, "%d", judged[g][q]);
+        if (n != 1 || judged[g][q] < 0 || judged[g][q] > 1)
+          $fatal(1, "bad judged flags, line %0d", g);
+      end
     end
     $fclose(fd);
   endtask
@@ -200,7 +207,7 @@ module tb_acq;
     group_count[g]++;
     for (int q = 0; q < QTYS; q++) begin
       square_sum[g][q] += error[q] * error[q];
-      if (fabs(error[q]) > outlier_limit[g][q]) begin
+      if (judged[g][q] != 0 && fabs(error[q]) > outlier_limit[g][q]) begin
         $error("case %0d: %s error %g against the truth, limit %g", c, names[q], error[q],
                outlier_limit[g][q]);
         errors++;
@@ -219,9 +226,10 @@ module tb_acq;
       end
       for (int q = 0; q < QTYS; q++) begin
         rms = $sqrt(square_sum[g][q] / real'(group_count[g]));
-        $display("group %0d %s: RMS %g, model %g, over %0d results", g, names[q], rms,
-                 model_rms[g][q], group_count[g]);
-        if (rms > rms_factor * model_rms[g][q]) begin
+        $display("group %0d %s: RMS %g, model %g, over %0d results%s", g, names[q], rms,
+                 model_rms[g][q], group_count[g],
+                 judged[g][q] != 0 ? "" : ", not judged in this group");
+        if (judged[g][q] != 0 && rms > rms_factor * model_rms[g][q]) begin
           $error("group %0d: %s RMS %g over %g x the model's %g", g, names[q], rms, rms_factor,
                  model_rms[g][q]);
           errors++;
