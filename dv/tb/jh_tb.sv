@@ -761,6 +761,76 @@ module jh_tb;
     if (symbol_records_fd != 0) $fclose(symbol_records_fd);
   end
 
+  // STAGE PROBE
+  // With +stage_probe the testbench also writes the arm commands, acquisition results, the bins of
+  // +stage_bins=<mask>, select's wideband samples and the loops' matched-filter outputs, for the
+  // stage-by-stage figures of dv/tests/measure_stages.py. No check reads them.
+  int stage_fd[5] = '{default: 0};
+  logic [NUM_BINS-1:0] stage_bins = '0;
+
+  initial begin
+    if ($test$plusargs("stage_probe")) begin
+      string names[5] = '{"stage_arm.txt", "stage_acq.txt", "stage_bins.txt", "stage_wide.txt",
+                          "stage_mf.txt"};
+      void'($value$plusargs("stage_bins=%h", stage_bins));
+      foreach (names[i]) begin
+        stage_fd[i] = $fopen(names[i], "w");
+        if (stage_fd[i] == 0) tb_fail({"cannot write ", names[i]});
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ready_to_run && rst_n && stage_fd[0] != 0) begin
+      if (u_dut.plan_all_arm_valid) begin
+        $fdisplay(stage_fd[0], "%0d %0d %0d %0d %0d %0d %0d %0d %0d", tb_cycle - CASE_ORIGIN - 1,
+                  int'(u_dut.plan_all_arm.ctx), int'(u_dut.plan_all_arm.frame),
+                  int'(u_dut.plan_all_arm.index), int'(u_dut.plan_all_arm.entry.bin),
+                  int'(u_dut.plan_all_arm.entry.rate), int'(u_dut.plan_all_arm.entry.offset),
+                  longint'(u_dut.plan_all_arm.open_tick), longint'(u_dut.plan_all_arm.close_tick));
+      end
+      if (u_dut.acq_all_valid) begin
+        $fdisplay(stage_fd[1], "%0d %0d %0d %0d %0d %0d %0d %0d %0d", tb_cycle - CASE_ORIGIN - 1,
+                  int'(u_dut.acq_all_result.ctx), int'(u_dut.acq_all_result.start_index),
+                  int'(u_dut.acq_all_result.tau), int'(u_dut.acq_all_result.phase),
+                  int'(u_dut.acq_all_result.freq), int'(u_dut.acq_all_result.amplitude),
+                  int'(u_dut.acq_all_result.gain.mant), int'(u_dut.acq_all_result.gain.exponent));
+      end
+      if (u_dut.chan_tbg_valid) begin
+        for (int i = 0; i < BINS_PER_CYCLE; i++) begin
+          if (stage_bins[u_dut.chan_tbg_bins[i].bin])
+            $fdisplay(stage_fd[2], "%0d %0d %0d %0d", longint'(u_dut.chan_tbg_bins[i].frame),
+                      int'(u_dut.chan_tbg_bins[i].bin), int'(u_dut.chan_tbg_bins[i].data.re),
+                      int'(u_dut.chan_tbg_bins[i].data.im));
+        end
+      end
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (u_dut.select_hold_valid[p])
+          $fdisplay(stage_fd[3], "%0d %0d %0d %0d", int'(u_dut.select_hold_sample[p].ctx),
+                    int'(u_dut.select_hold_sample[p].index),
+                    int'(u_dut.select_hold_sample[p].data.re),
+                    int'(u_dut.select_hold_sample[p].data.im));
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_stage_mf
+    always @(posedge clk) begin
+      if (ready_to_run && rst_n && stage_fd[4] != 0 && u_dut.u_loops.g_pipe[p].mf_engine_valid)
+      begin
+        $fdisplay(stage_fd[4], "%0d %0d %0d %0d",
+                  int'(u_dut.u_loops.g_pipe[p].mf_engine_sample.ctx),
+                  int'(u_dut.u_loops.g_pipe[p].mf_engine_sample.index),
+                  int'(u_dut.u_loops.g_pipe[p].mf_engine_sample.data.re),
+                  int'(u_dut.u_loops.g_pipe[p].mf_engine_sample.data.im));
+      end
+    end
+  end
+
+  final begin
+    foreach (stage_fd[i]) if (stage_fd[i] != 0) $fclose(stage_fd[i]);
+  end
+
   // RESULT
   task automatic finish_case();
     if (axil_busy || axil_actions.size() != 0)
