@@ -248,3 +248,37 @@ architecture, so the plan was reviewed again in the same way.
        leaving, and software computes every departure from the plan.
      - Top-level ``lockstep_lone`` and the control model's departure check
        in every top-level case, ``plan_report_lockstep_lone``.
+
+Findings from the corner cases
+------------------------------
+
+These rows were not found by a review. They come from measuring a failing
+corner case stage by stage against an ideal receiver on the same samples
+(``dv/tests/measure_stages.py`` on a run with ``+stage_probe``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The strong bursts of ``hop_strong_16m`` and ``hop_strong_2m``
+       (Es/N0 35 dB, 10% off their plan) read 2.2 to 3.9 dB below the
+       model. Bins, wideband samples and matched filter were within 1.1 dB
+       of the ideal filter, but acquisition's frequency was off by 1.1e-4
+       to 3.5e-4 cycles per symbol where the model's was within 5e-5. The
+       offset pulse turns the preamble's segment sums by amounts that
+       follow the delay, which biases the segment slope and the phase
+       carried back to symbol 0. At 16 Msym/s the data started about
+       0.08 rad off, the first 64 symbols came out at 26 to 27 dB and the
+       carrier loop took hundreds of symbols to pull the frequency in.
+     - major
+     - Acquisition removes the estimators' noiseless frequency and phase
+       error, from a generated table by ``|freq_cell|`` and ``tau``. The
+       strong bursts' frequency error fell to at most 2.5e-5 and their
+       readings rose by 1.0 to 2.3 dB.
+     - Unit ``acq`` (group at Es/N0 35 dB and plus and minus 10%, phase and
+       frequency against the truth), top-level ``hop_strong_16m`` and
+       ``hop_strong_2m``.

@@ -782,13 +782,16 @@ tree with the generator's ``TBG_FLIP`` and ``NO_CONTEXT`` merged, as do
 
 With the weak bursts of the ``hop_strong`` cases held to the neighbour's
 leakage, one run each of ``make test-hop_strong_16m`` and ``make
-test-hop_strong_2m`` gave the figures below. Both cases still fail, on the
-strong bursts alone, which read Es/N0 492 and 504 (16 Msym/s) and 510
-(2 Msym/s) against the 560 they were built with, where the model reads
-554, 556 and 552 (``model.txt`` of the cases). ``make
-test-zero_guard`` passes, and so does ``make test-model`` (4,570 checks),
-since the model's search also evaluates the step before the open and
-accepts a step by its index alone.
+test-hop_strong_2m`` gave the figures below, after acquisition began to
+remove its estimators' own error at an offset carrier. ``hop_strong_2m``
+passes. ``hop_strong_16m`` fails on one strong burst alone, which reads
+Es/N0 523 against the 560 it was built with (tolerance 29), where the model
+reads 554. The other strong bursts read 540 (16 Msym/s), 528 and 535
+(2 Msym/s). Before that change they read 492, 504, 510 and 519, because
+acquisition's frequency was off by 1.1e-4 to 3.5e-4 cycles per symbol (the
+design review's corner-case findings). ``make test-zero_guard`` passes, and
+so does ``make test-model`` (4,570 checks), since the model's search also
+evaluates the step before the open and accepts a step by its index alone.
 
 .. list-table::
    :header-rows: 1
@@ -808,12 +811,21 @@ accepts a step by its index alone.
      - 4, 3 (10)
    * - ``hop_strong_2m`` index 2
      - 138 (48)
-     - 141, 145
+     - 145, 145
      - 0, 0 (5)
    * - ``hop_strong_2m`` index 5
      - 112 (50)
-     - 97, 100
-     - 7, 3 (8)
+     - 104, 100
+     - 4, 3 (8)
+
+``dv/tests/measure_stages.py`` gives the MER of each burst stage by stage
+from a run with ``+stage_probe``. For the strong burst of
+``hop_strong_16m`` that still fails, an ideal filter on the ADC samples
+gives 34.6 dB, the block's bins 34.5 dB, the wideband samples into the hold
+buffer 34.5 dB, the matched filter's output 33.7 dB and the loops' symbols
+32.5 dB (each with a gain and phase taken from the neighbouring symbols), and
+32.7 dB with one gain over the burst, as the reading takes them. The rest of
+the shortfall is the loops' symbol error, listed as a known issue.
 
 Earlier, each case was run once with ``make test-<case>`` on two trees. The
 first is the RTL before the wideband hold buffer, the loops' matched filter,
