@@ -827,6 +827,40 @@ buffer 34.5 dB, the matched filter's output 33.7 dB and the loops' symbols
 32.7 dB with one gain over the burst, as the reading takes them. The rest of
 the shortfall is the loops' symbol error, listed as a known issue.
 
+In ``agc_step_16m`` and ``agc_step_2m`` the strong burst reads Es/N0 600
+and 594 against 672 (tolerances 25 and 39). It is at 41.3 dB into the hold
+buffer, 39.9 and 39.4 dB out of the matched filter and 37.3 and 37.2 dB out
+of the loop engine, so the loops' symbol error sets the reading. The weak
+burst after it was measured against the model on the same burst, and in a
+run of the same case without the strong burst (same noise and bits):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Weak burst after the step (index 2)
+     - Block MER, with the step
+     - Block MER, without the strong burst
+     - Model MER
+   * - ``agc_step_16m``
+     - 11.44 dB
+     - 11.32 dB
+     - 11.54 dB
+   * - ``agc_step_2m``
+     - 10.37 dB
+     - 10.42 dB
+     - 11.65 dB
+
+The step costs the burst nothing that these runs can show. At 16 Msym/s the
+block is 0.10 and 0.22 dB below the model, so the two runs do not both match
+it within 0.1 dB, and the hard decisions of the ``agc_step`` cases stay
+judged exactly. Every one of them is right on this tree. Before acquisition
+removed its bias, one LLR of the weak burst of ``agc_step_16m`` had the
+wrong sign, at an MER of 11.37 dB with the step and 11.36 dB without. At
+2 Msym/s the weak bursts are 1.2 to 1.5 dB below the model whether or not
+the step came before them, from the rounding of a low input level in the
+half-bands and the matched filter (the known issue ``weak_low_level_2m``).
+
 Earlier, each case was run once with ``make test-<case>`` on two trees. The
 first is the RTL before the wideband hold buffer, the loops' matched filter,
 the derotated acquisition sums and the drain release. The second has all
