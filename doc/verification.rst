@@ -855,8 +855,9 @@ The step costs the burst nothing that these runs can show. At 16 Msym/s the
 block is 0.10 and 0.22 dB below the model, so the two runs do not both match
 it within 0.1 dB, and the hard decisions of the ``agc_step`` cases stay
 judged exactly. Every one of them is right on this tree. Before acquisition
-removed its bias, one LLR of the weak burst of ``agc_step_16m`` had the
-wrong sign, at an MER of 11.37 dB with the step and 11.36 dB without. At
+removed its bias, one LLR of the weak burst of ``agc_step_16m`` was zero
+where its bit was one, which counts as a wrong decision, at an MER of
+11.37 dB with the step and 11.36 dB without. At
 2 Msym/s the weak bursts are 1.2 to 1.5 dB below the model whether or not
 the step came before them, from the rounding of a low input level in the
 half-bands and the matched filter (the known issue ``weak_low_level_2m``).
