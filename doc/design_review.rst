@@ -254,7 +254,8 @@ Findings from the corner cases
 
 These rows were not found by a review. They come from measuring a failing
 corner case stage by stage against an ideal receiver on the same samples
-(``dv/tests/measure_stages.py`` on a run with ``+stage_probe``).
+(``make stages STAGE_CASE=<case>``, which runs
+``dv/tests/measure_stages.py`` on a run with the testbench's stage probe).
 
 .. list-table::
    :header-rows: 1

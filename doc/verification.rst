@@ -818,8 +818,9 @@ evaluates the step before the open and accepts a step by its index alone.
      - 104, 100
      - 4, 3 (8)
 
-``dv/tests/measure_stages.py`` gives the MER of each burst stage by stage
-from a run with ``+stage_probe``. For the strong burst of
+``make stages STAGE_CASE=<case>`` runs a case with the testbench's stage
+probe and gives the MER of each burst stage by stage
+(``dv/tests/measure_stages.py``). For the strong burst of
 ``hop_strong_16m`` that still fails, an ideal filter on the ADC samples
 gives 34.6 dB, the block's bins 34.5 dB, the wideband samples into the hold
 buffer 34.5 dB, the matched filter's output 33.7 dB and the loops' symbols
@@ -828,11 +829,12 @@ buffer 34.5 dB, the matched filter's output 33.7 dB and the loops' symbols
 the shortfall is the loops' symbol error, listed as a known issue.
 
 In ``agc_step_16m`` and ``agc_step_2m`` the strong burst reads Es/N0 600
-and 594 against 672 (tolerances 25 and 39). It is at 41.3 dB into the hold
-buffer, 39.9 and 39.4 dB out of the matched filter and 37.3 and 37.2 dB out
-of the loop engine, so the loops' symbol error sets the reading. The weak
-burst after it was measured against the model on the same burst, and in a
-run of the same case without the strong burst (same noise and bits):
+and 594 against 672 (tolerances 25 and 39). By ``make stages`` it is at
+41.3 dB into the hold buffer, 39.9 and 39.4 dB out of the matched filter
+and 37.3 and 37.2 dB out of the loop engine, so the loops' symbol error
+sets the reading. The weak burst after it was measured against the model on
+the same burst, and in a run of the same case without the strong burst
+(same noise and bits):
 
 .. list-table::
    :header-rows: 1

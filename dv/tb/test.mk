@@ -94,3 +94,22 @@ test-detection: $(addprefix test-,$(TB_DETECTION_SHARDS))
 		$(foreach c,$(TB_DETECTION_SHARDS),$(abspath $(BUILD))/test/$(c) $(abspath $(BUILD))/cases/$(c)) > targets.log 2>&1; \
 		rc=$$?; cat targets.log; if [ $$rc -eq 0 ] && [ -n "$(TB_DETECTION_SHARDS)" ]; then echo "PASS detection"; echo pass > result; \
 		else echo "FAIL detection (see $(BUILD)/test/detection/targets.log)"; echo fail > result; fi
+
+# STAGE FIGURES
+# Outside the test list: one case run with the stage probe, then its MER stage by stage
+# (dv/tests/measure_stages.py), for example make stages STAGE_CASE=hop_strong_16m. The figures
+# are printed and kept in $(BUILD)/stages/<case>/stages.txt; the case's own checks are not judged.
+STAGE_CASE ?= hop_strong_16m
+STAGE_BINS ?= ffffffff
+STAGE_DIR := $(BUILD)/stages/$(STAGE_CASE)
+STAGE_CASE_DIR := $(if $(filter $(STAGE_CASE),$(TB_CASES)),$(CURDIR)/dv/tests/cases/$(STAGE_CASE),$(abspath $(STAGE_DIR))/case)
+
+.PHONY: stages
+stages: $(TB_STAMP)
+	@[ "$$(cat $(TB_STAMP))" = ok ] || { echo "testbench build failed"; exit 1; }
+	@rm -rf $(STAGE_DIR); mkdir -p $(STAGE_DIR)
+	@$(if $(filter $(STAGE_CASE),$(TB_CASES)),true,$(TB_CASE_GENERATOR) --case $(STAGE_CASE) --out $(STAGE_CASE_DIR) > $(STAGE_DIR)/gen.log 2>&1)
+	@cd $(STAGE_DIR) && timeout $(TB_TIMEOUT) $(abspath $(TB_BIN)) $(TB_RUN_FLAGS) +case=$(STAGE_CASE_DIR) \
+		+stage_probe +stage_bins=$(STAGE_BINS) > sim.log 2>&1; grep '^TEST' sim.log || { echo "no result in $(STAGE_DIR)/sim.log"; exit 1; }
+	@$(PYTHON) dv/tests/measure_stages.py $(STAGE_CASE) $(STAGE_DIR) > $(STAGE_DIR)/stages.txt
+	@cat $(STAGE_DIR)/stages.txt

@@ -21,9 +21,7 @@ is the run's own. Every MER is in dB against the transmitted data symbols:
 
 adc to loops take a gain and phase from the symbols around each one (16 each side), so a slow
 carrier or gain error does not count there, and the first four take the best timing within
-0.02 symbol. The case is run with, for example:
-
-  Vjh_tb +case=<case folder> +stage_probe +stage_bins=<hex mask of bins> (in an empty folder)
+0.02 symbol. make stages STAGE_CASE=<case> runs the case and this script.
 """
 
 import argparse
