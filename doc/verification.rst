@@ -790,13 +790,16 @@ tree with the generator's ``TBG_FLIP`` and ``NO_CONTEXT`` merged, as do
 
 With the weak bursts of the ``hop_strong`` cases held to the neighbour's
 leakage, one run each of ``make test-hop_strong_16m`` and ``make
-test-hop_strong_2m`` gave the figures below. Both cases still fail, on the
-strong bursts alone, which read Es/N0 492 and 504 (16 Msym/s) and 510
-(2 Msym/s) against the 560 they were built with, where the model reads
-554, 556 and 552 (``model.txt`` of the cases). ``make
-test-zero_guard`` passes, and so does ``make test-model`` (4,570 checks),
-since the model's search also evaluates the step before the open and
-accepts a step by its index alone.
+test-hop_strong_2m`` gave the figures below, after acquisition began to
+remove its estimators' own error at an offset carrier. ``hop_strong_2m``
+passes. ``hop_strong_16m`` fails on one strong burst alone, which reads
+Es/N0 523 against the 560 it was built with (tolerance 29), where the model
+reads 554. The other strong bursts read 540 (16 Msym/s), 528 and 535
+(2 Msym/s). Before that change they read 492, 504, 510 and 519, because
+acquisition's frequency was off by 1.1e-4 to 3.5e-4 cycles per symbol (the
+design review's corner-case findings). ``make test-zero_guard`` passes, and
+so does ``make test-model`` (4,570 checks), since the model's search also
+evaluates the step before the open and accepts a step by its index alone.
 
 .. list-table::
    :header-rows: 1
@@ -816,12 +819,58 @@ accepts a step by its index alone.
      - 4, 3 (10)
    * - ``hop_strong_2m`` index 2
      - 138 (48)
-     - 141, 145
+     - 145, 145
      - 0, 0 (5)
    * - ``hop_strong_2m`` index 5
      - 112 (50)
-     - 97, 100
-     - 7, 3 (8)
+     - 104, 100
+     - 4, 3 (8)
+
+``make stages STAGE_CASE=<case>`` runs a case with the testbench's stage
+probe and gives the MER of each burst stage by stage
+(``dv/tests/measure_stages.py``). For the strong burst of
+``hop_strong_16m`` that still fails, an ideal filter on the ADC samples
+gives 34.6 dB, the block's bins 34.5 dB, the wideband samples into the hold
+buffer 34.5 dB, the matched filter's output 33.7 dB and the loops' symbols
+32.5 dB (each with a gain and phase taken from the neighbouring symbols), and
+32.7 dB with one gain over the burst, as the reading takes them. The rest of
+the shortfall is the loops' symbol error, listed as a known issue.
+
+In ``agc_step_16m`` and ``agc_step_2m`` the strong burst reads Es/N0 600
+and 594 against 672 (tolerances 25 and 39). By ``make stages`` it is at
+41.3 dB into the hold buffer, 39.9 and 39.4 dB out of the matched filter
+and 37.3 and 37.2 dB out of the loop engine, so the loops' symbol error
+sets the reading. The weak burst after it was measured against the model on
+the same burst, and in a run of the same case without the strong burst
+(same noise and bits):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Weak burst after the step (index 2)
+     - Block MER, with the step
+     - Block MER, without the strong burst
+     - Model MER
+   * - ``agc_step_16m``
+     - 11.44 dB
+     - 11.32 dB
+     - 11.54 dB
+   * - ``agc_step_2m``
+     - 10.37 dB
+     - 10.42 dB
+     - 11.65 dB
+
+The step costs the burst nothing that these runs can show. At 16 Msym/s the
+block is 0.10 and 0.22 dB below the model, so the two runs do not both match
+it within 0.1 dB, and the hard decisions of the ``agc_step`` cases stay
+judged exactly. Every one of them is right on this tree. Before acquisition
+removed its bias, one LLR of the weak burst of ``agc_step_16m`` was zero
+where its bit was one, which counts as a wrong decision, at an MER of
+11.37 dB with the step and 11.36 dB without. At
+2 Msym/s the weak bursts are 1.2 to 1.5 dB below the model whether or not
+the step came before them, from the rounding of a low input level in the
+half-bands and the matched filter (the known issue ``weak_low_level_2m``).
 
 Earlier, each case was run once with ``make test-<case>`` on two trees. The
 first is the RTL before the wideband hold buffer, the loops' matched filter,
