@@ -51,9 +51,9 @@ def check_walk_and_due():
     model = control.run(plan_actions(entries, [strobe], guard), lambda r: {"end_tick": 0})
     records = by_index(model)
 
-    # entry 0 examined when the timebase first reads open - A
+    # entry 0 examined when the timebase first reads open - A_max
     open0 = frame_start + 5000 - guard
-    walk0 = (open0 - control.ARM_LEAD + 1) // 2
+    walk0 = (open0 - control.A_MAX + 1) // 2
     check("walk cycle of entry 0", records[(1, 0)].walk_cycle == walk0, records[(1, 0)].walk_cycle)
     close0 = frame_start + 5000 + guard + 5334  # ceil(128 x 125 / 3)
     check("due cycle of a detected entry", records[(1, 0)].due_cycle == (close0 + 8192 + 1) // 2,
@@ -62,6 +62,15 @@ def check_walk_and_due():
     check("walk cycle of entry 1", records[(1, 1)].walk_cycle == walk0 + 1, records[(1, 1)].walk_cycle)
     close1 = frame_start + 5001 + guard + 66667  # ceil(200 x 1000 / 3)
     check("due cycle rounds up", records[(1, 1)].due_cycle == (close1 + 8192 + 1) // 2)
+
+    # the 2 Msym/s entry is taken in the cycle after its examination, the 16 Msym/s one at open - A(3)
+    check("2 Msym/s entry taken after its examination", records[(1, 1)].take_cycle == walk0 + 2,
+          records[(1, 1)].take_cycle)
+    check("16 Msym/s entry taken at its arm tick", records[(1, 0)].take_cycle == (open0 - 176 + 1) // 2,
+          records[(1, 0)].take_cycle)
+    check("arm order against plan order", records[(1, 1)].ctx == 0 and records[(1, 0)].ctx == 1,
+          (records[(1, 1)].ctx, records[(1, 0)].ctx))
+    check("lookahead table", control.ARM_LEADS == (2688, 1216, 512, 176) and control.A_MAX == 2688)
     check("frame number starts at 1", model.frame == 1)
 
 
@@ -69,9 +78,9 @@ def check_rejects():
     strobe = 100
     frame_start = 2 * strobe + control.FRAME_LEAD
     guard = 100
-    entries = [Entry(tick=3000, length=128, rate=3)]
+    entries = [Entry(tick=3000, length=128, rate=0)]
     open0 = frame_start + 3000 - guard
-    walk0 = -(-(open0 - control.ARM_LEAD) // 2)
+    walk0 = -(-(open0 - control.A_MAX) // 2)
     # one cycle later, 64 and 63 ticks before open
     entries.append(Entry(tick=2 * (walk0 + 1) + 64 - frame_start + guard, length=128, rate=3))
     entries.append(Entry(tick=2 * (walk0 + 2) + 63 - frame_start + guard, length=128, rate=3))
@@ -86,9 +95,9 @@ def check_rejects():
                 control.INVALID, control.MISSED]
     check("reject precedence and late boundary", status == expected, status)
 
-    # an empty aperture at the later of open and walk tick plus A
+    # an empty aperture at the walk tick plus A_max
     late = records[(1, 2)]
-    due = (2 * late.walk_cycle + control.ARM_LEAD + 2 * control.REPORT_LATENCY + 1) // 2
+    due = (2 * late.walk_cycle + control.A_MAX + 2 * control.REPORT_LATENCY + 1) // 2
     check("late record due from its walk tick", late.due_cycle == due, (late.due_cycle, due))
     check("reject carries context zero", late.ctx == 0)
 
@@ -100,9 +109,9 @@ def check_contexts():
     entries = [Entry(tick=2000 + 2 * k, length=128, rate=3) for k in range(control.NUM_CTX)]
     close0 = frame_start + 2000 + guard + 5334
     drain0 = (close0 + control.drain_ticks(3) + 1) // 2
-    to_tick = lambda walk: 2 * walk + control.ARM_LEAD - frame_start + guard
-    for walk in (drain0 - 1, drain0, drain0 + 1, drain0 + 2):
-        entries.append(Entry(tick=to_tick(walk), length=128, rate=3))
+    to_tick = lambda take: 2 * take + control.arm_lead(3) - frame_start + guard
+    for take in (drain0 - 1, drain0, drain0 + 1, drain0 + 2):
+        entries.append(Entry(tick=to_tick(take), length=128, rate=3))
     model = control.run(plan_actions(entries, [strobe], guard))
     records = by_index(model)
     ctx = [records[(1, k)].ctx for k in range(control.NUM_CTX)]
@@ -113,6 +122,9 @@ def check_contexts():
     tail = [(records[(1, k)].status, records[(1, k)].ctx) for k in range(64, 68)]
     expected = [(control.NO_CONTEXT, 0), (control.MISSED, 0), (control.MISSED, 1), (control.MISSED, 2)]
     check("context taken in its release cycle", tail == expected, tail)
+    rejected = records[(1, 64)]
+    check("arm stage reject due from its cycle", rejected.due_cycle ==
+          (2 * (drain0 - 1) + control.A_MAX + 2 * control.REPORT_LATENCY + 1) // 2, rejected.due_cycle)
     check("release independent of the record", records[(1, 0)].release_cycle < records[(1, 0)].due_cycle)
 
 
@@ -147,20 +159,20 @@ def check_release_queue():
 
 
 def check_search_drain():
-    """A SOB_SEARCH write reaches the drain of entries examined 8 cycles later."""
+    """A SOB_SEARCH write reaches the drain of entries armed 8 cycles later."""
     strobe = 100
     frame_start = 2 * strobe + control.FRAME_LEAD
     guard = 64
     entries = [Entry(tick=2000 + 2 * k, length=128, rate=3, bin=k) for k in range(3)]
-    walk0 = -(-(frame_start + 2000 - guard - control.ARM_LEAD) // 2)
-    extra = [(walk0 - 7, "write", control.REG_SOB_SEARCH, 255)]
+    take0 = -(-(frame_start + 2000 - guard - control.arm_lead(3)) // 2)
+    extra = [(take0 - 7, "write", control.REG_SOB_SEARCH, 255)]
     model = control.run(plan_actions(entries, [strobe], guard, extra=extra))
     records = by_index(model)
-    walks = [records[(1, k)].walk_cycle - walk0 for k in range(3)]
+    takes = [records[(1, k)].take_cycle - take0 for k in range(3)]
     drains = [records[(1, k)].drain_cycle - control.ceil_div(records[(1, k)].close_tick + ticks, 2)
               for k, ticks in enumerate((2637, 7824, 7824))]
-    check("search length reaches entries examined 8 cycles after the write",
-          walks == [0, 1, 2] and drains == [0, 0, 0], (walks, drains))
+    check("search length reaches entries armed 8 cycles after the write",
+          takes == [0, 1, 2] and drains == [0, 0, 0], (takes, drains))
 
 
 def check_record_store():
@@ -169,12 +181,13 @@ def check_record_store():
     frame_start = 2 * strobe + control.FRAME_LEAD
     guard = 64
     entries = [Entry(tick=2000, length=128, rate=3)]
-    walk0 = -(-(frame_start + 2000 - guard - control.ARM_LEAD) // 2)
+    walk0 = -(-(frame_start + 2000 - guard - control.A_MAX) // 2)
     for slots, status in ((control.RECORD_SLOTS - 1, control.MISSED), (control.RECORD_SLOTS, control.NO_CONTEXT)):
         model = control.ControlModel()
         for n in range(slots):
-            model.armed.append(control.Record(frame=0, index=n, status=control.MISSED, due_cycle=walk0 + 1 + n))
-        model.records += model.armed
+            model.slot_holders.append(control.Record(frame=0, index=n, status=control.MISSED, due_cycle=walk0 + 1 + n,
+                                                     take_cycle=0, ctx_taken=True))
+        model.records += model.slot_holders
         for action in sorted(plan_actions(entries, [strobe], guard), key=lambda a: a[0]):
             model.run_walk(action[0])
             if action[1] == "write":
@@ -246,14 +259,26 @@ def check_datapath_reset():
     frame_start = 2 * first + control.FRAME_LEAD
     entries = [Entry(tick=1000, length=128, rate=3), Entry(tick=9000, length=128, rate=3),
                Entry(tick=12000, length=128, rate=3)]
-    walk1 = (frame_start + 9000 - guard - control.ARM_LEAD) // 2
+    walk1 = (frame_start + 9000 - guard - control.A_MAX) // 2
     extra = [(walk1 + 10, "write", control.REG_CTRL, 1), (walk1 + 3000, "write", control.REG_CTRL, 0)]
     model = control.run(plan_actions(entries, [first, second], guard, extra=extra))
     records = by_index(model)
     status = [records[(1, k)].status for k in range(3)] + [records[(2, k)].status for k in range(3)]
-    # entry 0 has closed but still holds its context, so it is aborted too
+    # Entry 0 has closed but still holds its context, so it is aborted too. Entry 1 waits in its arm
+    # queue and is aborted when the arm stage takes it.
     expected = [control.ABORTED, control.ABORTED, control.FRAME_ENDED] + [control.MISSED] * 3
     check("datapath reset aborts and ends the frame", status == expected, status)
+    take1 = (frame_start + 9000 - guard - control.arm_lead(3) + 1) // 2
+    check("entry taken under the datapath reset", records[(1, 1)].take_cycle == take1 and records[(1, 1)].due_cycle
+          == (2 * take1 + control.A_MAX + 2 * control.REPORT_LATENCY + 1) // 2, records[(1, 1)].due_cycle)
+
+    # cleared before the waiting entry's arm tick: it is armed, and the walk waits for the next strobe
+    extra = [(walk1 + 10, "write", control.REG_CTRL, 1), (walk1 + 500, "write", control.REG_CTRL, 0)]
+    model = control.run(plan_actions(entries, [first, second], guard, extra=extra))
+    records = by_index(model)
+    status = [records[(1, k)].status for k in range(3)]
+    check("waiting entry armed once the datapath reset is cleared",
+          status == [control.ABORTED, control.MISSED, control.FRAME_ENDED], status)
     frame2 = 2 * second + control.FRAME_LEAD
     check("frame ended after a datapath reset is due at the next frame",
           records[(1, 2)].due_cycle == (frame2 + 2 * control.REPORT_LATENCY) // 2)
@@ -267,7 +292,8 @@ def check_datapath_reset():
 
 
 def cycle_by_cycle(actions, detector, end_cycle):
-    """A second, cycle-stepped rendering of the walk and the record port, without datapath reset.
+    """A second, cycle-stepped rendering of the walk, the arm stage and the record port, without
+    datapath reset.
 
     Returns {(frame, index): (status, departure)}.
     """
@@ -280,6 +306,7 @@ def cycle_by_cycle(actions, detector, end_cycle):
     waiting, departed, held = [], {}, {}
     search, search_writes = control.SEARCH_DEFAULT, []
     armed = set()
+    arm_queues = [[], [], [], []]
     slots, slot_returns = 0, {}
     by_cycle = {}
     for action in actions:
@@ -327,6 +354,30 @@ def cycle_by_cycle(actions, detector, end_cycle):
             del held[drained[0]]
         slots -= slot_returns.pop(cycle, 0)
 
+        # one take per cycle, the due head with the earliest arm tick
+        heads = [queue[0] for queue in arm_queues if queue and queue[0]["from"] <= cycle
+                 and tick >= queue[0]["open"] - control.arm_lead(queue[0]["entry"].rate)]
+        if heads:
+            head = min(heads, key=lambda h: (h["open"] - control.arm_lead(h["entry"].rate), h["frame"], h["index"]))
+            arm_queues[head["entry"].rate].pop(0)
+            free = [ctx for ctx in range(control.NUM_CTX) if ctx not in held]
+            record = control.Record(frame=head["frame"], index=head["index"], status=None, due_cycle=None,
+                                    entry=head["entry"], frame_start=head["F"])
+            if head["open"] - tick < control.ARM_MIN_LEAD - 4:
+                status = control.LATE
+            elif not free:
+                status = control.NO_CONTEXT
+            else:
+                status = control.DETECTED if detector(record) is not None else control.MISSED
+            if status in (control.DETECTED, control.MISSED):
+                held[free[0]] = (head["close"] + control.drain_ticks(head["entry"].rate, search) + 1) // 2
+                armed.add((head["frame"], head["index"]))
+                due = (head["close"] + 2 * control.REPORT_LATENCY + 1) // 2
+            else:
+                due = (tick + control.A_MAX + 2 * control.REPORT_LATENCY + 1) // 2
+                slot_returns[cycle + 1] = slot_returns.get(cycle + 1, 0) + 1
+            waiting.append((due, head["frame"], head["index"], status, None))
+
         # one examination or drain stop per cycle
         if walk is not None and cycle >= walk["start"] and walk["next"] < count[walk["bank"]]:
             entry = entry_of(walk["bank"], walk["next"])
@@ -339,31 +390,26 @@ def cycle_by_cycle(actions, detector, end_cycle):
                 walk = queued
                 if walk is not None:
                     walk["start"] = cycle + 1
-            elif tick >= open_tick - control.ARM_LEAD:
+            elif tick >= open_tick - control.A_MAX:
                 index = walk["next"]
-                record = control.Record(frame=walk["frame"], index=index, status=None, due_cycle=None,
-                                        entry=entry, frame_start=walk["F"])
                 entry_valid = (entry.modulation == 0 and control.LEN_MIN <= entry.length <= control.LEN_MAX
                                and entry.tick >= guard)
-                free = [ctx for ctx in range(control.NUM_CTX) if ctx not in held]
-                if slots >= control.RECORD_SLOTS:
-                    free = []
                 if not entry_valid:
                     status = control.INVALID
                 elif open_tick - tick < control.ARM_MIN_LEAD:
                     status = control.LATE
-                elif not free:
+                elif len(arm_queues[entry.rate]) >= control.ARM_QUEUE or slots >= control.RECORD_SLOTS:
                     status = control.NO_CONTEXT
                 else:
-                    status = control.DETECTED if detector(record) is not None else control.MISSED
-                if status in (control.DETECTED, control.MISSED):
-                    held[free[0]] = (close_tick + control.drain_ticks(entry.rate, search) + 1) // 2
+                    status = None
+                if status is None:
                     slots += 1
-                    armed.add((walk["frame"], index))
-                    due = (close_tick + 2 * control.REPORT_LATENCY + 1) // 2
+                    arm_queues[entry.rate].append({"frame": walk["frame"], "index": index, "entry": entry,
+                                                   "F": walk["F"], "open": open_tick, "close": close_tick,
+                                                   "from": cycle + 1})
                 else:
-                    due = (max(open_tick, tick + control.ARM_LEAD) + 2 * control.REPORT_LATENCY + 1) // 2
-                waiting.append((due, walk["frame"], index, status, None))
+                    due = (tick + control.A_MAX + 2 * control.REPORT_LATENCY + 1) // 2
+                    waiting.append((due, walk["frame"], index, status, None))
                 walk["next"] += 1
                 if walk["next"] >= count[walk["bank"]] and "end_F" in walk:
                     walk = queued
@@ -384,7 +430,8 @@ def cycle_by_cycle(actions, detector, end_cycle):
 
 
 def check_cycle_rendering():
-    for name in ("rejects", "nofree", "swap", "random_plan", "lockstep"):
+    for name in ("rejects", "nofree", "swap", "random_plan", "lockstep", "arm_lead", "arm_order", "queue_full",
+                 "swap_mixed", "capacity_short"):
         case = generate.CASES[name]()
         model = control.run(case.actions, case.detector)
         events = {(r.frame, r.index): (r.status, r.departure) for r in model.departures()}

@@ -2,11 +2,15 @@ from dataclasses import dataclass, field
 
 # SPECIFICATION CONSTANTS
 FRAME_LEAD = 16384
-ARM_LEAD = 2816
+ARM_LEADS = (2688, 1216, 512, 176)  # A(r) in ticks by rate code
+A_MAX = ARM_LEADS[0]  # the walk's lookahead
 ARM_MIN_LEAD = 64
+ARM_STAGE_MIN_LEAD = ARM_MIN_LEAD - 4  # least lead when the arm stage takes an entry
+ARM_QUEUE = 64
+ARM_MARGIN = 64
 REPORT_LATENCY = 4096
 NUM_CTX = 64
-RECORD_SLOTS = 256
+RECORD_SLOTS = 512
 SEARCH_DEFAULT = 8
 SEARCH_SETTLE = 8  # cycles from a SOB_SEARCH write to the first entry whose drain uses it
 DRAIN_BASE = (5888, 3216, 1880, 1212)  # ticks by rate code
@@ -39,6 +43,10 @@ def burst_ticks_ceil(length, rate):
 
 def ceil_div(a, b):
     return -(-a // b)
+
+
+def arm_lead(rate):
+    return ARM_LEADS[rate]
 
 
 def drain_ticks(rate, search=SEARCH_DEFAULT):
@@ -81,6 +89,9 @@ class Record:
     open_tick: int = 0
     close_tick: int = 0
     walk_cycle: int = 0
+    arm_cycle: int = None  # first cycle the arm stage may take the entry
+    take_cycle: int = None  # cycle the arm stage took it
+    ctx_taken: bool = False
     drain_cycle: int = None
     release_cycle: int = None
     departure: int = None
@@ -116,6 +127,9 @@ class ControlModel:
         self.ctx_record = [None] * NUM_CTX  # holder of each context until its release
         self.released_to = -1  # last cycle the release process has been run for
         self.search_writes = []  # (cycle, SOB_SEARCH)
+        self.queues = [[] for _ in range(4)]  # arm queue of each rate, head first
+        self.last_take = -1  # last cycle the arm stage took an entry
+        self.slot_holders = []  # entries that took a record slot at examination
         self.walk = None  # current walk state
         self.pending_walks = []
         self.slverr = []
@@ -231,32 +245,59 @@ class ControlModel:
         close_tick = walk["F"] + entry.tick + self.guard + burst_ticks_ceil(entry.length, entry.rate)
         return open_tick, close_tick
 
-    def run_walk(self, until_cycle=None):
-        """Examine every entry whose walk cycle is before until_cycle."""
+    def _next_examination(self):
+        """Cycle of the walk's next step and what it is, or None while the walk waits for a strobe."""
         while self.walk is not None:
             walk = self.walk
             if walk.get("stopped"):
-                return
+                return None
             count = self.bank_count[walk["bank"]]
             earliest = walk["start"] if walk["last_w"] is None else walk["last_w"] + 1
             if walk["next"] >= count:
                 if walk["draining"]:
                     self._finish_drain(earliest - 1)
                     continue
-                return
+                return None
             entry = self.banks[walk["bank"]][walk["next"]]
             open_tick, close_tick = self.entry_ticks(walk, entry)
             if walk["draining"] and open_tick >= walk["end_F"]:
-                stop = max(earliest, walk["end_cycle"] + 1)
-                if until_cycle is not None and stop >= until_cycle:
+                return max(earliest, walk["end_cycle"] + 1), "stop", entry, open_tick, close_tick
+            w = max(earliest, self.first_cycle_at(open_tick - A_MAX))
+            return w, "examine", entry, open_tick, close_tick
+        return None
+
+    def _next_take(self):
+        """Cycle in which the arm stage next takes an entry, or None with every queue empty."""
+        heads = [queue[0].arm_cycle for queue in self.queues if queue]
+        if not heads:
+            return None
+        return max(self.last_take + 1, min(heads))
+
+    def run_walk(self, until_cycle=None):
+        """Run the walk and the arm stage over every cycle before until_cycle.
+
+        In a cycle the arm stage acts before the walk, so an examination sees the queues after
+        that cycle's take.
+        """
+        while True:
+            step = self._next_examination()
+            take = self._next_take()
+            if take is not None and (step is None or take <= step[0]):
+                if until_cycle is not None and take >= until_cycle:
                     return
-                self._finish_drain(stop)
+                self._take(take)
                 continue
-            w = max(earliest, self.first_cycle_at(open_tick - ARM_LEAD))
-            if until_cycle is not None and w >= until_cycle:
+            if step is None:
                 return
-            self._examine(walk, walk["next"], entry, w, open_tick, close_tick)
-            walk["last_w"] = w
+            cycle, kind, entry, open_tick, close_tick = step
+            if until_cycle is not None and cycle >= until_cycle:
+                return
+            if kind == "stop":
+                self._finish_drain(cycle)
+                continue
+            walk = self.walk
+            self._examine(walk, walk["next"], entry, cycle, open_tick, close_tick)
+            walk["last_w"] = cycle
             walk["next"] += 1
 
     def _finish_drain(self, stop_cycle):
@@ -287,7 +328,8 @@ class ControlModel:
         return True
 
     def departures(self):
-        ordered = sorted(self.records, key=Record.key)
+        """Records in departure order; entries still waiting in an arm queue have no due cycle yet."""
+        ordered = sorted((r for r in self.records if r.due_cycle is not None), key=Record.key)
         last = None
         for record in ordered:
             record.departure = record.due_cycle if last is None else max(record.due_cycle, last + 1)
@@ -295,11 +337,11 @@ class ControlModel:
         return ordered
 
     # CONTEXTS AND RECORD SLOTS
-    def search_length(self, w):
-        """SOB_SEARCH as seen by an entry examined in cycle w."""
+    def search_length(self, cycle):
+        """SOB_SEARCH as seen by an entry the arm stage takes in cycle."""
         value = SEARCH_DEFAULT
-        for cycle, data in self.search_writes:
-            if cycle + SEARCH_SETTLE <= w:
+        for write_cycle, data in self.search_writes:
+            if write_cycle + SEARCH_SETTLE <= cycle:
                 value = data
         return value
 
@@ -321,53 +363,75 @@ class ControlModel:
         self.released_to = max(self.released_to, until)
 
     def _store_full(self, w):
-        """A slot is taken at examination and returned in the cycle after the record departs."""
-        # a record departs at most one cycle per record before it after its due cycle
-        recent = [r for r in self.armed if r.due_cycle + len(self.records) >= w]
-        if len(recent) < RECORD_SLOTS:
+        """A slot is taken at examination and returned in the cycle after the record departs, or in
+        the cycle after the arm stage rejects the entry."""
+        if len(self.slot_holders) < RECORD_SLOTS:
             return False
         self.departures()
-        return sum(1 for r in recent if r.departure + 1 > w) >= RECORD_SLOTS
+        held = 0
+        for r in self.slot_holders:
+            if r.take_cycle is None:
+                held += 1
+            elif not r.ctx_taken:
+                held += r.take_cycle + 1 > w
+            else:
+                held += r.departure is None or r.departure + 1 > w
+        return held >= RECORD_SLOTS
 
-    def _free_context(self, w):
-        self._run_release(w)
-        if self._store_full(w):
-            return None
-        for ctx in range(NUM_CTX):
-            if self.ctx_record[ctx] is None:
-                return ctx
-        return None
+    def _empty_due(self, cycle):
+        return self.first_cycle_at(self.tick(cycle) + A_MAX + 2 * REPORT_LATENCY)
 
     def _examine(self, walk, index, entry, w, open_tick, close_tick):
         record = Record(frame=walk["frame"], index=index, status=None, due_cycle=None, entry=entry,
                         frame_start=walk["F"], open_tick=open_tick, close_tick=close_tick,
                         walk_cycle=w)
         t_w = self.tick(w)
-        ctx = None
         if not self._valid(walk, entry):
             record.status = INVALID
         elif open_tick - t_w < ARM_MIN_LEAD:
             record.status = LATE
-        else:
-            ctx = self._free_context(w)
-            if ctx is None:
-                record.status = NO_CONTEXT
-        if ctx is None:
-            empty = max(open_tick, t_w + ARM_LEAD)
-            record.due_cycle = self.first_cycle_at(empty + 2 * REPORT_LATENCY)
-        else:
-            record.ctx = ctx
-            record.due_cycle = self.first_cycle_at(close_tick + 2 * REPORT_LATENCY)
-            record.drain_cycle = self.first_cycle_at(close_tick + drain_ticks(entry.rate, self.search_length(w)))
-            measurement = self.detector(record)
-            if measurement is None:
-                record.status = MISSED
-            else:
-                record.status = DETECTED
-                record.measurement = measurement
-            self.ctx_record[ctx] = record
-            self.armed.append(record)
+        elif len(self.queues[entry.rate]) >= ARM_QUEUE or self._store_full(w):
+            record.status = NO_CONTEXT
         self.records.append(record)
+        if record.status is not None:
+            record.due_cycle = self._empty_due(w)
+            return
+        record.arm_cycle = max(w + 1, self.first_cycle_at(open_tick - arm_lead(entry.rate)))
+        self.queues[entry.rate].append(record)
+        self.slot_holders.append(record)
+
+    def _take(self, cycle):
+        """The arm stage takes the due head with the earliest arm tick."""
+        due = [queue for queue in self.queues if queue and queue[0].arm_cycle <= cycle]
+        queue = min(due, key=lambda q: (q[0].open_tick - arm_lead(q[0].entry.rate), q[0].frame, q[0].index))
+        record = queue.pop(0)
+        self.last_take = cycle
+        record.take_cycle = cycle
+        self._run_release(cycle)
+        free = [ctx for ctx in range(NUM_CTX) if self.ctx_record[ctx] is None]
+        if self.datapath_reset:
+            record.status = ABORTED
+        elif record.open_tick - self.tick(cycle) < ARM_STAGE_MIN_LEAD:
+            record.status = LATE
+        elif not free:
+            record.status = NO_CONTEXT
+        if record.status is not None:
+            record.due_cycle = self._empty_due(cycle)
+            return
+        ctx = free[0]
+        record.ctx = ctx
+        record.ctx_taken = True
+        record.due_cycle = self.first_cycle_at(record.close_tick + 2 * REPORT_LATENCY)
+        record.drain_cycle = self.first_cycle_at(record.close_tick
+                                                 + drain_ticks(record.entry.rate, self.search_length(cycle)))
+        measurement = self.detector(record)
+        if measurement is None:
+            record.status = MISSED
+        else:
+            record.status = DETECTED
+            record.measurement = measurement
+        self.ctx_record[ctx] = record
+        self.armed.append(record)
 
     def release_all(self):
         """Run the release process until every held context is free."""

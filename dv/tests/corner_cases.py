@@ -63,7 +63,12 @@ def beats_of(length, bits=2):
 
 def walk_cycle(case, frame_start, tick):
     """First cycle in which an entry opening G before frame_start + tick can be examined."""
-    return control.ceil_div(frame_start + tick - case.guard - control.ARM_LEAD, 2)
+    return control.ceil_div(frame_start + tick - case.guard - control.A_MAX, 2)
+
+
+def arm_cycle(case, frame_start, e):
+    """First cycle in which the arm stage can take entry e."""
+    return control.ceil_div(frame_start + e.tick - case.guard - control.arm_lead(e.rate), 2)
 
 
 class CornerCase(generate.Case):
@@ -77,7 +82,7 @@ class CornerCase(generate.Case):
         self.dc_steps = []  # (case cycle, complex DC) added to the input from that cycle on
         self.wide_input = False
         self.hold_release = None  # soft-bit sink held low from cycle 0 up to this cycle
-        self.drop_after = None  # (first, last) walk cycles between which no entry may be armed
+        self.drop_after = None  # (first, last) cycles between which no entry may be armed
         self.lost_keys = set()  # (frame, index) of records lost to a full record FIFO
         self.neighbour_keys = []  # (frame, index) of bursts judged against their neighbours' leakage
         self.neighbour = {}  # their expectations, by (frame, index)
@@ -110,7 +115,7 @@ class CornerCase(generate.Case):
         # so a case that drops bursts uses lengths whose packets fill their pages.
         free = control.OUT_PAGES
         dropped = set()
-        for record in sorted(model.records, key=lambda r: r.walk_cycle):
+        for record in sorted(model.records, key=lambda r: -1 if r.take_cycle is None else r.take_cycle):
             if record.status not in (control.DETECTED, control.MISSED, control.ABORTED):
                 continue
             if record.status == control.MISSED:
@@ -118,8 +123,8 @@ class CornerCase(generate.Case):
             if record.status == control.ABORTED and pages_of(record.entry.length) > free:
                 raise AssertionError("the dropped flag of an aborted burst is left open by the specification")
             first, last = self.drop_after
-            assert not first <= record.walk_cycle < last, "entry armed while pages return"
-            if record.walk_cycle >= last:
+            assert not first <= record.take_cycle < last, "entry armed while pages return"
+            if record.take_cycle >= last:
                 continue
             need = pages_of(record.entry.length)
             if need <= free:
@@ -490,11 +495,10 @@ def case_drops_backpressure():
     frame_start = 2 * strobe + control.FRAME_LEAD
 
     # release after the last failed reservation, and arm again once every queued beat can have left
-    last_walk = walk_cycle(case, frame_start, filled[-1].tick)
-    release = last_walk + 200
+    release = arm_cycle(case, frame_start, filled[-1]) + 200
     queued_beats = 512 * beats_of(length) + 32
     resume = release + queued_beats + 4000
-    resume_tick = 2 * resume + control.ARM_LEAD + case.guard - frame_start
+    resume_tick = 2 * resume + control.arm_lead(3) + case.guard - frame_start
     later = backpressure_rounds(case, 1, range(32), 300, first_tick=resume_tick)
     entries = filled + later
     case.load_plan(entries)
@@ -502,7 +506,7 @@ def case_drops_backpressure():
     for index, e in enumerate(entries):
         case.burst(1, index, e, esn0=20.0, timing=0.1 * ((index % 5) - 2), freq=0.004 * ((index % 7) - 3))
     case.hold_release = release
-    case.drop_after = (release, walk_cycle(case, frame_start, later[0].tick))
+    case.drop_after = (release, arm_cycle(case, frame_start, later[0]))
     case.read(REG_OUT_FREE_PAGES, 0, cycle=release - 100)
     case.packet_drain = True
     case.drain_cycles_per_beat = 1
@@ -525,7 +529,7 @@ def case_drops_pages():
     frame_start = case.frame_start(1)
     for k, e in enumerate(entries):
         case.burst(1, k, e, timing=0.1 * (k - 2), freq=0.01 * (k - 2))
-    armed = walk_cycle(case, frame_start, entries[-1].tick) + 100
+    armed = arm_cycle(case, frame_start, entries[-1]) + 100
     assert 2 * armed + 2000 < case.bursts[(1, 0)].end_tick()
     release = armed + 400
     case.read(REG_OUT_FREE_PAGES, control.OUT_PAGES - sum(pages_of(e.length) for e in entries), cycle=armed)
@@ -564,7 +568,7 @@ def case_drops_dpreset():
 
     # An entry armed now would find no pages, and whether an aborted burst's record then carries
     # the dropped flag is left open, so the next entry is one the reset stops from being examined.
-    unexamined_open = 2 * (assert_cycle + 1000) + control.ARM_LEAD
+    unexamined_open = 2 * (assert_cycle + 1000) + control.A_MAX
     unexamined = entry(unexamined_open - frame_start + case.guard, 3, 200, 1)
     entries.append(unexamined)
     case.load_plan(entries)
@@ -783,7 +787,7 @@ def case_host_irq():
 
     # records of the invalid entries depart one a cycle; the held stream keeps 512 and loses the rest
     walk = walk_cycle(case, frame_start, invalid[0].tick)
-    first_due = control.ceil_div(max(frame_start + invalid[0].tick - case.guard, 2 * walk + control.ARM_LEAD)
+    first_due = control.ceil_div(2 * walk + control.A_MAX
                                  + 2 * control.REPORT_LATENCY, 2)
     assert first_due > after + 500
     case.expect(first_due - 200, first_due + invalid_count + 1500, "hold rec")
@@ -857,7 +861,7 @@ def traffic_before_reset(case, frame_start, reset_cycle, rate=3):
     long_done = entry(2000, rate, 1000, 3, offset_word(0.4e6))
     closed = entry(reset_tick - 2 * control.REPORT_LATENCY + 2000 - guard - int(200 * period), rate, 200, 8)
     active = entry(reset_tick - int(500 * period), rate, 1000, 12, offset_word(-0.5e6))
-    armed_open = 2 * (reset_cycle - 100) + control.ARM_LEAD
+    armed_open = 2 * (reset_cycle - 40) + control.arm_lead(rate)
     armed = entry(armed_open - frame_start + guard, rate, 160, 20)
     rejected = [entry(reset_tick - 2 * control.REPORT_LATENCY - 600 + guard + 2 * k, rate, control.LEN_MIN - 1, 25)
                 for k in range(4)]

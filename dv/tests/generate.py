@@ -464,15 +464,16 @@ def case_rejects():
     strobe = case.cursor + (4 * 12 + 1) * AXI_SPACING + COMMIT_MARGIN
     frame_start = 2 * strobe + control.FRAME_LEAD
 
-    # entry 0 is armed; 1 to 3 follow one cycle apart on the late boundary
+    # Entry 0 is armed, and 1 to 3 follow one cycle apart on the late boundary. Entry 0 is at
+    # 2 Msym/s, so the arm stage takes it at once and entry 1 waits behind nothing.
     tick_a = 4000
-    walk_a = -(-(frame_start + tick_a - guard - control.ARM_LEAD) // 2)
+    walk_a = -(-(frame_start + tick_a - guard - control.A_MAX) // 2)
     open_b = 2 * (walk_a + 1) + control.ARM_MIN_LEAD
     open_c = 2 * (walk_a + 2) + control.ARM_MIN_LEAD - 1
     open_d = 2 * (walk_a + 3) + 10
     to_tick = lambda open_tick: open_tick - frame_start + guard
     entries = [
-        entry(tick_a, 3, 128, 2),
+        entry(tick_a, 0, 128, 2),
         entry(to_tick(open_b), 3, 128, 3),
         entry(to_tick(open_c), 3, 128, 4),
         entry(to_tick(open_d), 3, 128, 5, modulation=1),
@@ -508,7 +509,7 @@ def case_nofree():
     # context 0 drains first and alone, so it is released in its drain cycle
     close0 = frame_start + 2000 + guard + control.burst_ticks_ceil(length, 3)
     release0 = control.ceil_div(close0 + control.drain_ticks(3), 2)
-    to_tick = lambda walk: 2 * walk + control.ARM_LEAD - frame_start + guard
+    to_tick = lambda take: 2 * take + control.arm_lead(3) - frame_start + guard
     entries.append(entry(to_tick(release0 - 1), 3, length, 0))
     entries.append(entry(to_tick(release0), 3, length, 1))
     entries.append(entry(to_tick(release0 + 1), 3, length, 2))
@@ -521,6 +522,7 @@ def case_nofree():
     statuses = [records[control.NUM_CTX + k].status for k in range(3)]
     assert statuses[:2] == [control.NO_CONTEXT, control.DETECTED], "nofree: statuses %s" % statuses
     assert records[control.NUM_CTX + 1].ctx == 0, "nofree: context %d" % records[control.NUM_CTX + 1].ctx
+    assert records[control.NUM_CTX].take_cycle == release0 - 1, "nofree: taken in %d" % records[control.NUM_CTX].take_cycle
     return case
 
 
@@ -621,9 +623,10 @@ def case_datapath_reset():
     strobe = case.cursor + (4 * 3 + 1) * AXI_SPACING + COMMIT_MARGIN
     frame_start = 2 * strobe + control.FRAME_LEAD
 
-    # entry 1 is armed 512 cycles before it opens; the reset falls 100 cycles after arming
+    # Entry 1 is armed 88 cycles before it opens and the reset falls 40 cycles after arming. Entry 2
+    # is examined before the reset and waits in its arm queue until the reset has come.
     armed_tick = 2 * (strobe + control.FRAME_LEAD // 2 + 9000)
-    tick1 = armed_tick + control.ARM_LEAD + case.guard - frame_start
+    tick1 = armed_tick + control.arm_lead(rate) + case.guard - frame_start
     entries = [
         entry(2000, rate, 128, 3, offset_word(0.5e6)),
         entry(tick1, rate, 200, 9),
@@ -631,7 +634,7 @@ def case_datapath_reset():
     ]
     case.load_plan(entries)
     case.strobe(strobe)
-    assert_cycle = armed_tick // 2 + 100
+    assert_cycle = armed_tick // 2 + 40
     case.write(REG_CTRL, 1, cycle=assert_cycle)
     case.write(REG_CTRL, 0, cycle=assert_cycle + 2000)
     second = case.strobe(strobe + 3 * control.FRAME_LEAD // 2)
@@ -835,28 +838,49 @@ def case_host_time(load=True):
 
 
 def case_arm_lead():
-    """Out-of-order entries examined 65 and 64 ticks before opening (armed) and 63 and 62 (late)."""
+    """The late boundary at examination and at the arm stage.
+
+    Out-of-order entries are examined 65 and 64 ticks before opening (armed) and 63 and 62 (late).
+    Two more wait behind the head of their arm queue and are taken 60 ticks (armed) and 59 ticks
+    (late) before opening.
+    """
     case = Case("arm_lead", seed=1700, guard=64)
     case.write(REG_GUARD, case.guard)
     guard = case.guard
-    strobe = case.cursor + (4 * 5 + 1) * AXI_SPACING + COMMIT_MARGIN
+    count = 8
+    strobe = case.cursor + (4 * count + 1) * AXI_SPACING + COMMIT_MARGIN
     frame_start = 2 * strobe + control.FRAME_LEAD
-
-    # the anchor is examined in walk_a and each later entry one cycle after the one before
-    tick_a = 6000
-    walk_a = -(-(frame_start + tick_a - guard - control.ARM_LEAD) // 2)
     to_tick = lambda open_tick: open_tick - frame_start + guard
+
+    # The anchor is at 2 Msym/s, so the arm stage takes it at once, and each later entry is
+    # examined one cycle after the one before.
+    tick_a = 6000
+    walk_a = -(-(frame_start + tick_a - guard - control.A_MAX) // 2)
     leads = [65, 64, 63, 62]
     lengths = [500, 800, 128, 128]
-    entries = [entry(tick_a, 3, 128, 2)]
+    entries = [entry(tick_a, 0, 128, 2)]
     for k, lead in enumerate(leads):
         entries.append(entry(to_tick(2 * (walk_a + 1 + k) + lead), 3, lengths[k], 3 + 4 * k, offset_word(0.5e6)))
+
+    # the head is taken in its arm cycle and the two behind it on the next two cycles
+    head = entry(tick_a + 4000, 3, 128, 20, offset_word(-0.5e6))
+    head_take = -(-(frame_start + head.tick - guard - control.arm_lead(3)) // 2)
+    entries.append(head)
+    entries.append(entry(to_tick(2 * (head_take + 1) + control.ARM_STAGE_MIN_LEAD), 3, 300, 24))
+    entries.append(entry(to_tick(2 * (head_take + 2) + control.ARM_STAGE_MIN_LEAD - 1), 3, 128, 28))
+    assert len(entries) == count
     case.load_plan(entries)
     case.strobe(strobe)
     for k, e in enumerate(entries):
         case.burst(1, k, e, timing=0.05, freq=0.01)
-    return case
 
+    records = {r.index: r for r in control.run(case.actions, case.detector).records}
+    statuses = [records[k].status for k in range(count)]
+    expected = [control.DETECTED] * 3 + [control.LATE] * 2 + [control.DETECTED] * 2 + [control.LATE]
+    assert statuses == expected, "arm_lead: statuses %s" % statuses
+    assert [records[k].take_cycle for k in (5, 6, 7)] == [head_take, head_take + 1, head_take + 2], \
+        "arm_lead: the arm stage takes %s" % [records[k].take_cycle for k in (5, 6, 7)]
+    return case
 
 
 def case_rate0_short_guard():
@@ -883,7 +907,7 @@ def detection_layout(rate):
 
     # Each bin alternates between two contexts, so a context must be free again two rounds on. The
     # hold is taken up to the record's due tick, which is later than any drain.
-    held = control.ARM_LEAD + 2 * guard + burst + 2 * control.REPORT_LATENCY
+    held = control.arm_lead(rate) + 2 * guard + burst + 2 * control.REPORT_LATENCY
     spacing = max(burst + 2 * guard + 1024, control.ceil_div(held, 2) + 512)
     rounds = control.ceil_div(DETECTION_BURSTS, 32)
     count = control.ceil_div(rounds * spacing, 2 * DETECTION_SHARD_CYCLES)
@@ -929,14 +953,14 @@ def case_detection(rate, shard, empty=False):
     return case
 
 
-def case_capacity(name, length, seed, short=False):
-    """Four rounds of back-to-back 16 Msym/s bursts on all 32 bins, opening in lockstep."""
+def case_capacity(name, length, seed, guard=64, short=False, rounds=6):
+    """Rounds of back-to-back 16 Msym/s bursts on all 32 bins, opening in lockstep."""
     assert length >= control.LEN_MIN, "%s: %d symbols is shorter than the shortest legal length" % (name, length)
-    case = Case(name, seed=seed, guard=64, noise_rms=55.0)
+    case = Case(name, seed=seed, guard=guard, noise_rms=55.0)
     case.write(REG_GUARD, case.guard)
     rate = 3
     duration = control.burst_ticks_ceil(length, rate)
-    entries = [entry(case.guard + r * duration, rate, length, bin) for r in range(4) for bin in range(32)]
+    entries = [entry(case.guard + r * duration, rate, length, bin) for r in range(rounds) for bin in range(32)]
     case.load_plan(entries)
     case.strobe()
     for index, e in enumerate(entries):
@@ -944,18 +968,203 @@ def case_capacity(name, length, seed, short=False):
     case.packet_order = "free"
     case.model_results = False
 
-    # The rule is checked against the control model: no entry without a context at the shortest
-    # length, and some one symbol shorter.
-    statuses = [r.status for r in control.run(case.actions, case.detector).records]
-    refused = statuses.count(control.NO_CONTEXT)
-    assert (refused > 0) == short, "%s: %d entries find no free context" % (name, refused)
+    # The rule is checked against the control model: no entry without a context within the rule,
+    # and past it only entries whose carrier's burst two back still holds its context, rejected by
+    # the arm stage.
+    records = control.run(case.actions, case.detector).records
+    refused = [r for r in records if r.status != control.DETECTED]
+    assert all(r.status == control.NO_CONTEXT for r in refused), "%s: statuses %s" % (
+        name, sorted({r.status for r in refused}))
+    assert (len(refused) > 0) == short, "%s: %d entries find no free context" % (name, len(refused))
+    assert all(r.index >= 64 and r.take_cycle is not None for r in refused), "%s: rejected early" % name
     return case
 
 
 def capacity_length(guard, rate=3, search=control.SEARCH_DEFAULT):
-    """Shortest whole-symbol burst whose duration covers A + 2 G + DRAIN ticks, at least the shortest legal."""
-    ticks = control.ARM_LEAD + 2 * guard + control.drain_ticks(rate, search)
+    """Shortest whole-symbol burst whose duration covers A(r) + 2 G + DRAIN ticks, at least the shortest legal."""
+    ticks = control.arm_lead(rate) + 2 * guard + control.drain_ticks(rate, search)
     return max(control.LEN_MIN, math.ceil(ticks / waveform.symbol_ticks(rate)))
+
+
+def capacity_guard(length=control.LEN_MIN, rate=3, search=control.SEARCH_DEFAULT):
+    """Largest guard in ticks for which back-to-back bursts of length symbols fit the capacity rule."""
+    spare = control.burst_ticks_ceil(length, rate) - control.arm_lead(rate) - control.drain_ticks(rate, search)
+    return spare // 2
+
+
+# ARMING AND CAPACITY
+def early_edge(case, rate):
+    """Timing in symbols of a burst a quarter symbol inside the aperture's early edge."""
+    period = waveform.symbol_ticks(rate)
+    return (-case.guard + period / 4) / period
+
+
+def case_arm_order():
+    """Mixed rates in tick order whose arm order runs the other way.
+
+    24 long 16 Msym/s entries hold contexts while 40 further 16 Msym/s entries share one arm tick
+    and take the other 40 one per cycle. A 2 Msym/s entry later in the plan, held back in the walk
+    by 30 invalid entries before it, becomes due in the middle of that run with an earlier arm
+    tick, so the arm stage takes it next and the last 16 Msym/s entry finds no free context. Once
+    those are released, groups of four entries at 16, 8, 4 and 2 Msym/s a few hundred ticks apart
+    are armed in the reverse order, each with its burst at the early edge of its aperture.
+    """
+    case = Case("arm_order", seed=4100, guard=256, noise_rms=100.0)
+    case.write(REG_GUARD, case.guard)
+    held = [entry(2000 + 2 * k, 3, 600, k, offset_word(-0.4e6)) for k in range(24)]
+    run_tick = 8000
+    run = [entry(run_tick, 3, 200, k % 32, offset_word(0.4e6 * (k // 32))) for k in range(40)]
+    slow_tick = run_tick - control.arm_lead(3) + control.A_MAX - 20
+    invalid = [entry(slow_tick - 1, 0, control.LEN_MIN - 1, 30) for _ in range(30)]
+    slow = entry(slow_tick, 0, 160, 31, offset_word(1.5e6))
+    groups = []
+    for g, start in enumerate((40000, 50000)):
+        for k, rate in enumerate((3, 2, 1, 0)):
+            groups.append(entry(start + 150 * k + 40 * g, rate, 200 + 40 * k, 2 + 8 * k + g,
+                                offset_word(0.4e6 * (k - 1.5))))
+    entries = held + run + invalid + [slow] + groups
+    case.load_plan(entries)
+    case.strobe()
+    first_run, slow_index, first_group = len(held), len(held) + len(run) + len(invalid), len(entries) - len(groups)
+    for k in (8, 20, 31):
+        case.burst(1, first_run + k, run[k], timing=0.1, freq=0.01)
+    case.burst(1, slow_index, slow, timing=early_edge(case, 0), freq=-0.02)
+    for k, e in enumerate(groups):
+        case.burst(1, first_group + k, e, timing=early_edge(case, e.rate), freq=0.02 * ((k % 3) - 1))
+
+    records = {r.index: r for r in control.run(case.actions, case.detector).records}
+    takes = [records[first_run + k].take_cycle for k in range(len(run))]
+    assert records[slow_index].status == control.DETECTED, "arm_order: the 2 Msym/s entry"
+    assert takes[0] < records[slow_index].take_cycle < takes[-1], "arm_order: the 2 Msym/s entry is not taken in the run"
+    assert records[first_run + len(run) - 1].status == control.NO_CONTEXT, "arm_order: the last of the run"
+    for g in range(2):
+        indices = [first_group + 4 * g + k for k in range(4)]
+        group_takes = [records[i].take_cycle for i in indices]
+        assert group_takes == sorted(group_takes, reverse=True), "arm_order: group %d taken in %s" % (g, group_takes)
+        assert all(records[i].status == control.DETECTED for i in indices), "arm_order: group %d" % g
+    return case
+
+
+def case_arm_shared(rate):
+    """64 entries on one arm tick, the last one armed checked against the model.
+
+    The arm stage takes one entry a cycle, so the last is taken 63 cycles after the arm cycle, or
+    is rejected as late if the lookahead leaves it too little time. The last one armed has its
+    burst at the early edge, and an unscheduled burst 10 dB stronger on its carrier ends two
+    symbols before its aperture opens, so the filter history the context starts with holds signal.
+    """
+    name = "arm_shared_%dm" % (2 << rate)
+    case = Case(name, seed=4200 + rate, guard=256, noise_rms=100.0)
+    case.write(REG_GUARD, case.guard)
+    entries = [entry(3000, rate, 200 if rate == 3 else 160, 0) for _ in range(control.NUM_CTX)]
+    case.load_plan(entries)
+    probe = control.run(case.actions + [(case.cursor + COMMIT_MARGIN, "strobe")])
+    armed = sorted((r.take_cycle, r.index) for r in probe.records if r.status == control.MISSED)
+    last = armed[-1][1]
+
+    # the last one armed and the first are alone on their carriers
+    if rate == 3:
+        others = [k for k in range(control.NUM_CTX) if k not in (0, last)]
+        for j, k in enumerate(others):
+            entries[k] = entry(3000, rate, 200, 1 + j % 30, offset_word(0.2e6 * (j // 30 - 1)))
+        entries[last] = entry(3000, rate, 200, 31, offset_word(-0.3e6))
+    else:
+        spacing = 1.3 * waveform.symbol_rate(rate)
+        per_bin = 16 >> rate
+        for k in range(control.NUM_CTX):
+            entries[k] = entry(3000, rate, 160, 4 + k // per_bin, offset_word(spacing * ((k % per_bin) - (per_bin - 1) / 2)))
+    case.actions = []
+    case.cursor = 16
+    case.write(REG_GUARD, case.guard)
+    case.load_plan(entries)
+    case.strobe()
+    case.burst(1, 0, entries[0], timing=0.1, freq=-0.02)
+    period = waveform.symbol_ticks(rate)
+    case.burst(1, last, entries[last], esn0=15.0, timing=early_edge(case, rate), freq=0.03)
+    before = dataclasses.replace(entries[last], tick=0)
+    before_end = entries[last].tick - case.guard - 2 * period
+    case.burst(1, 1000, before, esn0=25.0, timing=(before_end - (before.length - 1) * period) / period, freq=0.03)
+
+    records = {r.index: r for r in control.run(case.actions, case.detector).records}
+    refused = [r for r in records.values() if r.status not in (control.DETECTED, control.MISSED)]
+    assert all(r.status == control.LATE and r.take_cycle is not None for r in refused), "%s: refused" % name
+    assert records[last].take_cycle == records[0].arm_cycle + len(armed) - 1, "%s: the last is not taken last" % name
+    assert records[0].take_cycle == records[0].arm_cycle, "%s: the first waits" % name
+    print("%s: %d armed, the last taken %d cycles after its arm cycle, %d rejected as late" % (
+        name, len(armed), len(armed) - 1, len(refused)))
+    case.spread_bursts = [(1, last, entries[last])]
+    return case
+
+
+def case_queue_full():
+    """65 entries at 16 Msym/s inside one queue window and an 8 Msym/s entry among them.
+
+    The 65th at 16 Msym/s is examined while the 64 before it wait and is rejected at examination.
+    The 8 Msym/s entry is armed before most of them, so the last 16 Msym/s entry to be taken finds
+    no free context at the arm stage.
+    """
+    case = Case("queue_full", seed=4300, guard=64, noise_rms=100.0)
+    case.write(REG_GUARD, case.guard)
+    fast = [entry(3000 + 30 * k, 3, 200, k % 32, offset_word(0.3e6 * (k // 32 - 1))) for k in range(65)]
+    middle = entry(4000, 2, 200, 20, offset_word(-3.0e6))
+    entries = sorted(fast + [middle], key=lambda e: e.tick)
+    case.load_plan(entries)
+    case.strobe()
+    chosen = [0, 30, entries.index(middle), 50, 63, 64, 65]
+    for k in chosen:
+        case.burst(1, k, entries[k], timing=0.1 * ((k % 3) - 1), freq=0.01)
+
+    records = {r.index: r for r in control.run(case.actions, case.detector).records}
+    refused = sorted(index for index, r in records.items() if r.status == control.NO_CONTEXT)
+    assert refused == [64, 65], "queue_full: rejected %s" % refused
+    assert records[65].take_cycle is None and records[64].take_cycle is not None, "queue_full: where rejected"
+    assert records[entries.index(middle)].status == control.DETECTED, "queue_full: 8 Msym/s entry"
+    return case
+
+
+def case_swap_mixed():
+    """A plan swap with a 16 Msym/s burst across the frame boundary and mixed rates on both sides.
+
+    The spanning burst opens after its arm tick has passed the strobe. Entries of the new bank open
+    just after the frame start at 2 and 4 Msym/s and are armed before entries of the old bank that
+    open just before it at 16 and 8 Msym/s. The old bank's last entry opens on the new frame start
+    and ends its walk.
+    """
+    case = Case("swap_mixed", seed=4400, guard=128, noise_rms=100.0)
+    case.write(REG_GUARD, case.guard)
+    frame_ticks = 2 * control.FRAME_LEAD
+    guard = case.guard
+    spanning_open = frame_ticks - 2000
+    assert spanning_open - control.arm_lead(3) > control.FRAME_LEAD, "swap_mixed: armed before the strobe"
+    old = [
+        entry(3000, 3, 256, 4, offset_word(0.3e6)),
+        entry(spanning_open + guard, 3, 400, 17, offset_word(-0.4e6)),
+        entry(frame_ticks - 600 + guard, 2, 200, 9, offset_word(1.0e6)),
+        entry(frame_ticks - 60 + guard, 3, 300, 12),
+        entry(frame_ticks - 20 + guard, 2, 160, 25, offset_word(-1.5e6)),
+        entry(frame_ticks + guard, 3, 128, 30),
+    ]
+    case.load_plan(old)
+    first = case.strobe()
+    new = [
+        entry(guard + 10, 0, 160, 6, offset_word(2.0e6)),
+        entry(guard + 40, 1, 200, 21, offset_word(-1.0e6)),
+        entry(guard + 300, 3, 200, 14),
+        entry(guard + 1200, 0, 128, 6, offset_word(-2.0e6)),
+    ]
+    case.load_plan(new, cycle=first + 16)
+    case.strobe(first + control.FRAME_LEAD)
+    for k, e in enumerate(old[:-1]):
+        case.burst(1, k, e, timing=0.1 * ((k % 3) - 1), freq=0.01 * ((k % 3) - 1))
+    for k, e in enumerate(new):
+        case.burst(2, k, e, timing=early_edge(case, e.rate) if k < 2 else 0.1, freq=-0.01 * k)
+
+    records = {(r.frame, r.index): r for r in control.run(case.actions, case.detector).records}
+    assert records[(1, 5)].status == control.FRAME_ENDED, "swap_mixed: the old bank's last entry"
+    assert all(r.status == control.DETECTED for key, r in records.items() if key != (1, 5)), "swap_mixed: statuses"
+    assert records[(2, 0)].take_cycle < records[(1, 2)].take_cycle < records[(1, 3)].take_cycle, "swap_mixed: order"
+    assert records[(2, 1)].take_cycle < records[(1, 4)].take_cycle, "swap_mixed: order across banks"
+    return case
 
 
 def case_edge_2m(name, late):
@@ -1055,11 +1264,11 @@ def case_hwreset():
     strobe = case.cursor + (4 * 3 + 1) * AXI_SPACING + COMMIT_MARGIN
     frame_start = 2 * strobe + control.FRAME_LEAD
 
-    # the reset falls in the middle of the long burst, and entry 2 is armed 100 cycles before it
+    # the reset falls in the middle of the long burst, and entry 2 is armed 40 cycles before it
     done = entry(2000, rate, 128, 3, offset_word(0.4e6))
     active = entry(10000, rate, 1000, 9, offset_word(-0.6e6))
     reset_cycle = (frame_start + active.tick + int(500 * period)) // 2
-    armed_open = 2 * (reset_cycle - 100) + control.ARM_LEAD
+    armed_open = 2 * (reset_cycle - 40) + control.arm_lead(rate)
     armed = entry(armed_open - frame_start + case.guard, rate, 128, 20)
     case.load_plan([done, active, armed])
     case.strobe(strobe)
@@ -1107,11 +1316,11 @@ def case_dpreset():
     assert_cycle = control.ceil_div(last_close + 2 * control.REPORT_LATENCY, 2) + 200
     release_cycle = assert_cycle + 300
 
-    # a burst being written at the reset, an entry armed 100 cycles before it, one examined after it
+    # a burst being written at the reset, an entry armed 40 cycles before it, one examined after it
     written = entry(20000, rate, 1500, 20, offset_word(0.3e6))
-    armed_open = 2 * (assert_cycle - 100) + control.ARM_LEAD
+    armed_open = 2 * (assert_cycle - 40) + control.arm_lead(rate)
     armed = entry(armed_open - frame_start + case.guard, rate, 128, 24)
-    later_open = 2 * (release_cycle + 2000) + control.ARM_LEAD
+    later_open = 2 * (release_cycle + 2000) + control.A_MAX
     later = entry(later_open - frame_start + case.guard, rate, 128, 26)
     old = queued + [written, armed, later]
     case.load_plan(old)
@@ -1171,8 +1380,6 @@ CASES = {
     "host_time_base": lambda: case_host_time(load=False),
     "arm_lead": case_arm_lead,
     "rate0_short_guard": case_rate0_short_guard,
-    "capacity_min": lambda: case_capacity("capacity_min", capacity_length(64), 1900),
-    "capacity_short": lambda: case_capacity("capacity_short", capacity_length(64) - 1, 1950, short=True),
     "edge_early_2m": lambda: case_edge_2m("edge_early_2m", late=False),
     "edge_late_2m": lambda: case_edge_2m("edge_late_2m", late=True),
     "all_detect_64": case_all_detect_64,
@@ -1193,8 +1400,24 @@ for rate in range(4):
 GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_neighbour", "datapath_reset",
              "throughput", "random_plan", "throughput_half", "throughput_empty", "accuracy",
              "offset_isi", "throughput_long", "frame_end", "edge_shoulder", "host_time", "host_time_base", "arm_lead",
-             "rate0_short_guard", "capacity_min", "capacity_short", "hwreset", "dpreset", "low_snr",
+             "rate0_short_guard", "hwreset", "dpreset", "low_snr",
              "edge_early_2m", "edge_late_2m", "all_detect_64", "pipe_peak", "lockstep_lone"] + DETECTION_CASES
+
+# ARMING AND CAPACITY CASES
+assert capacity_length(64) == control.LEN_MIN and capacity_guard() == 1260, "capacity rule figures"
+CASES.update({
+    "capacity_min": lambda: case_capacity("capacity_min", control.LEN_MIN, 1900),
+    "capacity_min_guard": lambda: case_capacity("capacity_min_guard", control.LEN_MIN, 1910, guard=capacity_guard()),
+    "capacity_short": lambda: case_capacity("capacity_short", control.LEN_MIN, 1950, guard=capacity_guard() + 1,
+                                            short=True),
+    "arm_order": case_arm_order,
+    "arm_shared_16m": lambda: case_arm_shared(3),
+    "arm_shared_2m": lambda: case_arm_shared(0),
+    "queue_full": case_queue_full,
+    "swap_mixed": case_swap_mixed,
+})
+GENERATED += ["capacity_min", "capacity_min_guard", "capacity_short", "arm_order", "arm_shared_16m", "arm_shared_2m",
+              "queue_full", "swap_mixed"]
 
 import corner_cases  # noqa: E402,F401  adds its own cases to both lists
 import host_cases  # noqa: E402,F401  adds its own cases to both lists
