@@ -63,8 +63,8 @@ def check_walk_and_due():
     close1 = frame_start + 5001 + guard + 66667  # ceil(200 x 1000 / 3)
     check("due cycle rounds up", records[(1, 1)].due_cycle == (close1 + 8192 + 1) // 2)
 
-    # the 2 Msym/s entry is taken in the cycle after its examination, the 16 Msym/s one at open - A(3)
-    check("2 Msym/s entry taken after its examination", records[(1, 1)].take_cycle == walk0 + 2,
+    # the 2 Msym/s entry is taken two cycles after its examination, the 16 Msym/s one at open - A(3)
+    check("2 Msym/s entry taken after its examination", records[(1, 1)].take_cycle == walk0 + 3,
           records[(1, 1)].take_cycle)
     check("16 Msym/s entry taken at its arm tick", records[(1, 0)].take_cycle == (open0 - 176 + 1) // 2,
           records[(1, 0)].take_cycle)
@@ -363,7 +363,7 @@ def cycle_by_cycle(actions, detector, end_cycle):
             free = [ctx for ctx in range(control.NUM_CTX) if ctx not in held]
             record = control.Record(frame=head["frame"], index=head["index"], status=None, due_cycle=None,
                                     entry=head["entry"], frame_start=head["F"])
-            if head["open"] - tick < control.ARM_MIN_LEAD - 4:
+            if head["open"] - tick < control.ARM_MIN_LEAD // 2:
                 status = control.LATE
             elif not free:
                 status = control.NO_CONTEXT
@@ -406,7 +406,7 @@ def cycle_by_cycle(actions, detector, end_cycle):
                     slots += 1
                     arm_queues[entry.rate].append({"frame": walk["frame"], "index": index, "entry": entry,
                                                    "F": walk["F"], "open": open_tick, "close": close_tick,
-                                                   "from": cycle + 1})
+                                                   "from": cycle + 2})
                 else:
                     due = (tick + control.A_MAX + 2 * control.REPORT_LATENCY + 1) // 2
                     waiting.append((due, walk["frame"], index, status, None))

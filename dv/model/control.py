@@ -5,7 +5,8 @@ FRAME_LEAD = 16384
 ARM_LEADS = (2688, 1216, 512, 176)  # A(r) in ticks by rate code
 A_MAX = ARM_LEADS[0]  # the walk's lookahead
 ARM_MIN_LEAD = 64
-ARM_STAGE_MIN_LEAD = ARM_MIN_LEAD - 4  # least lead when the arm stage takes an entry
+ARM_STAGE_MIN_LEAD = ARM_MIN_LEAD // 2  # least lead when the arm stage takes an entry
+ARM_QUEUE_DELAY = 2  # cycles from examination to the first cycle the arm stage may take the entry
 ARM_QUEUE = 64
 ARM_MARGIN = 64
 REPORT_LATENCY = 4096
@@ -396,7 +397,7 @@ class ControlModel:
         if record.status is not None:
             record.due_cycle = self._empty_due(w)
             return
-        record.arm_cycle = max(w + 1, self.first_cycle_at(open_tick - arm_lead(entry.rate)))
+        record.arm_cycle = max(w + ARM_QUEUE_DELAY, self.first_cycle_at(open_tick - arm_lead(entry.rate)))
         self.queues[entry.rate].append(record)
         self.slot_holders.append(record)
 

@@ -841,8 +841,8 @@ def case_arm_lead():
     """The late boundary at examination and at the arm stage.
 
     Out-of-order entries are examined 65 and 64 ticks before opening (armed) and 63 and 62 (late).
-    Two more wait behind the head of their arm queue and are taken 60 ticks (armed) and 59 ticks
-    (late) before opening.
+    Two more wait behind the head of their arm queue and are taken ARM_MIN_LEAD / 2 ticks (armed)
+    and one tick fewer (late) before opening.
     """
     case = Case("arm_lead", seed=1700, guard=64)
     case.write(REG_GUARD, case.guard)
@@ -1026,7 +1026,7 @@ def case_arm_order():
     case.load_plan(entries)
     case.strobe()
     first_run, slow_index, first_group = len(held), len(held) + len(run) + len(invalid), len(entries) - len(groups)
-    for k in (8, 20, 31):
+    for k in (8, 20, 29):
         case.burst(1, first_run + k, run[k], timing=0.1, freq=0.01)
     case.burst(1, slow_index, slow, timing=early_edge(case, 0), freq=-0.02)
     for k, e in enumerate(groups):
@@ -1070,9 +1070,8 @@ def case_arm_shared(rate):
         entries[last] = entry(3000, rate, 200, 31, offset_word(-0.3e6))
     else:
         spacing = 1.3 * waveform.symbol_rate(rate)
-        per_bin = 16 >> rate
         for k in range(control.NUM_CTX):
-            entries[k] = entry(3000, rate, 160, 4 + k // per_bin, offset_word(spacing * ((k % per_bin) - (per_bin - 1) / 2)))
+            entries[k] = entry(3000, rate, 160, 4 + k // 4, offset_word(spacing * ((k % 4) - 1.5)))
     case.actions = []
     case.cursor = 16
     case.write(REG_GUARD, case.guard)
@@ -1110,7 +1109,7 @@ def case_queue_full():
     entries = sorted(fast + [middle], key=lambda e: e.tick)
     case.load_plan(entries)
     case.strobe()
-    chosen = [0, 30, entries.index(middle), 50, 63, 64, 65]
+    chosen = [entries.index(e) for e in (fast[1], fast[17], middle, fast[40], fast[63], fast[64])]
     for k in chosen:
         case.burst(1, k, entries[k], timing=0.1 * ((k % 3) - 1), freq=0.01)
 
