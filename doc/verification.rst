@@ -508,11 +508,13 @@ reviews of the plan. "In test" means the case folder exists and runs in
    * - Rejects and the late boundary (``rejects``)
      - Every invalid field, 64 ticks left armed and 63 late, precedence of
        invalid over late, entries out of tick order. This is also the case of
-       an entry reached just before its open tick.
+       an entry reached just before its open tick. The first entry is at
+       2 Msym/s, so the arm stage takes it at once and the entry with 64
+       ticks left waits behind nothing.
      - in test
    * - All contexts held (``nofree``)
-     - No free context one cycle before a context's release, and reuse in
-       the release cycle itself
+     - No free context for an entry the arm stage takes one cycle before a
+       context's release, and reuse by one taken in the release cycle itself
      - in test
    * - Apertures on the frame's first tick (``lockstep``)
      - 32 entries at ``T = G`` that must come from the new bank, and 20
@@ -542,8 +544,9 @@ reviews of the plan. "In test" means the case folder exists and runs in
        re-walk and an early strobe
      - in test
    * - Datapath reset in traffic (``datapath_reset``)
-     - Aborted and frame-ended records, and arming again after the next
-       strobe
+     - Aborted and frame-ended records, an entry examined before the reset
+       and taken by the arm stage under it (aborted, due ``A_max`` after
+       that cycle plus ``2 L``), and arming again after the next strobe
      - in test
    * - Burst just outside the aperture (``edge_shoulder``)
      - Strong bursts half a symbol outside each edge at every rate, where the
@@ -586,13 +589,49 @@ reviews of the plan. "In test" means the case folder exists and runs in
        presented as it is released, reset values, a strobe with nothing
        committed, then a new plan
      - in test, passes
-   * - Contexts at the capacity rule (``capacity_min``, ``capacity_short``)
-     - 32 carriers of back-to-back 16 Msym/s bursts at the shortest length
-       the capacity rule allows at ``G`` of 64 ticks and the default
-       ``SOB_SEARCH`` (duration at least ``A + 2 G + DRAIN``), and one
-       symbol shorter, where the entries examined before the contexts two
-       bursts back are released find no free context
-     - in test, passes
+   * - Contexts at the capacity rule (``capacity_min``,
+       ``capacity_min_guard``, ``capacity_short``)
+     - Six rounds of back-to-back 16 Msym/s bursts of 128 symbols, the
+       shortest legal length, on all 32 carriers at the default
+       ``SOB_SEARCH``: with ``G`` of 64 ticks, with 1,260 ticks, the
+       largest guard the rule ``A(3) + 2 G + DRAIN`` admits, and with
+       1,261 ticks, where the entries the arm stage takes before the
+       contexts two bursts back are released find no free context. The
+       generator asserts with the control model that no entry is refused
+       within the rule and that past it only entries of the third round on
+       are, at the arm stage
+     - in test
+   * - Arm order across rates (``arm_order``)
+     - 40 entries at 16 Msym/s share one arm tick while 24 long ones hold
+       the other contexts. A later 2 Msym/s entry, held in the walk behind
+       30 invalid entries, becomes due in the middle of their run with an
+       earlier arm tick, so it takes a context and the last 16 Msym/s entry
+       finds none. Then groups of entries at 16, 8, 4 and 2 Msym/s a few
+       hundred ticks apart in tick order are armed in the reverse order,
+       each with its burst a quarter symbol inside the early edge
+     - in test
+   * - 64 entries on one arm tick (``arm_shared_16m``, ``arm_shared_2m``)
+     - The arm stage takes one a cycle. The last one armed has its burst
+       at the early edge, with an unscheduled burst 10 dB stronger ending
+       two symbols before its aperture, and every record field of it is
+       expected at the signal model's mean over 48 draws. At 16 Msym/s the
+       last is taken about 50 ticks before its open, above the late limit
+       of ``ARM_MIN_LEAD / 2``
+     - in test
+   * - A full arm queue (``queue_full``)
+     - 65 entries at 16 Msym/s opening within 1,920 ticks, so the 65th is
+       examined while the 64 before it wait and is rejected at examination,
+       and an 8 Msym/s entry among them that is armed before most of them,
+       so the last 16 Msym/s entry taken finds no free context
+     - in test
+   * - Plan swap with mixed rates at the boundary (``swap_mixed``)
+     - A 16 Msym/s burst of the old plan opening 2,000 ticks before the new
+       frame start, with its arm tick after the strobe, entries of the old
+       plan at 16 and 8 Msym/s opening up to 20 ticks before the frame
+       start and of the new plan at 2 and 4 Msym/s opening up to 40 ticks
+       after it, armed before them, and one old entry on the frame start
+       that ends the old bank's walk
+     - in test
    * - Detection target (``detection``)
      - 4,000 bursts at Eb/N0 2 dB, 1,000 at each rate, and 4,000 empty
        apertures in 32 shards
@@ -926,8 +965,15 @@ follows.
    * - Detection loss at large offsets
      - ``low_snr``, the ``detection`` shards (in test)
    * - Contexts held across seams
-     - ``back_to_back``, ``throughput``, ``capacity_min``, ``capacity_short``
-       (in test)
+     - ``back_to_back``, ``throughput``, ``capacity_min``,
+       ``capacity_min_guard``, ``capacity_short`` (in test)
+   * - Arm order of the old and new banks near the frame start, and of
+       mixed rates in tick order
+     - ``swap_mixed``, ``arm_order``, ``queue_full`` (in test)
+   * - One lookahead per rate from the history rule
+     - ``capacity_min``, ``capacity_min_guard``, ``arm_shared_16m``,
+       ``arm_shared_2m`` (in test), and the select unit test
+       ``select_lookahead`` for the history itself
    * - Soft-bit buffer too small
      - ``throughput_long`` (in test)
    * - Mixed scales in the search window
@@ -1011,7 +1057,9 @@ every one of them passes, ``offset_isi`` included.
        against 15.0 dB (tolerance 1.7 dB).
    * - Out-of-order entries near ``ARM_MIN_LEAD``, ``make test-arm_lead``
      - An entry examined with fewer than ``ARM_MIN_LEAD`` ticks left is late,
-       and one with that many or more is armed and detected on time
+       and one with that many or more is armed and detected on time. Two
+       entries waiting behind the head of their arm queue are taken with
+       32 ticks left (armed) and 31 (late)
      - Passes. With 65 and 64 ticks left the entries are armed and detected
        with their arrival in tolerance, with 63 and 62 they are late.
 

@@ -45,8 +45,9 @@ burst modulator) is not built yet.
   32-bit NCO for the per-burst hop, zero to three half-band decimators and a
   64-phase interpolating root-raised-cosine filter to two samples per
   symbol for the search. A second output per pipe carries the half-band
-  (wideband) samples to the hold buffer. The arm lookahead of 2,816 ticks
-  gives every rate its full filter history at the aperture open.
+  (wideband) samples to the hold buffer. An arm lookahead per rate (2,688,
+  1,216, 512 and 176 ticks at 2, 4, 8 and 16 Msym/s) gives every rate its
+  full filter history at the aperture open.
 - Start-of-burst search: 64-symbol preamble correlation in eight segments,
   three frequency hypotheses, two 8-point DFTs per hypothesis (48 cells),
   and a max and double-threshold decision that only accepts arrivals within
