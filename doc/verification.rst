@@ -401,7 +401,8 @@ Results
 The whole list has not been run on this revision. The rows below come
 from single runs of each make target on the top with the wideband hold
 buffer, the loops' matched filter, the drain-time release and the
-derotated acquisition sums merged.
+derotated acquisition sums merged. The capacity and arming rows come from
+the top with the per-rate lookahead and the arm queues.
 
 .. list-table::
    :header-rows: 1
@@ -436,11 +437,25 @@ derotated acquisition sums merged.
      - MER 19.861 dB against the model's 19.903 dB on the eight contexts of
        one pipe, and 19.735 dB against 19.861 dB over 64 contexts detecting
        together.
-   * - ``make test-capacity_min``, ``make test-capacity_short``
+   * - ``make test-capacity_min``, ``make test-capacity_min_guard``,
+       ``make test-capacity_short``
      - pass
-     - All 128 entries detected at 134 symbols. At 133 symbols the
-       no-free-context records come exactly where the control model has
-       them, on their cycles.
+     - Six rounds of 128-symbol bursts on all 32 bins: 192 of 192 entries
+       detected and every packet complete with ``G`` of 64 ticks and of
+       1,260 ticks, the largest the rule admits. At 1,261 ticks the two
+       no-free-context records (the first entries of the third and sixth
+       rounds, rejected at the arm stage) come exactly where the control
+       model has them, on their cycles.
+   * - ``make test-arm_order``, ``make test-queue_full``,
+       ``make test-swap_mixed``, ``make test-arm_shared_16m``,
+       ``make test-arm_shared_2m``
+     - pass
+     - Every record on its cycle. In ``arm_order`` the 2 Msym/s entry
+       takes the last context ahead of the 16 Msym/s run and the group
+       bursts at the early edge are detected, in ``queue_full`` the 65th
+       entry is rejected at examination and the last of the run at the arm
+       stage, and in the ``arm_shared`` cases the last of 64 entries on one
+       arm tick is armed and its fields lie within the model's spread.
    * - ``make test-hwreset``, ``make test-dpreset``
      - pass
      - As described under Reset tests below.
@@ -1061,7 +1076,9 @@ every one of them passes, ``offset_isi`` included.
        entries waiting behind the head of their arm queue are taken with
        32 ticks left (armed) and 31 (late)
      - Passes. With 65 and 64 ticks left the entries are armed and detected
-       with their arrival in tolerance, with 63 and 62 they are late.
+       with their arrival in tolerance, with 63 and 62 they are late. The
+       entry taken with 32 ticks left is armed and detected, the one with
+       31 is late, on its cycle.
 
 ``offset_isi`` passes since the loops filter at the acquired carrier.
 

@@ -133,7 +133,7 @@ the row says otherwise. The targets are the requirements'.
 | The model within 2 times its Cramér-Rao bound at Es/N0 10 dB | arrival 1.123, frequency 1.694 (RMS over the bound's RMS) | `make test-accuracy` |
 | Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete; MER of the loops' symbols against the sent ones 19.617 dB against the model's 19.757 dB over 96 bursts with offsets over plus and minus 10%; Es/N0 reading 0.192 dB below the model's on average | `make test-throughput` |
 | Record departure depends on the plan alone | every departure cycle equal to the control model's in every top-level case with the record sink always ready | `make test` |
-| Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | missed: 134 symbols with the default configuration (`capacity_min`), and the documented no-free-context records at 133 (`capacity_short`) | `make test-capacity_min` |
+| Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: six rounds of back-to-back 128-symbol bursts on all 32 bins with the default configuration, 192 of 192 detected and every packet complete (`capacity_min`); the same with the largest guard the rule admits, 1,260 ticks (`capacity_min_guard`), and at 1,261 ticks the specified two no-free-context records (`capacity_short`) | `make test-capacity_min` |
 | Test list | 131 of 135 pass; `hop_strong_16m`, `hop_strong_2m`, `agc_step_16m` and `agc_step_2m` fail as known issues | `make test` |
 | Control proofs | `context_once` (depth 24), `atomic_swap` (16), `record_order` (20, with the record store and the drain-time release) and the unbounded soft-bit reader proof pass | `make formal` |
 | Line and branch coverage of 90%, with the test plan's cover points | lines 98.5%, branches 98.4% over the 130 passing tests that simulate; all 22 cover points hit | `make coverage` |
