@@ -522,7 +522,8 @@ def case_nofree():
     statuses = [records[control.NUM_CTX + k].status for k in range(3)]
     assert statuses[:2] == [control.NO_CONTEXT, control.DETECTED], "nofree: statuses %s" % statuses
     assert records[control.NUM_CTX + 1].ctx == 0, "nofree: context %d" % records[control.NUM_CTX + 1].ctx
-    assert records[control.NUM_CTX].take_cycle == release0 - 1, "nofree: taken in %d" % records[control.NUM_CTX].take_cycle
+    take = records[control.NUM_CTX].take_cycle
+    assert take == release0 - 1, "nofree: taken in %d" % take
     return case
 
 
@@ -1035,7 +1036,8 @@ def case_arm_order():
     records = {r.index: r for r in control.run(case.actions, case.detector).records}
     takes = [records[first_run + k].take_cycle for k in range(len(run))]
     assert records[slow_index].status == control.DETECTED, "arm_order: the 2 Msym/s entry"
-    assert takes[0] < records[slow_index].take_cycle < takes[-1], "arm_order: the 2 Msym/s entry is not taken in the run"
+    slow_take = records[slow_index].take_cycle
+    assert takes[0] < slow_take < takes[-1], "arm_order: the 2 Msym/s entry is taken outside the run"
     assert records[first_run + len(run) - 1].status == control.NO_CONTEXT, "arm_order: the last of the run"
     for g in range(2):
         indices = [first_group + 4 * g + k for k in range(4)]
