@@ -288,9 +288,10 @@ review is superseded by these.
        one arm tick), the proofs ``context_once``, ``record_order`` and
        ``atomic_swap`` with mixed rates and the arm queues, and the arming
        margin proved in ``context_once`` and asserted in every simulation.
-       Top-level ``swap`` with a spanning burst, the mixed-rate arm-order
-       case and the 65-entry queue case, against the control model of the
-       per-rate lookahead (not yet run on this revision).
+       Top-level ``swap_mixed`` (a spanning 16 Msym/s burst and mixed
+       rates on both sides of the frame start), ``arm_order`` and
+       ``queue_full``, against the control model of the per-rate
+       lookahead, which pass.
    * - The plan put ``A(3)`` at about 13 symbol periods, while its own
        definition (history plus the arming of 64 entries on one arm tick)
        gave 15 to 18 with the RRC's full span, and the 2 Msym/s figure of
@@ -308,5 +309,7 @@ review is superseded by these.
        ``A(r) - 135`` and at the least lead select needs, outputs equal to
        a model with 64 more frames of history). Top-level ``capacity_min``
        at 128 symbols with a 64-tick guard and with the largest guard the
-       rule admits, and ``capacity_short``, against the control model of
-       the per-rate lookahead (not yet run on this revision).
+       rule admits (``capacity_min_guard``), ``capacity_short`` one tick
+       past it, and ``arm_shared_16m`` and ``arm_shared_2m`` (64 entries
+       on one arm tick, the last one's fields against the signal model),
+       against the control model of the per-rate lookahead, which pass.

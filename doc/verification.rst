@@ -615,7 +615,7 @@ reviews of the plan. "In test" means the case folder exists and runs in
        generator asserts with the control model that no entry is refused
        within the rule and that past it only entries of the third round on
        are, at the arm stage
-     - in test
+     - in test, passes
    * - Arm order across rates (``arm_order``)
      - 40 entries at 16 Msym/s share one arm tick while 24 long ones hold
        the other contexts. A later 2 Msym/s entry, held in the walk behind
@@ -624,7 +624,7 @@ reviews of the plan. "In test" means the case folder exists and runs in
        finds none. Then groups of entries at 16, 8, 4 and 2 Msym/s a few
        hundred ticks apart in tick order are armed in the reverse order,
        each with its burst a quarter symbol inside the early edge
-     - in test
+     - in test, passes
    * - 64 entries on one arm tick (``arm_shared_16m``, ``arm_shared_2m``)
      - The arm stage takes one a cycle. The last one armed has its burst
        at the early edge, with an unscheduled burst 10 dB stronger ending
@@ -632,13 +632,13 @@ reviews of the plan. "In test" means the case folder exists and runs in
        expected at the signal model's mean over 48 draws. At 16 Msym/s the
        last is taken about 50 ticks before its open, above the late limit
        of ``ARM_MIN_LEAD / 2``
-     - in test
+     - in test, passes
    * - A full arm queue (``queue_full``)
      - 65 entries at 16 Msym/s opening within 1,920 ticks, so the 65th is
        examined while the 64 before it wait and is rejected at examination,
        and an 8 Msym/s entry among them that is armed before most of them,
        so the last 16 Msym/s entry taken finds no free context
-     - in test
+     - in test, passes
    * - Plan swap with mixed rates at the boundary (``swap_mixed``)
      - A 16 Msym/s burst of the old plan opening 2,000 ticks before the new
        frame start, with its arm tick after the strobe, entries of the old
@@ -646,7 +646,7 @@ reviews of the plan. "In test" means the case folder exists and runs in
        start and of the new plan at 2 and 4 Msym/s opening up to 40 ticks
        after it, armed before them, and one old entry on the frame start
        that ends the old bank's walk
-     - in test
+     - in test, passes
    * - Detection target (``detection``)
      - 4,000 bursts at Eb/N0 2 dB, 1,000 at each rate, and 4,000 empty
        apertures in 32 shards
