@@ -8,7 +8,6 @@ ARM_MIN_LEAD = 64
 ARM_STAGE_MIN_LEAD = ARM_MIN_LEAD // 2  # least lead when the arm stage takes an entry
 ARM_QUEUE_DELAY = 2  # cycles from examination to the first cycle the arm stage may take the entry
 ARM_QUEUE = 64
-ARM_MARGIN = 64
 REPORT_LATENCY = 4096
 NUM_CTX = 64
 RECORD_SLOTS = 512
