@@ -506,6 +506,72 @@ search decision is not worked off before the close and every step of
 ``S`` lands in the drain. A unit whose latency exceeds its row must have
 the row raised, not rely on the margin of another.
 
+The drain checker (``dv/checkers/jh_drain_checker.sv``) measures every
+row on every context of every top-level case and fails the case when one
+exceeds its row. The rows are taken one after the other, so that they add
+up to the time from the close to the context's end:
+
+* feed: from the close to the tick that the context's last wideband
+  sample stands for;
+* select and the hold buffer: from the tick a wideband sample stands for
+  to its delivery to the hold buffer, the worst sample of the context;
+* matched filter: from the delivery of the last wideband sample to the
+  loops' final read of the context from the hold buffer. The filter stops
+  after the sample that ends its final window, so where it has caught up
+  with real time this is negative;
+* tail: from that read to the last of the loops' end report, the
+  demapper's last LLR group and Es/N0 report, and the soft-bit buffer's
+  last write.
+
+The worst case is run by ``make test-drain_worst_r0`` to
+``test-drain_worst_r3``: at each rate all 64 contexts detect together
+with ``S`` = 255, the 128-symbol bursts lie a quarter symbol inside the
+late edge, and the carriers open on 32 consecutive ticks so that the
+wideband grid takes every phase of the bin frame. The worst figures, in
+cycles, with the budget at ``S`` = 255 and the margin:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Part
+     - 2 Msym/s
+     - 4 Msym/s
+     - 8 Msym/s
+     - 16 Msym/s
+   * - Feed past the close
+     - 2,018.25 of 2,096 (77.75)
+     - 1,004.75 of 1,048 (43.25)
+     - 498.25 of 524 (25.75)
+     - 247.25 of 262 (14.75)
+   * - Select and the hold buffer
+     - 606.25 of 728 (121.75)
+     - 374.25 of 440 (65.75)
+     - 254.25 of 296 (41.75)
+     - 190.25 of 224 (33.75)
+   * - Matched filter behind real time
+     - -828 of 0 (828)
+     - -380 of 0 (380)
+     - -188 of 2,113.9 (2,301.9)
+     - 484 of 3,285.5 (2,801.5)
+   * - Tail
+     - 72 of 120 (48)
+     - 72 of 120 (48)
+     - 72 of 120 (48)
+     - 40 of 120 (80)
+   * - Close to the end, against the drain
+     - 1,863 of 2,944 (1,081)
+     - 1,042.5 of 1,608 (565.5)
+     - 631 of 3,074.5 (2,443.5)
+     - 955.5 of 3,912 (2,956.5)
+
+No row exceeds its budget. The matched-filter row does not grow with
+``S``: the search ends a max search at the last eligible step, so at the
+late edge it decides one step after ``T + G`` whatever ``S`` is. The same
+16 Msym/s case run once with ``S`` = 8 gave the same figures (484 cycles
+for the filter, 955.5 from close to end). The step term of the filter row
+is therefore not used by the design as built.
+
 ``L`` must cover the largest drain, the release queue of at most 63 cycles
 when all contexts drain together, the copy into the store (2 cycles) and
 the departure decision 2 cycles ahead of the stream: 3,912 + 72 = 3,984

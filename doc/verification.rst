@@ -251,6 +251,16 @@ What is checked
        dropped soft bits, atomic swap
      - bound checkers of ``dv/checkers``
      - control properties of the requirements
+   * - Every row of the drain time on every context: the close to the
+       tick of its last wideband sample, each wideband sample's tick to its
+       delivery into the hold buffer, that last delivery to the loops' final
+       read from the hold, and that read to the last of the loops' and
+       demapper's reports, the last LLR group and the soft-bit buffer's last
+       write; and the close to that end against ``DRAIN``. A row over its
+       budget fails the case, and the worst of each rate is printed at the
+       end of ``sim.log``
+     - ``jh_drain_checker``
+     - drain-time table of the unit interfaces
    * - Every detected burst has exactly ``length - 64`` loop output
        symbols from ``first`` to ``last`` on its record's context, and
        their MER against the transmitted symbols is within 0.2 dB of the
@@ -618,6 +628,13 @@ reviews of the plan. "In test" means the case folder exists and runs in
        pipe, allocated lowest first, which the generator confirms with the
        control model) with equal timing and offsets from -8.75% to 8.75%.
        Hard decisions and the MER against the model
+     - in test, passes
+   * - Drain time at its worst (``drain_worst_r0`` to ``drain_worst_r3``)
+     - At each rate, 64 entries with ``SOB_SEARCH`` at 255, two on each of
+       the 32 carriers, so that all 64 contexts detect together, with
+       128-symbol bursts a quarter symbol inside ``T + G`` and the carriers
+       opening on 32 consecutive ticks. The drain checker measures each row
+       of the drain time on every context (Unit interfaces, Drain time)
      - in test, passes
    * - Lockstep closes and a lone close (``lockstep_lone``)
      - 24 apertures closing on one tick, one closing 6 ticks later whose

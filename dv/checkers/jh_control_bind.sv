@@ -3,3 +3,9 @@ bind jh_top jh_control_checker u_control_checker (
     .out_ctx_active(u_out.ctx_active_q),
     .*
 );
+
+bind jh_top jh_drain_checker u_drain_checker (
+    .out_write_done(u_out.w1_done),
+    .out_write_ctx (u_out.w1_ctx),
+    .*
+);

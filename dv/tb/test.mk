@@ -50,7 +50,7 @@ test-$(1): $(TB_STAMP)
 	@rm -f $(addprefix $(BUILD)/test/$(1)/,result records_out.txt packets_out.txt targets.log)
 	@if [ -n "$(3)" ]; then $(3) > $(BUILD)/test/$(1)/gen.log 2>&1 || { echo "FAIL $(1) (generator)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; }; fi; \
 	if [ "$$$$(cat $(TB_STAMP))" != ok ]; then echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; fi; \
-	cd $(BUILD)/test/$(1) && timeout $(TB_TIMEOUT) $(CURDIR)/$(TB_BIN) $(TB_RUN_FLAGS) +case=$(2) $(4) > sim.log 2>&1; \
+	cd $(BUILD)/test/$(1) && timeout $(TB_TIMEOUT) $(abspath $(TB_BIN)) $(TB_RUN_FLAGS) +case=$(2) $(4) > sim.log 2>&1; \
 		rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q '%Error\|%Fatal\|Assertion failed' sim.log; \
 		then sim=pass; else sim=fail; fi; \
 		targets=none; if [ -n '$(TB_TARGETS_$(1))' ]; then targets=pass; $(PYTHON) $(CURDIR)/dv/tb/summarize.py $(TB_TARGETS_$(1)) . $(2) \

@@ -1005,6 +1005,42 @@ def case_all_detect_64():
     return case
 
 
+def case_drain_worst(rate):
+    """Every context detecting together at one rate with the longest max search, bursts at the late edge.
+
+    Two entries share each of the 32 carriers, so that 64 contexts detect at 16 Msym/s as well. The
+    carriers open on consecutive ticks, which places the wideband grid at every phase of the bin
+    frame. The drain checker measures each latency row of the drain time on every context against
+    its budget.
+    """
+    case = Case("drain_worst_r%d" % rate, seed=3000 + rate, guard=256, noise_rms=60.0)
+    case.write(REG_GUARD, case.guard)
+    case.write(REG_SOB_SEARCH, 255)
+    period = waveform.symbol_ticks(rate)
+    carriers = [entry(4000 + bin, rate, control.LEN_MIN, bin) for bin in range(32)]
+    case.load_plan([e for e in carriers for _ in range(2)])
+    case.strobe()
+    late = (case.guard - period / 4) / period
+    for k, e in enumerate(carriers):
+        case.burst(1, 2 * k, e, esn0=20.0, timing=late, freq=0.02 * ((k % 5) - 2) / 2)
+
+    # Each carrier's burst stands for both of its entries, and enters the input once.
+    def detector(record, bursts=None):
+        known = dict(case.bursts if bursts is None else bursts)
+        for k in range(32):
+            if (1, 2 * k) in known:
+                known[(1, 2 * k + 1)] = known[(1, 2 * k)]
+        return Case.detector(case, record, known)
+
+    case.detector = detector
+    contexts = sorted(r.ctx for r in control.run(case.actions, case.detector).records
+                      if r.status == control.DETECTED)
+    assert contexts == list(range(control.NUM_CTX)), "%s: contexts %s" % (case.name, contexts)
+    case.packet_order = "free"
+    case.model_results = False
+    return case
+
+
 def case_pipe_peak():
     """Eight 16 Msym/s bursts of equal timing on contexts 0 to 7, which share one loops pipe."""
     case = Case("pipe_peak", seed=2900, guard=64, noise_rms=60.0)
@@ -1180,6 +1216,10 @@ CASES = {
     "lockstep_lone": case_lockstep_lone,
     "hwreset": case_hwreset,
     "dpreset": case_dpreset,
+    "drain_worst_r0": lambda: case_drain_worst(0),
+    "drain_worst_r1": lambda: case_drain_worst(1),
+    "drain_worst_r2": lambda: case_drain_worst(2),
+    "drain_worst_r3": lambda: case_drain_worst(3),
 }
 DETECTION_CASES = []
 for rate in range(4):
@@ -1194,7 +1234,8 @@ GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_nei
              "throughput", "random_plan", "throughput_half", "throughput_empty", "accuracy",
              "offset_isi", "throughput_long", "frame_end", "edge_shoulder", "host_time", "host_time_base", "arm_lead",
              "rate0_short_guard", "capacity_min", "capacity_short", "hwreset", "dpreset", "low_snr",
-             "edge_early_2m", "edge_late_2m", "all_detect_64", "pipe_peak", "lockstep_lone"] + DETECTION_CASES
+             "edge_early_2m", "edge_late_2m", "all_detect_64", "pipe_peak", "lockstep_lone",
+             "drain_worst_r0", "drain_worst_r1", "drain_worst_r2", "drain_worst_r3"] + DETECTION_CASES
 
 import corner_cases  # noqa: E402,F401  adds its own cases to both lists
 import host_cases  # noqa: E402,F401  adds its own cases to both lists
