@@ -773,6 +773,18 @@ the case module.
        sent bits with the flips, ``TBG_BITS`` the payload bits and ``TBG_ERRORS`` the count of
        the specification's formula, which the generator also counts bit by
        bit.
+   * - ``tbg_no_context``
+     - A generated 2 Msym/s burst checked on its entry's context, then a
+       second on the same bin after that entry has closed. After the second
+       ``START`` an entry on the same bin whose aperture closes before the
+       start tick and one on another bin whose aperture spans it are armed,
+       and neither may be followed. ``TBG_STATUS`` reads sending and
+       checking 150 cycles before the start tick, sending, checked and
+       ``NO_CONTEXT`` 150 cycles after it, and at the end sent, checked and
+       ``NO_CONTEXT`` with ``CHECK_CTX`` still the first burst's context;
+       ``TBG_BITS`` and ``TBG_ERRORS`` read zero and ``IRQ_STATUS`` has the
+       checker's bit. On a copy of the tree whose checker ignores the bin of
+       an arm, the case fails.
    * - ``host_time_read``
      - Host time set five times with ``TIME_LO`` and ``TIME_HI`` (a plain
        value, one behind the timebase so that the offset is negative, and

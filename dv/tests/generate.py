@@ -38,6 +38,9 @@ ID_VALUE = 0x4A480001
 IRQ_EARLY = 1 << 1
 IRQ_DROPPED = 1 << 2
 IRQ_FRAME = 1 << 3
+TBG_SENDING = 1 << 1
+TBG_CHECKING = 1 << 5
+TBG_NO_CONTEXT = 1 << 7
 
 AXI_SPACING = 8  # nominal cycles between queued host actions
 COMMIT_MARGIN = 512  # cycles between the last host write and the strobe that uses it
@@ -1041,6 +1044,63 @@ def case_drain_worst(rate):
     return case
 
 
+def case_tbg_no_context():
+    """A generated burst that no plan entry covers, after one that an entry covers.
+
+    The first burst is checked on its context. The second starts on the same bin once that entry has
+    closed. After its START two entries are armed that must not be followed: one on its bin whose
+    aperture closes before the start tick, and one on another bin whose aperture spans it. The
+    checker must give up at the first bin frame that reaches the start tick, with NO_CONTEXT and
+    CHECK_CTX left as it was.
+    """
+    import corner_cases as corner
+
+    case = corner.TbgCase("tbg_no_context", seed=4600, guard=256, noise_rms=40.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 0
+    period = waveform.symbol_ticks(rate)
+    across = entry(2000, 2, 3000, 12, offset_word(-0.6e6))
+    covered = entry(6000, rate, 160, 11, offset_word(0.3e6))
+    before = entry(71000, 3, 128, 11, offset_word(-0.4e6))
+    spanning = entry(75000, 3, 300, 14, offset_word(0.5e6))
+    case.load_plan([across, covered, before, spanning])
+    case.strobe()
+    frame_start = case.frame_start(1)
+    for index, e in ((0, across), (2, before), (3, spanning)):
+        case.burst(1, index, e, esn0=18.0, timing=0.1, freq=0.01)
+    case.generated_burst(1, 1, covered, timing=0.25, offset=offset_word(0.3e6 + 0.02 * 2e6), level=40,
+                         start_cycle=case.strobes[0] + 16)
+
+    # the covered burst's check has finished before the second START restarts the checker
+    model = control.run(case.actions, case.detector)
+    record = next(r for r in model.departures() if r.index == 1)
+    close = frame_start + covered.tick + case.guard + control.burst_ticks_ceil(covered.length, rate)
+    checked = (close + control.drain_ticks(rate)) // 2 + 200
+    case.read(corner.REG_TBG_STATUS, corner.tbg_status_after(record.ctx), cycle=checked)
+
+    # kept under an index the plan does not have, so no record expects it
+    lone = entry(80000, rate, 200, 11, offset_word(0.3e6))
+    burst = case.generated_burst(1, 99, lone, timing=0.0, offset=offset_word(0.3e6), level=40,
+                                 start_cycle=checked + 16)
+    first_arm = frame_start + before.tick - case.guard - control.ARM_LEAD
+    assert 2 * case.cursor + 1000 < first_arm, "an entry is armed before the second START"
+    before_close = before.tick + case.guard + control.burst_ticks_ceil(before.length, 3)
+    assert before_close + 1000 < lone.tick - 6 * period, "the generated burst reaches the entry before it"
+    assert spanning.tick - case.guard < lone.tick < spanning.tick + case.guard + 300 * waveform.symbol_ticks(3)
+
+    start_cycle = int(burst.arrival) // 2
+    case.read(corner.REG_TBG_STATUS, TBG_SENDING | TBG_CHECKING | (record.ctx << 8), cycle=start_cycle - 150)
+    case.read(corner.REG_TBG_STATUS, TBG_SENDING | corner.TBG_CHECKED | TBG_NO_CONTEXT | (record.ctx << 8),
+              cycle=start_cycle + 150)
+    end_cycle = int(burst.arrival + (lone.length + 6) * period) // 2
+    case.read(corner.REG_TBG_BITS, 0, cycle=end_cycle)
+    case.read(corner.REG_TBG_ERRORS, 0)
+    case.read(corner.REG_TBG_STATUS, corner.TBG_SENT | corner.TBG_CHECKED | TBG_NO_CONTEXT | (record.ctx << 8))
+    case.closing_reads[REG_IRQ_STATUS] = IRQ_FRAME | corner.IRQ_TBG_CHECKED
+    case.model_results = False
+    return case
+
+
 def case_pipe_peak():
     """Eight 16 Msym/s bursts of equal timing on contexts 0 to 7, which share one loops pipe."""
     case = Case("pipe_peak", seed=2900, guard=64, noise_rms=60.0)
@@ -1220,6 +1280,7 @@ CASES = {
     "drain_worst_r1": lambda: case_drain_worst(1),
     "drain_worst_r2": lambda: case_drain_worst(2),
     "drain_worst_r3": lambda: case_drain_worst(3),
+    "tbg_no_context": case_tbg_no_context,
 }
 DETECTION_CASES = []
 for rate in range(4):
@@ -1235,7 +1296,8 @@ GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_nei
              "offset_isi", "throughput_long", "frame_end", "edge_shoulder", "host_time", "host_time_base", "arm_lead",
              "rate0_short_guard", "capacity_min", "capacity_short", "hwreset", "dpreset", "low_snr",
              "edge_early_2m", "edge_late_2m", "all_detect_64", "pipe_peak", "lockstep_lone",
-             "drain_worst_r0", "drain_worst_r1", "drain_worst_r2", "drain_worst_r3"] + DETECTION_CASES
+             "drain_worst_r0", "drain_worst_r1", "drain_worst_r2", "drain_worst_r3",
+             "tbg_no_context"] + DETECTION_CASES
 
 import corner_cases  # noqa: E402,F401  adds its own cases to both lists
 import host_cases  # noqa: E402,F401  adds its own cases to both lists
