@@ -636,6 +636,11 @@ reviews of the plan. "In test" means the case folder exists and runs in
        opening on 32 consecutive ticks. The drain checker measures each row
        of the drain time on every context (Unit interfaces, Drain time)
      - in test, passes
+   * - Due ticks one apart in one cycle (``due_tick_order``)
+     - Four pairs of 16 Msym/s entries whose due ticks are one apart and
+       fall in one cycle, the lower index with the later tick. The records
+       must leave in plan index order
+     - in test, fails: the records leave in due-tick order (known issue)
    * - Lockstep closes and a lone close (``lockstep_lone``)
      - 24 apertures closing on one tick, one closing 6 ticks later whose
        record must wait for the run, and one 800 ticks later that leaves

@@ -1101,6 +1101,32 @@ def case_tbg_no_context():
     return case
 
 
+def case_due_tick_order():
+    """Pairs of entries whose due ticks are one apart and fall in one cycle, the later tick first.
+
+    Records due in one cycle leave in plan index order, so in each pair the entry with the lower
+    index and the later tick leaves first.
+    """
+    case = Case("due_tick_order", seed=3100, guard=256, noise_rms=60.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    entries = []
+    for pair in range(4):
+        tick = 4000 + 3000 * pair
+        entries.append(entry(tick + 2, rate, control.LEN_MIN, 2 * pair + 1))
+        entries.append(entry(tick + 1, rate, control.LEN_MIN, 2 * pair + 9))
+    case.load_plan(entries)
+    case.strobe()
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, esn0=20.0, timing=0.1, freq=0.01)
+    departures = control.run(case.actions, case.detector).departures()
+    due = {r.index: r.due_cycle for r in departures}
+    assert all(due[2 * pair] == due[2 * pair + 1] for pair in range(4)), "%s: due cycles %s" % (case.name, due)
+    case.packet_order = "free"
+    case.model_results = False
+    return case
+
+
 def case_pipe_peak():
     """Eight 16 Msym/s bursts of equal timing on contexts 0 to 7, which share one loops pipe."""
     case = Case("pipe_peak", seed=2900, guard=64, noise_rms=60.0)
@@ -1281,6 +1307,7 @@ CASES = {
     "drain_worst_r2": lambda: case_drain_worst(2),
     "drain_worst_r3": lambda: case_drain_worst(3),
     "tbg_no_context": case_tbg_no_context,
+    "due_tick_order": case_due_tick_order,
 }
 DETECTION_CASES = []
 for rate in range(4):
@@ -1297,7 +1324,7 @@ GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_nei
              "rate0_short_guard", "capacity_min", "capacity_short", "hwreset", "dpreset", "low_snr",
              "edge_early_2m", "edge_late_2m", "all_detect_64", "pipe_peak", "lockstep_lone",
              "drain_worst_r0", "drain_worst_r1", "drain_worst_r2", "drain_worst_r3",
-             "tbg_no_context"] + DETECTION_CASES
+             "tbg_no_context", "due_tick_order"] + DETECTION_CASES
 
 import corner_cases  # noqa: E402,F401  adds its own cases to both lists
 import host_cases  # noqa: E402,F401  adds its own cases to both lists
