@@ -1163,8 +1163,20 @@ three, and the gain loop and quadricorrelator off. For nine settings of
 the burst, and the gain in stage 0, 1 or 2) the generator gives, from the
 stage rule of the specification, the first data symbol whose phase may
 move. Before it the phase may step by at most 1.5 degrees a symbol, and the
-move itself must pass 12 degrees. The integral and timing shifts change on
-the same stage, but no test checks the symbol on which they do
+move itself must pass 12 degrees.
+
+``make test-loops_stage_integral`` runs the same bursts with the carrier
+integral gain (shift 0) alone in the gained stage, which lasts one symbol,
+no carrier gain before it, and a damped loop (proportional shift 0,
+integral shift 3) in every stage after it. An integrator alone turning for
+several symbols reached a quarter turn a symbol and locked there, which the
+damped loop prevents; it also brings the frequency report back within its
+tolerance. The phase must first move on the symbol after the gained
+stage's symbol, or after the damped stage's first symbol where the gained
+stage is empty. On a copy of the tree whose engine reads stage 2's
+integral shift in stage 1, the test fails (the first move comes a symbol
+late) and ``loops_stage_edges`` passes. The timing shifts change on the same stage,
+but no test checks the symbol on which they do
 (``weak_stage_edges_scope``).
 
 Host and generator unit tests
