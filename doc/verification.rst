@@ -613,6 +613,22 @@ reviews of the plan. "In test" means the case folder exists and runs in
        history. Every record field is expected at the model's mean over 48
        noise draws, as in ``low_snr``
      - in test, passes
+   * - Filter history at the open (``edge_history_2m``)
+     - A 2 Msym/s burst a quarter symbol inside ``T - G`` right after a
+       burst 18 dB stronger on the same carrier, which no entry schedules
+       and which ends one symbol before the open. The testbench writes the
+       context's first 200 matched-filter outputs (``+select_dump``), and
+       ``summarize.py --first-outputs 24`` fits one complex gain between
+       them and the model's outputs on the same input over outputs 64 to
+       199, whose filters lie wholly after the open. Each of the first 24
+       outputs must fit within four times the RMS residual of the later
+       ones plus 1% of their level. On the design the worst of the first
+       outputs is off by 1.98 against a limit of 3.13 (later outputs:
+       residual 0.67 RMS at a level of 44.4). On a copy of the tree whose
+       2 Msym/s contexts start 64 bin frames before their open frame
+       instead of 160, output 0 is off by 5.18 against 2.83 and the case
+       fails
+     - in test, passes
    * - 2 Msym/s burst at the late aperture edge (``edge_late_2m``)
      - A burst a quarter symbol inside ``T + G`` with ``SOB_SEARCH`` at
        255, the longest max search, and the model run with the same

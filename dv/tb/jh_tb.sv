@@ -756,7 +756,35 @@ module jh_tb;
     end
   end
 
+  // SELECT PROBE
+  // With +select_dump=N the first N matched-filter outputs of every arm of a context are
+  // written to select_out.txt, so that a case can judge their filter history against the model.
+  int select_fd = 0;
+  int select_count = 0;
+
+  initial begin
+    if ($value$plusargs("select_dump=%d", select_count) && select_count > 0) begin
+      select_fd = $fopen("select_out.txt", "w");
+      if (select_fd == 0) tb_fail("cannot write select_out.txt");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ready_to_run && rst_n && select_fd != 0) begin
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (u_dut.select_all_valid[p] && int'(u_dut.select_all_sample[p].index) < select_count) begin
+          jh_sel_sample_t sample;
+          sample = u_dut.select_all_sample[p];
+          $fdisplay(select_fd, "%0d %0d %0d %0d %0d %0d", tb_cycle - CASE_ORIGIN - 1,
+                    int'(sample.ctx), int'(sample.index), int'(sample.exponent),
+                    int'(sample.data.re), int'(sample.data.im));
+        end
+      end
+    end
+  end
+
   final begin
+    if (select_fd != 0) $fclose(select_fd);
     if (symbols_fd != 0) $fclose(symbols_fd);
     if (symbol_records_fd != 0) $fclose(symbol_records_fd);
   end

@@ -186,6 +186,61 @@ def rms(values):
     return math.sqrt(sum(values) / len(values)) if values else float("nan")
 
 
+# FIRST MATCHED-FILTER OUTPUTS
+# The block's select outputs (select_out.txt, written with +select_dump) and the model's
+# (select_model.txt) differ by the carrier phase of the start frame and a scale, which one complex
+# gain fitted on the later outputs takes out. Those later outputs have their whole filter history
+# whatever the context's lead, so their residual is the model's own mismatch. Each of the first
+# outputs, whose filters reach back before the open, must fit as well as the later ones do: its
+# residual within FIRST_OUTPUT_SIGMAS times the later outputs' RMS residual, plus FIRST_OUTPUT_FLOOR
+# of their RMS amplitude for the rounding of small outputs.
+FIRST_OUTPUT_SIGMAS = 4.0
+FIRST_OUTPUT_FLOOR = 0.01
+FIRST_OUTPUT_FIT = 64  # outputs from this one on set the gain
+
+
+def first_outputs(count, folders):
+    failures = 0
+    for run, case in zip(folders[0::2], folders[1::2]):
+        contexts = {}
+        with open(os.path.join(run, "symbol_records.txt")) as handle:
+            for line in handle:
+                frame, index, status, ctx = (int(v) for v in line.split())
+                if status == DETECTED:
+                    contexts[(frame, index)] = ctx
+        block = {}
+        with open(os.path.join(run, "select_out.txt")) as handle:
+            for line in handle:
+                _, ctx, n, _, re, im = (int(v) for v in line.split())
+                block.setdefault(ctx, {}).setdefault(n, complex(re, im))
+        model = {}
+        with open(os.path.join(case, "select_model.txt")) as handle:
+            for line in handle:
+                frame, index, n, re, im = line.split()
+                model.setdefault((int(frame), int(index)), {})[int(n)] = complex(float(re), float(im))
+        for key, wanted in sorted(model.items()):
+            ctx = contexts.get(key)
+            got = block.get(ctx, {})
+            later = [n for n in wanted if n >= FIRST_OUTPUT_FIT]
+            if ctx is None or any(n not in got for n in wanted) or count > FIRST_OUTPUT_FIT or not later:
+                print(f"TARGET first outputs of frame {key[0]} index {key[1]}: not measured")
+                failures += 1
+                continue
+            gain = sum(wanted[n] * got[n].conjugate() for n in later) / sum(abs(got[n]) ** 2 for n in later)
+            residual = {n: abs(wanted[n] - gain * got[n]) for n in wanted}
+            spread = math.sqrt(sum(residual[n] ** 2 for n in later) / len(later))
+            level = math.sqrt(sum(abs(wanted[n]) ** 2 for n in later) / len(later))
+            limit = FIRST_OUTPUT_SIGMAS * spread + FIRST_OUTPUT_FLOOR * level
+            worst = max(range(count), key=lambda n: residual[n])
+            print(f"first outputs of frame {key[0]} index {key[1]} on context {ctx}: worst residual "
+                  f"{residual[worst]:.2f} at output {worst}, limit {limit:.2f} (later outputs: residual "
+                  f"RMS {spread:.2f}, level {level:.1f})")
+            if residual[worst] > limit:
+                print(f"TARGET first outputs of frame {key[0]} index {key[1]}: missed")
+                failures += 1
+    return 1 if failures else 0
+
+
 def main(arguments):
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--detected-at-least", type=float, help="share of bursts detected, 0 to 1")
@@ -198,10 +253,14 @@ def main(arguments):
                         help="dB by which the mean Es/N0 reading of the records may differ from the model's")
     parser.add_argument("--neighbour", action="store_true",
                         help="bursts of neighbour.txt: Es/N0 with the neighbour's leakage and the bit-error bound")
+    parser.add_argument("--first-outputs", type=int,
+                        help="that many first matched-filter outputs of each context against the model's")
     parser.add_argument("folders", nargs="+")
     options = parser.parse_args(arguments)
     if len(options.folders) % 2:
         parser.error("run and case folders come in pairs")
+    if options.first_outputs:
+        return first_outputs(options.first_outputs, options.folders)
     planned = detected = empty = false_detections = missing = 0
     squares = {name: [] for name in FIELDS}
     esn0_gaps = []  # block minus model Es/N0 in dB on common bursts

@@ -50,7 +50,7 @@ test-$(1): $(TB_STAMP)
 	@rm -f $(addprefix $(BUILD)/test/$(1)/,result records_out.txt packets_out.txt targets.log)
 	@if [ -n "$(3)" ]; then $(3) > $(BUILD)/test/$(1)/gen.log 2>&1 || { echo "FAIL $(1) (generator)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; }; fi; \
 	if [ "$$$$(cat $(TB_STAMP))" != ok ]; then echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; fi; \
-	cd $(BUILD)/test/$(1) && timeout $(TB_TIMEOUT) $(abspath $(TB_BIN)) $(TB_RUN_FLAGS) +case=$(2) $(4) > sim.log 2>&1; \
+	cd $(BUILD)/test/$(1) && timeout $(TB_TIMEOUT) $(abspath $(TB_BIN)) $(TB_RUN_FLAGS) +case=$(2) $(4) $(TB_RUN_ARGS_$(1)) > sim.log 2>&1; \
 		rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q '%Error\|%Fatal\|Assertion failed' sim.log; \
 		then sim=pass; else sim=fail; fi; \
 		targets=none; if [ -n '$(TB_TARGETS_$(1))' ]; then targets=pass; $(PYTHON) $(CURDIR)/dv/tb/summarize.py $(TB_TARGETS_$(1)) . $(2) \
@@ -69,6 +69,9 @@ TB_TARGETS_all_detect_64 := --mer-within 0.2
 # The weak bursts beside a stronger carrier are judged against that carrier's leakage (neighbour.txt).
 TB_TARGETS_hop_strong_16m := --neighbour
 TB_TARGETS_hop_strong_2m := --neighbour
+# The first matched-filter outputs of the context against the model's, with full filter history.
+TB_TARGETS_edge_history_2m := --first-outputs 24
+TB_RUN_ARGS_edge_history_2m := +select_dump=200
 
 $(foreach c,$(TB_CASES),$(eval $(call tb_case,$(c),$(CURDIR)/dv/tests/cases/$(c),)))
 $(foreach c,$(TB_GENERATED_CASES),$(eval $(call tb_case,$(c),$(abspath $(BUILD))/cases/$(c),$(TB_CASE_GENERATOR) --case $(c) --out $(abspath $(BUILD))/cases/$(c))))

@@ -58,6 +58,7 @@ ESN0_ALLOWANCE = 0.5  # dB
 SPREAD_DRAWS = 48
 SPREAD_MISSES = 0.1  # share of draws the model may miss before a case is refused
 ACCURACY_RATIO = 1.25
+HISTORY_OUTPUTS = 200  # matched-filter outputs of edge_history_2m written for the judge
 RECORD_FIELDS = ("arrival", "freq_error", "power", "esn0")
 
 
@@ -1127,6 +1128,46 @@ def case_due_tick_order():
     return case
 
 
+def case_edge_history_2m():
+    """A 2 Msym/s burst at the early edge right after a strong burst on the same carrier.
+
+    The strong burst, which no entry schedules, ends one symbol before the aperture opens, so the
+    first matched-filter outputs of the context carry its tail only if the context's filters hold
+    their whole history at the open. The testbench writes the context's first outputs, and they
+    are judged against the model's outputs on the same input (select_model.txt).
+    """
+
+    class HistoryCase(Case):
+        def finish(self, out_dir):
+            result = super().finish(out_dir)
+            samples = result[1]
+            planned = waveform.Burst(bin=e.bin, offset=e.offset, rate=e.rate, length=e.length, arrival=0,
+                                     amplitude=0).planned_frequency()
+            source = receiver.Source(samples, planned, path="channel")
+            outputs = source(self.frame_start(1) + e.tick - self.guard, period, HISTORY_OUTPUTS)
+            with open(os.path.join(out_dir, "select_model.txt"), "w") as f:
+                for n, value in enumerate(outputs):
+                    f.write("1 0 %d %.3f %.3f\n" % (n, value.real, value.imag))
+            return result
+
+    case = HistoryCase("edge_history_2m", seed=3200, guard=512)
+    case.write(REG_GUARD, case.guard)
+    rate = 0
+    period = waveform.symbol_ticks(rate)
+    edge = (case.guard - period / 4) / period
+    e = entry(6000, rate, 256, 13, offset_word(-1.2e6))
+    case.load_plan([e])
+    case.strobe()
+    case.burst(1, 0, e, esn0=15.0, timing=-edge, freq=-0.02)
+
+    # kept under an index the plan does not have, so no record expects it
+    before = dataclasses.replace(e, tick=0)
+    before_end = e.tick - case.guard - period
+    case.burst(1, 1, before, esn0=33.0, timing=(before_end - (before.length - 1) * period) / period, freq=0.0)
+    case.model_results = False
+    return case
+
+
 def case_pipe_peak():
     """Eight 16 Msym/s bursts of equal timing on contexts 0 to 7, which share one loops pipe."""
     case = Case("pipe_peak", seed=2900, guard=64, noise_rms=60.0)
@@ -1308,6 +1349,7 @@ CASES = {
     "drain_worst_r3": lambda: case_drain_worst(3),
     "tbg_no_context": case_tbg_no_context,
     "due_tick_order": case_due_tick_order,
+    "edge_history_2m": case_edge_history_2m,
 }
 DETECTION_CASES = []
 for rate in range(4):
@@ -1324,7 +1366,7 @@ GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_nei
              "rate0_short_guard", "capacity_min", "capacity_short", "hwreset", "dpreset", "low_snr",
              "edge_early_2m", "edge_late_2m", "all_detect_64", "pipe_peak", "lockstep_lone",
              "drain_worst_r0", "drain_worst_r1", "drain_worst_r2", "drain_worst_r3",
-             "tbg_no_context", "due_tick_order"] + DETECTION_CASES
+             "tbg_no_context", "due_tick_order", "edge_history_2m"] + DETECTION_CASES
 
 import corner_cases  # noqa: E402,F401  adds its own cases to both lists
 import host_cases  # noqa: E402,F401  adds its own cases to both lists
