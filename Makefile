@@ -36,9 +36,11 @@ UNIT_BUILDS += $(1)
 unit-build-$(1):
 	@mkdir -p $(BUILD)/unit/$(1)
 	@rm -f $(BUILD)/unit/$(1)/build.status
-	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/unit/$(1)/obj \
+	@start=$$$$(date +%s); \
+	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(UNIT_BUILD_FLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/unit/$(1)/obj \
 		> $(BUILD)/unit/$(1)/build.log 2>&1; then echo ok > $(BUILD)/unit/$(1)/build.status; \
-		else echo fail > $(BUILD)/unit/$(1)/build.status; fi
+		else echo fail > $(BUILD)/unit/$(1)/build.status; fi; \
+	echo $$$$(( $$$$(date +%s) - start )) > $(BUILD)/unit/$(1)/seconds
 endef
 
 # $(1) test name, $(2) top module, $(3) file list, $(4) run arguments, $(5) generator command or empty
@@ -50,11 +52,13 @@ $(if $(filter $(call unit_build_name,$(2),$(3)),$(UNIT_BUILDS)),,$(eval $(call s
 test-$(1): unit-build-$(call unit_build_name,$(2),$(3))
 	@mkdir -p $(BUILD)/test/$(1)
 	@rm -f $(BUILD)/test/$(1)/result
+	@date +%s > $(BUILD)/test/$(1)/start
 	@if [ -n "$(5)" ]; then $(5) $(BUILD)/test/$(1) > $(BUILD)/test/$(1)/gen.log 2>&1 || { echo "FAIL $(1) (generator)"; echo fail > $(BUILD)/test/$(1)/result; exit 1; }; fi
 	@[ "$$$$(cat $(BUILD)/unit/$(call unit_build_name,$(2),$(3))/build.status 2>/dev/null)" = ok ] || \
 		{ echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 1; }
 	@cd $(BUILD)/test/$(1) && timeout 1500 $(abspath $(BUILD))/unit/$(call unit_build_name,$(2),$(3))/obj/V$(2) $(SIM_RUN_FLAGS) +outdir=. $(4) > sim.log 2>&1; \
-		rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q '%Error\|%Fatal\|Assertion failed' sim.log; \
+		rc=$$$$?; echo $$$$(( $$$$(date +%s) - $$$$(cat start) )) > seconds; times > cpu; \
+		if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q '%Error\|%Fatal\|Assertion failed' sim.log; \
 		then echo "PASS $(1)"; echo pass > result; else echo "FAIL $(1) (rc $$$$rc, see $(BUILD)/test/$(1)/sim.log)"; echo fail > result; fi
 endef
 
@@ -62,6 +66,7 @@ include $(sort $(wildcard dv/unit/*/test.mk))
 include dv/tb/test.mk
 include formal/formal.mk
 include mk/coverage.mk
+include mk/ci.mk
 
 # TEST SUMMARY
 # A known issue that fails is reported but does not fail the run; every other failure does.
@@ -93,22 +98,6 @@ lint:
 		tail -40 $(BUILD)/lint/slang.log; [ $$rc -eq 0 ] && grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint/slang.log
 
 SLANG_WAIVERS := $(shell sed -e 's/\#.*//' lint/slang.waivers)
-
-# ALL CHECKS
-# The proofs run alongside the rest because each takes one core for many minutes.
-# The test list runs once, on the coverage builds: its results are the test
-# target's and its coverage files the coverage target's, so no simulation runs twice.
-check:
-	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory -k -j 4 formal > $(BUILD)/formal.log 2>&1 & proofs=$$!; \
-	rc=0; $(MAKE) --no-print-directory lint elab || rc=1; \
-	$(MAKE) --no-print-directory coverage-run; \
-	echo "TEST RESULTS"; $(MAKE) --no-print-directory test-summary BUILD=$(COVERAGE_BUILD) || rc=1; \
-	echo "COVERAGE"; $(MAKE) --no-print-directory coverage-report || rc=1; \
-	echo "MUTANTS"; $(MAKE) --no-print-directory mutants TESTS_DIR=$(COVERAGE_BUILD)/test || rc=1; \
-	wait $$proofs; proofs_rc=$$?; cat $(BUILD)/formal.log; \
-	[ $$proofs_rc -eq 0 ] || echo "FAIL: formal"; \
-	[ $$rc -eq 0 ] && [ $$proofs_rc -eq 0 ]
 
 # MUTANTS
 # Every unit's share of the mutant table runs against its own unit test.

@@ -2,6 +2,8 @@
 # Apply each mutant of the table to a copy of the tree and run the test that should catch it.
 # A mutant is killed when that test fails on a check, an assertion or its cycle watchdog.
 # A build or generator error, a simulator crash or a wall-clock time-out is not a kill.
+# Usage: run.sh runs every row and sums up; run.sh one ID runs one row into the results
+# folder, so that make can schedule the rows among other jobs; run.sh summary sums up.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -85,6 +87,8 @@ run_one() {
     fail:*) echo "$id killed ${outcome#fail: }" ;;
     *) echo "$id $outcome" ;;
   esac
+  # The copy's build is several hundred megabytes and nothing reads it again.
+  rm -rf "$copy/build"
 }
 # EQUIVALENCE PROOF
 # A mutant listed as equivalent counts only when its proof passes in this run.
@@ -118,6 +122,42 @@ listed=$proofs
 # Survivors without a proof or waiver that the known-issues list names
 known=$(sed -e 's/#.*//' dv/known_issues.txt 2>/dev/null | awk '$1 ~ /^mutant_/ { sub(/^mutant_/, "", $1); print $1 }')
 
+# Each row's outcome goes to a file of its own, with its wall time beside it.
+mkdir -p "$work/rows"
+timed_row() {
+  local id=$1 start outcome
+  start=$(date +%s)
+  outcome=$(run_one "$@")
+  echo "$outcome" >"$work/rows/$id.txt"
+  echo "$id $(($(date +%s) - start))" >"$work/rows/$id.time"
+  echo "$outcome"
+}
+export -f timed_row
+
+mode=${1:-all}
+case "$mode" in
+  one)
+    row=$(printf '%s\n' "$rows" | awk -F'\t' -v id="${2:-}" '$1 == id')
+    [ -n "$row" ] || { echo "${2:-}: no such row"; exit 1; }
+    IFS=$'\t' read -r id file line old new test <<<"$row"
+    rm -f "$work/rows/$id.txt"
+    timed_row "$id" "$file" "$line" "$old" "$new" "$test"
+    exit 0
+    ;;
+  all)
+    rm -f "$work"/rows/*
+    printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line old new test; do
+      [ -n "$id" ] && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+    done | xargs -0 -n 6 -P "$jobs" bash -c 'timed_row "$@"' _ >/dev/null
+    ;;
+  summary) ;;
+  *)
+    echo "unknown mode $mode"
+    exit 1
+    ;;
+esac
+
+# A row whose file is missing was never run, and counts as an error below.
 {
   for id in $proofs; do
     printf 'proof\0%s\0\0\0\0\0' "$id"
@@ -125,11 +165,11 @@ known=$(sed -e 's/#.*//' dv/known_issues.txt 2>/dev/null | awk '$1 ~ /^mutant_/ 
   for test in $tests; do
     printf 'base\0%s\0\0\0\0\0' "$test"
   done
-  printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line old new test; do
-    [ -n "$id" ] && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-  done
-} | xargs -0 -n 6 -P "$jobs" bash -c 'case "$1" in base) run_base "$2" ;; proof) run_proof "$2" ;; *) run_one "$@" ;; esac' _ |
-  sort >"$work/results.txt"
+} | xargs -0 -r -n 6 -P "$jobs" bash -c 'case "$1" in base) run_base "$2" ;; proof) run_proof "$2" ;; esac' _ \
+  >"$work/base.txt"
+printf '%s\n' "$rows" | awk -F'\t' 'NF >= 6 { print $1 }' | while read -r id; do
+  if [ -s "$work/rows/$id.txt" ]; then cat "$work/rows/$id.txt"; else echo "$id error: not run"; fi
+done | cat - "$work/base.txt" | sort >"$work/results.txt"
 
 # SUMMARY
 cat "$work/results.txt"
@@ -170,5 +210,6 @@ if [ "${waived:-0}" -gt 2 ]; then
   echo "$waived waivers, at most two are allowed"
   bad=$((bad + 1))
 fi
-echo "mutants: $killed killed, $equivalent proved equivalent, of $total run"
+echo "mutants: $killed killed, $equivalent proved equivalent, of $total rows"
+echo "longest rows (s): $(cat "$work"/rows/*.time 2>/dev/null | sort -k2,2nr | head -5 | tr '\n' ' ')"
 [ "$total" -gt 0 ] && [ "$bad" -eq 0 ]

@@ -25,7 +25,7 @@ TB_GENERATED_CASES ?= $(if $(wildcard dv/tests/generate.py),$(shell $(TB_CASE_GE
 TB_UPSET_TARGET := u_dut.u_plan_cfg_copy.copy_all_cfg[61:48]
 TB_BUILD_CMD := $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(HUB_F) $(TB_CHECKER_ARGS) -f dv/tb/tb.f \
 	-DJH_TB_UPSET_TARGET=$(TB_UPSET_TARGET) \
-	$(TB_COVERAGE_FLAGS) --timescale 1ns/1ps --top-module jh_tb -Mdir $(TB_DIR)/obj
+	$(TB_COVERAGE_FLAGS) $(TB_BUILD_FLAGS) --timescale 1ns/1ps --top-module jh_tb -Mdir $(TB_DIR)/obj
 
 # The command is kept in a file so that a change of file list or flags rebuilds the binary.
 .PHONY: tb-build-cmd
@@ -34,8 +34,9 @@ $(TB_DIR)/build.cmd: tb-build-cmd
 	@echo '$(TB_BUILD_CMD)' | cmp -s - $@ || echo '$(TB_BUILD_CMD)' > $@
 
 $(TB_STAMP): $(TB_SOURCES) $(TB_DIR)/build.cmd
-	@if $(TB_BUILD_CMD) > $(TB_DIR)/build.log 2>&1; \
-		then echo ok > $@; else echo fail > $@; echo "testbench build failed, see $(TB_DIR)/build.log"; fi
+	@start=$$(date +%s); if $(TB_BUILD_CMD) > $(TB_DIR)/build.log 2>&1; \
+		then echo ok > $@; else echo fail > $@; echo "testbench build failed, see $(TB_DIR)/build.log"; fi; \
+		echo $$(( $$(date +%s) - start )) > $(TB_DIR)/seconds
 
 .PHONY: tb-build
 tb-build: $(TB_STAMP)
@@ -48,13 +49,15 @@ TESTS += $(1)
 test-$(1): $(TB_STAMP)
 	@mkdir -p $(BUILD)/test/$(1)
 	@rm -f $(addprefix $(BUILD)/test/$(1)/,result records_out.txt packets_out.txt targets.log)
-	@if [ -n "$(3)" ]; then $(3) > $(BUILD)/test/$(1)/gen.log 2>&1 || { echo "FAIL $(1) (generator)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; }; fi; \
+	@start=$$$$(date +%s); \
+	if [ -n "$(3)" ]; then $(3) > $(BUILD)/test/$(1)/gen.log 2>&1 || { echo "FAIL $(1) (generator)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; }; fi; \
 	if [ "$$$$(cat $(TB_STAMP))" != ok ]; then echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; fi; \
 	cd $(BUILD)/test/$(1) && timeout $(TB_TIMEOUT) $(abspath $(TB_BIN)) $(TB_RUN_FLAGS) +case=$(2) $(4) $(TB_RUN_ARGS_$(1)) > sim.log 2>&1; \
 		rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q '%Error\|%Fatal\|Assertion failed' sim.log; \
 		then sim=pass; else sim=fail; fi; \
 		targets=none; if [ -n '$(TB_TARGETS_$(1))' ]; then targets=pass; $(PYTHON) $(CURDIR)/dv/tb/summarize.py $(TB_TARGETS_$(1)) . $(2) \
 		> targets.log 2>&1 || targets=fail; grep 'ratio\|TARGET' targets.log; fi; \
+		echo $$$$(( $$$$(date +%s) - start )) > seconds; times > cpu; \
 		if [ $$$$sim = pass ] && [ $$$$targets != fail ]; then echo "PASS $(1)"; echo pass > result; \
 		else echo "FAIL $(1) (simulation $$$$sim rc $$$$rc, targets $$$$targets, see $(BUILD)/test/$(1))"; echo fail > result; fi
 endef

@@ -1,0 +1,84 @@
+# ALL CHECKS ON ONE POOL
+# make check starts the proofs first, then lint and elaboration, and runs the
+# coverage builds, the whole test list and every mutant row as jobs of one make
+# pool, so that no core waits for a phase to end. Each phase writes a PHASE line
+# with its wall time, and the longest tests, builds and mutant rows are listed
+# at the end.
+
+# The testbench build is the longest single job and every top-level case waits
+# for it, so it goes first and takes more cores than a unit build.
+CI_TB_BUILD_JOBS ?= $(JOBS)
+CI_UNIT_BUILD_JOBS ?= 2
+CI_PROOF_JOBS ?= 4
+
+MUTANT_IDS := $(shell awk -F'\t' 'NR > 1 && $$1 !~ /^\#/ && NF >= 6 { print $$1 }' dv/mutants/table.tsv)
+
+# Tests that took longest in the last timed run, longest first (wall times of
+# one run with two jobs on a loaded machine: throughput_long 404 s, the drops
+# cases 245 and 223 s, detection shards 78 to 190 s, accuracy 118 s). They
+# start as soon as their build is ready, ahead of the mutant rows and the
+# short tests.
+CI_LONG_TESTS := throughput_long drops_dpreset drops_backpressure \
+	$(filter detection_r%,$(TB_DETECTION_SHARDS)) $(filter detection_empty_%,$(TB_DETECTION_SHARDS)) \
+	accuracy tbg_no_context random_plan throughput throughput_half throughput_empty \
+	drain_worst_r1 all_detect_64 drain_worst_r0 drain_worst_r2 drain_worst_r3 capacity_min capacity_short
+CI_ORDER := $(foreach t,$(CI_LONG_TESTS),$(filter $(t),$(TESTS)))
+CI_ORDER := $(CI_ORDER) $(filter-out $(CI_ORDER),$(TESTS))
+
+.PHONY: ci-pool ci-times $(addprefix mutant-,$(MUTANT_IDS))
+
+# Each row runs on a copy of the tree with a one-core build, into the results
+# folder of dv/mutants/run.sh, which sums the rows up afterwards. The copy's
+# make must not inherit this pool's coverage settings.
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
+	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL JOBS=1 BUILD=$(BUILD) dv/mutants/run.sh one $*
+
+# Goals are started in this order as job slots free up. A goal whose build is
+# still running waits while later ones start.
+ci-pool:
+	@rm -f $(COVERAGE_BUILD)/test/*/result $(COVERAGE_BUILD)/test/*/coverage.dat
+	@$(COVERAGE_MAKE) -k -j $(JOBS) \
+		TB_BUILD_FLAGS='--build-jobs $(CI_TB_BUILD_JOBS)' UNIT_BUILD_FLAGS='--build-jobs $(CI_UNIT_BUILD_JOBS)' \
+		tb-build \
+		$(addprefix test-,$(CI_ORDER)) \
+		$(addprefix mutant-,$(MUTANT_IDS)) || true
+
+# Wall times of the last pool, longest first.
+# A test's processor time is that of its generator and simulation, as the shell's
+# times builtin reports it for the recipe's children.
+ci-times:
+	@echo "longest tests (wall s, processor time):"; for t in $(TESTS); do \
+		[ -f $(COVERAGE_BUILD)/test/$$t/seconds ] && \
+		echo "$$(cat $(COVERAGE_BUILD)/test/$$t/seconds) $$t $$(tail -1 $(COVERAGE_BUILD)/test/$$t/cpu 2>/dev/null)"; \
+	done | sort -nr | head -25 | awk '{ printf "  %5d %-28s user %s sys %s\n", $$1, $$2, $$3, $$4 }'
+	@echo "builds (s):"; for f in $(COVERAGE_BUILD)/tb_coverage/seconds $(COVERAGE_BUILD)/unit/*/seconds; do \
+		[ -f $$f ] && echo "$$(cat $$f) $$(basename $$(dirname $$f))"; \
+	done | sort -nr | awk '{ printf "  %5d %s\n", $$1, $$2 }'
+	@echo "longest mutant rows (s):"; cat $(COVERAGE_BUILD)/mutants/rows/*.time 2>/dev/null | \
+		sort -k2,2nr | head -10 | awk '{ printf "  %5d %s\n", $$2, $$1 }'
+
+# A phase line gives the seconds from the start of make check to the phase's end
+# and the phase's own wall time.
+check:
+	@mkdir -p $(BUILD) $(COVERAGE_BUILD); rm -rf $(COVERAGE_BUILD)/mutants/rows; \
+	begin=$$(date +%s); \
+	phase() { echo "PHASE $$1: $$(( $$(date +%s) - $$2 )) s, ended at $$(( $$(date +%s) - begin )) s"; }; \
+	( t=$$(date +%s); $(MAKE) --no-print-directory -k -j $(CI_PROOF_JOBS) formal > $(BUILD)/formal.log 2>&1; \
+		rc=$$?; echo "PHASE formal: $$(( $$(date +%s) - t )) s, ended at $$(( $$(date +%s) - begin )) s" >> $(BUILD)/formal.log; \
+		exit $$rc ) & proofs=$$!; \
+	( t=$$(date +%s); rc=0; $(MAKE) --no-print-directory lint > $(BUILD)/lint.log 2>&1 || rc=1; \
+		echo "PHASE lint: $$(( $$(date +%s) - t )) s, ended at $$(( $$(date +%s) - begin )) s" >> $(BUILD)/lint.log; \
+		t=$$(date +%s); $(MAKE) --no-print-directory elab >> $(BUILD)/lint.log 2>&1 || rc=1; \
+		echo "PHASE elab: $$(( $$(date +%s) - t )) s, ended at $$(( $$(date +%s) - begin )) s" >> $(BUILD)/lint.log; \
+		exit $$rc ) & static=$$!; \
+	rc=0; t=$$(date +%s); $(MAKE) --no-print-directory ci-pool; phase "tests, coverage builds and mutant rows" $$t; \
+	wait $$static || rc=1; cat $(BUILD)/lint.log; \
+	echo "TEST RESULTS"; $(MAKE) --no-print-directory test-summary BUILD=$(COVERAGE_BUILD) || rc=1; \
+	echo "COVERAGE"; t=$$(date +%s); $(MAKE) --no-print-directory coverage-report || rc=1; phase "coverage report" $$t; \
+	echo "MUTANTS"; t=$$(date +%s); JOBS=$(JOBS) BUILD=$(COVERAGE_BUILD) TESTS_DIR=$(COVERAGE_BUILD)/test \
+		dv/mutants/run.sh summary || rc=1; phase "mutant summary" $$t; \
+	$(MAKE) --no-print-directory ci-times; \
+	t=$$(date +%s); wait $$proofs; proofs_rc=$$?; phase "wait for the proofs" $$t; cat $(BUILD)/formal.log; \
+	[ $$proofs_rc -eq 0 ] || echo "FAIL: formal"; \
+	phase "check" $$begin; \
+	[ $$rc -eq 0 ] && [ $$proofs_rc -eq 0 ]

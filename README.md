@@ -92,16 +92,19 @@ The test command is:
 make check
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on the hub build),
+It starts `make formal` (the SymbiYosys proofs of the control logic) first,
+runs `make lint` (Verilator `-Wall` and slang on the hub build) and
 `make elab` (synthesis lint of the whole design: no latch, combinational
-loop, undriven or multiply driven net), the whole test list once on the
-coverage builds (every self-checking unit and top-level test on fixed seeds,
-with the bound checkers), whose results stand for `make test` and whose
-coverage files for `make coverage` (line and branch coverage and the test
-plan's cover points), then `make mutants` (the one-line faults of
-`dv/mutants/table.tsv`, each on a copy against its test), with `make formal`
-(the SymbiYosys proofs of the control logic) alongside. A failing test that
-is listed in `dv/known_issues.txt` is reported without failing the run.
+loop, undriven or multiply driven net) beside the rest, and runs as jobs of
+one make pool the coverage builds, the whole test list once on them (every
+self-checking unit and top-level test on fixed seeds, with the bound
+checkers, the longest first) and every row of `make mutants` (the one-line
+faults of `dv/mutants/table.tsv`, each on a copy against its test). The test
+results stand for `make test` and the coverage files for `make coverage`
+(line and branch coverage and the test plan's cover points). A failing test
+that is listed in `dv/known_issues.txt` is reported without failing the
+run. Each phase prints a `PHASE` line with its wall time, and the log ends
+with the longest tests, builds and mutant rows (`mk/ci.mk`).
 `.ci/run` installs the Python packages the model uses
 (`dv/requirements.txt`) and runs `make check`. `make synth` (the whole
 build) and `make pnr` (layout unit by unit at both corners) run outside it.
