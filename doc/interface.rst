@@ -198,6 +198,10 @@ Each search step adds 21 ticks because a longer max search decides later,
 and at 16 Msym/s the matched filter behind the search never gains on real
 time. At the lower rates the filter reads faster than samples arrive and
 works the delay off before the close, which ``DRAIN_CREDIT`` accounts for.
+Each part of the drain is measured on every context of every top-level
+case, and the worst figures with their margins (``make test-drain_worst_r0``
+to ``test-drain_worst_r3``) stand beside the parts in Unit interfaces, Drain
+time.
 An entry examined 8 or more cycles after a write of ``SOB_SEARCH`` takes
 its drain from the new value. The search of a context in flight follows the
 register as it changes, so the host must change ``SOB_SEARCH`` only while
