@@ -12,20 +12,20 @@ module jh_drain_checker
     input logic [CTX_W-1:0] plan_all_release_ctx,
     input jh_cfg_sob_t sob_cfg_copy,
 
-    input logic             [NUM_PIPES-1:0] sob_all_outcome_valid,
-    input jh_outcome_t      [NUM_PIPES-1:0] sob_all_outcome,
-    input logic             [NUM_PIPES-1:0] select_hold_valid,
-    input jh_wide_sample_t  [NUM_PIPES-1:0] select_hold_sample,
-    input logic             [NUM_PIPES-1:0] hold_loops_valid,
-    input jh_wide_sample_t  [NUM_PIPES-1:0] hold_loops_sample,
-    input logic             [NUM_PIPES-1:0] loops_report_valid,
-    input jh_loop_end_t     [NUM_PIPES-1:0] loops_report_end,
-    input logic             [NUM_LANES-1:0] demap_out_valid,
-    input jh_llr_group_t    [NUM_LANES-1:0] demap_out_llr,
-    input logic             [NUM_LANES-1:0] demap_report_valid,
-    input jh_demap_end_t    [NUM_LANES-1:0] demap_report_end,
-    input logic                             out_write_done,  // soft-bit writer's last write decision
-    input logic             [    CTX_W-1:0] out_write_ctx
+    input logic [NUM_PIPES-1:0] sob_all_outcome_valid,
+    input jh_outcome_t [NUM_PIPES-1:0] sob_all_outcome,
+    input logic [NUM_PIPES-1:0] select_hold_valid,
+    input jh_wide_sample_t [NUM_PIPES-1:0] select_hold_sample,
+    input logic [NUM_PIPES-1:0] hold_loops_valid,
+    input jh_wide_sample_t [NUM_PIPES-1:0] hold_loops_sample,
+    input logic [NUM_PIPES-1:0] loops_report_valid,
+    input jh_loop_end_t [NUM_PIPES-1:0] loops_report_end,
+    input logic [NUM_LANES-1:0] demap_out_valid,
+    input jh_llr_group_t [NUM_LANES-1:0] demap_out_llr,
+    input logic [NUM_LANES-1:0] demap_report_valid,
+    input jh_demap_end_t [NUM_LANES-1:0] demap_report_end,
+    input logic out_write_done,  // soft-bit writer's last write decision
+    input logic [CTX_W-1:0] out_write_ctx
 );
 
   // ROWS
@@ -47,13 +47,13 @@ module jh_drain_checker
     longint mf;
     d = longint'(8 >> rate);
     case (row)
-      ROW_FEED: return 26200 * d;
+      ROW_FEED:   return 26200 * d;
       ROW_SELECT: return 100 * (224 + 72 * (d - 1));
       ROW_MF: begin
         mf = 1042 * longint'(search) + 180000 - 117160 * d;
         return (mf > 0) ? mf : 0;
       end
-      ROW_TAIL: return 12000;
+      ROW_TAIL:   return 12000;
       default: begin
         mf = 21 * longint'(search) - longint'(SPEC_CREDIT[rate]);
         return 50 * (longint'(SPEC_BASE[rate]) + ((mf > 0) ? mf : 0));
@@ -65,7 +65,7 @@ module jh_drain_checker
   function automatic longint sample_tick_768(logic [TICK_W-1:0] open_tick, int rate, int index);
     longint d;
     longint phi;
-    d = longint'(8 >> rate);
+    d   = longint'(8 >> rate);
     phi = 48 * longint'(open_tick[3:0]) + ((rate == 3) ? 24 : 792);
     if (rate != 3) phi = phi / d;
     return 768 * longint'(open_tick) + 16 * d * (768 * longint'(index) - phi);
@@ -98,7 +98,7 @@ module jh_drain_checker
 
   initial begin
     for (int r = 0; r < 4; r++) begin
-      measured[r] = 0;
+      measured[r]   = 0;
       detections[r] = 0;
       for (int k = 0; k < NUM_ROWS; k++) begin
         worst[r][k] = -(longint'(1) << 60);
@@ -141,15 +141,16 @@ module jh_drain_checker
     int rate;
     longint end_tick;
     rate = rate_of[ctx];
-    if (seen_hold_last[ctx]) judge(ctx, ROW_FEED, (last_tick_768[ctx] - 768 * longint'(close_of[ctx])) / 2);
+    if (seen_hold_last[ctx])
+      judge(ctx, ROW_FEED, (last_tick_768[ctx] - 768 * longint'(close_of[ctx])) / 2);
     if (select_worst[ctx] > -(longint'(1) << 59)) judge(ctx, ROW_SELECT, select_worst[ctx] / 2);
     if (!detected[ctx]) return;
     detections[rate]++;
     if (!(seen_hold_last[ctx] && seen_mf_read[ctx] && seen_loops_end[ctx] && seen_demap_last[ctx] &&
           seen_demap_end[ctx])) begin
       errors++;
-      $error("context %0d released before its last sample, symbol or report (hold %0b, filter %0b, loops %0b, demapper %0b %0b)",
-             ctx, seen_hold_last[ctx], seen_mf_read[ctx], seen_loops_end[ctx], seen_demap_last[ctx],
+      $error("context %0d released early: hold %0b, filter %0b, loops %0b, demapper %0b %0b", ctx,
+             seen_hold_last[ctx], seen_mf_read[ctx], seen_loops_end[ctx], seen_demap_last[ctx],
              seen_demap_end[ctx]);
       return;
     end
@@ -203,13 +204,14 @@ module jh_drain_checker
 
         if (select_hold_valid[p]) begin
           ctx = int'(select_hold_sample[p].ctx);
-          late_768 = 768 * now - sample_tick_768(open_of[ctx], rate_of[ctx], int'(select_hold_sample[p].index));
+          late_768 = 768 * now -
+              sample_tick_768(open_of[ctx], rate_of[ctx], int'(select_hold_sample[p].index));
           if (late_768 > select_worst[ctx]) select_worst[ctx] = late_768;
           if (select_hold_sample[p].last) begin
             seen_hold_last[ctx] = 1'b1;
             hold_last_tick[ctx] = now;
-            last_tick_768[ctx] = sample_tick_768(open_of[ctx], rate_of[ctx],
-                                                 int'(select_hold_sample[p].index));
+            last_tick_768[ctx] =
+                sample_tick_768(open_of[ctx], rate_of[ctx], int'(select_hold_sample[p].index));
           end
         end
 
@@ -250,12 +252,13 @@ module jh_drain_checker
   final begin
     for (int r = 0; r < 4; r++) begin
       if (measured[r] == 0 && worst[r][ROW_SELECT] < 0) continue;
-      $display("DRAIN rate code %0d: %0d detected contexts measured of %0d", r, measured[r], detections[r]);
+      $display("DRAIN rate code %0d: %0d detected contexts measured of %0d", r, measured[r],
+               detections[r]);
       for (int k = 0; k < NUM_ROWS; k++) begin
         if (worst[r][k] < -(longint'(1) << 59)) continue;
-        $display("DRAIN rate code %0d %-32s worst %9.2f cycles, budget %8.2f at S %0d", r, row_name(k),
-                 real'(worst[r][k]) / 768.0, real'(budget(k, r, worst_search[r][k])) / 100.0,
-                 worst_search[r][k]);
+        $display("DRAIN rate code %0d %-32s worst %9.2f cycles, budget %8.2f at S %0d", r,
+                 row_name(k), real'(worst[r][k]) / 768.0, real'(budget(k, r, worst_search[r][k]
+                 )) / 100.0, worst_search[r][k]);
       end
     end
     if (errors != 0) $display("DRAIN %0d latencies over their budget", errors);
