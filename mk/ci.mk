@@ -33,15 +33,18 @@ CI_ORDER := $(CI_ORDER) $(filter-out $(CI_ORDER),$(TESTS))
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL JOBS=1 BUILD=$(BUILD) dv/mutants/run.sh one $*
 
-# Goals are started in this order as job slots free up. A goal whose build is
-# still running waits while later ones start.
+# Goals are started in this order as job slots free up: the testbench build,
+# the top-level cases (longest first), the unit builds, the mutant rows and the
+# unit tests. A goal whose build is still running waits while later ones start.
 ci-pool:
 	@rm -f $(COVERAGE_BUILD)/test/*/result $(COVERAGE_BUILD)/test/*/coverage.dat
 	@$(COVERAGE_MAKE) -k -j $(JOBS) \
 		TB_BUILD_FLAGS='--build-jobs $(CI_TB_BUILD_JOBS)' UNIT_BUILD_FLAGS='--build-jobs $(CI_UNIT_BUILD_JOBS)' \
 		tb-build \
-		$(addprefix test-,$(CI_ORDER)) \
-		$(addprefix mutant-,$(MUTANT_IDS)) || true
+		$(addprefix test-,$(filter-out $(UNIT_TESTS),$(CI_ORDER))) \
+		$(addprefix unit-build-,$(UNIT_BUILDS)) \
+		$(addprefix mutant-,$(MUTANT_IDS)) \
+		$(addprefix test-,$(filter $(UNIT_TESTS),$(CI_ORDER))) || true
 
 # Wall times of the last pool, longest first.
 # A test's processor time is that of its generator and simulation, as the shell's
