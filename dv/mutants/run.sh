@@ -52,8 +52,12 @@ classify() {
   fi
 }
 
+# A row's build takes most of its time and its unit test runs for seconds, so the copy is
+# compiled without optimization: build and test took 20.9 s of processor time against 28.8 s
+# for out, 38 s against 62 s for loops and 67 s against 114 s for sob.
 run_test() {
-  make -C "$1" --no-print-directory "test-$2" BUILD=build JOBS=1 >"$1/make.log" 2>&1
+  make -C "$1" --no-print-directory "test-$2" BUILD=build JOBS=1 \
+    UNIT_BUILD_FLAGS="${MUTANT_BUILD_FLAGS--CFLAGS -O0}" >"$1/make.log" 2>&1
   classify "$1" "$2"
 }
 
