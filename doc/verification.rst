@@ -251,6 +251,16 @@ What is checked
        dropped soft bits, atomic swap
      - bound checkers of ``dv/checkers``
      - control properties of the requirements
+   * - Every row of the drain time on every context: the close to the
+       tick of its last wideband sample, each wideband sample's tick to its
+       delivery into the hold buffer, that last delivery to the loops' final
+       read from the hold, and that read to the last of the loops' and
+       demapper's reports, the last LLR group and the soft-bit buffer's last
+       write; and the close to that end against ``DRAIN``. A row over its
+       budget fails the case, and the worst of each rate is printed at the
+       end of ``sim.log``
+     - ``jh_drain_checker``
+     - drain-time table of the unit interfaces
    * - Every detected burst has exactly ``length - 64`` loop output
        symbols from ``first`` to ``last`` on its record's context, and
        their MER against the transmitted symbols is within 0.2 dB of the
@@ -657,6 +667,22 @@ reviews of the plan. "In test" means the case folder exists and runs in
        history. Every record field is expected at the model's mean over 48
        noise draws, as in ``low_snr``
      - in test, passes
+   * - Filter history at the open (``edge_history_2m``)
+     - A 2 Msym/s burst a quarter symbol inside ``T - G`` right after a
+       burst 18 dB stronger on the same carrier, which no entry schedules
+       and which ends one symbol before the open. The testbench writes the
+       context's first 200 matched-filter outputs (``+select_dump``), and
+       ``summarize.py --first-outputs 24`` fits one complex gain between
+       them and the model's outputs on the same input over outputs 64 to
+       199, whose filters lie wholly after the open. Each of the first 24
+       outputs must fit within four times the RMS residual of the later
+       ones plus 1% of their level. On the design the worst of the first
+       outputs is off by 1.98 against a limit of 3.13 (later outputs:
+       residual 0.67 RMS at a level of 44.4). On a copy of the tree whose
+       2 Msym/s contexts start 64 bin frames before their open frame
+       instead of 160, output 0 is off by 5.18 against 2.83 and the case
+       fails
+     - in test, passes
    * - 2 Msym/s burst at the late aperture edge (``edge_late_2m``)
      - A burst a quarter symbol inside ``T + G`` with ``SOB_SEARCH`` at
        255, the longest max search, and the model run with the same
@@ -673,6 +699,18 @@ reviews of the plan. "In test" means the case folder exists and runs in
        control model) with equal timing and offsets from -8.75% to 8.75%.
        Hard decisions and the MER against the model
      - in test, passes
+   * - Drain time at its worst (``drain_worst_r0`` to ``drain_worst_r3``)
+     - At each rate, 64 entries with ``SOB_SEARCH`` at 255, two on each of
+       the 32 carriers, so that all 64 contexts detect together, with
+       128-symbol bursts a quarter symbol inside ``T + G`` and the carriers
+       opening on 32 consecutive ticks. The drain checker measures each row
+       of the drain time on every context (Unit interfaces, Drain time)
+     - in test, passes
+   * - Due ticks one apart in one cycle (``due_tick_order``)
+     - Four pairs of 16 Msym/s entries whose due ticks are one apart and
+       fall in one cycle, the lower index with the later tick. The records
+       must leave in plan index order
+     - in test, fails: the records leave in due-tick order (known issue)
    * - Lockstep closes and a lone close (``lockstep_lone``)
      - 24 apertures closing on one tick, one closing 6 ticks later whose
        record must wait for the run, and one 800 ticks later that leaves
@@ -818,6 +856,18 @@ the case module.
        copy, keeps 16 and 96. The two bursts (192 and 96 data symbols)
        pass the records' and the hard decisions' checks, and the signal
        model that writes ``model.txt`` runs with the kept stages.
+   * - ``tbg_no_context``
+     - A generated 2 Msym/s burst checked on its entry's context, then a
+       second on the same bin after that entry has closed. After the second
+       ``START`` an entry on the same bin whose aperture closes before the
+       start tick and one on another bin whose aperture spans it are armed,
+       and neither may be followed. ``TBG_STATUS`` reads sending and
+       checking 150 cycles before the start tick, sending, checked and
+       ``NO_CONTEXT`` 150 cycles after it, and at the end sent, checked and
+       ``NO_CONTEXT`` with ``CHECK_CTX`` still the first burst's context;
+       ``TBG_BITS`` and ``TBG_ERRORS`` read zero and ``IRQ_STATUS`` has the
+       checker's bit. On a copy of the tree whose checker ignores the bin of
+       an arm, the case fails.
    * - ``host_time_read``
      - Host time set five times with ``TIME_LO`` and ``TIME_HI`` (a plain
        value, one behind the timebase so that the offset is negative, and
@@ -1270,8 +1320,20 @@ three, and the gain loop and quadricorrelator off. For nine settings of
 the burst, and the gain in stage 0, 1 or 2) the generator gives, from the
 stage rule of the specification, the first data symbol whose phase may
 move. Before it the phase may step by at most 1.5 degrees a symbol, and the
-move itself must pass 12 degrees. The integral and timing shifts change on
-the same stage, but no test checks the symbol on which they do
+move itself must pass 12 degrees.
+
+``make test-loops_stage_integral`` runs the same bursts with the carrier
+integral gain (shift 0) alone in the gained stage, which lasts one symbol,
+no carrier gain before it, and a damped loop (proportional shift 0,
+integral shift 3) in every stage after it. An integrator alone turning for
+several symbols reached a quarter turn a symbol and locked there, which the
+damped loop prevents; it also brings the frequency report back within its
+tolerance. The phase must first move on the symbol after the gained
+stage's symbol, or after the damped stage's first symbol where the gained
+stage is empty. On a copy of the tree whose engine reads stage 2's
+integral shift in stage 1, the test fails (the first move comes a symbol
+late) and ``loops_stage_edges`` passes. The timing shifts change on the same stage,
+but no test checks the symbol on which they do
 (``weak_stage_edges_scope``).
 
 Host and generator unit tests

@@ -38,6 +38,9 @@ ID_VALUE = 0x4A480001
 IRQ_EARLY = 1 << 1
 IRQ_DROPPED = 1 << 2
 IRQ_FRAME = 1 << 3
+TBG_SENDING = 1 << 1
+TBG_CHECKING = 1 << 5
+TBG_NO_CONTEXT = 1 << 7
 
 AXI_SPACING = 8  # nominal cycles between queued host actions
 COMMIT_MARGIN = 512  # cycles between the last host write and the strobe that uses it
@@ -55,6 +58,7 @@ ESN0_ALLOWANCE = 0.5  # dB
 SPREAD_DRAWS = 48
 SPREAD_MISSES = 0.1  # share of draws the model may miss before a case is refused
 ACCURACY_RATIO = 1.25
+HISTORY_OUTPUTS = 200  # matched-filter outputs of edge_history_2m written for the judge
 RECORD_FIELDS = ("arrival", "freq_error", "power", "esn0")
 
 
@@ -1215,6 +1219,165 @@ def case_all_detect_64():
     return case
 
 
+def case_drain_worst(rate):
+    """Every context detecting together at one rate with the longest max search, bursts at the late edge.
+
+    Two entries share each of the 32 carriers, so that 64 contexts detect at 16 Msym/s as well. The
+    carriers open on consecutive ticks, which places the wideband grid at every phase of the bin
+    frame. The drain checker measures each latency row of the drain time on every context against
+    its budget.
+    """
+    case = Case("drain_worst_r%d" % rate, seed=3000 + rate, guard=256, noise_rms=60.0)
+    case.write(REG_GUARD, case.guard)
+    case.write(REG_SOB_SEARCH, 255)
+    period = waveform.symbol_ticks(rate)
+    carriers = [entry(4000 + bin, rate, control.LEN_MIN, bin) for bin in range(32)]
+    case.load_plan([e for e in carriers for _ in range(2)])
+    case.strobe()
+    late = (case.guard - period / 4) / period
+    for k, e in enumerate(carriers):
+        case.burst(1, 2 * k, e, esn0=20.0, timing=late, freq=0.02 * ((k % 5) - 2) / 2)
+
+    # Each carrier's burst stands for both of its entries, and enters the input once.
+    def detector(record, bursts=None):
+        known = dict(case.bursts if bursts is None else bursts)
+        for k in range(32):
+            if (1, 2 * k) in known:
+                known[(1, 2 * k + 1)] = known[(1, 2 * k)]
+        return Case.detector(case, record, known)
+
+    case.detector = detector
+    contexts = sorted(r.ctx for r in control.run(case.actions, case.detector).records
+                      if r.status == control.DETECTED)
+    assert contexts == list(range(control.NUM_CTX)), "%s: contexts %s" % (case.name, contexts)
+    case.packet_order = "free"
+    case.model_results = False
+    return case
+
+
+def case_tbg_no_context():
+    """A generated burst that no plan entry covers, after one that an entry covers.
+
+    The first burst is checked on its context. The second starts on the same bin once that entry has
+    closed. After its START two entries are armed that must not be followed: one on its bin whose
+    aperture closes before the start tick, and one on another bin whose aperture spans it. The
+    checker must give up at the first bin frame that reaches the start tick, with NO_CONTEXT and
+    CHECK_CTX left as it was.
+    """
+    import corner_cases as corner
+
+    case = corner.TbgCase("tbg_no_context", seed=4600, guard=256, noise_rms=40.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 0
+    period = waveform.symbol_ticks(rate)
+    across = entry(2000, 2, 3000, 12, offset_word(-0.6e6))
+    covered = entry(6000, rate, 160, 11, offset_word(0.3e6))
+    before = entry(71000, 3, 128, 11, offset_word(-0.4e6))
+    spanning = entry(75000, 3, 300, 14, offset_word(0.5e6))
+    case.load_plan([across, covered, before, spanning])
+    case.strobe()
+    frame_start = case.frame_start(1)
+    for index, e in ((0, across), (2, before), (3, spanning)):
+        case.burst(1, index, e, esn0=18.0, timing=0.1, freq=0.01)
+    case.generated_burst(1, 1, covered, timing=0.25, offset=offset_word(0.3e6 + 0.02 * 2e6), level=40,
+                         start_cycle=case.strobes[0] + 16)
+
+    # the covered burst's check has finished before the second START restarts the checker
+    model = control.run(case.actions, case.detector)
+    record = next(r for r in model.departures() if r.index == 1)
+    close = frame_start + covered.tick + case.guard + control.burst_ticks_ceil(covered.length, rate)
+    checked = (close + control.drain_ticks(rate)) // 2 + 200
+    case.read(corner.REG_TBG_STATUS, corner.tbg_status_after(record.ctx), cycle=checked)
+
+    # kept under an index the plan does not have, so no record expects it
+    lone = entry(80000, rate, 200, 11, offset_word(0.3e6))
+    burst = case.generated_burst(1, 99, lone, timing=0.0, offset=offset_word(0.3e6), level=40,
+                                 start_cycle=checked + 16)
+    first_arm = frame_start + before.tick - case.guard - control.ARM_LEAD
+    assert 2 * case.cursor + 1000 < first_arm, "an entry is armed before the second START"
+    before_close = before.tick + case.guard + control.burst_ticks_ceil(before.length, 3)
+    assert before_close + 1000 < lone.tick - 6 * period, "the generated burst reaches the entry before it"
+    assert spanning.tick - case.guard < lone.tick < spanning.tick + case.guard + 300 * waveform.symbol_ticks(3)
+
+    start_cycle = int(burst.arrival) // 2
+    case.read(corner.REG_TBG_STATUS, TBG_SENDING | TBG_CHECKING | (record.ctx << 8), cycle=start_cycle - 150)
+    case.read(corner.REG_TBG_STATUS, TBG_SENDING | corner.TBG_CHECKED | TBG_NO_CONTEXT | (record.ctx << 8),
+              cycle=start_cycle + 150)
+    end_cycle = int(burst.arrival + (lone.length + 6) * period) // 2
+    case.read(corner.REG_TBG_BITS, 0, cycle=end_cycle)
+    case.read(corner.REG_TBG_ERRORS, 0)
+    case.read(corner.REG_TBG_STATUS, corner.TBG_SENT | corner.TBG_CHECKED | TBG_NO_CONTEXT | (record.ctx << 8))
+    case.closing_reads[REG_IRQ_STATUS] = IRQ_FRAME | corner.IRQ_TBG_CHECKED
+    case.model_results = False
+    return case
+
+
+def case_due_tick_order():
+    """Pairs of entries whose due ticks are one apart and fall in one cycle, the later tick first.
+
+    Records due in one cycle leave in plan index order, so in each pair the entry with the lower
+    index and the later tick leaves first.
+    """
+    case = Case("due_tick_order", seed=3100, guard=256, noise_rms=60.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    entries = []
+    for pair in range(4):
+        tick = 4000 + 3000 * pair
+        entries.append(entry(tick + 2, rate, control.LEN_MIN, 2 * pair + 1))
+        entries.append(entry(tick + 1, rate, control.LEN_MIN, 2 * pair + 9))
+    case.load_plan(entries)
+    case.strobe()
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, esn0=20.0, timing=0.1, freq=0.01)
+    departures = control.run(case.actions, case.detector).departures()
+    due = {r.index: r.due_cycle for r in departures}
+    assert all(due[2 * pair] == due[2 * pair + 1] for pair in range(4)), "%s: due cycles %s" % (case.name, due)
+    case.packet_order = "free"
+    case.model_results = False
+    return case
+
+
+def case_edge_history_2m():
+    """A 2 Msym/s burst at the early edge right after a strong burst on the same carrier.
+
+    The strong burst, which no entry schedules, ends one symbol before the aperture opens, so the
+    first matched-filter outputs of the context carry its tail only if the context's filters hold
+    their whole history at the open. The testbench writes the context's first outputs, and they
+    are judged against the model's outputs on the same input (select_model.txt).
+    """
+
+    class HistoryCase(Case):
+        def finish(self, out_dir):
+            result = super().finish(out_dir)
+            samples = result[1]
+            planned = waveform.Burst(bin=e.bin, offset=e.offset, rate=e.rate, length=e.length, arrival=0,
+                                     amplitude=0).planned_frequency()
+            source = receiver.Source(samples, planned, path="channel")
+            outputs = source(self.frame_start(1) + e.tick - self.guard, period, HISTORY_OUTPUTS)
+            with open(os.path.join(out_dir, "select_model.txt"), "w") as f:
+                for n, value in enumerate(outputs):
+                    f.write("1 0 %d %.3f %.3f\n" % (n, value.real, value.imag))
+            return result
+
+    case = HistoryCase("edge_history_2m", seed=3200, guard=512)
+    case.write(REG_GUARD, case.guard)
+    rate = 0
+    period = waveform.symbol_ticks(rate)
+    edge = (case.guard - period / 4) / period
+    e = entry(6000, rate, 256, 13, offset_word(-1.2e6))
+    case.load_plan([e])
+    case.strobe()
+    case.burst(1, 0, e, esn0=15.0, timing=-edge, freq=-0.02)
+
+    # kept under an index the plan does not have, so no record expects it
+    before = dataclasses.replace(e, tick=0)
+    before_end = e.tick - case.guard - period
+    case.burst(1, 1, before, esn0=33.0, timing=(before_end - (before.length - 1) * period) / period, freq=0.0)
+    case.model_results = False
+    return case
+
+
 def case_pipe_peak():
     """Eight 16 Msym/s bursts of equal timing on contexts 0 to 7, which share one loops pipe."""
     case = Case("pipe_peak", seed=2900, guard=64, noise_rms=60.0)
@@ -1388,6 +1551,13 @@ CASES = {
     "lockstep_lone": case_lockstep_lone,
     "hwreset": case_hwreset,
     "dpreset": case_dpreset,
+    "drain_worst_r0": lambda: case_drain_worst(0),
+    "drain_worst_r1": lambda: case_drain_worst(1),
+    "drain_worst_r2": lambda: case_drain_worst(2),
+    "drain_worst_r3": lambda: case_drain_worst(3),
+    "tbg_no_context": case_tbg_no_context,
+    "due_tick_order": case_due_tick_order,
+    "edge_history_2m": case_edge_history_2m,
 }
 DETECTION_CASES = []
 for rate in range(4):
@@ -1402,7 +1572,9 @@ GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_nei
              "throughput", "random_plan", "throughput_half", "throughput_empty", "accuracy",
              "offset_isi", "throughput_long", "frame_end", "edge_shoulder", "host_time", "host_time_base", "arm_lead",
              "rate0_short_guard", "hwreset", "dpreset", "low_snr",
-             "edge_early_2m", "edge_late_2m", "all_detect_64", "pipe_peak", "lockstep_lone"] + DETECTION_CASES
+             "edge_early_2m", "edge_late_2m", "all_detect_64", "pipe_peak", "lockstep_lone",
+             "drain_worst_r0", "drain_worst_r1", "drain_worst_r2", "drain_worst_r3",
+             "tbg_no_context", "due_tick_order", "edge_history_2m"] + DETECTION_CASES
 
 # ARMING AND CAPACITY CASES
 assert capacity_length(64) == control.LEN_MIN and capacity_guard() == 1260, "capacity rule figures"
