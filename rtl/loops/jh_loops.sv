@@ -2,18 +2,20 @@
 module jh_loops
   import jh_pkg::*;
   import jh_loops_pkg::*;
-(
+#(
+    parameter int PIPES = NUM_PIPES  // fewer only in a layout at reduced size
+) (
     input logic clk,
     input logic rst_n,
 
     input logic           acq_all_valid,
     input jh_acq_result_t acq_all_result,
 
-    input  logic            [NUM_PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready,
-    input  logic            [NUM_PIPES-1:0]                     hold_loops_valid,
-    input  jh_wide_sample_t [NUM_PIPES-1:0]                     hold_loops_sample,
-    output logic            [NUM_PIPES-1:0]                     loops_hold_pop_valid,
-    output logic            [NUM_PIPES-1:0][        SLOT_W-1:0] loops_hold_pop_slot,
+    input  logic            [PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready,
+    input  logic            [PIPES-1:0]                     hold_loops_valid,
+    input  jh_wide_sample_t [PIPES-1:0]                     hold_loops_sample,
+    output logic            [PIPES-1:0]                     loops_hold_pop_valid,
+    output logic            [PIPES-1:0][        SLOT_W-1:0] loops_hold_pop_slot,
 
     input logic                plan_all_arm_valid,
     // only the context, length and rate of an arm command are kept
@@ -25,10 +27,10 @@ module jh_loops
 
     input jh_cfg_loops_t host_loops_cfg,
 
-    output logic         [NUM_PIPES-1:0] loops_demap_valid,
-    output jh_symbol_t   [NUM_PIPES-1:0] loops_demap_symbol,
-    output logic         [NUM_PIPES-1:0] loops_report_valid,
-    output jh_loop_end_t [NUM_PIPES-1:0] loops_report_end
+    output logic         [PIPES-1:0] loops_demap_valid,
+    output jh_symbol_t   [PIPES-1:0] loops_demap_symbol,
+    output logic         [PIPES-1:0] loops_report_valid,
+    output jh_loop_end_t [PIPES-1:0] loops_report_end
 );
 
   // MATCHED FILTER START STATE
@@ -59,7 +61,7 @@ module jh_loops
   );
 
   // PIPES
-  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe
+  for (genvar p = 0; p < PIPES; p++) begin : g_pipe
     localparam logic [PIPE_W-1:0] PIPE_ID = p;
     logic acq_valid;
     logic load_valid;

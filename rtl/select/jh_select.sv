@@ -1,7 +1,9 @@
 // Burst selector: bin frame buffer and eight pipes of eight contexts.
 module jh_select
   import jh_pkg::*;
-(
+#(
+    parameter int PIPES = NUM_PIPES  // fewer only in a layout at reduced size
+) (
     input logic clk,
     // The bound checker samples rst_n for disable iff, which is not a second reset path.
     // verilator lint_off SYNCASYNCNET
@@ -17,11 +19,11 @@ module jh_select
     input logic                 plan_all_release_valid,
     input logic    [ CTX_W-1:0] plan_all_release_ctx,
 
-    output logic           [NUM_PIPES-1:0] select_all_valid,
-    output jh_sel_sample_t [NUM_PIPES-1:0] select_all_sample,
+    output logic           [PIPES-1:0] select_all_valid,
+    output jh_sel_sample_t [PIPES-1:0] select_all_sample,
 
-    output logic            [NUM_PIPES-1:0] select_hold_valid,
-    output jh_wide_sample_t [NUM_PIPES-1:0] select_hold_sample,
+    output logic            [PIPES-1:0] select_hold_valid,
+    output jh_wide_sample_t [PIPES-1:0] select_hold_sample,
 
     output logic select_front_active
 );
@@ -29,11 +31,13 @@ module jh_select
   logic buffer_pipe_read_valid;
   logic [SLOT_W-1:0] buffer_pipe_read_slot;
   logic [FRAME_NUM_W-1:0] buffer_pipe_read_frame;
-  logic [NUM_PIPES-1:0][BIN_IDX_W-1:0] pipe_buffer_bin;
-  jh_bin_cplx_t [NUM_PIPES-1:0] buffer_pipe_sample;
-  logic [NUM_PIPES-1:0] pipe_front_active;
+  logic [PIPES-1:0][BIN_IDX_W-1:0] pipe_buffer_bin;
+  jh_bin_cplx_t [PIPES-1:0] buffer_pipe_sample;
+  logic [PIPES-1:0] pipe_front_active;
 
-  jh_select_frame_buffer u_buffer (
+  jh_select_frame_buffer #(
+      .PIPES(PIPES)
+  ) u_buffer (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .chan_select_valid     (chan_select_valid),
@@ -45,7 +49,7 @@ module jh_select
       .buffer_pipe_sample    (buffer_pipe_sample)
   );
 
-  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe
+  for (genvar p = 0; p < PIPES; p++) begin : g_pipe
     jh_select_pipe #(
         .PIPE(p)
     ) u_pipe (

@@ -1,19 +1,21 @@
 // Assertions on the select output stream and the context commands.
 module jh_select_checker
   import jh_pkg::*;
-(
+#(
+    parameter int PIPES = NUM_PIPES
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic                            plan_all_arm_valid,
-    input logic            [    CTX_W-1:0] plan_all_arm_ctx,
-    input logic                            plan_all_release_valid,
-    input logic            [    CTX_W-1:0] plan_all_release_ctx,
-    input logic            [NUM_PIPES-1:0] select_all_valid,
-    input jh_sel_sample_t  [NUM_PIPES-1:0] select_all_sample,
-    input logic            [NUM_PIPES-1:0] select_hold_valid,
-    input jh_wide_sample_t [NUM_PIPES-1:0] select_hold_sample,
-    input logic                            select_front_active
+    input logic                        plan_all_arm_valid,
+    input logic            [CTX_W-1:0] plan_all_arm_ctx,
+    input logic                        plan_all_release_valid,
+    input logic            [CTX_W-1:0] plan_all_release_ctx,
+    input logic            [PIPES-1:0] select_all_valid,
+    input jh_sel_sample_t  [PIPES-1:0] select_all_sample,
+    input logic            [PIPES-1:0] select_hold_valid,
+    input jh_wide_sample_t [PIPES-1:0] select_hold_sample,
+    input logic                        select_front_active
 );
 
   localparam logic [SEL_EXP_W-1:0] ExpMax = SEL_EXP_W'(8);
@@ -33,7 +35,7 @@ module jh_select_checker
       wide_feeding_q <= '0;
       wide_next_q    <= '0;
     end else begin
-      for (int p = 0; p < NUM_PIPES; p++) begin
+      for (int p = 0; p < PIPES; p++) begin
         if (select_all_valid[p]) begin
           next_index_q[select_all_sample[p].ctx] <= select_all_sample[p].index + 1'b1;
           if (select_all_sample[p].last) begin
@@ -81,7 +83,7 @@ module jh_select_checker
   else $error("context %0d armed and released together", plan_all_arm_ctx);
 
   // OUTPUT STREAM
-  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe
+  for (genvar p = 0; p < PIPES; p++) begin : g_pipe
     a_pipe_owns_context :
     assert property (@(posedge clk) disable iff (!rst_n)
         select_all_valid[p] |-> select_all_sample[p].ctx[CTX_W-1:SLOT_W] == p[PIPE_W-1:0])
@@ -167,7 +169,9 @@ module jh_select_checker
 
 endmodule
 
-bind jh_select jh_select_checker u_select_checker (
+bind jh_select jh_select_checker #(
+    .PIPES(PIPES)
+) u_select_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .plan_all_arm_valid    (plan_all_arm_valid),

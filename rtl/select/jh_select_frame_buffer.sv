@@ -1,7 +1,9 @@
 // Double-buffered bin frame store shared by the eight select pipes.
 module jh_select_frame_buffer
   import jh_pkg::*;
-(
+#(
+    parameter int PIPES = NUM_PIPES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -12,8 +14,8 @@ module jh_select_frame_buffer
     output logic [     SLOT_W-1:0] buffer_pipe_read_slot,
     output logic [FRAME_NUM_W-1:0] buffer_pipe_read_frame,
 
-    input  logic         [NUM_PIPES-1:0][BIN_IDX_W-1:0] pipe_buffer_bin,
-    output jh_bin_cplx_t [NUM_PIPES-1:0]                buffer_pipe_sample
+    input  logic         [PIPES-1:0][BIN_IDX_W-1:0] pipe_buffer_bin,
+    output jh_bin_cplx_t [PIPES-1:0]                buffer_pipe_sample
 );
 
   localparam int GROUP_W = BIN_IDX_W - 2;
@@ -71,7 +73,7 @@ module jh_select_frame_buffer
 
   // READ PORTS
   always_ff @(posedge clk) begin
-    for (int p = 0; p < NUM_PIPES; p++) begin
+    for (int p = 0; p < PIPES; p++) begin
       if (read_active_q) begin
         buffer_pipe_sample[p] <= bins_q[read_half_q][pipe_buffer_bin[p]];
       end

@@ -1,28 +1,30 @@
 // Per-context hold buffers between select and the loops.
 module jh_hold
   import jh_pkg::*;
-(
+#(
+    parameter int PIPES = NUM_PIPES  // fewer only in a layout at reduced size
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic            [NUM_PIPES-1:0] select_hold_valid,
-    input jh_wide_sample_t [NUM_PIPES-1:0] select_hold_sample,
+    input logic            [PIPES-1:0] select_hold_valid,
+    input jh_wide_sample_t [PIPES-1:0] select_hold_sample,
 
-    input logic        [NUM_PIPES-1:0] sob_all_outcome_valid,
-    input jh_outcome_t [NUM_PIPES-1:0] sob_all_outcome,
+    input logic        [PIPES-1:0] sob_all_outcome_valid,
+    input jh_outcome_t [PIPES-1:0] sob_all_outcome,
 
     input logic             plan_all_release_valid,
     input logic [CTX_W-1:0] plan_all_release_ctx,
 
-    input logic [NUM_PIPES-1:0]             loops_hold_pop_valid,
-    input logic [NUM_PIPES-1:0][SLOT_W-1:0] loops_hold_pop_slot,
+    input logic [PIPES-1:0]             loops_hold_pop_valid,
+    input logic [PIPES-1:0][SLOT_W-1:0] loops_hold_pop_slot,
 
-    output logic            [NUM_PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready,
-    output logic            [NUM_PIPES-1:0]                     hold_loops_valid,
-    output jh_wide_sample_t [NUM_PIPES-1:0]                     hold_loops_sample
+    output logic            [PIPES-1:0][SLOTS_PER_PIPE-1:0] hold_loops_ready,
+    output logic            [PIPES-1:0]                     hold_loops_valid,
+    output jh_wide_sample_t [PIPES-1:0]                     hold_loops_sample
 );
 
-  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
+  for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_pipe
     localparam bit [PIPE_W-1:0] PIPE_ID = PIPE_W'(pipe);
     logic release_here;
     logic outcome_here;

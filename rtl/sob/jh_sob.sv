@@ -1,12 +1,14 @@
 // Start-of-burst search, one engine per pipe.
 module jh_sob
   import jh_pkg::*;
-(
+#(
+    parameter int PIPES = NUM_PIPES  // fewer only in a layout at reduced size
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic           [NUM_PIPES-1:0] select_all_valid,
-    input jh_sel_sample_t [NUM_PIPES-1:0] select_all_sample,
+    input logic           [PIPES-1:0] select_all_valid,
+    input jh_sel_sample_t [PIPES-1:0] select_all_sample,
 
     input logic                plan_all_arm_valid,
     // The search takes only the context, rate and guard of the arm command.
@@ -18,11 +20,11 @@ module jh_sob
 
     input jh_cfg_sob_t host_sob_cfg,
 
-    output logic        [NUM_PIPES-1:0] sob_acq_valid,
-    output jh_sob_acq_t [NUM_PIPES-1:0] sob_acq_sums,
-    input  logic        [NUM_PIPES-1:0] acq_sob_ready,
-    output logic        [NUM_PIPES-1:0] sob_all_outcome_valid,
-    output jh_outcome_t [NUM_PIPES-1:0] sob_all_outcome
+    output logic        [PIPES-1:0] sob_acq_valid,
+    output jh_sob_acq_t [PIPES-1:0] sob_acq_sums,
+    input  logic        [PIPES-1:0] acq_sob_ready,
+    output logic        [PIPES-1:0] sob_all_outcome_valid,
+    output jh_outcome_t [PIPES-1:0] sob_all_outcome
 );
 
   // LAST ELIGIBLE ARRIVAL
@@ -83,7 +85,7 @@ module jh_sob
   end
 
   // ENGINES
-  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
+  for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_pipe
     localparam bit [PIPE_W-1:0] PIPE_ID = PIPE_W'(pipe);
 
     jh_sob_engine u_engine (
