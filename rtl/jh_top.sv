@@ -1,7 +1,9 @@
 // Hub build of the burst demultiplexer-demodulator.
 module jh_top
   import jh_pkg::*;
-(
+#(
+    parameter int PIPES = NUM_PIPES  // fewer only for a gate-level run at reduced size
+) (
     input logic clk,
     input logic rst_n,
 
@@ -46,6 +48,8 @@ module jh_top
     output logic [AXIS_W-1:0] m_axis_rec_tdata,
     output logic              m_axis_rec_tlast
 );
+
+  localparam int CONTEXTS = PIPES * SLOTS_PER_PIPE;
 
   // RESETS
   logic sys_rst_n;
@@ -150,6 +154,27 @@ module jh_top
   logic host_tbg_abort;
   jh_tbg_burst_t host_tbg_burst;
   jh_tbg_status_t tbg_host_status;
+
+  // PIPES LEFT OUT
+  if (PIPES < NUM_PIPES) begin : g_idle_pipes
+    assign select_all_valid[NUM_PIPES-1:PIPES] = '0;
+    assign select_all_sample[NUM_PIPES-1:PIPES] = '0;
+    assign select_hold_valid[NUM_PIPES-1:PIPES] = '0;
+    assign select_hold_sample[NUM_PIPES-1:PIPES] = '0;
+    assign sob_acq_valid[NUM_PIPES-1:PIPES] = '0;
+    assign sob_acq_sums[NUM_PIPES-1:PIPES] = '0;
+    assign sob_all_outcome_valid[NUM_PIPES-1:PIPES] = '0;
+    assign sob_all_outcome[NUM_PIPES-1:PIPES] = '0;
+    assign hold_loops_ready[NUM_PIPES-1:PIPES] = '0;
+    assign hold_loops_valid[NUM_PIPES-1:PIPES] = '0;
+    assign hold_loops_sample[NUM_PIPES-1:PIPES] = '0;
+    assign loops_hold_pop_valid[NUM_PIPES-1:PIPES] = '0;
+    assign loops_hold_pop_slot[NUM_PIPES-1:PIPES] = '0;
+    assign loops_demap_valid[NUM_PIPES-1:PIPES] = '0;
+    assign loops_demap_symbol[NUM_PIPES-1:PIPES] = '0;
+    assign loops_report_valid[NUM_PIPES-1:PIPES] = '0;
+    assign loops_report_end[NUM_PIPES-1:PIPES] = '0;
+  end
 
   // HOST
   jh_host u_host (
@@ -258,7 +283,9 @@ module jh_top
   );
 
   // PLAN AND TIMEBASE
-  jh_plan u_plan (
+  jh_plan #(
+      .NUM_CONTEXTS(CONTEXTS)
+  ) u_plan (
       .clk                    (clk),
       .rst_n                  (sys_rst_n),
       .dp_rst_n               (dp_rst_n),
@@ -325,7 +352,9 @@ module jh_top
       .demap_all_llr         (demap_out_llr)
   );
 
-  jh_select u_select (
+  jh_select #(
+      .PIPES(PIPES)
+  ) u_select (
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
       .chan_select_valid     (tbg_select_valid),
@@ -335,45 +364,49 @@ module jh_top
       .plan_all_arm          (plan_all_arm),
       .plan_all_release_valid(plan_all_release_valid),
       .plan_all_release_ctx  (plan_all_release_ctx),
-      .select_all_valid      (select_all_valid),
-      .select_all_sample     (select_all_sample),
-      .select_hold_valid     (select_hold_valid),
-      .select_hold_sample    (select_hold_sample),
+      .select_all_valid      (select_all_valid[PIPES-1:0]),
+      .select_all_sample     (select_all_sample[PIPES-1:0]),
+      .select_hold_valid     (select_hold_valid[PIPES-1:0]),
+      .select_hold_sample    (select_hold_sample[PIPES-1:0]),
       .select_front_active   (select_front_active)
   );
 
   // BURST PATH
-  jh_sob u_sob (
+  jh_sob #(
+      .PIPES(PIPES)
+  ) u_sob (
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
-      .select_all_valid      (select_all_valid),
-      .select_all_sample     (select_all_sample),
+      .select_all_valid      (select_all_valid[PIPES-1:0]),
+      .select_all_sample     (select_all_sample[PIPES-1:0]),
       .plan_all_arm_valid    (plan_all_arm_valid),
       .plan_all_arm          (plan_all_arm),
       .plan_all_release_valid(plan_all_release_valid),
       .plan_all_release_ctx  (plan_all_release_ctx),
       .host_sob_cfg          (sob_cfg_copy),
-      .sob_acq_valid         (sob_acq_valid),
-      .sob_acq_sums          (sob_acq_sums),
-      .acq_sob_ready         (acq_sob_ready),
-      .sob_all_outcome_valid (sob_all_outcome_valid),
-      .sob_all_outcome       (sob_all_outcome)
+      .sob_acq_valid         (sob_acq_valid[PIPES-1:0]),
+      .sob_acq_sums          (sob_acq_sums[PIPES-1:0]),
+      .acq_sob_ready         (acq_sob_ready[PIPES-1:0]),
+      .sob_all_outcome_valid (sob_all_outcome_valid[PIPES-1:0]),
+      .sob_all_outcome       (sob_all_outcome[PIPES-1:0])
   );
 
-  jh_hold u_hold (
+  jh_hold #(
+      .PIPES(PIPES)
+  ) u_hold (
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
-      .select_hold_valid     (select_hold_valid),
-      .select_hold_sample    (select_hold_sample),
-      .sob_all_outcome_valid (sob_all_outcome_valid),
-      .sob_all_outcome       (sob_all_outcome),
+      .select_hold_valid     (select_hold_valid[PIPES-1:0]),
+      .select_hold_sample    (select_hold_sample[PIPES-1:0]),
+      .sob_all_outcome_valid (sob_all_outcome_valid[PIPES-1:0]),
+      .sob_all_outcome       (sob_all_outcome[PIPES-1:0]),
       .plan_all_release_valid(plan_all_release_valid),
       .plan_all_release_ctx  (plan_all_release_ctx),
-      .loops_hold_pop_valid  (loops_hold_pop_valid),
-      .loops_hold_pop_slot   (loops_hold_pop_slot),
-      .hold_loops_ready      (hold_loops_ready),
-      .hold_loops_valid      (hold_loops_valid),
-      .hold_loops_sample     (hold_loops_sample)
+      .loops_hold_pop_valid  (loops_hold_pop_valid[PIPES-1:0]),
+      .loops_hold_pop_slot   (loops_hold_pop_slot[PIPES-1:0]),
+      .hold_loops_ready      (hold_loops_ready[PIPES-1:0]),
+      .hold_loops_valid      (hold_loops_valid[PIPES-1:0]),
+      .hold_loops_sample     (hold_loops_sample[PIPES-1:0])
   );
 
   jh_acq u_acq (
@@ -391,25 +424,27 @@ module jh_top
       .acq_all_result    (acq_all_result)
   );
 
-  jh_loops u_loops (
+  jh_loops #(
+      .PIPES(PIPES)
+  ) u_loops (
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
       .acq_all_valid         (acq_all_valid),
       .acq_all_result        (acq_all_result),
-      .hold_loops_ready      (hold_loops_ready),
-      .hold_loops_valid      (hold_loops_valid),
-      .hold_loops_sample     (hold_loops_sample),
-      .loops_hold_pop_valid  (loops_hold_pop_valid),
-      .loops_hold_pop_slot   (loops_hold_pop_slot),
+      .hold_loops_ready      (hold_loops_ready[PIPES-1:0]),
+      .hold_loops_valid      (hold_loops_valid[PIPES-1:0]),
+      .hold_loops_sample     (hold_loops_sample[PIPES-1:0]),
+      .loops_hold_pop_valid  (loops_hold_pop_valid[PIPES-1:0]),
+      .loops_hold_pop_slot   (loops_hold_pop_slot[PIPES-1:0]),
       .plan_all_arm_valid    (plan_all_arm_valid),
       .plan_all_arm          (plan_all_arm),
       .plan_all_release_valid(plan_all_release_valid),
       .plan_all_release_ctx  (plan_all_release_ctx),
       .host_loops_cfg        (loops_cfg_copy),
-      .loops_demap_valid     (loops_demap_valid),
-      .loops_demap_symbol    (loops_demap_symbol),
-      .loops_report_valid    (loops_report_valid),
-      .loops_report_end      (loops_report_end)
+      .loops_demap_valid     (loops_demap_valid[PIPES-1:0]),
+      .loops_demap_symbol    (loops_demap_symbol[PIPES-1:0]),
+      .loops_report_valid    (loops_report_valid[PIPES-1:0]),
+      .loops_report_end      (loops_report_end[PIPES-1:0])
   );
 
   jh_demap u_demap (
@@ -449,7 +484,9 @@ module jh_top
       .m_axis_llr_tuser     (m_axis_llr_tuser)
   );
 
-  jh_report u_report (
+  jh_report #(
+      .NUM_CONTEXTS(CONTEXTS)
+  ) u_report (
       .clk                    (clk),
       .rst_n                  (sys_rst_n),
       .host_report_dp_reset   (host_all_dp_reset),
