@@ -723,6 +723,9 @@ module jh_tb;
     end
   end
 
+  // A synthesized netlist has no inner signals to probe, so a case run on it gets no symbol or
+  // stage files and cannot judge MER.
+`ifndef JH_TB_NETLIST
   // SYMBOL PROBE
   // The loops' output symbols are taken inside the top, with the context of each detected
   // record, so that summarize.py can measure MER against the transmitted symbols.
@@ -830,6 +833,8 @@ module jh_tb;
   final begin
     foreach (stage_fd[i]) if (stage_fd[i] != 0) $fclose(stage_fd[i]);
   end
+
+`endif
 
   // RESULT
   task automatic finish_case();
