@@ -1,4 +1,4 @@
-lassign $argv top file_list sdc_file out_dir threads stages_dir
+lassign $argv top file_list sdc_file out_dir threads stages_dir parameters
 
 # FILE LIST
 # Plain paths count from the current folder in a list given by -f and from
@@ -46,7 +46,14 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # DESIGN
 set_thread_count $threads
-read_rtl -top $top -define JH_ASAP7_MACROS {*}[expand_list $file_list [pwd]]
+# Parameters of the top come as a comma-separated list of NAME=VALUE.
+set parameter_args {}
+foreach parameter [split $parameters ,] {
+  if {$parameter ne ""} {
+    lappend parameter_args -parameter $parameter
+  }
+}
+read_rtl -top $top -define JH_ASAP7_MACROS {*}$parameter_args {*}[expand_list $file_list [pwd]]
 set_design_rules -same_polarity
 read_sdc $sdc_file
 

@@ -197,3 +197,52 @@ pnr_eq_job = printf '%s\n' "input_paths:" \
 comma := ,
 empty :=
 space := $(empty) $(empty)
+
+# GATE-LEVEL TOP
+# make gl-top synthesizes the top at the reduced size GL_TOP_PARAMETERS (one pipe of eight
+# contexts) with the synthesis script, then runs case GL_TOP_CASE through the top-level testbench
+# on that netlist in Poppy, from unknown state, with the platform's cell models, -nospecify and
+# the macro models of dv/gl. The testbench is built with JH_TB_NETLIST, which leaves out its
+# probes of inner signals, and without the bound checkers. It runs outside CI. Synthesis starts
+# only with GL_TOP_MIN_FREE_GB of memory available and waits up to GL_TOP_MEM_WAIT_S for it.
+GL_TOP_PARAMETERS ?= PIPES=1
+GL_TOP_CASE ?= rate3
+GL_TOP_THREADS ?= 4
+GL_TOP_MIN_FREE_GB ?= 8
+GL_TOP_MEM_WAIT_S ?= 1800
+GL_TOP_TIMEOUT ?= 14400
+GL_TOP_DIR := $(abspath $(BUILD))/gl_top
+GL_TOP_NETLIST := $(GL_TOP_DIR)/synth/$(HUB_TOP).v
+GL_TOP_RTL := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
+GL_TOP_CASE_DIR := $(CURDIR)/dv/tests/cases/$(GL_TOP_CASE)
+
+$(GL_TOP_NETLIST): $(GL_TOP_RTL) tools/synth.tcl $(SYNTH_SDC)
+	@[ -n "$$FLOW_HOME" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@waited=0; while free_gb=$$(awk '/MemAvailable/ {print int($$2 / 1048576)}' /proc/meminfo); \
+		[ $$free_gb -lt $(GL_TOP_MIN_FREE_GB) ]; do \
+		if [ $$waited -ge $(GL_TOP_MEM_WAIT_S) ]; then \
+			echo "gl-top: only $$free_gb GB available after $$waited s, $(GL_TOP_MIN_FREE_GB) needed; not started"; exit 1; fi; \
+		sleep 30; waited=$$((waited + 30)); done
+	@rm -rf $(GL_TOP_DIR)/synth; mkdir -p $(GL_TOP_DIR)/synth
+	@start=$$(date +%s); TMPDIR=/tmp $(GATESYN) --run-record $(GL_TOP_DIR)/synth/run.json tools/synth.tcl $(HUB_TOP) $(HUB_F) \
+		$(SYNTH_SDC) $(GL_TOP_DIR)/synth $(GL_TOP_THREADS) '' $(GL_TOP_PARAMETERS) > $(GL_TOP_DIR)/synth/synth.log 2>&1; rc=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(GL_TOP_DIR)/synth/time; \
+	if [ $$rc -ne 0 ]; then echo "FAIL gl-top: synthesis ended with $$rc, see $(GL_TOP_DIR)/synth/synth.log"; rm -f $@; exit 1; fi; \
+	if grep -q 'SDC-002' $(GL_TOP_DIR)/synth/synth.log; then echo "FAIL gl-top: a constraint was not applied"; rm -f $@; exit 1; fi; \
+	[ -s $(GL_TOP_DIR)/synth/results.txt ] || { echo "FAIL gl-top: no synthesis results"; rm -f $@; exit 1; }; \
+	cat $(GL_TOP_DIR)/synth/results.txt; echo "synthesis wall time $$(cat $(GL_TOP_DIR)/synth/time) s"
+
+.PHONY: gl-top gl-top-synth
+gl-top-synth: $(GL_TOP_NETLIST)
+
+gl-top: $(GL_TOP_NETLIST)
+	@[ -f $(GL_TOP_CASE_DIR)/case.txt ] || { echo "FAIL gl-top: no case $(GL_TOP_CASE)"; exit 1; }
+	@rm -rf $(GL_TOP_DIR)/sim; mkdir -p $(GL_TOP_DIR)/sim
+	@cd $(GL_TOP_DIR)/sim && ln -s $(CURDIR)/rtl rtl && ln -s $(CURDIR)/dv dv && \
+	start=$$(date +%s); timeout $(GL_TOP_TIMEOUT) $(POPPY) sim rtl/jh_pkg.sv -f dv/tb/tb.f -D JH_TB_NETLIST \
+		$(GL_TOP_NETLIST) $(PNR_CELL_MODELS) $(wildcard dv/gl/*.sv) --timescale 1ns/1ps --top jh_tb \
+		--seed $(POPPY_SEED) -nospecify +case=$(GL_TOP_CASE_DIR) > sim.log 2>&1; rc=$$?; \
+	echo $$(( $$(date +%s) - start )) > time; \
+	if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q 'Assertion failed\|^Error\|%Error' sim.log; \
+	then echo "PASS gl-top $(GL_TOP_CASE) ($(GL_TOP_PARAMETERS)), simulation wall time $$(cat time) s"; \
+	else echo "FAIL gl-top $(GL_TOP_CASE) (rc $$rc, see $(GL_TOP_DIR)/sim/sim.log)"; exit 1; fi
