@@ -215,6 +215,7 @@ GL_TOP_DIR := $(abspath $(BUILD))/gl_top
 GL_TOP_NETLIST := $(GL_TOP_DIR)/synth/$(HUB_TOP).v
 GL_TOP_RTL := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 GL_TOP_CASE_DIR := $(CURDIR)/dv/tests/cases/$(GL_TOP_CASE)
+GL_TOP_SIM_DIR := $(GL_TOP_DIR)/$(GL_TOP_CASE)
 
 $(GL_TOP_NETLIST): $(GL_TOP_RTL) tools/synth.tcl $(SYNTH_SDC)
 	@[ -n "$$FLOW_HOME" ] || { echo "FLOW_HOME is not set"; exit 1; }
@@ -237,12 +238,12 @@ gl-top-synth: $(GL_TOP_NETLIST)
 
 gl-top: $(GL_TOP_NETLIST)
 	@[ -f $(GL_TOP_CASE_DIR)/case.txt ] || { echo "FAIL gl-top: no case $(GL_TOP_CASE)"; exit 1; }
-	@rm -rf $(GL_TOP_DIR)/sim; mkdir -p $(GL_TOP_DIR)/sim
-	@cd $(GL_TOP_DIR)/sim && ln -s $(CURDIR)/rtl rtl && ln -s $(CURDIR)/dv dv && \
+	@rm -rf $(GL_TOP_SIM_DIR); mkdir -p $(GL_TOP_SIM_DIR)
+	@cd $(GL_TOP_SIM_DIR) && ln -s $(CURDIR)/rtl rtl && ln -s $(CURDIR)/dv dv && \
 	start=$$(date +%s); timeout $(GL_TOP_TIMEOUT) $(POPPY) sim rtl/jh_pkg.sv -f dv/tb/tb.f -D JH_TB_NETLIST \
 		$(GL_TOP_NETLIST) $(PNR_CELL_MODELS) $(wildcard dv/gl/*.sv) --timescale 1ns/1ps --top jh_tb \
 		--seed $(POPPY_SEED) -nospecify +case=$(GL_TOP_CASE_DIR) > sim.log 2>&1; rc=$$?; \
 	echo $$(( $$(date +%s) - start )) > time; \
 	if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q 'Assertion failed\|^Error\|%Error' sim.log; \
 	then echo "PASS gl-top $(GL_TOP_CASE) ($(GL_TOP_PARAMETERS)), simulation wall time $$(cat time) s"; \
-	else echo "FAIL gl-top $(GL_TOP_CASE) (rc $$rc, see $(GL_TOP_DIR)/sim/sim.log)"; exit 1; fi
+	else echo "FAIL gl-top $(GL_TOP_CASE) (rc $$rc, see $(GL_TOP_SIM_DIR)/sim.log)"; exit 1; fi
