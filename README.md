@@ -107,7 +107,9 @@ plan's cover points), then `make mutants` (the one-line faults of
 is listed in `dv/known_issues.txt` is reported without failing the run.
 `.ci/run` installs the Python packages the model uses
 (`dv/requirements.txt`) and runs `make check`. `make synth` (the whole
-build) and `make pnr` (layout unit by unit at both corners) run outside it.
+build), `make pnr` (layout unit by unit at both corners) and `make gl-top`
+(one top-level case on the synthesized netlist of the top at one pipe) run
+outside it.
 The commands of the synthesis, layout, simulation and equivalence tools,
 their versions and which step each runs are in [tools/](tools/README.rst).
 
@@ -140,6 +142,7 @@ the row says otherwise. The targets are the requirements'.
 | 30 one-line faults caught, proved equivalent or waived (at most two) | 25 killed, 2 proved equivalent, 1 waived; M05 and M22 survive and are listed as known issues | `make mutants` |
 | 333 MHz in ASAP7 | whole build: missed by 36.3 ps at the slow corner on ideal clocks before repair (11 endpoints, total -121.2 ps), met with 9 ps by the synthesis layout estimate (see `tools/README.rst`) | `make synth` |
 | Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL | met unit by unit for host, tbg, front, plan, demap and acq; chan routed and timed clean with its equivalence check unfinished; report fails in the router; select, sob, loops and out not laid out (see `tools/README.rst`) | `make pnr` |
+| One top-level test on the synthesized netlist, from unknown state | `rate3` passes on the netlist of the top at one pipe of eight contexts (`PIPES=1`, 1,122,299 cells), with every departure cycle exact: synthesis 188 s, simulation 299 s (`swap`, with `GL_TOP_CASE=swap`, also passes in 386 s); the whole build is not simulated at gate level (see `tools/README.rst`) | `make gl-top` |
 
 The coverage, proof and mutant figures come from one `.ci/run` on this
 revision, which took 34 minutes of wall time on an eight-core machine. The
