@@ -709,8 +709,11 @@ reviews of the plan. "In test" means the case folder exists and runs in
    * - Due ticks one apart in one cycle (``due_tick_order``)
      - Four pairs of 16 Msym/s entries whose due ticks are one apart and
        fall in one cycle, the lower index with the later tick. The records
-       must leave in plan index order
-     - in test, fails: the records leave in due-tick order (known issue)
+       must leave in plan index order. The main branch's report sent them in
+       due-tick order, which the per-rate lookahead's change of the due list
+       (an armed record's due tick raised to its due cycle, ties on frame and
+       index) put right
+     - in test, passes
    * - Lockstep closes and a lone close (``lockstep_lone``)
      - 24 apertures closing on one tick, one closing 6 ticks later whose
        record must wait for the run, and one 800 ticks later that leaves

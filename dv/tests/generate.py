@@ -1293,7 +1293,7 @@ def case_tbg_no_context():
     lone = entry(80000, rate, 200, 11, offset_word(0.3e6))
     burst = case.generated_burst(1, 99, lone, timing=0.0, offset=offset_word(0.3e6), level=40,
                                  start_cycle=checked + 16)
-    first_arm = frame_start + before.tick - case.guard - control.ARM_LEAD
+    first_arm = frame_start + before.tick - case.guard - control.arm_lead(3)
     assert 2 * case.cursor + 1000 < first_arm, "an entry is armed before the second START"
     before_close = before.tick + case.guard + control.burst_ticks_ceil(before.length, 3)
     assert before_close + 1000 < lone.tick - 6 * period, "the generated burst reaches the entry before it"
