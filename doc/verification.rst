@@ -709,7 +709,7 @@ reviews of the plan. "In test" means the case folder exists and runs in
    * - Due ticks one apart in one cycle (``due_tick_order``)
      - Four pairs of 16 Msym/s entries whose due ticks are one apart and
        fall in one cycle, the lower index with the later tick. The records
-       must leave in plan index order. The main branch's report sent them in
+       must leave in plan index order. The report before the arm queues sent them in
        due-tick order, which the per-rate lookahead's change of the due list
        (an armed record's due tick raised to its due cycle, ties on frame and
        index) put right
