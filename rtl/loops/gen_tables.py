@@ -7,19 +7,37 @@ import sys
 import numpy as np
 
 TAPS = 8
-PHASES = 64
-COEF_ONE = 1024  # coefficient scale, Q2.10
-KAISER_BETA = 5.0
+PHASES = 256
+COEF_W = 14
+COEF_ONE = 4096  # coefficient scale, Q2.12
+ROLLOFF = 0.2
+BAND = 0.3  # cycles per sample at two samples per symbol, the raised cosine's edge
+FLOOR_WEIGHT = 1e-3  # weight outside the signal's spectrum
 SIN_ONE = 4095
-SIN_ENTRIES = 256  # quarter wave
+SIN_ENTRIES = 512  # quarter wave
+
+
+def raised_cosine_spectrum(f):
+    """Raised cosine spectrum, f in cycles per symbol."""
+    a = np.abs(f)
+    edge = np.clip((a - (1 - ROLLOFF) / 2) / ROLLOFF, 0.0, 1.0)
+    return np.where(a <= (1 + ROLLOFF) / 2, 0.5 * (1 + np.cos(np.pi * edge)), 0.0)
 
 
 def interp_taps(mu):
-    """Windowed-sinc taps for x[b - 3 + m] at b + mu, unity DC gain."""
-    offsets = np.arange(TAPS) - 3 - mu
-    window = np.kaiser(1001, KAISER_BETA)
-    idx = np.clip(np.round((offsets + 4) / 8 * 1000).astype(int), 0, 1000)
-    taps = np.sinc(offsets) * window[idx]
+    """Taps for x[b - 3 + m] at b + mu, unity DC gain.
+
+    A least-squares fit of the delay exp(j 2 pi f mu) over the band the matched filter output
+    occupies, weighted by its spectrum.
+    """
+    f = np.linspace(-BAND, BAND, 601)
+    m = np.arange(TAPS) - 3
+    basis = np.exp(2j * np.pi * np.outer(f, m))
+    delay = np.exp(2j * np.pi * f * mu)
+    weight = raised_cosine_spectrum(2 * f) + FLOOR_WEIGHT
+    system = np.vstack([basis.real * weight[:, None], basis.imag * weight[:, None]])
+    target = np.concatenate([delay.real * weight, delay.imag * weight])
+    taps = np.linalg.lstsq(system, target, rcond=None)[0]
     return taps / np.sum(taps)
 
 
@@ -30,35 +48,40 @@ def header(name, script):
 def main():
     out = sys.argv[1] if len(sys.argv) > 1 else os.path.dirname(os.path.abspath(__file__))
     script = "rtl/loops/gen_tables.py"
+    index_w = int(math.log2(PHASES))
+    word_w = TAPS * COEF_W
+    digits = (word_w + 3) // 4
 
-    # INTERPOLATOR: phase i stands for mu = (i + 0.5) / 64, tap 0 in the low bits
+    # INTERPOLATOR: phase i stands for mu = (i + 0.5) / PHASES, tap 0 in the low bits
     lines = header("jh_loops_coef_table", script)
     lines += [
         "module jh_loops_coef_table (",
-        "    input  logic [ 5:0] index,",
-        "    output logic [95:0] value",
+        f"    input  logic [{index_w - 1:>3}:0] index,",
+        f"    output logic [{word_w - 1:>3}:0] value",
         ");",
         "",
         "  always_comb begin",
         "    unique case (index)",
     ]
+    mask = (1 << COEF_W) - 1
     for i in range(PHASES):
         taps = np.round(interp_taps((i + 0.5) / PHASES) * COEF_ONE).astype(int)
         taps[3] += COEF_ONE - int(np.sum(taps))
         word = 0
         for m, t in enumerate(taps):
-            word |= (int(t) & 0xFFF) << (12 * m)
-        label = f"6'd{i}:"
-        lines.append(f"      {label:<6} value = 96'h{word:024x};")
+            word |= (int(t) & mask) << (COEF_W * m)
+        label = f"{index_w}'d{i}:"
+        lines.append(f"      {label:<7} value = {word_w}'h{word:0{digits}x};")
     lines += ["    endcase", "  end", "", "endmodule", ""]
     with open(f"{out}/jh_loops_coef_table.sv", "w") as handle:
         handle.write("\n".join(lines))
 
-    # SINE: quarter wave, entry i is sin(2 pi (i + 0.5) / 1024)
+    # SINE: quarter wave, entry i is sin(2 pi (i + 0.5) / (4 SIN_ENTRIES))
+    sin_w = int(math.log2(SIN_ENTRIES))
     lines = header("jh_loops_sin_table", script)
     lines += [
         "module jh_loops_sin_table (",
-        "    input  logic [ 7:0] index,",
+        f"    input  logic [{sin_w - 1:>2}:0] index,",
         "    output logic [11:0] value",
         ");",
         "",
@@ -66,8 +89,8 @@ def main():
         "    unique case (index)",
     ]
     for i in range(SIN_ENTRIES):
-        v = round(SIN_ONE * math.sin(2 * math.pi * (i + 0.5) / 1024))
-        label = f"8'd{i}:"
+        v = round(SIN_ONE * math.sin(2 * math.pi * (i + 0.5) / (4 * SIN_ENTRIES)))
+        label = f"{sin_w}'d{i}:"
         lines.append(f"      {label:<7} value = 12'd{v};")
     lines += ["    endcase", "  end", "", "endmodule", ""]
     with open(f"{out}/jh_loops_sin_table.sv", "w") as handle:

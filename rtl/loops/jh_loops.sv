@@ -67,7 +67,7 @@ module jh_loops
     logic release_valid;
     logic [SLOTS_PER_PIPE-1:0] mf_engine_ready;
     logic mf_engine_valid;
-    jh_sel_sample_t mf_engine_sample;
+    mf_sample_t mf_engine_sample;
     logic engine_mf_pop_valid;
     logic [SLOT_W-1:0] engine_mf_pop_slot;
 

@@ -12,7 +12,7 @@ module jh_loops_checker
 
     input logic           [SLOTS_PER_PIPE-1:0] mf_engine_ready,
     input logic                                mf_engine_valid,
-    input jh_sel_sample_t                      mf_engine_sample,
+    input jh_loops_pkg::mf_sample_t            mf_engine_sample,
     input logic                                engine_mf_pop_valid,
     input logic           [        SLOT_W-1:0] engine_mf_pop_slot,
     input logic                                issue_valid,           // pop or padding

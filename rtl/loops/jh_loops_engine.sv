@@ -1,6 +1,7 @@
 // One loop engine: fine interpolator, carrier NCO, digital gain and the three loops of eight contexts.
 module jh_loops_engine
   import jh_pkg::*;
+  import jh_loops_pkg::*;
 #(
     parameter logic [PIPE_W-1:0] PIPE = '0
 ) (
@@ -13,11 +14,11 @@ module jh_loops_engine
     input jh_acq_result_t acq_loops_result,
     // verilator lint_on UNUSEDSIGNAL
 
-    input logic           [SLOTS_PER_PIPE-1:0] mf_engine_ready,
-    input logic                                mf_engine_valid,
+    input logic       [SLOTS_PER_PIPE-1:0] mf_engine_ready,
+    input logic                            mf_engine_valid,
     // only the data and last flag of a sample are used
     // verilator lint_off UNUSEDSIGNAL
-    input jh_sel_sample_t                      mf_engine_sample,
+    input mf_sample_t                      mf_engine_sample,
     // verilator lint_on UNUSEDSIGNAL
 
     output logic              engine_mf_pop_valid,
@@ -42,13 +43,16 @@ module jh_loops_engine
   localparam int COUNT_W = LEN_W + 1;
   localparam int unsigned TAPS = 8;
   localparam int LINE = 10;  // stored samples before the newest
-  localparam int COEF_W = 12;
+  localparam int COEF_W = 14;
+  localparam int COEF_FRAC = 12;
+  localparam int COEF_PHASE_W = 8;
   localparam int unsigned COEF_STEP = COEF_W;
   localparam int COEF_WORD_W = 8 * COEF_W;
+  localparam int SIN_INDEX_W = 9;  // quarter wave
   localparam int Y_W = 19;  // interpolator output, two fraction bits
   localparam int G_W = 18;  // gain times cos or sin, 14 fraction bits
   localparam int S_W = 18;  // normalized sample, three fraction bits
-  localparam logic signed [SEL_W+COEF_W+3:0] ROUND_HALF = 1 << 7;
+  localparam logic signed [MF_W+COEF_W+3:0] ROUND_HALF = 1 << (COEF_FRAC - 1);
   localparam int TAU_FRAC = 24;  // eight bits below the interpolator phase keep the shifted loop terms unbiased
   localparam int TAUS_W = 28;  // timing state in samples
   localparam int GM_W = 16;  // gain mantissa, 14 fraction bits
@@ -63,13 +67,13 @@ module jh_loops_engine
 
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [Y_W-1:0] y_t;
-  typedef logic signed [SEL_W+COEF_W-1:0] tap_t;
+  typedef logic signed [MF_W+COEF_W-1:0] tap_t;
   typedef logic signed [TAUS_W-1:0] tau_t;
   typedef logic signed [TAUS_W+1:0] terr_t;
   typedef logic signed [UF_EXP_W-1:0] gexp_t;
   typedef logic signed [ERR_W-1:0] err_t;
   typedef logic signed [12:0] trig_t;
-  typedef jh_sel_cplx_t [LINE-1:0] line_t;
+  typedef mf_cplx_t [LINE-1:0] line_t;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
@@ -92,7 +96,7 @@ module jh_loops_engine
   gexp_t [SLOTS-1:0] gexp_q;
   err_t [SLOTS-1:0] eprev_q;
   terr_t [SLOTS-1:0] terr_q;  // Gardner error of the previous symbol
-  jh_sel_cplx_t [SLOTS-1:0][LINE-1:0] line_q;
+  mf_cplx_t [SLOTS-1:0][LINE-1:0] line_q;
   logic [SLOTS-1:0][2*Y_W-1:0] yprev_q;
   logic [SLOTS-1:0][2*Y_W-1:0] ymid_q;
   logic [SLOTS-1:0][LEN_W-1:0] length_q;
@@ -140,7 +144,7 @@ module jh_loops_engine
   assign feed_end_valid = valid_q[1] && !tag_q[1].pad && mf_engine_sample.last;
 
   tag_t tag_in;
-  jh_sel_cplx_t arrival;  // sample of the issue, zero for padding
+  mf_cplx_t arrival;  // sample of the issue, zero for padding
 
   assign arrival = tag_q[1].pad ? '0 : mf_engine_sample.data;
 
@@ -177,7 +181,7 @@ module jh_loops_engine
   logic [GM_W-1:0] gm_s0;
   logic signed [UF_EXP_W-1:0] gexp_s0;
   logic signed [ERR_W-1:0] eprev_s0;
-  jh_sel_cplx_t [LINE-1:0] line_s0;
+  mf_cplx_t [LINE-1:0] line_s0;
   logic [2*Y_W-1:0] yprev_s0;
   logic [2*Y_W-1:0] ymid_s0;
 
@@ -200,29 +204,31 @@ module jh_loops_engine
   logic [COEF_WORD_W-1:0] coef_word;
   logic [11:0] sin_mag;
   logic [11:0] cos_mag;
-  logic [9:0] nco_phase;
+  logic [SIN_INDEX_W+1:0] nco_phase;
   logic [1:0] basepoint;
 
-  assign nco_phase = theta_s0[31:22];
+  assign nco_phase = theta_s0[31-:SIN_INDEX_W+2];
   assign basepoint = tau_s0[TAU_FRAC+1:TAU_FRAC];
 
   jh_loops_coef_table u_coef_table (
-      .index(tau_s0[TAU_FRAC-1-:6]),
+      .index(tau_s0[TAU_FRAC-1-:COEF_PHASE_W]),
       .value(coef_word)
   );
 
   jh_loops_sin_table u_sin_table (
-      .index(nco_phase[8] ? ~nco_phase[7:0] : nco_phase[7:0]),
+      .index(nco_phase[SIN_INDEX_W] ? ~nco_phase[SIN_INDEX_W-1:0] :
+             nco_phase[SIN_INDEX_W-1:0]),
       .value(sin_mag)
   );
 
   jh_loops_sin_table u_cos_table (
-      .index(nco_phase[8] ? nco_phase[7:0] : ~nco_phase[7:0]),
+      .index(nco_phase[SIN_INDEX_W] ? nco_phase[SIN_INDEX_W-1:0] :
+             ~nco_phase[SIN_INDEX_W-1:0]),
       .value(cos_mag)
   );
 
   coef_t [TAPS-1:0] coef_s1;
-  jh_sel_cplx_t [TAPS-1:0] window_s1;
+  mf_cplx_t [TAPS-1:0] window_s1;
   logic newest_s1;  // last tap takes the arriving sample
   logic signed [12:0] sin_s1;
   logic signed [12:0] cos_s1;
@@ -243,8 +249,9 @@ module jh_loops_engine
         endcase
       end
       newest_s1 <= basepoint == 2'b01;
-      sin_s1 <= nco_phase[9] ? -trig_t'({1'b0, sin_mag}) : trig_t'({1'b0, sin_mag});
-      cos_s1 <= (nco_phase[9] ^ nco_phase[8]) ? -trig_t'({1'b0, cos_mag}) : trig_t'({1'b0, cos_mag});
+      sin_s1 <= nco_phase[SIN_INDEX_W+1] ? -trig_t'({1'b0, sin_mag}) : trig_t'({1'b0, sin_mag});
+      cos_s1 <= (nco_phase[SIN_INDEX_W+1] ^ nco_phase[SIN_INDEX_W]) ? -trig_t'({1'b0, cos_mag}) :
+          trig_t'({1'b0, cos_mag});
       gm2_s1 <= (GM_W + 2)'((2 * GM_W)'(gm_s0) * (2 * GM_W)'(gm_s0) >> 14);
     end
   end
@@ -254,7 +261,7 @@ module jh_loops_engine
   tap_t [TAPS-1:0] tap_im_s2;
   logic signed [G_W-1:0] rot_re_s2;
   logic signed [G_W-1:0] rot_im_s2;
-  jh_sel_cplx_t [TAPS-1:0] window;
+  mf_cplx_t [TAPS-1:0] window;
   logic signed [GM_W+13:0] gain_cos;
   logic signed [GM_W+13:0] gain_sin;
 
@@ -283,7 +290,7 @@ module jh_loops_engine
   end
 
   // STAGE 3: INTERPOLATED SAMPLE
-  localparam int SUM_W = SEL_W + COEF_W + 4;
+  localparam int SUM_W = MF_W + COEF_W + 4;
 
   logic signed [SUM_W-1:0] sum_re;
   logic signed [SUM_W-1:0] sum_im;
@@ -309,10 +316,10 @@ module jh_loops_engine
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      y_rr_s3   <= y_t'(sum_re >>> 8);
-      y_ri_s3   <= y_t'(sum_re >>> 8);
-      y_ii_s3   <= y_t'(sum_im >>> 8);
-      y_ir_s3   <= y_t'(sum_im >>> 8);
+      y_rr_s3   <= y_t'(sum_re >>> COEF_FRAC);
+      y_ri_s3   <= y_t'(sum_re >>> COEF_FRAC);
+      y_ii_s3   <= y_t'(sum_im >>> COEF_FRAC);
+      y_ir_s3   <= y_t'(sum_im >>> COEF_FRAC);
       rot_rr_s3 <= rot_re_s2;
       rot_ir_s3 <= rot_re_s2;
       rot_ii_s3 <= rot_im_s2;
@@ -719,8 +726,8 @@ module jh_loops_engine
           line_q[s] <= line_t'({line_q[s][LINE-2:0], arrival});
         end
         if (valid_q[2] && tag_q[2].slot == SLOT_W'(s)) begin
-          if (tag_q[2].strobe) yprev_q[s] <= {y_t'(sum_im >>> 8), y_t'(sum_re >>> 8)};
-          else ymid_q[s] <= {y_t'(sum_im >>> 8), y_t'(sum_re >>> 8)};
+          if (tag_q[2].strobe) yprev_q[s] <= {y_t'(sum_im >>> COEF_FRAC), y_t'(sum_re >>> COEF_FRAC)};
+          else ymid_q[s] <= {y_t'(sum_im >>> COEF_FRAC), y_t'(sum_re >>> COEF_FRAC)};
         end
         if (valid_q[8] && tag_q[8].slot == SLOT_W'(s)) begin
           theta_q[s] <= theta_next;

@@ -3,6 +3,8 @@ module jh_loops_mf
   import jh_pkg::*;
   import jh_loops_pkg::*;
   import jh_select_pkg::out_tag_t;
+  import jh_select_table_pkg::TRACK;
+  import jh_select_table_pkg::TRACK_PHASES;
 #(
     parameter logic [PIPE_W-1:0] PIPE = '0
 ) (
@@ -38,9 +40,9 @@ module jh_loops_mf
 
     input  logic                                engine_mf_pop_valid,
     input  logic           [        SLOT_W-1:0] engine_mf_pop_slot,
-    output logic           [SLOTS_PER_PIPE-1:0] mf_engine_ready,
-    output logic                                mf_engine_valid,
-    output jh_sel_sample_t                      mf_engine_sample
+    output logic       [SLOTS_PER_PIPE-1:0] mf_engine_ready,
+    output logic                            mf_engine_valid,
+    output mf_sample_t                      mf_engine_sample
 );
 
   localparam int unsigned SLOTS = SLOTS_PER_PIPE;
@@ -48,14 +50,16 @@ module jh_loops_mf
   localparam int CREDIT_W = $clog2(MF_BUFFER_DEPTH + 1);
   localparam int TAPS = jh_select_pkg::RRC_TAPS;
   localparam int LINE = TAPS - 1;
-  localparam int LINE_W = LINE * 2 * BIN_W;
+  localparam int LINE_W = LINE * 2 * MF_IN_W;
+  // The filter phase is frac / 384, taken as (frac / 128) x 683 / 2048, exact over 0 to 767.
+  localparam int POSITION_W = MF_FRAC_W - 7;
   localparam logic [CREDIT_W-1:0] CREDIT_FULL = CREDIT_W'(MF_BUFFER_DEPTH);
   localparam logic [COUNT_W-1:0] PREAMBLE_OUTPUTS = COUNT_W'(2 * PREAMBLE_LEN - 12);
   localparam logic [MF_FRAC_W-1:0] FRAC_STEP = MF_FRAC_W'(MF_FRAC_STEP);
   localparam logic [MF_FRAC_W:0] FRAC_WRAP = (MF_FRAC_W + 1)'(MF_SAMPLE_UNITS);
 
-  typedef jh_bin_cplx_t [LINE-1:0] line_t;
-  typedef jh_bin_cplx_t [TAPS-1:0] window_t;
+  typedef mf_in_cplx_t [LINE-1:0] line_t;
+  typedef mf_in_cplx_t [TAPS-1:0] window_t;
 
   // CONTEXT STATE
   logic [SLOTS_PER_PIPE-1:0] loaded_q;
@@ -176,9 +180,11 @@ module jh_loops_mf
   // DEROTATION
   logic nco_valid;
   logic [SLOT_W-1:0] nco_slot;
-  jh_bin_cplx_t nco_sample;
+  mf_in_cplx_t nco_sample;
 
-  jh_select_nco u_nco (
+  jh_select_nco #(
+      .OUT_FRAC(MF_FRAC)
+  ) u_nco (
       .clk              (clk),
       .rst_n            (rst_n),
       .ctl_nco_valid    (valid_p2),
@@ -222,19 +228,27 @@ module jh_loops_mf
   out_tag_t rrc_tag_in;
   logic rrc_valid;
   out_tag_t rrc_tag;
-  jh_sel_cplx_t rrc_sample;
+  mf_cplx_t rrc_sample;
 
   assign rrc_tag_in.slot  = tag_q[5].slot;
   assign rrc_tag_in.index = SAMPLE_IDX_W'(tag_q[5].count);
   assign rrc_tag_in.last  = tag_q[5].last;
 
-  jh_select_rrc u_rrc (
+  jh_select_rrc #(
+      .PHASES     (TRACK_PHASES),
+      .COEFS      (TRACK),
+      .POSITION_W (POSITION_W),
+      .PHASE_MUL  (683),
+      .PHASE_SHIFT(11),
+      .IN_W       (MF_IN_W),
+      .OUT_W      (MF_W)
+  ) u_rrc (
       .clk               (clk),
       .rst_n             (rst_n),
       .ctl_rrc_valid     (valid_q[5] && tag_q[5].entry),
       .ctl_rrc_tag       (rrc_tag_in),
-      .ctl_rrc_quarter   (tag_q[5].frac[MF_FRAC_W-1:9]),
-      .ctl_rrc_window    (window),
+      .ctl_rrc_position   (tag_q[5].frac[MF_FRAC_W-1:7]),
+      .ctl_rrc_window    ($bits(window)'(window)),
       .rrc_tracker_valid (rrc_valid),
       .rrc_tracker_tag   (rrc_tag),
       .rrc_tracker_sample(rrc_sample)

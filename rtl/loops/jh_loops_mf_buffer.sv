@@ -11,16 +11,16 @@ module jh_loops_mf_buffer
 
     input logic         mf_buffer_valid,
     input out_tag_t     mf_buffer_tag,
-    input jh_sel_cplx_t mf_buffer_sample,
+    input mf_cplx_t     mf_buffer_sample,
 
     input logic              plan_mf_release_valid,
     input logic [SLOT_W-1:0] plan_mf_release_slot,
 
     input  logic                                engine_mf_pop_valid,
     input  logic           [        SLOT_W-1:0] engine_mf_pop_slot,
-    output logic           [SLOTS_PER_PIPE-1:0] mf_engine_ready,
-    output logic                                mf_engine_valid,
-    output jh_sel_sample_t                      mf_engine_sample
+    output logic       [SLOTS_PER_PIPE-1:0] mf_engine_ready,
+    output logic                            mf_engine_valid,
+    output mf_sample_t                      mf_engine_sample
 );
 
   localparam int unsigned SLOTS = SLOTS_PER_PIPE;
@@ -30,7 +30,7 @@ module jh_loops_mf_buffer
   typedef struct packed {
     logic [SAMPLE_IDX_W-1:0] index;
     logic last;
-    jh_sel_cplx_t data;
+    mf_cplx_t data;
   } entry_t;
 
   entry_t [SLOTS_PER_PIPE-1:0][MF_BUFFER_DEPTH-1:0] entry_q;
@@ -104,7 +104,6 @@ module jh_loops_mf_buffer
       mf_engine_sample.ctx <= {PIPE, read_slot_q};
       mf_engine_sample.index <= read_entry_q.index;
       mf_engine_sample.last <= read_entry_q.last;
-      mf_engine_sample.exponent <= '0;
       mf_engine_sample.data <= read_entry_q.data;
     end
   end

@@ -3,7 +3,8 @@ module jh_select_nco
   import jh_pkg::*;
   import jh_select_table_pkg::*;
 #(
-    parameter int INDEX_W = 10
+    parameter int INDEX_W = 10,
+    parameter int OUT_FRAC = 0  // fraction bits kept below the input LSB
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,12 +16,13 @@ module jh_select_nco
 
     output logic                      nco_pipe_valid,
     output logic         [SLOT_W-1:0] nco_pipe_slot,
-    output jh_bin_cplx_t              nco_pipe_sample
+    output logic         [2*(BIN_W+OUT_FRAC)-1:0] nco_pipe_sample  // {im, re}
 );
 
   localparam int PRODUCT_W = BIN_W + TRIG_W;
   localparam int SUM_W = PRODUCT_W + 1;
-  localparam int FRAC_BITS = 15;
+  localparam int FRAC_BITS = 15 - OUT_FRAC;
+  localparam int OUT_W = BIN_W + OUT_FRAC;
   localparam int LOW_W = 9;  // table word bits in the low partial product
   localparam int HIGH_W = TRIG_W - LOW_W;
   localparam int LOW_PRODUCT_W = BIN_W + LOW_W + 1;
@@ -39,15 +41,15 @@ module jh_select_nco
     return angle[INDEX_W-1] ? -$signed(SINE[address]) : $signed(SINE[address]);
   endfunction
 
-  function automatic logic signed [BIN_W-1:0] saturate(sum_t value);
+  function automatic logic signed [OUT_W-1:0] saturate(sum_t value);
     sum_t shifted;
     shifted = value >>> FRAC_BITS;
-    if (shifted > sum_t'((2 ** (BIN_W - 1)) - 1)) begin
-      return BIN_W'((2 ** (BIN_W - 1)) - 1);
-    end else if (shifted < -sum_t'(2 ** (BIN_W - 1))) begin
-      return BIN_W'(-(2 ** (BIN_W - 1)));
+    if (shifted > sum_t'((2 ** (OUT_W - 1)) - 1)) begin
+      return OUT_W'((2 ** (OUT_W - 1)) - 1);
+    end else if (shifted < -sum_t'(2 ** (OUT_W - 1))) begin
+      return OUT_W'(-(2 ** (OUT_W - 1)));
     end
-    return BIN_W'(shifted);
+    return OUT_W'(shifted);
   endfunction
 
   // TABLE LOOKUP
@@ -139,8 +141,7 @@ module jh_select_nco
 
   assign nco_pipe_valid     = valid_c4;
   assign nco_pipe_slot      = slot_c4;
-  assign nco_pipe_sample.re = saturate(re_c4);
-  assign nco_pipe_sample.im = saturate(im_c4);
+  assign nco_pipe_sample = {saturate(im_c4), saturate(re_c4)};
 
   // VALID CHAIN
   always_ff @(posedge clk or negedge rst_n) begin

@@ -558,8 +558,8 @@ module jh_select_pipe
       .rst_n             (rst_n),
       .ctl_rrc_valid     (emit),
       .ctl_rrc_tag       (emit_tag),
-      .ctl_rrc_quarter   (ctx_c1.frac[FRAC_W-1:2]),
-      .ctl_rrc_window    (rrc_window),
+      .ctl_rrc_position   (ctx_c1.frac[FRAC_W-1:2]),
+      .ctl_rrc_window    ($bits(rrc_window)'(rrc_window)),
       .rrc_tracker_valid (rrc_valid),
       .rrc_tracker_tag   (rrc_tag),
       .rrc_tracker_sample(rrc_out)

@@ -3,29 +3,39 @@ module jh_select_rrc
   import jh_pkg::*;
   import jh_select_pkg::*;
   import jh_select_table_pkg::*;
-(
+#(
+    parameter int PHASES = RRC_PHASES,
+    parameter logic signed [PHASES-1:0][jh_select_pkg::RRC_TAPS-1:0][RRC_COEF_W-1:0] COEFS = RRC,
+    parameter int POSITION_W = FRAC_W - 2,
+    // the phase is position x PHASE_MUL >> PHASE_SHIFT
+    parameter int PHASE_MUL = 171,
+    parameter int PHASE_SHIFT = 9,
+    parameter int IN_W = BIN_W,
+    parameter int OUT_W = SEL_W
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                       ctl_rrc_valid,
-    input out_tag_t                                   ctl_rrc_tag,
-    input logic         [                 FRAC_W-3:0] ctl_rrc_quarter,
-    input jh_bin_cplx_t [jh_select_pkg::RRC_TAPS-1:0] ctl_rrc_window,
+    input logic                                          ctl_rrc_valid,
+    input out_tag_t                                      ctl_rrc_tag,
+    input logic     [                      POSITION_W-1:0] ctl_rrc_position,
+    input logic     [2*IN_W*jh_select_pkg::RRC_TAPS-1:0] ctl_rrc_window,    // {im, re} per tap, tap 0 low
 
-    output logic         rrc_tracker_valid,
-    output out_tag_t     rrc_tracker_tag,
-    output jh_sel_cplx_t rrc_tracker_sample
+    output logic                 rrc_tracker_valid,
+    output out_tag_t             rrc_tracker_tag,
+    output logic     [2*OUT_W-1:0] rrc_tracker_sample  // {im, re}
 );
 
   localparam int TAPS = jh_select_pkg::RRC_TAPS;
-  localparam int PRODUCT_W = BIN_W + RRC_COEF_W;
+  localparam int PRODUCT_W = IN_W + RRC_COEF_W;
   localparam int SUM_W = PRODUCT_W + 5;
   localparam int FRAC_BITS = 16;
-  localparam int TAP_PHASE_W = 6;
+  localparam int TAP_PHASE_W = $clog2(PHASES);
+  localparam int SCALED_W = POSITION_W + $clog2(PHASE_MUL + 1);
   localparam int LOW_W = RRC_COEF_W / 2;  // tap bits in the low partial product
   localparam int HIGH_W = RRC_COEF_W - LOW_W;
-  localparam int LOW_PRODUCT_W = BIN_W + LOW_W + 1;
-  localparam int HIGH_PRODUCT_W = BIN_W + HIGH_W;
+  localparam int LOW_PRODUCT_W = IN_W + LOW_W + 1;
+  localparam int HIGH_PRODUCT_W = IN_W + HIGH_W;
   localparam int PAIRS = TAPS / 2;
   localparam int EIGHTS = TAPS / 8;
 
@@ -35,28 +45,34 @@ module jh_select_rrc
   typedef logic signed [RRC_COEF_W-1:0] coef_t;
   typedef coef_t [TAPS-1:0] coef_row_t;
 
-  function automatic logic signed [SEL_W-1:0] saturate(sum_t value);
+  typedef struct packed {
+    logic signed [IN_W-1:0] im;
+    logic signed [IN_W-1:0] re;
+  } in_cplx_t;
+  typedef in_cplx_t [TAPS-1:0] in_window_t;
+
+  function automatic logic signed [OUT_W-1:0] saturate(sum_t value);
     logic signed [SUM_W-1:0] shifted;
     shifted = value >>> FRAC_BITS;
-    if (shifted > sum_t'((2 ** (SEL_W - 1)) - 1)) begin
-      return SEL_W'((2 ** (SEL_W - 1)) - 1);
-    end else if (shifted < -sum_t'(2 ** (SEL_W - 1))) begin
-      return SEL_W'(-(2 ** (SEL_W - 1)));
+    if (shifted > sum_t'((2 ** (OUT_W - 1)) - 1)) begin
+      return OUT_W'((2 ** (OUT_W - 1)) - 1);
+    end else if (shifted < -sum_t'(2 ** (OUT_W - 1))) begin
+      return OUT_W'(-(2 ** (OUT_W - 1)));
     end
-    return SEL_W'(shifted);
+    return OUT_W'(shifted);
   endfunction
 
   // PHASE AND TAPS
-  // The phase is frac / 12, taken as (frac / 4) x 171 / 512, which is exact over 0 to 767.
-  logic [FRAC_W+5:0] scaled;
+  // Select's phase is frac / 12, taken as (frac / 4) x 171 / 512, which is exact over 0 to 767.
+  logic [SCALED_W-1:0] scaled;
   logic [TAP_PHASE_W-1:0] phase;
   logic valid_c2;
   out_tag_t tag_c2;
   coef_t [TAPS-1:0] coef_c2;
-  jh_bin_cplx_t [TAPS-1:0] window_c2;
+  in_cplx_t [TAPS-1:0] window_c2;
 
-  assign scaled = ctl_rrc_quarter * 8'd171;
-  assign phase  = TAP_PHASE_W'(scaled >> 9);
+  assign scaled = SCALED_W'(ctl_rrc_position) * SCALED_W'(unsigned'(PHASE_MUL));
+  assign phase  = TAP_PHASE_W'(scaled >> PHASE_SHIFT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,19 +85,19 @@ module jh_select_rrc
   always_ff @(posedge clk) begin
     if (ctl_rrc_valid) begin
       tag_c2    <= ctl_rrc_tag;
-      coef_c2   <= coef_row_t'(RRC[phase]);
-      window_c2 <= ctl_rrc_window;
+      coef_c2   <= coef_row_t'(COEFS[phase]);
+      window_c2 <= in_window_t'(ctl_rrc_window);
     end
   end
 
   // PARTIAL PRODUCTS
   // Each tap t is split as high x 2^LOW_W + low, with the low part unsigned.
-  function automatic low_product_t low_product(logic signed [BIN_W-1:0] value,
+  function automatic low_product_t low_product(logic signed [IN_W-1:0] value,
                                                logic [LOW_W-1:0] low);
     return low_product_t'(value) * low_product_t'($signed({1'b0, low}));
   endfunction
 
-  function automatic high_product_t high_product(logic signed [BIN_W-1:0] value,
+  function automatic high_product_t high_product(logic signed [IN_W-1:0] value,
                                                  logic signed [HIGH_W-1:0] high);
     return high_product_t'(value) * high_product_t'(high);
   endfunction
@@ -210,8 +226,7 @@ module jh_select_rrc
   always_ff @(posedge clk) begin
     if (valid_c6) begin
       rrc_tracker_tag       <= tag_c6;
-      rrc_tracker_sample.re <= saturate(total_re_c6);
-      rrc_tracker_sample.im <= saturate(total_im_c6);
+      rrc_tracker_sample <= {saturate(total_im_c6), saturate(total_re_c6)};
     end
   end
 
