@@ -488,6 +488,14 @@ The preamble is 64 BPSK symbols on the QPSK diagonal: symbol ``k`` is
 and ``-1`` when it is one. The default is ``0xF63035966FCBD51F``. Transmit
 and receive pulses are root raised cosine with roll-off 0.2.
 
+The loops' data symbols have an error floor of their own. On a noiseless
+QPSK burst at any rate, of 100 to 900 ADC steps, up to 10% of the symbol
+rate off its planned carrier and up to half a symbol off its scheduled
+time, the MER of the data symbols that leave the loops, against the
+transmitted symbols over the whole burst, must be at least 45 dB (make
+test-symbol_floor). The Es/N0 readings of strong bursts stop near this
+floor.
+
 The start-of-burst metric of a half-symbol step is ``|C|^2 / (32 E)``,
 where ``C`` is the largest of the 48 frequency cells of the coherent sum
 over the 64 preamble symbols and ``E`` is the energy of the 128 window

@@ -314,9 +314,8 @@ Loops
 Each pipe has a matched filter and a loop engine, each serving the pipe's
 eight contexts. The filter turns the context's wideband samples into two
 samples per symbol through the same interpolating root-raised-cosine module
-and coefficient table as select, but centred on the acquired carrier and
-placed at the acquired timing. The engine then tracks what acquisition left
-over.
+as select, but centred on the acquired carrier and placed at the acquired
+timing. The engine then tracks what acquisition left over.
 
 The filter takes its start state from ``acq_all_result`` six cycles after
 ``acq_all_valid`` (the NCO phase a cycle later, still before the first pop)
@@ -343,7 +342,13 @@ Output ``k`` lies at wideband position
 so output ``HOLD_HISTORY`` is the on-time sample of the first data symbol.
 It is made when the sample ``floor(P(k)) + 16`` is popped, from a window
 of that sample and the 31 before it, with the coefficient phase
-``floor(64 x frac(P(k)))`` as select takes it. A sample ends at most one
+``floor(256 x frac(P(k)))``. The filter's table has 256 phases where
+select's has 64, and its 32 taps are fitted so that the transmit pulse
+through them follows the raised cosine at every lag, with a penalty on the
+stopband. A truncated RRC of this span leaves errors near -45 dB along the
+whole waveform, the fitted one about -52 dB, with the same noise bandwidth.
+The derotated samples and the filter outputs keep two bits below the
+wideband LSB. A sample ends at most one
 window, because the output step is longer than a sample. The filter makes
 ``2 x length - 116`` outputs, the number the engine takes, and then stops
 popping. Samples left in the hold are emptied at the release. If the
@@ -378,7 +383,9 @@ The engine starts a context with its carrier NCO, carrier integrator and
 fine interpolator at zero, since the filter has removed acquisition's
 phase, frequency and fractional timing, and with the digital gain from
 acq's ``gain``. Gardner with basepoint slips, the carrier loop stages and
-the quadricorrelator run as before. A context sees at most one sample per
+the quadricorrelator run as before. The fine interpolator has 8 taps and
+256 phases, fitted over the band of the raised cosine, and the carrier NCO
+2,048 phase steps. A context sees at most one sample per
 ``LOOP_ISSUE_CYCLES`` cycles.
 
 Symbols leave on ``loops_demap_symbol[p]`` scaled so that unit symbol

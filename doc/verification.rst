@@ -619,6 +619,13 @@ reviews of the plan. "In test" means the case folder exists and runs in
        control model) with equal timing and offsets from -8.75% to 8.75%.
        Hard decisions and the MER against the model
      - in test, passes
+   * - Symbol error floor of the loops (``symbol_floor``)
+     - 32 noiseless bursts, eight at each rate, of 100 to 900 ADC steps,
+       with offsets of 1% to 10% of the symbol rate either way and timing
+       up to half a symbol either way, placed so that no sample clips.
+       The MER of every burst's data symbols against the transmitted ones
+       must reach the specification's 45 dB
+     - in test, fails as a known issue
    * - Lockstep closes and a lone close (``lockstep_lone``)
      - 24 apertures closing on one tick, one closing 6 ticks later whose
        record must wait for the run, and one 800 ticks later that leaves

@@ -10,6 +10,8 @@ compared on the same bursts. MER is measured on the loops' output symbols
 that the testbench takes inside the top (symbols_out.txt and
 symbol_records.txt in the run folder), against the transmitted symbols
 (symbols.txt) and the model's symbol errors (model_mer.txt) of the case.
+The MER floor takes every burst of symbols.txt on its own, against the
+transmitted symbols alone.
 Bursts listed in the case's neighbour.txt are judged on their own: Es/N0
 against the value with a stronger neighbour's leakage, and hard decisions
 (packets_out.txt) against a bound on bit errors.
@@ -194,6 +196,8 @@ def main(arguments):
     parser.add_argument("--bound-at-most", type=float, help="model RMS over the bound, arrival and frequency")
     parser.add_argument("--mer-within", type=float,
                         help="dB by which the MER of the loops' output symbols may fall below the model's")
+    parser.add_argument("--mer-at-least", type=float,
+                        help="dB that the MER of the loops' output symbols must reach on every burst")
     parser.add_argument("--esn0-within", type=float,
                         help="dB by which the mean Es/N0 reading of the records may differ from the model's")
     parser.add_argument("--neighbour", action="store_true",
@@ -211,7 +215,25 @@ def main(arguments):
     mer_bursts = []  # (block MER, model MER, frame, index) per burst
     mer_problems = []
     neighbour_failures = []
+    floor_bursts = []  # (MER, frame, index) per burst
+    floor_problems = []
     for run, case in zip(options.folders[0::2], options.folders[1::2]):
+        if options.mer_at_least is not None:
+            try:
+                sent = read_sent(f"{case}/symbols.txt")
+                probed, problems = read_probe(run)
+            except (OSError, ValueError) as error:
+                floor_problems.append(f"MER not measurable: {error}")
+                sent, probed, problems = {}, {}, []
+            floor_problems += problems
+            for key, symbols in sorted(sent.items()):
+                got = probed.get(key)
+                if got is None or len(got) != len(symbols):
+                    floor_problems.append(f"frame {key[0]} index {key[1]}: {0 if got is None else len(got)} "
+                                          f"symbols from the loops, {len(symbols)} sent")
+                    continue
+                error = sum(abs(g - s) ** 2 for g, s in zip(got, symbols))
+                floor_bursts.append((mer_db(len(symbols), error), key[0], key[1]))
         if options.neighbour:
             try:
                 neighbour_failures += check_neighbour(run, case)
@@ -317,6 +339,21 @@ def main(arguments):
             failures.append("MER not measured on any burst")
         elif mer_db(mer_count, mer_block) < mer_db(mer_count, mer_model) - options.mer_within:
             failures.append(f"MER below the model's by more than {options.mer_within} dB")
+    if options.mer_at_least is not None:
+        for problem in floor_problems:
+            print(f"symbols: {problem}")
+        for mer, frame, index in floor_bursts:
+            print(f"mer frame {frame} index {index} {mer:.2f} dB")
+        if floor_bursts:
+            worst = min(floor_bursts)
+            print(f"mer floor worst {worst[0]:.2f} dB, frame {worst[1]} index {worst[2]}, over {len(floor_bursts)} bursts")
+        if floor_problems:
+            failures.append(f"{len(floor_problems)} symbol problems: symbols lost or not placed")
+        if not floor_bursts:
+            failures.append("MER not measured on any burst")
+        elif min(floor_bursts)[0] < options.mer_at_least:
+            below = sum(mer < options.mer_at_least for mer, _, _ in floor_bursts)
+            failures.append(f"MER under {options.mer_at_least} dB on {below} of {len(floor_bursts)} bursts")
     for name in TIMING_FIELDS:
         errors, bound = model_squares[name]
         ratio = rms(errors) / rms(bound) if errors and rms(bound) > 0 else float("inf")
@@ -333,7 +370,7 @@ def main(arguments):
     for failure in failures:
         print(f"TARGET MISSED: {failure}")
     judged = [options.detected_at_least, options.false_under, options.ratio_at_most, options.bound_at_most,
-              options.mer_within, options.esn0_within]
+              options.mer_within, options.mer_at_least, options.esn0_within]
     if any(target is not None for target in judged) or options.neighbour:
         print("TARGETS MET" if not failures else "TARGETS NOT MET")
     return 1 if failures else 0

@@ -66,6 +66,8 @@ TB_TARGETS_accuracy := --ratio-at-most 1.25 --bound-at-most 2.0
 TB_TARGETS_throughput := --mer-within 0.2 --esn0-within 0.2
 TB_TARGETS_pipe_peak := --mer-within 0.2
 TB_TARGETS_all_detect_64 := --mer-within 0.2
+# The floor of the loops' symbols on noiseless bursts, every burst on its own
+TB_TARGETS_symbol_floor := --mer-at-least 45
 # The weak bursts beside a stronger carrier are judged against that carrier's leakage (neighbour.txt).
 TB_TARGETS_hop_strong_16m := --neighbour
 TB_TARGETS_hop_strong_2m := --neighbour

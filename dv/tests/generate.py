@@ -1142,6 +1142,48 @@ def case_dpreset():
     return case
 
 
+def case_symbol_floor():
+    """Noiseless bursts at every rate, 100 to 900 ADC steps, over the full offset and half a symbol
+    of timing either way, for the MER floor of the loops' symbols."""
+    case = Case("symbol_floor", seed=4500, guard=512, noise_rms=0.0)
+    case.write(REG_GUARD, case.guard)
+    lengths = {0: 192, 1: 256, 2: 384, 3: 512}
+    amplitudes = 100.0 * 9.0 ** (np.arange(8) / 7)
+    freqs = [-0.1, 0.1, -0.07, 0.07, -0.04, 0.04, -0.01, 0.01]
+    timings = [0.5, -0.5, 0.35, -0.35, 0.2, -0.2, 0.05, -0.05]
+    bursts = []
+    for rate in (3, 2, 1, 0):
+        order = case.rng.permutation(8)
+        for k in range(8):
+            bursts.append((rate, amplitudes[k], freqs[order[k]], timings[(k + 3 * rate) % 8], 4 * k + rate))
+
+    # Strongest first, each at the earliest tick where the amplitudes on air add up to no more
+    # than 1,000 ADC steps, so that no sample clips.
+    spacing = 4 * case.guard
+    placed = []
+    for rate, amplitude, freq, timing, bin in sorted(bursts, key=lambda b: -b[1]):
+        lead = int((waveform.PULSE_SPAN + 1) * waveform.symbol_ticks(rate)) + spacing
+        span = int((lengths[rate] + 2 * waveform.PULSE_SPAN + 2) * waveform.symbol_ticks(rate)) + 2 * spacing
+        tick = 2000 + lead
+        while True:
+            on_air = [p for p in placed if p[0] - p[1] < tick - lead + span and tick - lead < p[0] - p[1] + p[2]]
+            if amplitude + sum(p[3] for p in on_air) <= 1000.0:
+                break
+            tick = min(p[0] - p[1] + p[2] for p in on_air) + lead
+        placed.append((tick, lead, span, amplitude, rate, freq, timing, bin))
+    placed.sort()
+    entries = [entry(p[0], p[4], lengths[p[4]], p[7], offset_word(0.2e6 * ((p[7] % 8) - 4))) for p in placed]
+    case.load_plan(entries)
+    case.strobe()
+    for index, (e, p) in enumerate(zip(entries, placed)):
+        case.burst(1, index, e, timing=p[6], freq=p[5], amplitude=p[3])
+
+    # Without noise the readings of Es/N0 stop at the symbol floor, which this case measures.
+    case.unchecked = {"esn0"}
+    case.packet_order = "free"
+    case.symbol_files = True
+    return case
+
 CASES = {
     "rate0": lambda: case_rate(0),
     "rate1": lambda: case_rate(1),
@@ -1180,6 +1222,7 @@ CASES = {
     "lockstep_lone": case_lockstep_lone,
     "hwreset": case_hwreset,
     "dpreset": case_dpreset,
+    "symbol_floor": case_symbol_floor,
 }
 DETECTION_CASES = []
 for rate in range(4):
@@ -1195,6 +1238,7 @@ GENERATED = ["rate0", "multibin", "lockstep", "rate3_sink", "edges", "strong_nei
              "offset_isi", "throughput_long", "frame_end", "edge_shoulder", "host_time", "host_time_base", "arm_lead",
              "rate0_short_guard", "capacity_min", "capacity_short", "hwreset", "dpreset", "low_snr",
              "edge_early_2m", "edge_late_2m", "all_detect_64", "pipe_peak", "lockstep_lone"] + DETECTION_CASES
+GENERATED += ["symbol_floor"]
 
 import corner_cases  # noqa: E402,F401  adds its own cases to both lists
 import host_cases  # noqa: E402,F401  adds its own cases to both lists

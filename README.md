@@ -58,8 +58,9 @@ burst modulator) is not built yet.
   noise estimates, calibrated for the pulse of a carrier up to 10% of the
   symbol rate off its plan.
 - Loops: per pipe a matched filter that derotates the wideband samples by
-  the acquired frequency and phase and applies select's interpolating RRC at
-  the acquired timing (one output per cycle at its peak), then 8
+  the acquired frequency and phase and applies select's interpolating RRC
+  design, with its own 256-phase table, at the acquired timing (one output
+  per cycle at its peak), then 8
   interleaved contexts with a fine interpolator, Gardner timing, a
   decision-directed carrier loop with three gain stages, a quadricorrelator
   aid and digital gain.
@@ -126,9 +127,9 @@ the row says otherwise. The targets are the requirements'.
 | Target | Measured | Make target |
 | --- | --- | --- |
 | Detection: 99.5% of 4,000 bursts at Eb/N0 2 dB with offsets to 10% of the symbol rate, under 0.1% false detections | 4,000 of 4,000 detected (1,000 at each of the four rates), 0 false detections in 4,000 empty apertures | `make test-detection` |
-| Accuracy: arrival and frequency RMS at most 1.25 times the model's | arrival 1.083, frequency 1.016, over 320 bursts at Es/N0 10 dB with offsets over plus and minus 10% | `make test-accuracy` |
+| Accuracy: arrival and frequency RMS at most 1.25 times the model's | arrival 1.083, frequency 1.013, over 320 bursts at Es/N0 10 dB with offsets over plus and minus 10% | `make test-accuracy` |
 | The model within 2 times its Cramér-Rao bound at Es/N0 10 dB | arrival 1.123, frequency 1.694 (RMS over the bound's RMS) | `make test-accuracy` |
-| Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete; MER of the loops' symbols against the sent ones 19.617 dB against the model's 19.757 dB over 96 bursts with offsets over plus and minus 10%; Es/N0 reading 0.192 dB below the model's on average | `make test-throughput` |
+| Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete; MER of the loops' symbols against the sent ones 19.631 dB against the model's 19.757 dB over 96 bursts with offsets over plus and minus 10%; Es/N0 reading 0.167 dB below the model's on average | `make test-throughput` |
 | Record departure depends on the plan alone | every departure cycle equal to the control model's in every top-level case with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | missed: 134 symbols with the default configuration (`capacity_min`), and the documented no-free-context records at 133 (`capacity_short`) | `make test-capacity_min` |
 | Test list | 131 of 135 pass; `hop_strong_16m`, `hop_strong_2m`, `agc_step_16m` and `agc_step_2m` fail as known issues | `make test` |
