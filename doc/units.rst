@@ -317,7 +317,7 @@ samples per symbol through the same interpolating root-raised-cosine module
 as select, but centred on the acquired carrier and placed at the acquired
 timing. The engine then tracks what acquisition left over.
 
-The filter takes its start state from ``acq_all_result`` six cycles after
+The filter takes its start state from ``acq_all_result`` seven cycles after
 ``acq_all_valid`` (the NCO phase a cycle later, still before the first pop)
 and only then pops the context's hold samples, from index ``m0`` of the hold
 buffer. Slot ``s`` may pop only in cycle ``s`` of a
@@ -376,8 +376,9 @@ The filter pipeline, counted from the pop:
      - sample arrives, window decision, phase and count updated
    * - 5
      - derotated sample, delay line read in cycle 4 and written back
-   * - 11
-     - RRC output written to the context's buffer
+   * - 12
+     - RRC output written to the context's buffer (the sums of eight taps
+       take two stages here, one in select)
 
 The engine starts a context with its carrier NCO, carrier integrator and
 fine interpolator at zero, since the filter has removed acquisition's

@@ -8,8 +8,8 @@ import numpy as np
 
 TAPS = 8
 PHASES = 256
-COEF_W = 14
-COEF_ONE = 4096  # coefficient scale, Q2.12
+COEF_W = 13
+COEF_ONE = 4096  # coefficient scale, Q1.12
 ROLLOFF = 0.2
 BAND = 0.3  # cycles per sample at two samples per symbol, the raised cosine's edge
 FLOOR_WEIGHT = 1e-3  # weight outside the signal's spectrum
@@ -67,6 +67,7 @@ def main():
     for i in range(PHASES):
         taps = np.round(interp_taps((i + 0.5) / PHASES) * COEF_ONE).astype(int)
         taps[3] += COEF_ONE - int(np.sum(taps))
+        assert -(1 << (COEF_W - 1)) <= taps.min() and taps.max() < (1 << (COEF_W - 1)), "tap out of range"
         word = 0
         for m, t in enumerate(taps):
             word |= (int(t) & mask) << (COEF_W * m)

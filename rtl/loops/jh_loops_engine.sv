@@ -43,7 +43,7 @@ module jh_loops_engine
   localparam int COUNT_W = LEN_W + 1;
   localparam int unsigned TAPS = 8;
   localparam int LINE = 10;  // stored samples before the newest
-  localparam int COEF_W = 14;
+  localparam int COEF_W = 13;
   localparam int COEF_FRAC = 12;
   localparam int COEF_PHASE_W = 8;
   localparam int unsigned COEF_STEP = COEF_W;
@@ -453,7 +453,6 @@ module jh_loops_engine
   // STAGE 6: NORMALIZED SAMPLE, GARDNER SUM
   logic signed [Z_W-1:0] z_re_shift;
   logic signed [Z_W-1:0] z_im_shift;
-  logic [4:0] norm_shift;
   logic signed [S_W-1:0] s_re_s6;
   logic signed [S_W-1:0] s_im_s6;
   logic signed [2*Y_W+2:0] gard_sum_s6;
@@ -464,10 +463,24 @@ module jh_loops_engine
     return S_W'(value);
   endfunction
 
-  // 13 - exponent keeps three fraction bits, and exponents above 13 are taken as 13
-  assign norm_shift = (gexp_d[5] > 6'sd13) ? 5'd0 : 5'(unsigned'(6'sd13 - gexp_d[5]));
-  assign z_re_shift = z_re_s5 >>> norm_shift;
-  assign z_im_shift = z_im_s5 >>> norm_shift;
+  // 13 - exponent keeps three fraction bits, and exponents above 13 are taken as 13. The shift
+  // is formed a stage early, one copy for each rail, because each bit drives a whole shifter.
+  function automatic logic [4:0] norm_shift_of(logic signed [UF_EXP_W-1:0] exponent);
+    return (exponent > 6'sd13) ? 5'd0 : 5'(unsigned'(6'sd13 - exponent));
+  endfunction
+
+  (* keep *) logic [4:0] norm_shift_re_s5;
+  (* keep *) logic [4:0] norm_shift_im_s5;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      norm_shift_re_s5 <= norm_shift_of(gexp_d[4]);
+      norm_shift_im_s5 <= norm_shift_of(gexp_d[4]);
+    end
+  end
+
+  assign z_re_shift = z_re_s5 >>> norm_shift_re_s5;
+  assign z_im_shift = z_im_s5 >>> norm_shift_im_s5;
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
@@ -495,10 +508,11 @@ module jh_loops_engine
   endfunction
 
   function automatic logic signed [EN_W-1:0] shift_saturate(logic signed [2*Y_W+2:0] value,
-                                                            logic signed [6:0] amount);
+                                                            logic right, logic [6:0] right_amount,
+                                                            logic [6:0] left_amount);
     logic signed [2*Y_W+2+40:0] wide;
-    if (amount < 0) wide = (2 * Y_W + 43)'(value) >>> (-amount);
-    else wide = (2 * Y_W + 43)'(value) <<< amount;
+    if (right) wide = (2 * Y_W + 43)'(value) >>> right_amount;
+    else wide = (2 * Y_W + 43)'(value) <<< left_amount;
     if (wide > (2 * Y_W + 43)'((1 << (EN_W - 1)) - 1)) return EN_W'((1 << (EN_W - 1)) - 1);
     if (wide < -(2 * Y_W + 43)'((1 << (EN_W - 1)) - 1)) return -EN_W'((1 << (EN_W - 1)) - 1);
     return EN_W'(wide);
@@ -508,8 +522,23 @@ module jh_loops_engine
       (s_im_s6[S_W-1] ? -(S_W + 1)'(s_re_s6) : (S_W + 1)'(s_re_s6));
   assign amp_sum = (S_W + 1)'(unsigned'(s_re_s6[S_W-1] ? -s_re_s6 : s_re_s6)) +
       (S_W + 1)'(unsigned'(s_im_s6[S_W-1] ? -s_im_s6 : s_im_s6));
-  assign gard_shift = 7'(gexp_d[6]) * 7'sd2 - 7'sd4;
-  assign gard_norm = shift_saturate(gard_sum_s6, gard_shift);
+  // The Gardner shift, 2 exponent - 4, is split into its direction and a magnitude for each
+  // shifter a stage early, for the same reason as the normalization shift.
+  logic gard_right_s6;
+  (* keep *) logic [6:0] gard_right_shift_s6;
+  (* keep *) logic [6:0] gard_left_shift_s6;
+
+  assign gard_shift = 7'(gexp_d[5]) * 7'sd2 - 7'sd4;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      gard_right_s6 <= gard_shift < 0;
+      gard_right_shift_s6 <= unsigned'(-gard_shift);
+      gard_left_shift_s6 <= unsigned'(gard_shift);
+    end
+  end
+
+  assign gard_norm = shift_saturate(gard_sum_s6, gard_right_s6, gard_right_shift_s6, gard_left_shift_s6);
   assign sym_re = round_symbol(s_re_s6);
   assign sym_im = round_symbol(s_im_s6);
 
@@ -582,8 +611,12 @@ module jh_loops_engine
   logic signed [31:0] integ_s8;
   logic signed [31:0] quad_s8;
   logic signed [GM_W+1:0] gain_step_s8;
-  localparam int GAIN_PART = 6;  // gain squared taken six bits at a time
-  logic signed [EN_W+GAIN_PART:0] gard_part_s8[3];  // Gardner error times gain squared, by part
+  localparam int GAIN_PART = 5;  // gain squared taken five bits at a time
+  localparam int GAIN_PARTS = 4;
+  logic signed [EN_W+GAIN_PART:0] gard_part_s8[GAIN_PARTS];  // Gardner error times gain squared, by part
+  logic [GAIN_PARTS*GAIN_PART-1:0] gain_square;
+
+  assign gain_square = (GAIN_PARTS * GAIN_PART)'(gm2_d[7]);
   logic signed [ERR_W-1:0] costas_s8;
   terr_t terr_prop_s8;
   terr_t terr_integ_s8;
@@ -638,9 +671,9 @@ module jh_loops_engine
       integ_s8 <= apply_s7 ? 32'(((48'(costas_s7)) <<< 15) >>> carrier_ki) : 32'sd0;
       quad_s8 <= apply_s7 ? 32'(((48'(quad_error)) <<< 15) >>> host_loops_cfg.quad_shift) : 32'sd0;
       gain_step_s8 <= (GM_W + 2)'(((32'(amp_err_s7)) <<< 2) >>> host_loops_cfg.gain_shift);
-      for (int k = 0; k < 3; k++) begin
+      for (int k = 0; k < GAIN_PARTS; k++) begin
         gard_part_s8[k] <= (EN_W + GAIN_PART + 1)'(gard_s7) *
-            (EN_W + GAIN_PART + 1)'(signed'({1'b0, gm2_d[7][GAIN_PART*k+:GAIN_PART]}));
+            (EN_W + GAIN_PART + 1)'(signed'({1'b0, gain_square[GAIN_PART*k+:GAIN_PART]}));
       end
       costas_s8 <= costas_s7;
     end
@@ -653,8 +686,9 @@ module jh_loops_engine
 
   always_ff @(posedge clk) begin
     if (valid_q[8]) begin
-      gard_prod_s9 <= ((EN_W + GM_W + 3)'(gard_part_s8[2]) <<< (2 * GAIN_PART)) +
-          ((EN_W + GM_W + 3)'(gard_part_s8[1]) <<< GAIN_PART) + (EN_W + GM_W + 3)'(gard_part_s8[0]);
+      gard_prod_s9 <= (((EN_W + GM_W + 3)'(gard_part_s8[3]) <<< (3 * GAIN_PART)) +
+          ((EN_W + GM_W + 3)'(gard_part_s8[2]) <<< (2 * GAIN_PART))) +
+          (((EN_W + GM_W + 3)'(gard_part_s8[1]) <<< GAIN_PART) + (EN_W + GM_W + 3)'(gard_part_s8[0]));
     end
   end
 

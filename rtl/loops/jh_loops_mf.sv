@@ -51,8 +51,7 @@ module jh_loops_mf
   localparam int TAPS = jh_select_pkg::RRC_TAPS;
   localparam int LINE = TAPS - 1;
   localparam int LINE_W = LINE * 2 * MF_IN_W;
-  // The filter phase is frac / 384, taken as (frac / 128) x 683 / 2048, exact over 0 to 767.
-  localparam int POSITION_W = MF_FRAC_W - 7;
+  localparam int FILTER_PHASE_W = $clog2(TRACK_PHASES);
   localparam logic [CREDIT_W-1:0] CREDIT_FULL = CREDIT_W'(MF_BUFFER_DEPTH);
   localparam logic [COUNT_W-1:0] PREAMBLE_OUTPUTS = COUNT_W'(2 * PREAMBLE_LEN - 12);
   localparam logic [MF_FRAC_W-1:0] FRAC_STEP = MF_FRAC_W'(MF_FRAC_STEP);
@@ -150,6 +149,7 @@ module jh_loops_mf
     logic fresh;
     logic [COUNT_W-1:0] count;
     logic [MF_FRAC_W-1:0] frac;
+    logic [FILTER_PHASE_W-1:0] phase;  // filter phase, from stage 4 on
   } tag_t;
 
   tag_t tag_p2;
@@ -164,6 +164,7 @@ module jh_loops_mf
     tag_p2.fresh = fresh_q[slot_p2];
     tag_p2.count = count_q[slot_p2];
     tag_p2.frac  = frac_q[slot_p2];
+    tag_p2.phase = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,9 +172,18 @@ module jh_loops_mf
     else valid_q <= {valid_q[4:3], valid_p2};
   end
 
+  // The filter phase is frac / 384, taken as (frac / 128) x 683 / 2048, exact over 0 to 767. It
+  // is formed here, so that the filter's stage reads its table straight from a register.
+  logic [MF_FRAC_W+2:0] phase_scaled;
+
+  assign phase_scaled = (MF_FRAC_W + 3)'(tag_q[3].frac[MF_FRAC_W-1:7]) * (MF_FRAC_W + 3)'(unsigned'(683));
+
   always_ff @(posedge clk) begin
     if (valid_p2) tag_q[3] <= tag_p2;
-    if (valid_q[3]) tag_q[4] <= tag_q[3];
+    if (valid_q[3]) begin
+      tag_q[4] <= tag_q[3];
+      tag_q[4].phase <= FILTER_PHASE_W'(phase_scaled >> 11);
+    end
     if (valid_q[4]) tag_q[5] <= tag_q[4];
   end
 
@@ -237,17 +247,18 @@ module jh_loops_mf
   jh_select_rrc #(
       .PHASES     (TRACK_PHASES),
       .COEFS      (TRACK),
-      .POSITION_W (POSITION_W),
-      .PHASE_MUL  (683),
-      .PHASE_SHIFT(11),
+      .POSITION_W (FILTER_PHASE_W),
+      .PHASE_MUL  (1),
+      .PHASE_SHIFT(0),
       .IN_W       (MF_IN_W),
-      .OUT_W      (MF_W)
+      .OUT_W      (MF_W),
+      .SPLIT_SUMS (1'b1)
   ) u_rrc (
       .clk               (clk),
       .rst_n             (rst_n),
       .ctl_rrc_valid     (valid_q[5] && tag_q[5].entry),
       .ctl_rrc_tag       (rrc_tag_in),
-      .ctl_rrc_position   (tag_q[5].frac[MF_FRAC_W-1:7]),
+      .ctl_rrc_position   (tag_q[5].phase),
       .ctl_rrc_window    ($bits(window)'(window)),
       .rrc_tracker_valid (rrc_valid),
       .rrc_tracker_tag   (rrc_tag),

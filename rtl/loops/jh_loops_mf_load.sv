@@ -63,7 +63,7 @@ module jh_loops_mf_load
   end
 
   // VALID AND CONTEXT
-  localparam int STAGES = 6;
+  localparam int STAGES = 7;
 
   logic [STAGES-1:0] valid_q;
   logic [STAGES-1:0][CTX_W-1:0] ctx_q;
@@ -82,20 +82,23 @@ module jh_loops_mf_load
   );
 
   logic valid_l1;
+  logic valid_p;
   logic valid_l2;
   logic valid_l3;
   logic valid_l4;
   logic valid_l5;
 
-  assign {load_mf_valid, valid_l5, valid_l4, valid_l3, valid_l2, valid_l1} = valid_q;
+  assign {load_mf_valid, valid_l5, valid_l4, valid_l3, valid_l2, valid_p, valid_l1} = valid_q;
   assign load_mf_ctx = ctx_q[STAGES-1];
 
   // STAGE 1: OUTPUT 0 AND PREAMBLE POSITIONS
+  // The acquired timing's share of output 0's position is added a stage later.
   logic [SAMPLE_IDX_W:0] first_output;
   logic [PHASE_W-1:0] phase_l1;
-  logic signed [FREQ_W-1:0] freq_l1;
-  pos_t output_pos_l1;  // output 0 at the acquired timing
+  (* keep *) logic signed [FREQ_W-1:0] freq_step_l1;  // copy for the step products
+  (* keep *) logic signed [FREQ_W-1:0] freq_preamble_l1;  // copy for the preamble products
   pos_t grid_pos_l1;  // output 0 at zero tau and phi, from which the hold starts
+  pos_t timing_pos_l1;  // tau and phi share of output 0's position
   logic [GRID_W-1:0] phi_l1;
   logic signed [SAMPLE_IDX_W+8:0] preamble_l1;  // preamble symbol 0 in 1/128 output sample
 
@@ -104,16 +107,68 @@ module jh_loops_mf_load
   always_ff @(posedge clk) begin
     if (acq_all_valid) begin
       phase_l1 <= acq_all_result.phase;
-      freq_l1 <= acq_all_result.freq;
+      freq_step_l1 <= acq_all_result.freq;
+      freq_preamble_l1 <= acq_all_result.freq;
       grid_pos_l1 <= (pos_t'(first_output) << 17) - (pos_t'(first_output) << 11) -
           (pos_t'(first_output) << 10);
-      output_pos_l1 <= (pos_t'(first_output) << 17) - (pos_t'(first_output) << 11) -
-          (pos_t'(first_output) << 10) + (pos_t'(acq_all_result.tau) << 10) -
-          (pos_t'(acq_all_result.tau) << 4) - (pos_t'(acq_all_result.tau) << 3) +
-          (pos_t'(grid_q[acq_all_result.ctx]) << 7);
+      timing_pos_l1 <= (pos_t'(acq_all_result.tau) << 10) - (pos_t'(acq_all_result.tau) << 4) -
+          (pos_t'(acq_all_result.tau) << 3) + (pos_t'(grid_q[acq_all_result.ctx]) << 7);
       phi_l1 <= grid_q[acq_all_result.ctx];
       preamble_l1 <= signed'({2'b00, acq_all_result.start_index, 7'd0}) +
           (SAMPLE_IDX_W + 9)'(acq_all_result.tau);
+    end
+  end
+
+  // STAGE P: PARTIAL PRODUCTS OF THE FREQUENCY
+  // Each product of the frequency is split on its short operand, a constant nibble or a few
+  // position bits, so that no stage holds more than a short adder tree of 40-bit words.
+  localparam int PART_W = FREQ_W + 8;
+
+  typedef logic signed [PART_W-1:0] part_t;
+
+  // Products by a few bits are written as shifts and adds, because synthesis builds a full-width
+  // multiplier for the widened operands.
+  function automatic part_t times(logic signed [FREQ_W-1:0] value, logic [6:0] factor);
+    part_t sum;
+    sum = '0;
+    for (int i = 0; i < 7; i++) if (factor[i]) sum = sum + (part_t'(value) <<< i);
+    return sum;
+  endfunction
+
+  function automatic part_t times_signed(logic signed [FREQ_W-1:0] value,
+                                         logic signed [5:0] factor);
+    part_t sum;
+    sum = '0;
+    if (factor[5]) sum = -(part_t'(value) <<< 5);
+    for (int i = 0; i < 5; i++) if (factor[i]) sum = sum + (part_t'(value) <<< i);
+    return sum;
+  endfunction
+
+  logic [PHASE_W-1:0] phase_p;
+  part_t [2:0][1:0] step_part_p;  // high, mid, low byte of 96 / 125, by nibble
+  part_t [2:0][1:0] preamble_part_p;  // preamble bits 24:19 and 18:13, 12:9 and 8:6, 5:3 and 2:0
+  pos_t output_pos_p;
+  pos_t grid_pos_p;
+  logic [GRID_W-1:0] phi_p;
+
+  always_ff @(posedge clk) begin
+    if (valid_l1) begin
+      phase_p <= phase_l1;
+      step_part_p[2][1] <= times(freq_step_l1, 7'(STEP_HIGH[7:4]));
+      step_part_p[2][0] <= times(freq_step_l1, 7'(STEP_HIGH[3:0]));
+      step_part_p[1][1] <= times(freq_step_l1, 7'(STEP_MID[7:4]));
+      step_part_p[1][0] <= times(freq_step_l1, 7'(STEP_MID[3:0]));
+      step_part_p[0][1] <= times(freq_step_l1, 7'(STEP_LOW[7:4]));
+      step_part_p[0][0] <= times(freq_step_l1, 7'(STEP_LOW[3:0]));
+      preamble_part_p[2][1] <= times_signed(freq_preamble_l1, signed'(preamble_l1[SAMPLE_IDX_W+8:19]));
+      preamble_part_p[2][0] <= times(freq_preamble_l1, 7'(preamble_l1[18:13]));
+      preamble_part_p[1][1] <= times(freq_preamble_l1, 7'(preamble_l1[12:9]));
+      preamble_part_p[1][0] <= times(freq_preamble_l1, 7'(preamble_l1[8:6]));
+      preamble_part_p[0][1] <= times(freq_preamble_l1, 7'(preamble_l1[5:3]));
+      preamble_part_p[0][0] <= times(freq_preamble_l1, 7'(preamble_l1[2:0]));
+      output_pos_p <= grid_pos_l1 + timing_pos_l1;
+      grid_pos_p <= grid_pos_l1;
+      phi_p <= phi_l1;
     end
   end
 
@@ -132,22 +187,23 @@ module jh_loops_mf_load
   logic [QUOT_W-1:0] output_high_l2;
   logic [GRID_W-1:0] phi_l2;
 
+  function automatic logic signed [FREQ_W+8:0] join_nibbles(part_t high, part_t low);
+    return (FREQ_W + 9)'(high <<< 4) + (FREQ_W + 9)'(low);
+  endfunction
+
   always_ff @(posedge clk) begin
-    if (valid_l1) begin
-      phase_l2 <= phase_l1;
-      step_high_l2 <= (FREQ_W + 9)'(freq_l1) * (FREQ_W + 9)'(signed'({1'b0, STEP_HIGH}));
-      step_mid_l2 <= (FREQ_W + 9)'(freq_l1) * (FREQ_W + 9)'(signed'({1'b0, STEP_MID}));
-      step_low_l2 <= (FREQ_W + 9)'(freq_l1) * (FREQ_W + 9)'(signed'({1'b0, STEP_LOW}));
-      preamble_high_l2 <= unsigned'(26'((FREQ_W + 12)'(freq_l1) *
-          (FREQ_W + 12)'(signed'(preamble_l1[SAMPLE_IDX_W+8:13]))));
-      preamble_mid_l2 <= unsigned'(39'((FREQ_W + 8)'(freq_l1) *
-          (FREQ_W + 8)'(signed'({1'b0, preamble_l1[12:6]}))) << 6);
-      preamble_low_l2 <= unsigned'((FREQ_W + 7)'(freq_l1) *
-          (FREQ_W + 7)'(signed'({1'b0, preamble_l1[5:0]})));
-      output_pos_l2 <= output_pos_l1;
-      grid_high_l2 <= QUOT_W'(grid_pos_l1 >> 15);
-      output_high_l2 <= QUOT_W'(output_pos_l1 >> 15);
-      phi_l2 <= phi_l1;
+    if (valid_p) begin
+      phase_l2 <= phase_p;
+      step_high_l2 <= join_nibbles(step_part_p[2][1], step_part_p[2][0]);
+      step_mid_l2 <= join_nibbles(step_part_p[1][1], step_part_p[1][0]);
+      step_low_l2 <= join_nibbles(step_part_p[0][1], step_part_p[0][0]);
+      preamble_high_l2 <= 26'(unsigned'(preamble_part_p[2][1]) << 6) + 26'(unsigned'(preamble_part_p[2][0]));
+      preamble_mid_l2 <= (39'(unsigned'(preamble_part_p[1][1]) << 3) + 39'(unsigned'(preamble_part_p[1][0]))) << 6;
+      preamble_low_l2 <= 39'(unsigned'(preamble_part_p[0][1]) << 3) + 39'(unsigned'(preamble_part_p[0][0]));
+      output_pos_l2 <= output_pos_p;
+      grid_high_l2 <= QUOT_W'(grid_pos_p >> 15);
+      output_high_l2 <= QUOT_W'(output_pos_p >> 15);
+      phi_l2 <= phi_p;
     end
   end
 
@@ -181,9 +237,22 @@ module jh_loops_mf_load
   pos_t output_pos_l4;
   logic [SAMPLE_IDX_W-1:0] first_l4;
   logic [QUOT_W-1:0] output_whole_l4;
-  // NCO step times phi in 1/768 sample, from the high and low five bits of phi
-  logic signed [FREQ_W+5:0] grid_high_l4;
-  logic signed [FREQ_W+5:0] grid_low_l4;
+  // NCO step times phi in 1/768 sample, from phi bits 9:7, 6:5, 4:2 and 1:0
+  logic signed [FREQ_W+3:0] grid_part_l4[4];
+
+  function automatic logic signed [FREQ_W+3:0] step_times(logic [31:0] step, logic [2:0] factor);
+    logic signed [FREQ_W+3:0] sum;
+    sum = '0;
+    for (int i = 0; i < 3; i++) if (factor[i]) sum = sum + ((FREQ_W + 4)'(signed'(step)) <<< i);
+    return sum;
+  endfunction
+
+  function automatic logic [31:0] step_times_nibble(logic [31:0] step, logic [3:0] factor);
+    logic [31:0] sum;
+    sum = '0;
+    for (int i = 0; i < 4; i++) if (factor[i]) sum = sum + (step << i);
+    return sum;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (valid_l3) begin
@@ -192,15 +261,17 @@ module jh_loops_mf_load
       output_pos_l4 <= output_pos_l3;
       first_l4 <= SAMPLE_IDX_W'(grid_quot_l3 >> 19) - HISTORY;
       output_whole_l4 <= QUOT_W'(output_quot_l3 >> 19);
-      grid_high_l4 <= (FREQ_W + 6)'(signed'(step_l3)) * (FREQ_W + 6)'(signed'({1'b0, phi_l3[9:5]}));
-      grid_low_l4 <= (FREQ_W + 6)'(signed'(step_l3)) * (FREQ_W + 6)'(signed'({1'b0, phi_l3[4:0]}));
+      grid_part_l4[3] <= step_times(step_l3, phi_l3[9:7]);
+      grid_part_l4[2] <= step_times(step_l3, 3'(phi_l3[6:5]));
+      grid_part_l4[1] <= step_times(step_l3, phi_l3[4:2]);
+      grid_part_l4[0] <= step_times(step_l3, 3'(phi_l3[1:0]));
     end
   end
 
   // STAGE 5: FIRST SAMPLE PHASE PRODUCT, OUTPUT 0 BASE, GRID PHASE
   logic [31:0] step_l5;
   logic [31:0] theta_base_l5;
-  logic [31:0] first_phase_l5;
+  logic [3:0][31:0] first_part_l5;  // step times each nibble of the first sample
   logic [SAMPLE_IDX_W-1:0] first_l5;
   logic [SAMPLE_IDX_W-1:0] output_whole_l5;
   logic [MF_FRAC_W-1:0] output_frac_l5;
@@ -213,11 +284,13 @@ module jh_loops_mf_load
     if (valid_l4) begin
       step_l5 <= step_l4;
       theta_base_l5 <= theta_base_l4;
-      first_phase_l5 <= step_l4 * 32'(first_l4);
+      for (int k = 0; k < 4; k++) first_part_l5[k] <= step_times_nibble(step_l4, first_l4[4*k+:4]);
       first_l5 <= first_l4;
       output_whole_l5 <= SAMPLE_IDX_W'(output_whole_l4);
       output_frac_l5 <= MF_FRAC_W'(output_pos_l4 - output_base);
-      grid_phase_l5 <= ((FREQ_W + GRID_W + 1)'(grid_high_l4) <<< 5) + (FREQ_W + GRID_W + 1)'(grid_low_l4);
+      grid_phase_l5 <= (((FREQ_W + GRID_W + 1)'(grid_part_l4[3]) <<< 7) +
+          ((FREQ_W + GRID_W + 1)'(grid_part_l4[2]) <<< 5)) +
+          (((FREQ_W + GRID_W + 1)'(grid_part_l4[1]) <<< 2) + (FREQ_W + GRID_W + 1)'(grid_part_l4[0]));
     end
   end
 
@@ -234,7 +307,8 @@ module jh_loops_mf_load
       load_mf_first <= first_l5;
       load_mf_target <= output_whole_l5 + WINDOW_LEAD;
       load_mf_frac <= output_frac_l5;
-      theta_sum_l6 <= theta_base_l5 + first_phase_l5;
+      theta_sum_l6 <= (theta_base_l5 + (first_part_l5[3] << 12)) + ((first_part_l5[2] << 8) +
+          (first_part_l5[1] << 4) + first_part_l5[0]);
       grid_byte_l6 <= (FREQ_W + 9)'(grid_short) * (FREQ_W + 9)'(signed'({1'b0, TWELFTH_BYTE}));
     end
   end

@@ -11,7 +11,9 @@ module jh_select_rrc
     parameter int PHASE_MUL = 171,
     parameter int PHASE_SHIFT = 9,
     parameter int IN_W = BIN_W,
-    parameter int OUT_W = SEL_W
+    parameter int OUT_W = SEL_W,
+    // sums of eight taken over two stages, one cycle more latency
+    parameter bit SPLIT_SUMS = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -169,22 +171,56 @@ module jh_select_rrc
   sum_t [EIGHTS-1:0] eight_re_c5;
   sum_t [EIGHTS-1:0] eight_im_c5;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_c5 <= 1'b0;
-    end else begin
-      valid_c5 <= valid_c4;
-    end
-  end
+  if (SPLIT_SUMS) begin : g_split
+    logic valid_c4b;
+    out_tag_t tag_c4b;
+    sum_t [2*EIGHTS-1:0] four_re_c4b;
+    sum_t [2*EIGHTS-1:0] four_im_c4b;
 
-  always_ff @(posedge clk) begin
-    if (valid_c4) begin
-      tag_c5 <= tag_c4;
-      for (int i = 0; i < EIGHTS; i++) begin
-        eight_re_c5[i] <= (pair_re_c4[4*i] + pair_re_c4[4*i+1])
-            + (pair_re_c4[4*i+2] + pair_re_c4[4*i+3]);
-        eight_im_c5[i] <= (pair_im_c4[4*i] + pair_im_c4[4*i+1])
-            + (pair_im_c4[4*i+2] + pair_im_c4[4*i+3]);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_c4b <= 1'b0;
+        valid_c5  <= 1'b0;
+      end else begin
+        valid_c4b <= valid_c4;
+        valid_c5  <= valid_c4b;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_c4) begin
+        tag_c4b <= tag_c4;
+        for (int i = 0; i < 2 * EIGHTS; i++) begin
+          four_re_c4b[i] <= pair_re_c4[2*i] + pair_re_c4[2*i+1];
+          four_im_c4b[i] <= pair_im_c4[2*i] + pair_im_c4[2*i+1];
+        end
+      end
+      if (valid_c4b) begin
+        tag_c5 <= tag_c4b;
+        for (int i = 0; i < EIGHTS; i++) begin
+          eight_re_c5[i] <= four_re_c4b[2*i] + four_re_c4b[2*i+1];
+          eight_im_c5[i] <= four_im_c4b[2*i] + four_im_c4b[2*i+1];
+        end
+      end
+    end
+  end else begin : g_single
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_c5 <= 1'b0;
+      end else begin
+        valid_c5 <= valid_c4;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_c4) begin
+        tag_c5 <= tag_c4;
+        for (int i = 0; i < EIGHTS; i++) begin
+          eight_re_c5[i] <= (pair_re_c4[4*i] + pair_re_c4[4*i+1])
+              + (pair_re_c4[4*i+2] + pair_re_c4[4*i+3]);
+          eight_im_c5[i] <= (pair_im_c4[4*i] + pair_im_c4[4*i+1])
+              + (pair_im_c4[4*i+2] + pair_im_c4[4*i+3]);
+        end
       end
     end
   end
