@@ -67,7 +67,6 @@ module jh_loops_engine
 
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [Y_W-1:0] y_t;
-  typedef logic signed [MF_W+COEF_W-1:0] tap_t;
   typedef logic signed [TAUS_W-1:0] tau_t;
   typedef logic signed [TAUS_W+1:0] terr_t;
   typedef logic signed [UF_EXP_W-1:0] gexp_t;
@@ -257,8 +256,18 @@ module jh_loops_engine
   end
 
   // STAGE 2: TAP PRODUCTS, GAIN TIMES PHASOR, DELAY LINE WRITE
-  tap_t [TAPS-1:0] tap_re_s2;
-  tap_t [TAPS-1:0] tap_im_s2;
+  // Each tap product is kept as two partial products, the coefficient split as high x 2^7 + low
+  // with the low part unsigned, and joined in the sum of stage 3.
+  localparam int TAP_LOW_W = 7;
+  localparam int TAP_HIGH_W = COEF_W - TAP_LOW_W;
+
+  typedef logic signed [MF_W+TAP_HIGH_W-1:0] tap_high_t;
+  typedef logic signed [MF_W+TAP_LOW_W:0] tap_low_t;
+
+  tap_high_t [TAPS-1:0] tap_re_high_s2;
+  tap_high_t [TAPS-1:0] tap_im_high_s2;
+  tap_low_t [TAPS-1:0] tap_re_low_s2;
+  tap_low_t [TAPS-1:0] tap_im_low_s2;
   logic signed [G_W-1:0] rot_re_s2;
   logic signed [G_W-1:0] rot_im_s2;
   mf_cplx_t [TAPS-1:0] window;
@@ -281,8 +290,12 @@ module jh_loops_engine
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int unsigned m = 0; m < TAPS; m++) begin
-        tap_re_s2[m] <= tap_t'(window[m].re) * tap_t'(coef_s1[m]);
-        tap_im_s2[m] <= tap_t'(window[m].im) * tap_t'(coef_s1[m]);
+        tap_re_high_s2[m] <= tap_high_t'(window[m].re) *
+            tap_high_t'(signed'(coef_s1[m][COEF_W-1:TAP_LOW_W]));
+        tap_im_high_s2[m] <= tap_high_t'(window[m].im) *
+            tap_high_t'(signed'(coef_s1[m][COEF_W-1:TAP_LOW_W]));
+        tap_re_low_s2[m] <= tap_low_t'(window[m].re) * tap_low_t'(signed'({1'b0, coef_s1[m][TAP_LOW_W-1:0]}));
+        tap_im_low_s2[m] <= tap_low_t'(window[m].im) * tap_low_t'(signed'({1'b0, coef_s1[m][TAP_LOW_W-1:0]}));
       end
       rot_re_s2 <= G_W'(gain_cos >>> 12);
       rot_im_s2 <= G_W'(gain_sin >>> 12);
@@ -305,14 +318,19 @@ module jh_loops_engine
   (* keep *) logic signed [G_W-1:0] rot_ii_s3;
   (* keep *) logic signed [G_W-1:0] rot_ri_s3;
 
-  assign sum_re = ((SUM_W'(tap_re_s2[0]) + SUM_W'(tap_re_s2[1])) +
-      (SUM_W'(tap_re_s2[2]) + SUM_W'(tap_re_s2[3]))) +
-      ((SUM_W'(tap_re_s2[4]) + SUM_W'(tap_re_s2[5])) +
-      (SUM_W'(tap_re_s2[6]) + SUM_W'(tap_re_s2[7]))) + ROUND_HALF;
-  assign sum_im = ((SUM_W'(tap_im_s2[0]) + SUM_W'(tap_im_s2[1])) +
-      (SUM_W'(tap_im_s2[2]) + SUM_W'(tap_im_s2[3]))) +
-      ((SUM_W'(tap_im_s2[4]) + SUM_W'(tap_im_s2[5])) +
-      (SUM_W'(tap_im_s2[6]) + SUM_W'(tap_im_s2[7]))) + ROUND_HALF;
+  function automatic logic signed [SUM_W-1:0] tap_sum(tap_high_t [TAPS-1:0] high,
+                                                       tap_low_t [TAPS-1:0] low);
+    logic signed [SUM_W-1:0] high_sum;
+    logic signed [SUM_W-1:0] low_sum;
+    high_sum = ((SUM_W'(high[0]) + SUM_W'(high[1])) + (SUM_W'(high[2]) + SUM_W'(high[3]))) +
+        ((SUM_W'(high[4]) + SUM_W'(high[5])) + (SUM_W'(high[6]) + SUM_W'(high[7])));
+    low_sum = ((SUM_W'(low[0]) + SUM_W'(low[1])) + (SUM_W'(low[2]) + SUM_W'(low[3]))) +
+        ((SUM_W'(low[4]) + SUM_W'(low[5])) + (SUM_W'(low[6]) + SUM_W'(low[7])));
+    return (high_sum <<< TAP_LOW_W) + low_sum + ROUND_HALF;
+  endfunction
+
+  assign sum_re = tap_sum(tap_re_high_s2, tap_re_low_s2);
+  assign sum_im = tap_sum(tap_im_high_s2, tap_im_low_s2);
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
