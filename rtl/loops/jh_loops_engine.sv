@@ -1,6 +1,7 @@
 // One loop engine: fine interpolator, carrier NCO, digital gain and the three loops of eight contexts.
 module jh_loops_engine
   import jh_pkg::*;
+  import jh_loops_pkg::*;
 #(
     parameter logic [PIPE_W-1:0] PIPE = '0
 ) (
@@ -13,11 +14,11 @@ module jh_loops_engine
     input jh_acq_result_t acq_loops_result,
     // verilator lint_on UNUSEDSIGNAL
 
-    input logic           [SLOTS_PER_PIPE-1:0] mf_engine_ready,
-    input logic                                mf_engine_valid,
+    input logic       [SLOTS_PER_PIPE-1:0] mf_engine_ready,
+    input logic                            mf_engine_valid,
     // only the data and last flag of a sample are used
     // verilator lint_off UNUSEDSIGNAL
-    input jh_sel_sample_t                      mf_engine_sample,
+    input mf_sample_t                      mf_engine_sample,
     // verilator lint_on UNUSEDSIGNAL
 
     output logic              engine_mf_pop_valid,
@@ -42,13 +43,16 @@ module jh_loops_engine
   localparam int COUNT_W = LEN_W + 1;
   localparam int unsigned TAPS = 8;
   localparam int LINE = 10;  // stored samples before the newest
-  localparam int COEF_W = 12;
+  localparam int COEF_W = 13;
+  localparam int COEF_FRAC = 12;
+  localparam int COEF_PHASE_W = 8;
   localparam int unsigned COEF_STEP = COEF_W;
   localparam int COEF_WORD_W = 8 * COEF_W;
+  localparam int SIN_INDEX_W = 9;  // quarter wave
   localparam int Y_W = 19;  // interpolator output, two fraction bits
   localparam int G_W = 18;  // gain times cos or sin, 14 fraction bits
   localparam int S_W = 18;  // normalized sample, three fraction bits
-  localparam logic signed [SEL_W+COEF_W+3:0] ROUND_HALF = 1 << 7;
+  localparam logic signed [MF_W+COEF_W+3:0] ROUND_HALF = 1 << (COEF_FRAC - 1);
   localparam int TAU_FRAC = 24;  // eight bits below the interpolator phase keep the shifted loop terms unbiased
   localparam int TAUS_W = 28;  // timing state in samples
   localparam int GM_W = 16;  // gain mantissa, 14 fraction bits
@@ -63,13 +67,12 @@ module jh_loops_engine
 
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [Y_W-1:0] y_t;
-  typedef logic signed [SEL_W+COEF_W-1:0] tap_t;
   typedef logic signed [TAUS_W-1:0] tau_t;
   typedef logic signed [TAUS_W+1:0] terr_t;
   typedef logic signed [UF_EXP_W-1:0] gexp_t;
   typedef logic signed [ERR_W-1:0] err_t;
   typedef logic signed [12:0] trig_t;
-  typedef jh_sel_cplx_t [LINE-1:0] line_t;
+  typedef mf_cplx_t [LINE-1:0] line_t;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
@@ -92,7 +95,7 @@ module jh_loops_engine
   gexp_t [SLOTS-1:0] gexp_q;
   err_t [SLOTS-1:0] eprev_q;
   terr_t [SLOTS-1:0] terr_q;  // Gardner error of the previous symbol
-  jh_sel_cplx_t [SLOTS-1:0][LINE-1:0] line_q;
+  mf_cplx_t [SLOTS-1:0][LINE-1:0] line_q;
   logic [SLOTS-1:0][2*Y_W-1:0] yprev_q;
   logic [SLOTS-1:0][2*Y_W-1:0] ymid_q;
   logic [SLOTS-1:0][LEN_W-1:0] length_q;
@@ -140,7 +143,7 @@ module jh_loops_engine
   assign feed_end_valid = valid_q[1] && !tag_q[1].pad && mf_engine_sample.last;
 
   tag_t tag_in;
-  jh_sel_cplx_t arrival;  // sample of the issue, zero for padding
+  mf_cplx_t arrival;  // sample of the issue, zero for padding
 
   assign arrival = tag_q[1].pad ? '0 : mf_engine_sample.data;
 
@@ -177,7 +180,7 @@ module jh_loops_engine
   logic [GM_W-1:0] gm_s0;
   logic signed [UF_EXP_W-1:0] gexp_s0;
   logic signed [ERR_W-1:0] eprev_s0;
-  jh_sel_cplx_t [LINE-1:0] line_s0;
+  mf_cplx_t [LINE-1:0] line_s0;
   logic [2*Y_W-1:0] yprev_s0;
   logic [2*Y_W-1:0] ymid_s0;
 
@@ -200,29 +203,31 @@ module jh_loops_engine
   logic [COEF_WORD_W-1:0] coef_word;
   logic [11:0] sin_mag;
   logic [11:0] cos_mag;
-  logic [9:0] nco_phase;
+  logic [SIN_INDEX_W+1:0] nco_phase;
   logic [1:0] basepoint;
 
-  assign nco_phase = theta_s0[31:22];
+  assign nco_phase = theta_s0[31-:SIN_INDEX_W+2];
   assign basepoint = tau_s0[TAU_FRAC+1:TAU_FRAC];
 
   jh_loops_coef_table u_coef_table (
-      .index(tau_s0[TAU_FRAC-1-:6]),
+      .index(tau_s0[TAU_FRAC-1-:COEF_PHASE_W]),
       .value(coef_word)
   );
 
   jh_loops_sin_table u_sin_table (
-      .index(nco_phase[8] ? ~nco_phase[7:0] : nco_phase[7:0]),
+      .index(nco_phase[SIN_INDEX_W] ? ~nco_phase[SIN_INDEX_W-1:0] :
+             nco_phase[SIN_INDEX_W-1:0]),
       .value(sin_mag)
   );
 
   jh_loops_sin_table u_cos_table (
-      .index(nco_phase[8] ? nco_phase[7:0] : ~nco_phase[7:0]),
+      .index(nco_phase[SIN_INDEX_W] ? nco_phase[SIN_INDEX_W-1:0] :
+             ~nco_phase[SIN_INDEX_W-1:0]),
       .value(cos_mag)
   );
 
   coef_t [TAPS-1:0] coef_s1;
-  jh_sel_cplx_t [TAPS-1:0] window_s1;
+  mf_cplx_t [TAPS-1:0] window_s1;
   logic newest_s1;  // last tap takes the arriving sample
   logic signed [12:0] sin_s1;
   logic signed [12:0] cos_s1;
@@ -243,18 +248,29 @@ module jh_loops_engine
         endcase
       end
       newest_s1 <= basepoint == 2'b01;
-      sin_s1 <= nco_phase[9] ? -trig_t'({1'b0, sin_mag}) : trig_t'({1'b0, sin_mag});
-      cos_s1 <= (nco_phase[9] ^ nco_phase[8]) ? -trig_t'({1'b0, cos_mag}) : trig_t'({1'b0, cos_mag});
+      sin_s1 <= nco_phase[SIN_INDEX_W+1] ? -trig_t'({1'b0, sin_mag}) : trig_t'({1'b0, sin_mag});
+      cos_s1 <= (nco_phase[SIN_INDEX_W+1] ^ nco_phase[SIN_INDEX_W]) ? -trig_t'({1'b0, cos_mag}) :
+          trig_t'({1'b0, cos_mag});
       gm2_s1 <= (GM_W + 2)'((2 * GM_W)'(gm_s0) * (2 * GM_W)'(gm_s0) >> 14);
     end
   end
 
   // STAGE 2: TAP PRODUCTS, GAIN TIMES PHASOR, DELAY LINE WRITE
-  tap_t [TAPS-1:0] tap_re_s2;
-  tap_t [TAPS-1:0] tap_im_s2;
+  // Each tap product is kept as two partial products, the coefficient split as high x 2^7 + low
+  // with the low part unsigned, and joined in the sum of stage 3.
+  localparam int TAP_LOW_W = 7;
+  localparam int TAP_HIGH_W = COEF_W - TAP_LOW_W;
+
+  typedef logic signed [MF_W+TAP_HIGH_W-1:0] tap_high_t;
+  typedef logic signed [MF_W+TAP_LOW_W:0] tap_low_t;
+
+  tap_high_t [TAPS-1:0] tap_re_high_s2;
+  tap_high_t [TAPS-1:0] tap_im_high_s2;
+  tap_low_t [TAPS-1:0] tap_re_low_s2;
+  tap_low_t [TAPS-1:0] tap_im_low_s2;
   logic signed [G_W-1:0] rot_re_s2;
   logic signed [G_W-1:0] rot_im_s2;
-  jh_sel_cplx_t [TAPS-1:0] window;
+  mf_cplx_t [TAPS-1:0] window;
   logic signed [GM_W+13:0] gain_cos;
   logic signed [GM_W+13:0] gain_sin;
 
@@ -274,8 +290,12 @@ module jh_loops_engine
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int unsigned m = 0; m < TAPS; m++) begin
-        tap_re_s2[m] <= tap_t'(window[m].re) * tap_t'(coef_s1[m]);
-        tap_im_s2[m] <= tap_t'(window[m].im) * tap_t'(coef_s1[m]);
+        tap_re_high_s2[m] <= tap_high_t'(window[m].re) *
+            tap_high_t'(signed'(coef_s1[m][COEF_W-1:TAP_LOW_W]));
+        tap_im_high_s2[m] <= tap_high_t'(window[m].im) *
+            tap_high_t'(signed'(coef_s1[m][COEF_W-1:TAP_LOW_W]));
+        tap_re_low_s2[m] <= tap_low_t'(window[m].re) * tap_low_t'(signed'({1'b0, coef_s1[m][TAP_LOW_W-1:0]}));
+        tap_im_low_s2[m] <= tap_low_t'(window[m].im) * tap_low_t'(signed'({1'b0, coef_s1[m][TAP_LOW_W-1:0]}));
       end
       rot_re_s2 <= G_W'(gain_cos >>> 12);
       rot_im_s2 <= G_W'(gain_sin >>> 12);
@@ -283,7 +303,7 @@ module jh_loops_engine
   end
 
   // STAGE 3: INTERPOLATED SAMPLE
-  localparam int SUM_W = SEL_W + COEF_W + 4;
+  localparam int SUM_W = MF_W + COEF_W + 4;
 
   logic signed [SUM_W-1:0] sum_re;
   logic signed [SUM_W-1:0] sum_im;
@@ -298,21 +318,26 @@ module jh_loops_engine
   (* keep *) logic signed [G_W-1:0] rot_ii_s3;
   (* keep *) logic signed [G_W-1:0] rot_ri_s3;
 
-  assign sum_re = ((SUM_W'(tap_re_s2[0]) + SUM_W'(tap_re_s2[1])) +
-      (SUM_W'(tap_re_s2[2]) + SUM_W'(tap_re_s2[3]))) +
-      ((SUM_W'(tap_re_s2[4]) + SUM_W'(tap_re_s2[5])) +
-      (SUM_W'(tap_re_s2[6]) + SUM_W'(tap_re_s2[7]))) + ROUND_HALF;
-  assign sum_im = ((SUM_W'(tap_im_s2[0]) + SUM_W'(tap_im_s2[1])) +
-      (SUM_W'(tap_im_s2[2]) + SUM_W'(tap_im_s2[3]))) +
-      ((SUM_W'(tap_im_s2[4]) + SUM_W'(tap_im_s2[5])) +
-      (SUM_W'(tap_im_s2[6]) + SUM_W'(tap_im_s2[7]))) + ROUND_HALF;
+  function automatic logic signed [SUM_W-1:0] tap_sum(tap_high_t [TAPS-1:0] high,
+                                                       tap_low_t [TAPS-1:0] low);
+    logic signed [SUM_W-1:0] high_sum;
+    logic signed [SUM_W-1:0] low_sum;
+    high_sum = ((SUM_W'(high[0]) + SUM_W'(high[1])) + (SUM_W'(high[2]) + SUM_W'(high[3]))) +
+        ((SUM_W'(high[4]) + SUM_W'(high[5])) + (SUM_W'(high[6]) + SUM_W'(high[7])));
+    low_sum = ((SUM_W'(low[0]) + SUM_W'(low[1])) + (SUM_W'(low[2]) + SUM_W'(low[3]))) +
+        ((SUM_W'(low[4]) + SUM_W'(low[5])) + (SUM_W'(low[6]) + SUM_W'(low[7])));
+    return (high_sum <<< TAP_LOW_W) + low_sum + ROUND_HALF;
+  endfunction
+
+  assign sum_re = tap_sum(tap_re_high_s2, tap_re_low_s2);
+  assign sum_im = tap_sum(tap_im_high_s2, tap_im_low_s2);
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      y_rr_s3   <= y_t'(sum_re >>> 8);
-      y_ri_s3   <= y_t'(sum_re >>> 8);
-      y_ii_s3   <= y_t'(sum_im >>> 8);
-      y_ir_s3   <= y_t'(sum_im >>> 8);
+      y_rr_s3   <= y_t'(sum_re >>> COEF_FRAC);
+      y_ri_s3   <= y_t'(sum_re >>> COEF_FRAC);
+      y_ii_s3   <= y_t'(sum_im >>> COEF_FRAC);
+      y_ir_s3   <= y_t'(sum_im >>> COEF_FRAC);
       rot_rr_s3 <= rot_re_s2;
       rot_ir_s3 <= rot_re_s2;
       rot_ii_s3 <= rot_im_s2;
@@ -446,7 +471,6 @@ module jh_loops_engine
   // STAGE 6: NORMALIZED SAMPLE, GARDNER SUM
   logic signed [Z_W-1:0] z_re_shift;
   logic signed [Z_W-1:0] z_im_shift;
-  logic [4:0] norm_shift;
   logic signed [S_W-1:0] s_re_s6;
   logic signed [S_W-1:0] s_im_s6;
   logic signed [2*Y_W+2:0] gard_sum_s6;
@@ -457,10 +481,24 @@ module jh_loops_engine
     return S_W'(value);
   endfunction
 
-  // 13 - exponent keeps three fraction bits, and exponents above 13 are taken as 13
-  assign norm_shift = (gexp_d[5] > 6'sd13) ? 5'd0 : 5'(unsigned'(6'sd13 - gexp_d[5]));
-  assign z_re_shift = z_re_s5 >>> norm_shift;
-  assign z_im_shift = z_im_s5 >>> norm_shift;
+  // 13 - exponent keeps three fraction bits, and exponents above 13 are taken as 13. The shift
+  // is formed a stage early, one copy for each rail, because each bit drives a whole shifter.
+  function automatic logic [4:0] norm_shift_of(logic signed [UF_EXP_W-1:0] exponent);
+    return (exponent > 6'sd13) ? 5'd0 : 5'(unsigned'(6'sd13 - exponent));
+  endfunction
+
+  (* keep *) logic [4:0] norm_shift_re_s5;
+  (* keep *) logic [4:0] norm_shift_im_s5;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      norm_shift_re_s5 <= norm_shift_of(gexp_d[4]);
+      norm_shift_im_s5 <= norm_shift_of(gexp_d[4]);
+    end
+  end
+
+  assign z_re_shift = z_re_s5 >>> norm_shift_re_s5;
+  assign z_im_shift = z_im_s5 >>> norm_shift_im_s5;
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
@@ -488,10 +526,11 @@ module jh_loops_engine
   endfunction
 
   function automatic logic signed [EN_W-1:0] shift_saturate(logic signed [2*Y_W+2:0] value,
-                                                            logic signed [6:0] amount);
+                                                            logic right, logic [6:0] right_amount,
+                                                            logic [6:0] left_amount);
     logic signed [2*Y_W+2+40:0] wide;
-    if (amount < 0) wide = (2 * Y_W + 43)'(value) >>> (-amount);
-    else wide = (2 * Y_W + 43)'(value) <<< amount;
+    if (right) wide = (2 * Y_W + 43)'(value) >>> right_amount;
+    else wide = (2 * Y_W + 43)'(value) <<< left_amount;
     if (wide > (2 * Y_W + 43)'((1 << (EN_W - 1)) - 1)) return EN_W'((1 << (EN_W - 1)) - 1);
     if (wide < -(2 * Y_W + 43)'((1 << (EN_W - 1)) - 1)) return -EN_W'((1 << (EN_W - 1)) - 1);
     return EN_W'(wide);
@@ -501,8 +540,23 @@ module jh_loops_engine
       (s_im_s6[S_W-1] ? -(S_W + 1)'(s_re_s6) : (S_W + 1)'(s_re_s6));
   assign amp_sum = (S_W + 1)'(unsigned'(s_re_s6[S_W-1] ? -s_re_s6 : s_re_s6)) +
       (S_W + 1)'(unsigned'(s_im_s6[S_W-1] ? -s_im_s6 : s_im_s6));
-  assign gard_shift = 7'(gexp_d[6]) * 7'sd2 - 7'sd4;
-  assign gard_norm = shift_saturate(gard_sum_s6, gard_shift);
+  // The Gardner shift, 2 exponent - 4, is split into its direction and a magnitude for each
+  // shifter a stage early, for the same reason as the normalization shift.
+  logic gard_right_s6;
+  (* keep *) logic [6:0] gard_right_shift_s6;
+  (* keep *) logic [6:0] gard_left_shift_s6;
+
+  assign gard_shift = 7'(gexp_d[5]) * 7'sd2 - 7'sd4;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      gard_right_s6 <= gard_shift < 0;
+      gard_right_shift_s6 <= unsigned'(-gard_shift);
+      gard_left_shift_s6 <= unsigned'(gard_shift);
+    end
+  end
+
+  assign gard_norm = shift_saturate(gard_sum_s6, gard_right_s6, gard_right_shift_s6, gard_left_shift_s6);
   assign sym_re = round_symbol(s_re_s6);
   assign sym_im = round_symbol(s_im_s6);
 
@@ -575,8 +629,12 @@ module jh_loops_engine
   logic signed [31:0] integ_s8;
   logic signed [31:0] quad_s8;
   logic signed [GM_W+1:0] gain_step_s8;
-  localparam int GAIN_PART = 6;  // gain squared taken six bits at a time
-  logic signed [EN_W+GAIN_PART:0] gard_part_s8[3];  // Gardner error times gain squared, by part
+  localparam int GAIN_PART = 5;  // gain squared taken five bits at a time
+  localparam int GAIN_PARTS = 4;
+  logic signed [EN_W+GAIN_PART:0] gard_part_s8[GAIN_PARTS];  // Gardner error times gain squared, by part
+  logic [GAIN_PARTS*GAIN_PART-1:0] gain_square;
+
+  assign gain_square = (GAIN_PARTS * GAIN_PART)'(gm2_d[7]);
   logic signed [ERR_W-1:0] costas_s8;
   terr_t terr_prop_s8;
   terr_t terr_integ_s8;
@@ -631,9 +689,9 @@ module jh_loops_engine
       integ_s8 <= apply_s7 ? 32'(((48'(costas_s7)) <<< 15) >>> carrier_ki) : 32'sd0;
       quad_s8 <= apply_s7 ? 32'(((48'(quad_error)) <<< 15) >>> host_loops_cfg.quad_shift) : 32'sd0;
       gain_step_s8 <= (GM_W + 2)'(((32'(amp_err_s7)) <<< 2) >>> host_loops_cfg.gain_shift);
-      for (int k = 0; k < 3; k++) begin
+      for (int k = 0; k < GAIN_PARTS; k++) begin
         gard_part_s8[k] <= (EN_W + GAIN_PART + 1)'(gard_s7) *
-            (EN_W + GAIN_PART + 1)'(signed'({1'b0, gm2_d[7][GAIN_PART*k+:GAIN_PART]}));
+            (EN_W + GAIN_PART + 1)'(signed'({1'b0, gain_square[GAIN_PART*k+:GAIN_PART]}));
       end
       costas_s8 <= costas_s7;
     end
@@ -646,8 +704,9 @@ module jh_loops_engine
 
   always_ff @(posedge clk) begin
     if (valid_q[8]) begin
-      gard_prod_s9 <= ((EN_W + GM_W + 3)'(gard_part_s8[2]) <<< (2 * GAIN_PART)) +
-          ((EN_W + GM_W + 3)'(gard_part_s8[1]) <<< GAIN_PART) + (EN_W + GM_W + 3)'(gard_part_s8[0]);
+      gard_prod_s9 <= (((EN_W + GM_W + 3)'(gard_part_s8[3]) <<< (3 * GAIN_PART)) +
+          ((EN_W + GM_W + 3)'(gard_part_s8[2]) <<< (2 * GAIN_PART))) +
+          (((EN_W + GM_W + 3)'(gard_part_s8[1]) <<< GAIN_PART) + (EN_W + GM_W + 3)'(gard_part_s8[0]));
     end
   end
 
@@ -719,8 +778,8 @@ module jh_loops_engine
           line_q[s] <= line_t'({line_q[s][LINE-2:0], arrival});
         end
         if (valid_q[2] && tag_q[2].slot == SLOT_W'(s)) begin
-          if (tag_q[2].strobe) yprev_q[s] <= {y_t'(sum_im >>> 8), y_t'(sum_re >>> 8)};
-          else ymid_q[s] <= {y_t'(sum_im >>> 8), y_t'(sum_re >>> 8)};
+          if (tag_q[2].strobe) yprev_q[s] <= {y_t'(sum_im >>> COEF_FRAC), y_t'(sum_re >>> COEF_FRAC)};
+          else ymid_q[s] <= {y_t'(sum_im >>> COEF_FRAC), y_t'(sum_re >>> COEF_FRAC)};
         end
         if (valid_q[8] && tag_q[8].slot == SLOT_W'(s)) begin
           theta_q[s] <= theta_next;
