@@ -82,30 +82,42 @@ module jh_front
   logic signed [DC_W-1:0] dc_re_next;
   logic signed [DC_W-1:0] dc_im_next;
   logic dc_enable;
-  logic [4:0] dc_shift;
 
   function automatic logic signed [DC_W-1:0] dc_update(
       logic signed [DC_W-1:0] estimate, logic signed [ADC_W-1:0] first,
-      logic signed [ADC_W-1:0] second, logic [4:0] shift);
+      logic signed [ADC_W-1:0] second, logic [4:0] leak_shift, logic [4:0] input_shift);
     logic signed [DC_W-1:0] both;
     both = (DC_W'(first) + DC_W'(second)) <<< DC_FRAC;
-    return estimate - ((estimate <<< 1) >>> shift) + (both >>> shift);
+    return estimate - ((estimate <<< 1) >>> leak_shift) + (both >>> input_shift);
   endfunction
 
   // The clamped shift is registered so that the update path starts at a flop. A new
-  // FRONT_FILTER value takes effect one cycle later.
+  // FRONT_FILTER value takes effect one cycle later. Each rail's update has copies of the
+  // shift of its own, one per half of the shifter, because a single register drives well
+  // over a hundred loads and misses the clock. The attribute keeps synthesis from joining them.
+  localparam int DC_SHIFT_COPIES = 4;  // two rails, two halves
+
+  (* keep *) logic [DC_SHIFT_COPIES-1:0][4:0] dc_shift_copy;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_enable <= 1'b0;
-      dc_shift  <= '0;
+      dc_shift_copy <= '0;
     end else begin
       dc_enable <= (host_front_cfg.dc_shift != '0);
-      dc_shift  <= (host_front_cfg.dc_shift > DC_SHIFT_MAX) ? DC_SHIFT_MAX
-          : host_front_cfg.dc_shift;
+      for (int copy = 0; copy < DC_SHIFT_COPIES; copy++) begin
+        dc_shift_copy[copy] <= (host_front_cfg.dc_shift > DC_SHIFT_MAX) ? DC_SHIFT_MAX
+            : host_front_cfg.dc_shift;
+      end
     end
   end
-  assign dc_re_next = dc_update(dc_re_q, in_pair_q.s0.re, in_pair_q.s1.re, dc_shift);
-  assign dc_im_next = dc_update(dc_im_q, in_pair_q.s0.im, in_pair_q.s1.im, dc_shift);
+
+  assign dc_re_next = dc_update(
+      dc_re_q, in_pair_q.s0.re, in_pair_q.s1.re, dc_shift_copy[0], dc_shift_copy[1]
+  );
+  assign dc_im_next = dc_update(
+      dc_im_q, in_pair_q.s0.im, in_pair_q.s1.im, dc_shift_copy[2], dc_shift_copy[3]
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
