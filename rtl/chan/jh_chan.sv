@@ -129,7 +129,11 @@ module jh_chan
   select_ctrl_t select_ctrl_q;
   logic [STEP_W-1:0] select_time_q;
   jh_front_cplx_t [BINS_PER_CYCLE-1:0][TAPS_PER_BRANCH-1:0] select_taps_q;
-  logic signed [BINS_PER_CYCLE-1:0][TAPS_PER_BRANCH-1:0][COEF_W-1:0] select_coefs_q;
+  // The real and imaginary products of a tap read copies of the coefficient of their own, so
+  // that each register bit drives one row of partial products. The attribute keeps synthesis
+  // from joining the copies.
+  (* keep *) logic signed [BINS_PER_CYCLE-1:0][TAPS_PER_BRANCH-1:0][COEF_W-1:0] select_coefs_re_q;
+  (* keep *) logic signed [BINS_PER_CYCLE-1:0][TAPS_PER_BRANCH-1:0][COEF_W-1:0] select_coefs_im_q;
   logic [STEP_W-1:0] read_time;
 
   assign read_time = {read_ctrl.step[STEP_W-1] ^ !read_ctrl.parity, read_ctrl.step[STEP_W-2:0]};
@@ -161,7 +165,8 @@ module jh_chan
       if (read_ctrl.valid) begin
         select_taps_q[lane] <= line_q[branch];
         for (int tap = 0; tap < TAPS_PER_BRANCH; tap++) begin
-          select_coefs_q[lane][tap] <= $unsigned(PROTO[{4'(tap), phase}]);
+          select_coefs_re_q[lane][tap] <= $unsigned(PROTO[{4'(tap), phase}]);
+          select_coefs_im_q[lane][tap] <= $unsigned(PROTO[{4'(tap), phase}]);
         end
       end
     end
@@ -189,7 +194,8 @@ module jh_chan
         .select_last    (select_ctrl_q.step == LAST_STEP),
         .select_time    (select_time_q),
         .select_taps    (select_taps_q[lane]),
-        .select_coefs   (select_coefs_q[lane]),
+        .select_coefs_re(select_coefs_re_q[lane]),
+        .select_coefs_im(select_coefs_im_q[lane]),
         .branch_fft_sums(branch_sums[lane]),
         .branch_fft_done(branch_done[lane])
     );

@@ -16,7 +16,8 @@ module jh_chan_branch
     input logic                                  select_last,
     input logic           [     2:0]             select_time,
     input jh_front_cplx_t [TAPS-1:0]             select_taps,
-    input logic           [TAPS-1:0][COEF_W-1:0] select_coefs,
+    input logic           [TAPS-1:0][COEF_W-1:0] select_coefs_re,
+    input logic           [TAPS-1:0][COEF_W-1:0] select_coefs_im,
 
     output logic [BIN_FRAME_CYCLES-1:0][1:0][BRANCH_W-1:0] branch_fft_sums,
     output logic                                           branch_fft_done
@@ -57,8 +58,8 @@ module jh_chan_branch
   always_ff @(posedge clk) begin
     if (select_valid) begin
       for (int tap = 0; tap < TAPS; tap++) begin
-        product_re_q[tap] <= PRODUCT_W'(select_taps[tap].re * $signed(select_coefs[tap]));
-        product_im_q[tap] <= PRODUCT_W'(select_taps[tap].im * $signed(select_coefs[tap]));
+        product_re_q[tap] <= PRODUCT_W'(select_taps[tap].re * $signed(select_coefs_re[tap]));
+        product_im_q[tap] <= PRODUCT_W'(select_taps[tap].im * $signed(select_coefs_im[tap]));
       end
     end
   end
