@@ -489,9 +489,10 @@ and ``-1`` when it is one. The default is ``0xF63035966FCBD51F``. Transmit
 and receive pulses are root raised cosine with roll-off 0.2.
 
 The start-of-burst metric of a half-symbol step is ``|C|^2 / (32 E)``,
-where ``C`` is the largest of the 48 frequency cells of the coherent sum
-over the 64 preamble symbols and ``E`` is the energy of the 128 window
-samples (both sample phases). A noiseless burst on time and on a cell
+where ``C`` is the strongest of the 48 frequency cells of the coherent sum
+over the 64 preamble symbols, picked by a magnitude estimate that is exact
+to within 0.33 dB, and ``E`` is the energy of the 128 window samples (both
+sample phases). A noiseless burst on time and on a cell
 gives 1. ``SOB_THRESHOLD`` holds the two thresholds on this scale.
 
 The frequency error is the acquisition estimate plus the carrier loop's

@@ -167,11 +167,24 @@ is seen as such. A metric above the lower threshold opens a max search over
 eligible and above the upper threshold, otherwise the search continues.
 When no eligible step remains, the context is missed.
 
-The metric of a step is ``|C|^2 / (32 E)``, where ``C`` is the largest of
-the 48 cells (each a coherent sum over the 64 on-time samples of the
-candidate, as the segment sums and DFTs form it) and ``E`` is the energy of
-the 128 window samples. A noiseless burst on time and on a cell gives 1.
-It is compared with thresholds by cross-multiplication, never divided.
+The metric of a step is ``|C|^2 / (32 E)``, where ``C`` is the cell that
+the step picks among its 48 cells (each a coherent sum over the 64 on-time
+samples of the candidate, as the segment sums and DFTs form it) and ``E``
+is the energy of the 128 window samples. A noiseless burst on time and on
+a cell gives 1. It is compared with thresholds by cross-multiplication,
+never divided.
+
+The step picks the cell with the largest magnitude estimate
+``max(L, L - floor(L / 8) + floor(S / 2))``, where ``L`` and ``S`` are the
+larger and the smaller of the two parts of the cell, each taken as ``v``
+when ``v >= 0`` and as ``-v - 1`` when negative. A tie goes to the lowest
+position, counting hypotheses from ``h = -1`` and within each the plain DFT
+outputs 0 to 7 before the half-cell outputs 0 to 7. ``|C|^2`` is then the
+exact power of the picked cell. Apart from a few units of rounding, the
+estimate lies between 0.970 and 1.008 times ``|C|``, so where two cells are
+within 0.33 dB of each other the search may pick the weaker one. The
+search's own unit test follows this rule, while the reference model takes
+the exact largest cell.
 
 ``sob_all_outcome_valid[p]`` with ``sob_all_outcome[p]`` reports each armed
 context exactly once: detected with its ``start_index``, or missed. It

@@ -15,7 +15,7 @@ module jh_sob_dft
   /*verilator no_inline_module*/
 
   localparam int LATENCY = 6;
-  localparam int DFT_W = CELL_SUM_W + 2;
+  localparam int DFT_W = CELL_SUM_W;  // every partial transform stays below 2^23
   localparam int TWIDDLE_W = SEG_W + TW_W;
   localparam int HALF_PROD_W = DFT_W + TW_W;
   localparam int ROUND_BIT = TW_FRAC - 1;

@@ -1,4 +1,4 @@
-// Power of the 48 frequency cells and the strongest of them.
+// Strongest of the 48 frequency cells by a magnitude estimate, and its exact power.
 module jh_sob_peak
   import jh_sob_pkg::*;
 (
@@ -13,15 +13,30 @@ module jh_sob_peak
 );
 
   localparam int LATENCY = 7;
-  localparam int POWER_LOW_W = POWER_W / 2;
-  localparam int LOW_W = CELL_SUM_W / 2;
-  localparam int LOW_PROD_W = CELL_SUM_W + LOW_W + 1;
-  localparam int HIGH_PROD_W = 2 * CELL_SUM_W - LOW_W;
+  localparam int PART_W = CELL_MAG_W + 1;  // signed cell part
+  localparam int LOW_W = PART_W / 2;
+  localparam int LOW_PROD_W = PART_W + LOW_W + 1;
+  localparam int HIGH_PROD_W = 2 * PART_W - LOW_W;
+
+  typedef logic signed [PART_W-1:0] part_t;
 
   typedef struct packed {
-    logic [POWER_W-1:0] power;
+    logic [ESTIMATE_W-1:0] estimate;
+    part_t re;
+    part_t im;
     logic [CELL_POS_W-1:0] position;
   } candidate_t;
+
+  typedef logic [CELL_MAG_W-1:0] magnitude_t;
+
+  // The blend exceeds the larger part exactly where half the smaller exceeds an eighth of the
+  // larger, so that test runs beside the sum instead of after it.
+  function automatic logic [ESTIMATE_W-1:0] magnitude_estimate(magnitude_t larger,
+                                                               magnitude_t smaller);
+    logic [ESTIMATE_W-1:0] blend;
+    blend = ESTIMATE_W'(larger) - ESTIMATE_W'(larger >> 3) + ESTIMATE_W'(smaller >> 1);
+    return ((smaller >> 1) > (larger >> 3)) ? blend : ESTIMATE_W'(larger);
+  endfunction
 
   // Strongest of four, the lowest on a tie. All six comparisons run side by side, so a stage
   // holds one comparator and a select.
@@ -33,12 +48,12 @@ module jh_sob_peak
     logic ge12;
     logic ge13;
     logic ge23;
-    ge01 = c0.power >= c1.power;
-    ge02 = c0.power >= c2.power;
-    ge03 = c0.power >= c3.power;
-    ge12 = c1.power >= c2.power;
-    ge13 = c1.power >= c3.power;
-    ge23 = c2.power >= c3.power;
+    ge01 = c0.estimate >= c1.estimate;
+    ge02 = c0.estimate >= c2.estimate;
+    ge03 = c0.estimate >= c3.estimate;
+    ge12 = c1.estimate >= c2.estimate;
+    ge13 = c1.estimate >= c3.estimate;
+    ge23 = c2.estimate >= c3.estimate;
     if (ge01 && ge02 && ge03) return c0;
     else if (!ge01 && ge12 && ge13) return c1;
     else if (!ge02 && !ge12 && ge23) return c2;
@@ -55,99 +70,117 @@ module jh_sob_peak
     end
   end
 
-  // STAGES 1 TO 4: CELL POWER
-  // Each square is formed as two partial products on the halves of one operand, added in the
-  // next stage, because a whole 24-bit square misses the clock.
-  logic signed [LOW_PROD_W-1:0] low_q1[NUM_CELLS][2];
-  logic signed [HIGH_PROD_W-1:0] high_q1[NUM_CELLS][2];
-  logic [POWER_W-1:0] square_q2[NUM_CELLS][2];
-  logic [POWER_LOW_W:0] power_low_q3[NUM_CELLS];  // with its carry
-  logic [POWER_W-POWER_LOW_W-1:0] power_high_q3[NUM_CELLS];
-  candidate_t level0_q4[NUM_CELLS];
+  // STAGES 1 AND 2: ESTIMATES
+  // A cell never exceeds 2^22 in magnitude, so its parts keep their low CELL_MAG_W + 1 bits.
+  // The bitwise complement stands in for the negation of a negative part, which saves a carry.
+  part_t part_q1[NUM_CELLS][2];
+  magnitude_t larger_q1[NUM_CELLS];
+  magnitude_t smaller_q1[NUM_CELLS];
+  candidate_t level0_q2[NUM_CELLS];
 
   for (genvar position = 0; position < NUM_CELLS; position++) begin : g_cell
-    logic signed [CELL_SUM_W-1:0] part[2];
-    // A cell never exceeds 2^22 in magnitude, so its power fits POWER_W bits and the top
-    // bits of the squares are left unused.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [2*CELL_SUM_W-1:0] square[2];
-    /* verilator lint_on UNUSEDSIGNAL */
+    part_t re;
+    part_t im;
+    magnitude_t abs_re;
+    magnitude_t abs_im;
 
-    assign part[0] = dft_peak_cells[position].re;
-    assign part[1] = dft_peak_cells[position].im;
+    assign re = PART_W'(dft_peak_cells[position].re);
+    assign im = PART_W'(dft_peak_cells[position].im);
+    assign abs_re = unsigned'(re[PART_W-1] ? ~re[CELL_MAG_W-1:0] : re[CELL_MAG_W-1:0]);
+    assign abs_im = unsigned'(im[PART_W-1] ? ~im[CELL_MAG_W-1:0] : im[CELL_MAG_W-1:0]);
 
-    for (genvar axis = 0; axis < 2; axis++) begin : g_axis
-      always_ff @(posedge clk) begin
-        if (dft_peak_valid) begin
-          low_q1[position][axis] <= LOW_PROD_W'(part[axis]) *
-              LOW_PROD_W'(signed'({1'b0, part[axis][LOW_W-1:0]}));
-          high_q1[position][axis] <= HIGH_PROD_W'(part[axis]) *
-              HIGH_PROD_W'(signed'(part[axis][CELL_SUM_W-1:LOW_W]));
-        end
-      end
-
-      assign square[axis] = ((2 * CELL_SUM_W)'(high_q1[position][axis]) <<< LOW_W) +
-          (2 * CELL_SUM_W)'(low_q1[position][axis]);
-
-      always_ff @(posedge clk) begin
-        if (valid_q[1]) begin
-          square_q2[position][axis] <= unsigned'(square[axis][POWER_W-1:0]);
-        end
-      end
-    end
-
-    // the power is added in two halves, the low half's carry joining in the next stage
     always_ff @(posedge clk) begin
-      if (valid_q[2]) begin
-        power_low_q3[position] <= (POWER_LOW_W + 1)'(square_q2[position][0][POWER_LOW_W-1:0]) +
-            (POWER_LOW_W + 1)'(square_q2[position][1][POWER_LOW_W-1:0]);
-        power_high_q3[position] <= square_q2[position][0][POWER_W-1:POWER_LOW_W] +
-            square_q2[position][1][POWER_W-1:POWER_LOW_W];
+      if (dft_peak_valid) begin
+        part_q1[position][0] <= re;
+        part_q1[position][1] <= im;
+        larger_q1[position]  <= (abs_re >= abs_im) ? abs_re : abs_im;
+        smaller_q1[position] <= (abs_re >= abs_im) ? abs_im : abs_re;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (valid_q[3]) begin
-        level0_q4[position].power <= {
-          power_high_q3[position] + (POWER_W - POWER_LOW_W)'(power_low_q3[position][POWER_LOW_W]),
-          power_low_q3[position][POWER_LOW_W-1:0]
-        };
-        level0_q4[position].position <= CELL_POS_W'(position);
+      if (valid_q[1]) begin
+        level0_q2[position].estimate <= magnitude_estimate(
+            larger_q1[position], smaller_q1[position]
+        );
+        level0_q2[position].re <= part_q1[position][0];
+        level0_q2[position].im <= part_q1[position][1];
+        level0_q2[position].position <= CELL_POS_W'(position);
       end
     end
   end
 
-  // STAGES 5 TO 7: MAXIMUM, THE LOWER CELL ON A TIE
-  candidate_t level1_q5[NUM_CELLS/4];
-  candidate_t level2_q6[NUM_CELLS/16];
-  candidate_t best_q7;
+  // STAGES 3 TO 5: LARGEST ESTIMATE, THE LOWER CELL ON A TIE
+  candidate_t level1_q3[ NUM_CELLS/4];
+  candidate_t level2_q4[NUM_CELLS/16];
+  // the winner's estimate is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  candidate_t best_q5;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar i = 0; i < NUM_CELLS / 4; i++) begin : g_level1
     always_ff @(posedge clk) begin
-      if (valid_q[4]) begin
-        level1_q5[i] <= strongest(level0_q4[4*i], level0_q4[4*i+1], level0_q4[4*i+2],
-                                  level0_q4[4*i+3]);
+      if (valid_q[2]) begin
+        level1_q3[i] <=
+            strongest(level0_q2[4*i], level0_q2[4*i+1], level0_q2[4*i+2], level0_q2[4*i+3]);
       end
     end
   end
 
   for (genvar i = 0; i < NUM_CELLS / 16; i++) begin : g_level2
     always_ff @(posedge clk) begin
-      if (valid_q[5]) begin
-        level2_q6[i] <= strongest(level1_q5[4*i], level1_q5[4*i+1], level1_q5[4*i+2],
-                                  level1_q5[4*i+3]);
+      if (valid_q[3]) begin
+        level2_q4[i] <=
+            strongest(level1_q3[4*i], level1_q3[4*i+1], level1_q3[4*i+2], level1_q3[4*i+3]);
       end
     end
   end
 
   // the last level has three candidates, the fourth can never win
   always_ff @(posedge clk) begin
-    if (valid_q[6]) begin
-      best_q7 <= strongest(level2_q6[0], level2_q6[1], level2_q6[2], '0);
+    if (valid_q[4]) begin
+      best_q5 <= strongest(level2_q4[0], level2_q4[1], level2_q4[2], '0);
     end
   end
 
-  assign peak_decide_power = best_q7.power;
-  assign peak_decide_position = best_q7.position;
+  // STAGES 6 AND 7: EXACT POWER OF THE WINNER
+  // Each square is formed as two partial products on the halves of one operand, and the four
+  // are added in one sum.
+  logic signed [LOW_PROD_W-1:0] low_q6[2];
+  logic signed [HIGH_PROD_W-1:0] high_q6[2];
+  logic [CELL_POS_W-1:0] position_q6;
+  logic [CELL_POS_W-1:0] position_q7;
+  logic [POWER_W-1:0] power_q7;
+  logic signed [2*PART_W-1:0] square[2];
+  part_t winner[2];
+
+  assign winner[0] = best_q5.re;
+  assign winner[1] = best_q5.im;
+
+  for (genvar axis = 0; axis < 2; axis++) begin : g_axis
+    always_ff @(posedge clk) begin
+      if (valid_q[5]) begin
+        low_q6[axis] <= LOW_PROD_W'(winner[axis]) *
+            LOW_PROD_W'(signed'({1'b0, winner[axis][LOW_W-1:0]}));
+        high_q6[axis] <= HIGH_PROD_W'(winner[axis]) *
+            HIGH_PROD_W'(signed'(winner[axis][PART_W-1:LOW_W]));
+      end
+    end
+
+    assign square[axis] = ((2 * PART_W)'(high_q6[axis]) <<< LOW_W) + (2 * PART_W)'(low_q6[axis]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      position_q6 <= best_q5.position;
+    end
+    if (valid_q[6]) begin
+      position_q7 <= position_q6;
+      power_q7 <= POWER_W'(unsigned'(square[0] + square[1]));
+    end
+  end
+
+  assign peak_decide_power = power_q7;
+  assign peak_decide_position = position_q7;
 
 endmodule

@@ -19,10 +19,14 @@ package jh_sob_pkg;
   localparam int Y_W = X_W + 1;  // after the preamble sign
   localparam int TW_W = 16;  // twiddle, 1.0 = 2^TW_FRAC
   localparam int TW_FRAC = 14;
-  localparam int PROD_W = Y_W + TW_W;
-  localparam int HYP_SUM_W = PROD_W + 4;  // eight twiddled terms, unrounded
-  localparam int SEG_W = 22;  // segment sum
+  // A window sample stays within 2^15 in magnitude and a twiddle's two parts add up to under
+  // 1.31, which bounds the sums below.
+  localparam int PAIR_SUM_W = 32;  // two twiddled terms, below 2^31
+  localparam int HYP_SUM_W = 33;  // eight twiddled terms, unrounded, below 2^32
+  localparam int SEG_W = 20;  // segment sum, below 2^19
   localparam int CELL_SUM_W = 24;  // frequency cell
+  localparam int CELL_MAG_W = 22;  // a cell part's magnitude, below 2^22
+  localparam int ESTIMATE_W = CELL_MAG_W + 1;  // cell magnitude estimate
   localparam int POWER_W = 44;  // squared cell magnitude
   localparam int NUM_HYP = 3;
   localparam int CELLS_PER_HYP = 16;

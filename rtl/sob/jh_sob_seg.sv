@@ -24,7 +24,7 @@ module jh_sob_seg
   localparam int ROUND_BIT = TW_FRAC - 1;
 
   typedef logic signed [Y_W-1:0] y_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [PAIR_SUM_W-1:0] pair_sum_t;
   typedef logic signed [HYP_SUM_W-1:0] hyp_sum_t;
 
   // VALID AND STEP RECORD
@@ -91,17 +91,21 @@ module jh_sob_seg
     end
   end
 
-  // STAGES 2 TO 4: SEGMENT SUMS
+  // STAGES 2 AND 3: SEGMENT SUMS
   // Both sample phases are summed under the three hypotheses, so the acquisition sums of the
-  // winning hypothesis carry the same in-segment derotation as the DFT input.
+  // winning hypothesis carry the same in-segment derotation as the DFT input. The twiddle
+  // products of a pair of symbols are added in the stage that forms them.
   localparam int HALF = SEGMENT_LEN / 2;
 
+  localparam int RE_COS = 0;
+  localparam int RE_SIN = 1;
+  localparam int IM_COS = 2;
+  localparam int IM_SIN = 3;
+
   logic signed [SEG_W-1:0] plain_half_q2[2][NUM_SEGMENTS][2][2];  // [phase][segment][half][part]
-  prod_t products_q2[2][PREAMBLE_LEN][4];  // a c, b s, b c, a s
+  pair_sum_t pair_q2[2][NUM_SEGMENTS][HALF][4];  // [phase][segment][pair][twiddled term]
   logic signed [SEG_W-1:0] plain_q3[2][NUM_SEGMENTS][2];
-  hyp_sum_t hyp_pair_q3[2][2][NUM_SEGMENTS][HALF][2];  // [phase][h > 0][segment][pair][part]
-  logic signed [SEG_W-1:0] plain_q4[2][NUM_SEGMENTS][2];
-  hyp_sum_t hyp_q4[2][2][NUM_SEGMENTS][2];
+  hyp_sum_t hyp_q3[2][2][NUM_SEGMENTS][2];  // [phase][h > 0][segment][part]
 
   for (genvar phase = 0; phase < 2; phase++) begin : g_phase
     for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_segment
@@ -123,74 +127,68 @@ module jh_sob_seg
                 plain_half_q2[phase][segment][0][part] + plain_half_q2[phase][segment][1][part];
           end
         end
-
-        always_ff @(posedge clk) begin
-          if (valid_q[3]) begin
-            plain_q4[phase][segment][part] <= plain_q3[phase][segment][part];
-          end
-        end
       end
 
-      // twiddled terms of the two offset hypotheses
-      for (genvar offset = 0; offset < SEGMENT_LEN; offset++) begin : g_term
-        localparam int SYMBOL = segment * SEGMENT_LEN + offset;
-        localparam logic signed [TW_W-1:0] COS = twiddle_cos(offset);
-        localparam logic signed [TW_W-1:0] SIN = twiddle_sin(offset);
-        always_ff @(posedge clk) begin
-          if (valid_q[1]) begin
-            products_q2[phase][SYMBOL][0] <= signed_q1[phase][SYMBOL][0] * COS;
-            products_q2[phase][SYMBOL][1] <= signed_q1[phase][SYMBOL][1] * SIN;
-            products_q2[phase][SYMBOL][2] <= signed_q1[phase][SYMBOL][1] * COS;
-            products_q2[phase][SYMBOL][3] <= signed_q1[phase][SYMBOL][0] * SIN;
-          end
-        end
-      end
-
+      // twiddled terms of two symbols, a c, a s, b c and b s
       for (genvar pair = 0; pair < HALF; pair++) begin : g_pair
         localparam int FIRST = segment * SEGMENT_LEN + 2 * pair;
+        localparam pair_sum_t COS_FIRST = pair_sum_t'(twiddle_cos(2 * pair));
+        localparam pair_sum_t COS_SECOND = pair_sum_t'(twiddle_cos(2 * pair + 1));
+        localparam pair_sum_t SIN_FIRST = pair_sum_t'(twiddle_sin(2 * pair));
+        localparam pair_sum_t SIN_SECOND = pair_sum_t'(twiddle_sin(2 * pair + 1));
+
         always_ff @(posedge clk) begin
-          if (valid_q[2]) begin
-            // h = +1 multiplies by the conjugate twiddle, h = -1 by the twiddle
-            hyp_pair_q3[phase][1][segment][pair][0] <=
-                HYP_SUM_W'(products_q2[phase][FIRST][0]) + HYP_SUM_W'(products_q2[phase][FIRST][1]) +
-                (HYP_SUM_W'(products_q2[phase][FIRST+1][0]) +
-                 HYP_SUM_W'(products_q2[phase][FIRST+1][1]));
-            hyp_pair_q3[phase][1][segment][pair][1] <=
-                HYP_SUM_W'(products_q2[phase][FIRST][2]) - HYP_SUM_W'(products_q2[phase][FIRST][3]) +
-                (HYP_SUM_W'(products_q2[phase][FIRST+1][2]) -
-                 HYP_SUM_W'(products_q2[phase][FIRST+1][3]));
-            hyp_pair_q3[phase][0][segment][pair][0] <=
-                HYP_SUM_W'(products_q2[phase][FIRST][0]) - HYP_SUM_W'(products_q2[phase][FIRST][1]) +
-                (HYP_SUM_W'(products_q2[phase][FIRST+1][0]) -
-                 HYP_SUM_W'(products_q2[phase][FIRST+1][1]));
-            hyp_pair_q3[phase][0][segment][pair][1] <=
-                HYP_SUM_W'(products_q2[phase][FIRST][2]) + HYP_SUM_W'(products_q2[phase][FIRST][3]) +
-                (HYP_SUM_W'(products_q2[phase][FIRST+1][2]) +
-                 HYP_SUM_W'(products_q2[phase][FIRST+1][3]));
+          if (valid_q[1]) begin
+            pair_q2[phase][segment][pair][RE_COS] <=
+                pair_sum_t'(signed_q1[phase][FIRST][0]) * COS_FIRST +
+                pair_sum_t'(signed_q1[phase][FIRST+1][0]) * COS_SECOND;
+            pair_q2[phase][segment][pair][RE_SIN] <=
+                pair_sum_t'(signed_q1[phase][FIRST][0]) * SIN_FIRST +
+                pair_sum_t'(signed_q1[phase][FIRST+1][0]) * SIN_SECOND;
+            pair_q2[phase][segment][pair][IM_COS] <=
+                pair_sum_t'(signed_q1[phase][FIRST][1]) * COS_FIRST +
+                pair_sum_t'(signed_q1[phase][FIRST+1][1]) * COS_SECOND;
+            pair_q2[phase][segment][pair][IM_SIN] <=
+                pair_sum_t'(signed_q1[phase][FIRST][1]) * SIN_FIRST +
+                pair_sum_t'(signed_q1[phase][FIRST+1][1]) * SIN_SECOND;
           end
         end
       end
 
-      for (genvar positive = 0; positive < 2; positive++) begin : g_hyp
-        for (genvar part = 0; part < 2; part++) begin : g_hyp_part
-          always_ff @(posedge clk) begin
-            if (valid_q[3]) begin
-              hyp_q4[phase][positive][segment][part] <=
-                  hyp_pair_q3[phase][positive][segment][0][part] +
-                  hyp_pair_q3[phase][positive][segment][1][part] +
-                  (hyp_pair_q3[phase][positive][segment][2][part] +
-                   hyp_pair_q3[phase][positive][segment][3][part]);
-            end
-          end
+      // h = +1 multiplies by the conjugate twiddle, h = -1 by the twiddle. Each sum is written
+      // out whole, so that synthesis builds it as one tree.
+      hyp_sum_t re_cos[HALF];
+      hyp_sum_t re_sin[HALF];
+      hyp_sum_t im_cos[HALF];
+      hyp_sum_t im_sin[HALF];
+
+      for (genvar pair = 0; pair < HALF; pair++) begin : g_widen
+        assign re_cos[pair] = hyp_sum_t'(pair_q2[phase][segment][pair][RE_COS]);
+        assign re_sin[pair] = hyp_sum_t'(pair_q2[phase][segment][pair][RE_SIN]);
+        assign im_cos[pair] = hyp_sum_t'(pair_q2[phase][segment][pair][IM_COS]);
+        assign im_sin[pair] = hyp_sum_t'(pair_q2[phase][segment][pair][IM_SIN]);
+      end
+
+      always_ff @(posedge clk) begin
+        if (valid_q[2]) begin
+          hyp_q3[phase][1][segment][0] <= re_cos[0] + re_cos[1] + re_cos[2] + re_cos[3] +
+              im_sin[0] + im_sin[1] + im_sin[2] + im_sin[3];
+          hyp_q3[phase][1][segment][1] <= im_cos[0] + im_cos[1] + im_cos[2] + im_cos[3] -
+              re_sin[0] - re_sin[1] - re_sin[2] - re_sin[3];
+          hyp_q3[phase][0][segment][0] <= re_cos[0] + re_cos[1] + re_cos[2] + re_cos[3] -
+              im_sin[0] - im_sin[1] - im_sin[2] - im_sin[3];
+          hyp_q3[phase][0][segment][1] <= im_cos[0] + im_cos[1] + im_cos[2] + im_cos[3] +
+              re_sin[0] + re_sin[1] + re_sin[2] + re_sin[3];
         end
       end
     end
   end
 
-  // STAGE 5: ROUNDING AND SEGMENT SIGN
+  // STAGE 4: ROUNDING AND SEGMENT SIGN
   // Under h = +1 or -1 the segment start advances by half a turn per segment, so odd
   // segments change sign after rounding. Every output array is written by one process,
   // because its elements share one packed variable.
+  sob_hyp_sums_t sums_q4;
   sob_hyp_sums_t sums_q5;
 
   function automatic logic signed [SEG_W-1:0] round_hyp(hyp_sum_t sum, logic negate);
@@ -200,21 +198,29 @@ module jh_sob_seg
   endfunction
 
   always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
+    if (valid_q[3]) begin
       for (int phase = 0; phase < 2; phase++) begin
         for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
           for (int positive = 0; positive < 2; positive++) begin
-            sums_q5[phase][2*positive][segment].re <= round_hyp(
-                hyp_q4[phase][positive][segment][0], segment % 2 == 1
+            sums_q4[phase][2*positive][segment].re <= round_hyp(
+                hyp_q3[phase][positive][segment][0], segment % 2 == 1
             );
-            sums_q5[phase][2*positive][segment].im <= round_hyp(
-                hyp_q4[phase][positive][segment][1], segment % 2 == 1
+            sums_q4[phase][2*positive][segment].im <= round_hyp(
+                hyp_q3[phase][positive][segment][1], segment % 2 == 1
             );
           end
-          sums_q5[phase][1][segment].re <= plain_q4[phase][segment][0];
-          sums_q5[phase][1][segment].im <= plain_q4[phase][segment][1];
+          sums_q4[phase][1][segment].re <= plain_q3[phase][segment][0];
+          sums_q4[phase][1][segment].im <= plain_q3[phase][segment][1];
         end
       end
+    end
+  end
+
+  // STAGE 5: SUMS CARRIED
+  // The sums take five stages in all, which the search's step delay is sized by.
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      sums_q5 <= sums_q4;
     end
   end
 

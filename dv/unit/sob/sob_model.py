@@ -73,6 +73,15 @@ def dft8(re, im):
     return out_re, out_im
 
 
+def magnitude_estimate(re, im):
+    """max(L, L - L // 8 + S // 2) on the parts, a negative part taken as -v - 1."""
+    a = np.where(re < 0, -re - 1, re)
+    b = np.where(im < 0, -im - 1, im)
+    larger = np.maximum(a, b)
+    smaller = np.minimum(a, b)
+    return np.maximum(larger, larger - (larger >> 3) + (smaller >> 1))
+
+
 def cell_of(position):
     hypothesis = position // 16 - 1
     within = position % 16
@@ -145,9 +154,10 @@ def steps(re, im, exponent, preamble):
             cells_im.append(o_im)
     cells_re = np.concatenate(cells_re, axis=1)
     cells_im = np.concatenate(cells_im, axis=1)
-    power = cells_re * cells_re + cells_im * cells_im
-    position = np.argmax(power, axis=1)
-    best_power = power[np.arange(count), position]
+    position = np.argmax(magnitude_estimate(cells_re, cells_im), axis=1)
+    chosen_re = cells_re[np.arange(count), position]
+    chosen_im = cells_im[np.arange(count), position]
+    best_power = chosen_re * chosen_re + chosen_im * chosen_im
 
     def rotate(v_re, v_im):
         return (((v_re + v_im) * ROT + (1 << 15)) >> 16, ((v_im - v_re) * ROT + (1 << 15)) >> 16)
