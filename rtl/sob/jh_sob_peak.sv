@@ -19,15 +19,23 @@ module jh_sob_peak
   localparam int HIGH_PROD_W = 2 * PART_W - LOW_W;
 
   typedef logic signed [PART_W-1:0] part_t;
+  typedef logic [CELL_MAG_W-1:0] magnitude_t;
+
+  // A cell part is kept as its magnitude and sign, the magnitude of a negative part being its
+  // bitwise complement, which saves a carry and gives the part back exactly.
+  typedef struct packed {
+    magnitude_t larger;
+    magnitude_t smaller;
+    logic swapped;  // the imaginary part is the larger
+    logic negative_re;
+    logic negative_im;
+  } parts_t;
 
   typedef struct packed {
     logic [ESTIMATE_W-1:0] estimate;
-    part_t re;
-    part_t im;
+    parts_t parts;
     logic [CELL_POS_W-1:0] position;
   } candidate_t;
-
-  typedef logic [CELL_MAG_W-1:0] magnitude_t;
 
   // The blend exceeds the larger part exactly where half the smaller exceeds an eighth of the
   // larger, so that test runs beside the sum instead of after it.
@@ -72,10 +80,7 @@ module jh_sob_peak
 
   // STAGES 1 AND 2: ESTIMATES
   // A cell never exceeds 2^22 in magnitude, so its parts keep their low CELL_MAG_W + 1 bits.
-  // The bitwise complement stands in for the negation of a negative part, which saves a carry.
-  part_t part_q1[NUM_CELLS][2];
-  magnitude_t larger_q1[NUM_CELLS];
-  magnitude_t smaller_q1[NUM_CELLS];
+  parts_t parts_q1[NUM_CELLS];
   candidate_t level0_q2[NUM_CELLS];
 
   for (genvar position = 0; position < NUM_CELLS; position++) begin : g_cell
@@ -91,32 +96,52 @@ module jh_sob_peak
 
     always_ff @(posedge clk) begin
       if (dft_peak_valid) begin
-        part_q1[position][0] <= re;
-        part_q1[position][1] <= im;
-        larger_q1[position]  <= (abs_re >= abs_im) ? abs_re : abs_im;
-        smaller_q1[position] <= (abs_re >= abs_im) ? abs_im : abs_re;
+        parts_q1[position].larger <= (abs_re >= abs_im) ? abs_re : abs_im;
+        parts_q1[position].smaller <= (abs_re >= abs_im) ? abs_im : abs_re;
+        parts_q1[position].swapped <= abs_re < abs_im;
+        parts_q1[position].negative_re <= unsigned'(re[PART_W-1]);
+        parts_q1[position].negative_im <= unsigned'(im[PART_W-1]);
       end
     end
 
     always_ff @(posedge clk) begin
       if (valid_q[1]) begin
         level0_q2[position].estimate <= magnitude_estimate(
-            larger_q1[position], smaller_q1[position]
+            parts_q1[position].larger, parts_q1[position].smaller
         );
-        level0_q2[position].re <= part_q1[position][0];
-        level0_q2[position].im <= part_q1[position][1];
+        level0_q2[position].parts <= parts_q1[position];
         level0_q2[position].position <= CELL_POS_W'(position);
       end
     end
   end
 
   // STAGES 3 TO 5: LARGEST ESTIMATE, THE LOWER CELL ON A TIE
-  candidate_t level1_q3[ NUM_CELLS/4];
+  // The last stage rebuilds the winner's parts from magnitude and sign.
+  typedef struct packed {
+    part_t re;
+    part_t im;
+    logic [CELL_POS_W-1:0] position;
+  } winner_t;
+
+  function automatic winner_t rebuild(candidate_t best);
+    magnitude_t magnitude_re;
+    magnitude_t magnitude_im;
+    winner_t rebuilt;
+    magnitude_re = best.parts.swapped ? best.parts.smaller : best.parts.larger;
+    magnitude_im = best.parts.swapped ? best.parts.larger : best.parts.smaller;
+    rebuilt.re = signed'({
+      best.parts.negative_re, best.parts.negative_re ? ~magnitude_re : magnitude_re
+    });
+    rebuilt.im = signed'({
+      best.parts.negative_im, best.parts.negative_im ? ~magnitude_im : magnitude_im
+    });
+    rebuilt.position = best.position;
+    return rebuilt;
+  endfunction
+
+  candidate_t level1_q3[NUM_CELLS/4];
   candidate_t level2_q4[NUM_CELLS/16];
-  // the winner's estimate is not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  candidate_t best_q5;
-  /* verilator lint_on UNUSEDSIGNAL */
+  winner_t best_q5;
 
   for (genvar i = 0; i < NUM_CELLS / 4; i++) begin : g_level1
     always_ff @(posedge clk) begin
@@ -139,7 +164,7 @@ module jh_sob_peak
   // the last level has three candidates, the fourth can never win
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
-      best_q5 <= strongest(level2_q4[0], level2_q4[1], level2_q4[2], '0);
+      best_q5 <= rebuild(strongest(level2_q4[0], level2_q4[1], level2_q4[2], '0));
     end
   end
 
