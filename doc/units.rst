@@ -560,7 +560,10 @@ unit. Cells per unit come from ``make synth-unit`` runs of single units,
 which were not repeated for every unit on this revision. The rows of
 ``jh_select``, ``jh_sob`` and ``jh_loops`` come from ``make synth-unit`` runs
 after the change of the RAM wrapper's macro choice and of the search's
-storage, which the whole build has not been synthesized with yet.
+storage, and the search's row again after its peak and sum widths changed.
+The cells of ``jh_front`` and ``jh_chan`` come from runs after their timing
+fixes, whose register copies add 15 and 3,191 flops to the counts shown.
+The whole build has not been synthesized with these changes yet.
 
 .. list-table::
    :header-rows: 1
@@ -576,13 +579,13 @@ storage, which the whole build has not been synthesized with yet.
      - 0
      - 0
      - 0
-     - 11,682
+     - 12,273
    * - ``jh_chan``
      - 38,555
      - 0
      - 0
      - 0
-     - 187,444
+     - 224,336
    * - ``jh_select``
      - 103,281
      - 0
@@ -590,11 +593,11 @@ storage, which the whole build has not been synthesized with yet.
      - 464
      - 676,499
    * - ``jh_sob``
-     - 620,566
+     - 451,766
      - 0
      - 0
-     - 952
-     - 3,721,950
+     - 920
+     - 2,435,265
    * - hold buffers
      - 2,960
      - 0
@@ -678,10 +681,10 @@ Each array against the bits its job needs:
      - 8 x 8 x 128 x 20 = 163,840
      - One word per context again, 56 macros wide, 8 of 32 rows used.
    * - Search step delay
-     - 368 small macros, 541,696
-     - 8 x 16 x 2,112 = 270,336
+     - 336 small macros, 494,592
+     - 8 x 16 x 1,920 = 245,760
      - The segment sums of both sample phases under the three
-       hypotheses, 2,112 bits and 46 macros wide, in 16 entries by step
+       hypotheses, 1,920 bits and 42 macros wide, in 16 entries by step
        tag, 16 of 32 rows used.
    * - Search step records
      - 136 small macros, 200,192
@@ -758,8 +761,51 @@ The search keeps the segment sums of all three hypotheses for each step in
 its step delay and forms acquisition sums only for the hypothesis nearest
 the step's strongest cell, after reading them back, in the four stages up
 to the one after the decision. Forming them for all three hypotheses before
-the delay took 90,240 registers, against 30,848 now, and a 2,304-bit word
-in the delay instead of 2,112 bits.
+the delay took 90,240 registers, against 30,848, and a 2,304-bit word in
+the delay instead of 2,112 bits, while a segment sum was 22 bits wide.
+
+The search's arithmetic was then cut to what its job needs:
+
+* the peak picks its cell by a magnitude estimate and squares only the
+  winner (see Start-of-burst search above), where it squared all 48 cells;
+* the segment sums add the twiddle products of two symbols in the stage
+  that forms them, where every product had a register;
+* the unrounded twiddled sums, the segment sums and the DFTs take the
+  widths that their bounds need (32 and 33, 20 and 24 bits), where they
+  carried 37, 22 and 26, because a window sample stays within 2^15 and a
+  twiddle's two parts add up to under 1.31.
+
+The DFTs keep their registered twiddle products, because summing them in
+the same stage missed the clock by 95 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth-unit SYNTH_UNIT=sob``
+     - Before
+     - After
+   * - Registers
+     - 620,566
+     - 451,766
+   * - of which segment sums, DFTs, peak
+     - 244,024, 114,744, 126,208
+     - 156,408, 106,728, 55,600
+   * - Cells
+     - 3,721,950
+     - 2,435,265
+   * - Area (um\ :sup:`2`)
+     - 623,172
+     - 436,306
+   * - Small register files
+     - 952
+     - 920
+   * - Worst slack on ideal clocks (ps)
+     - -80.4
+     - -109.3
+
+The worst path of both runs is the window energy sum, whose RTL did not
+change. Both runs meet the clock by the layout estimate of synthesis (42 and
+2 ps).
 
 ``make synth-unit`` gave, before and after these two changes:
 
