@@ -123,6 +123,8 @@ module jh_sob_peak
     logic [CELL_POS_W-1:0] position;
   } winner_t;
 
+  // the winner's estimate is not read
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic winner_t rebuild(candidate_t best);
     magnitude_t magnitude_re;
     magnitude_t magnitude_im;
@@ -138,6 +140,7 @@ module jh_sob_peak
     rebuilt.position = best.position;
     return rebuilt;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   candidate_t level1_q3[NUM_CELLS/4];
   candidate_t level2_q4[NUM_CELLS/16];
