@@ -93,9 +93,10 @@ module jh_front
 
   // The clamped shift is registered so that the update path starts at a flop. A new
   // FRONT_FILTER value takes effect one cycle later. Each rail's update has copies of the
-  // shift of its own, one per half of the shifter, because a single register drives well
-  // over a hundred loads and misses the clock. The attribute keeps synthesis from joining them.
-  localparam int DC_SHIFT_COPIES = 4;  // two rails, two halves
+  // shift of its own, one for the leak and one for the input term, because a single register
+  // drives well over a hundred loads and misses the clock. The attribute keeps synthesis from
+  // joining them.
+  localparam int DC_SHIFT_COPIES = 4;  // two rails, two shifted terms
 
   (* keep *) logic [DC_SHIFT_COPIES-1:0][4:0] dc_shift_copy;
 
