@@ -771,9 +771,9 @@ The search's arithmetic was then cut to what its job needs:
 * the segment sums add the twiddle products of two symbols in the stage
   that forms them, where every product had a register;
 * the unrounded twiddled sums, the segment sums and the DFTs take the
-  widths that their bounds need (32 and 33, 20 and 24 bits), where they
+  widths that their bounds need (32 and 34, 20 and 24 bits), where they
   carried 37, 22 and 26, because a window sample stays within 2^15 and a
-  twiddle's two parts add up to under 1.31.
+  twiddle's two parts add up to at most sqrt(2).
 
 The DFTs keep their registered twiddle products, because summing them in
 the same stage missed the clock by 95 ps.

@@ -19,10 +19,10 @@ package jh_sob_pkg;
   localparam int Y_W = X_W + 1;  // after the preamble sign
   localparam int TW_W = 16;  // twiddle, 1.0 = 2^TW_FRAC
   localparam int TW_FRAC = 14;
-  // A window sample stays within 2^15 in magnitude and a twiddle's two parts add up to under
-  // 1.31, which bounds the sums below.
+  // A window sample stays within 2^15 in magnitude and a twiddle's two parts add up to at most
+  // sqrt(2), which bounds the sums below.
   localparam int PAIR_SUM_W = 32;  // two twiddled terms, below 2^31
-  localparam int HYP_SUM_W = 33;  // eight twiddled terms, unrounded, below 2^32
+  localparam int HYP_SUM_W = 34;  // eight twiddled terms, unrounded, below 2^33
   localparam int SEG_W = 20;  // segment sum, below 2^19
   localparam int CELL_SUM_W = 24;  // frequency cell
   localparam int CELL_MAG_W = 22;  // a cell part's magnitude, below 2^22

@@ -127,8 +127,35 @@ def make_case(rng, kind, guard, rate, **options):
     }
 
 
+def full_scale_case(rng, arrival):
+    """On-time samples at the corners of full scale, each turned to add up in the h = +1 sums.
+
+    The sums of twiddled terms then come near their bound, over 2^32 before rounding.
+    """
+    case = make_case(rng, "noise", 1000, 3, physical=None)
+    case["kind"] = "full_scale"
+    signs = model.preamble_signs(PREAMBLE)
+    for symbol in range(model.PREAMBLE_LEN):
+        offset = symbol % 8
+        weight_re = 1 if model.COS[offset] >= 0 else -1
+        weight_im = 1 if model.SIN[offset] >= 0 else -1
+        n = arrival + 2 * symbol
+        case["re"][n] = 32767 if signs[symbol] * weight_re > 0 else -32768
+        case["im"][n] = 32767 if signs[symbol] * weight_im > 0 else -32768
+        case["re"][n + 1] = case["re"][n]
+        case["im"][n + 1] = case["im"][n]
+    for n in range(arrival):
+        case["re"][n] = 32767 if n % 2 else -32768
+        case["im"][n] = -case["re"][n] - 1
+    case["exp"] = exponents(case["re"] + 1j * case["im"])
+    return case
+
+
 def scenarios(rng):
     cases = []
+    # full-scale windows that drive the twiddled sums to their bound
+    for arrival in (40, 64):
+        cases.append(full_scale_case(rng, arrival))
     # offsets across plus and minus 10% of the symbol rate
     for offset in (-0.10, -0.08, -0.05, -0.03, 0.0, 0.02, 0.04, 0.06, 0.09, 0.10):
         for arrival in (20, 61):
