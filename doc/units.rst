@@ -593,11 +593,11 @@ The whole build has not been synthesized with these changes yet.
      - 464
      - 676,499
    * - ``jh_sob``
-     - 451,766
+     - 452,790
      - 0
      - 0
      - 920
-     - 2,435,265
+     - 2,431,983
    * - hold buffers
      - 2,960
      - 0
@@ -786,26 +786,27 @@ the same stage missed the clock by 95 ps.
      - After
    * - Registers
      - 620,566
-     - 451,766
+     - 452,790
    * - of which segment sums, DFTs, peak
      - 244,024, 114,744, 126,208
-     - 156,408, 106,728, 55,600
+     - 157,432, 106,728, 55,600
    * - Cells
      - 3,721,950
-     - 2,435,265
+     - 2,431,983
    * - Area (um\ :sup:`2`)
      - 623,172
-     - 436,306
+     - 436,142
    * - Small register files
      - 952
      - 920
    * - Worst slack on ideal clocks (ps)
      - -80.4
-     - -109.3
+     - -111.1
 
-The worst path of both runs is the window energy sum, whose RTL did not
-change. Both runs meet the clock by the layout estimate of synthesis (42 and
-2 ps).
+The worst path of both runs on ideal clocks is the window energy sum, whose
+RTL did not change. By the layout estimate of synthesis the run before met
+the clock by 42 ps, and the run after misses it by 53 ps on the hypothesis
+sums of eight twiddled terms, which have +76.8 ps on ideal clocks.
 
 ``make synth-unit`` gave, before and after these two changes:
 
