@@ -91,7 +91,7 @@ module jh_sob_seg
     end
   end
 
-  // STAGES 2 AND 3: SEGMENT SUMS
+  // STAGES 2 TO 4: SEGMENT SUMS
   // Both sample phases are summed under the three hypotheses, so the acquisition sums of the
   // winning hypothesis carry the same in-segment derotation as the DFT input. The twiddle
   // products of a pair of symbols are added in the stage that forms them.
@@ -105,7 +105,9 @@ module jh_sob_seg
   logic signed [SEG_W-1:0] plain_half_q2[2][NUM_SEGMENTS][2][2];  // [phase][segment][half][part]
   pair_sum_t pair_q2[2][NUM_SEGMENTS][HALF][4];  // [phase][segment][pair][twiddled term]
   logic signed [SEG_W-1:0] plain_q3[2][NUM_SEGMENTS][2];
-  hyp_sum_t hyp_q3[2][2][NUM_SEGMENTS][2];  // [phase][h > 0][segment][part]
+  hyp_sum_t term_q3[2][NUM_SEGMENTS][2][4];  // [phase][segment][half][twiddled term]
+  logic signed [SEG_W-1:0] plain_q4[2][NUM_SEGMENTS][2];
+  hyp_sum_t hyp_q4[2][2][NUM_SEGMENTS][2];  // [phase][h > 0][segment][part]
 
   for (genvar phase = 0; phase < 2; phase++) begin : g_phase
     for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_segment
@@ -155,40 +157,51 @@ module jh_sob_seg
         end
       end
 
-      // h = +1 multiplies by the conjugate twiddle, h = -1 by the twiddle. Each sum is written
-      // out whole, so that synthesis builds it as one tree.
-      hyp_sum_t re_cos[HALF];
-      hyp_sum_t re_sin[HALF];
-      hyp_sum_t im_cos[HALF];
-      hyp_sum_t im_sin[HALF];
-
-      for (genvar pair = 0; pair < HALF; pair++) begin : g_widen
-        assign re_cos[pair] = hyp_sum_t'(pair_q2[phase][segment][pair][RE_COS]);
-        assign re_sin[pair] = hyp_sum_t'(pair_q2[phase][segment][pair][RE_SIN]);
-        assign im_cos[pair] = hyp_sum_t'(pair_q2[phase][segment][pair][IM_COS]);
-        assign im_sin[pair] = hyp_sum_t'(pair_q2[phase][segment][pair][IM_SIN]);
+      // each twiddled term summed over half a segment
+      for (genvar half = 0; half < 2; half++) begin : g_half_term
+        for (genvar term = 0; term < 4; term++) begin : g_term
+          always_ff @(posedge clk) begin
+            if (valid_q[2]) begin
+              term_q3[phase][segment][half][term] <=
+                  hyp_sum_t'(pair_q2[phase][segment][2*half][term]) +
+                  hyp_sum_t'(pair_q2[phase][segment][2*half+1][term]);
+            end
+          end
+        end
       end
 
+      // h = +1 multiplies by the conjugate twiddle, h = -1 by the twiddle
       always_ff @(posedge clk) begin
-        if (valid_q[2]) begin
-          hyp_q3[phase][1][segment][0] <= re_cos[0] + re_cos[1] + re_cos[2] + re_cos[3] +
-              im_sin[0] + im_sin[1] + im_sin[2] + im_sin[3];
-          hyp_q3[phase][1][segment][1] <= im_cos[0] + im_cos[1] + im_cos[2] + im_cos[3] -
-              re_sin[0] - re_sin[1] - re_sin[2] - re_sin[3];
-          hyp_q3[phase][0][segment][0] <= re_cos[0] + re_cos[1] + re_cos[2] + re_cos[3] -
-              im_sin[0] - im_sin[1] - im_sin[2] - im_sin[3];
-          hyp_q3[phase][0][segment][1] <= im_cos[0] + im_cos[1] + im_cos[2] + im_cos[3] +
-              re_sin[0] + re_sin[1] + re_sin[2] + re_sin[3];
+        if (valid_q[3]) begin
+          hyp_q4[phase][1][segment][0] <= term_q3[phase][segment][0][RE_COS] +
+              term_q3[phase][segment][1][RE_COS] + term_q3[phase][segment][0][IM_SIN] +
+              term_q3[phase][segment][1][IM_SIN];
+          hyp_q4[phase][1][segment][1] <= term_q3[phase][segment][0][IM_COS] +
+              term_q3[phase][segment][1][IM_COS] - term_q3[phase][segment][0][RE_SIN] -
+              term_q3[phase][segment][1][RE_SIN];
+          hyp_q4[phase][0][segment][0] <= term_q3[phase][segment][0][RE_COS] +
+              term_q3[phase][segment][1][RE_COS] - term_q3[phase][segment][0][IM_SIN] -
+              term_q3[phase][segment][1][IM_SIN];
+          hyp_q4[phase][0][segment][1] <= term_q3[phase][segment][0][IM_COS] +
+              term_q3[phase][segment][1][IM_COS] + term_q3[phase][segment][0][RE_SIN] +
+              term_q3[phase][segment][1][RE_SIN];
+        end
+      end
+
+      for (genvar part = 0; part < 2; part++) begin : g_plain_carry
+        always_ff @(posedge clk) begin
+          if (valid_q[3]) begin
+            plain_q4[phase][segment][part] <= plain_q3[phase][segment][part];
+          end
         end
       end
     end
   end
 
-  // STAGE 4: ROUNDING AND SEGMENT SIGN
+  // STAGE 5: ROUNDING AND SEGMENT SIGN
   // Under h = +1 or -1 the segment start advances by half a turn per segment, so odd
   // segments change sign after rounding. Every output array is written by one process,
   // because its elements share one packed variable.
-  sob_hyp_sums_t sums_q4;
   sob_hyp_sums_t sums_q5;
 
   function automatic logic signed [SEG_W-1:0] round_hyp(hyp_sum_t sum, logic negate);
@@ -198,29 +211,21 @@ module jh_sob_seg
   endfunction
 
   always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
+    if (valid_q[4]) begin
       for (int phase = 0; phase < 2; phase++) begin
         for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
           for (int positive = 0; positive < 2; positive++) begin
-            sums_q4[phase][2*positive][segment].re <= round_hyp(
-                hyp_q3[phase][positive][segment][0], segment % 2 == 1
+            sums_q5[phase][2*positive][segment].re <= round_hyp(
+                hyp_q4[phase][positive][segment][0], segment % 2 == 1
             );
-            sums_q4[phase][2*positive][segment].im <= round_hyp(
-                hyp_q3[phase][positive][segment][1], segment % 2 == 1
+            sums_q5[phase][2*positive][segment].im <= round_hyp(
+                hyp_q4[phase][positive][segment][1], segment % 2 == 1
             );
           end
-          sums_q4[phase][1][segment].re <= plain_q3[phase][segment][0];
-          sums_q4[phase][1][segment].im <= plain_q3[phase][segment][1];
+          sums_q5[phase][1][segment].re <= plain_q4[phase][segment][0];
+          sums_q5[phase][1][segment].im <= plain_q4[phase][segment][1];
         end
       end
-    end
-  end
-
-  // STAGE 5: SUMS CARRIED
-  // The sums take five stages in all, which the search's step delay is sized by.
-  always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      sums_q5 <= sums_q4;
     end
   end
 
