@@ -593,11 +593,11 @@ The whole build has not been synthesized with these changes yet.
      - 464
      - 676,499
    * - ``jh_sob``
-     - 452,790
+     - 476,326
      - 0
      - 0
      - 920
-     - 2,431,983
+     - 2,471,942
    * - hold buffers
      - 2,960
      - 0
@@ -786,27 +786,29 @@ the same stage missed the clock by 95 ps.
      - After
    * - Registers
      - 620,566
-     - 452,790
+     - 476,326
    * - of which segment sums, DFTs, peak
      - 244,024, 114,744, 126,208
-     - 157,432, 106,728, 55,600
+     - 180,968, 106,728, 55,600
    * - Cells
      - 3,721,950
-     - 2,431,983
+     - 2,471,942
    * - Area (um\ :sup:`2`)
      - 623,172
-     - 436,142
+     - 446,159
    * - Small register files
      - 952
      - 920
    * - Worst slack on ideal clocks (ps)
      - -80.4
-     - -111.1
+     - -109.3
 
 The worst path of both runs on ideal clocks is the window energy sum, whose
-RTL did not change. By the layout estimate of synthesis the run before met
-the clock by 42 ps, and the run after misses it by 53 ps on the hypothesis
-sums of eight twiddled terms, which have +76.8 ps on ideal clocks.
+RTL did not change. Both meet the clock by the layout estimate of synthesis
+(42 and 20 ps). Each twiddled term is summed over half a segment in stage 3
+and the hypothesis sums are formed in stage 4, because the sums of eight
+terms in one stage missed the layout estimate by 53 ps; that costs 23,536
+registers against the single stage.
 
 ``make synth-unit`` gave, before and after these two changes:
 
