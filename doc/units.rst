@@ -170,11 +170,24 @@ is seen as such. A metric above the lower threshold opens a max search over
 eligible and above the upper threshold, otherwise the search continues.
 When no eligible step remains, the context is missed.
 
-The metric of a step is ``|C|^2 / (32 E)``, where ``C`` is the largest of
-the 48 cells (each a coherent sum over the 64 on-time samples of the
-candidate, as the segment sums and DFTs form it) and ``E`` is the energy of
-the 128 window samples. A noiseless burst on time and on a cell gives 1.
-It is compared with thresholds by cross-multiplication, never divided.
+The metric of a step is ``|C|^2 / (32 E)``, where ``C`` is the cell that
+the step picks among its 48 cells (each a coherent sum over the 64 on-time
+samples of the candidate, as the segment sums and DFTs form it) and ``E``
+is the energy of the 128 window samples. A noiseless burst on time and on
+a cell gives 1. It is compared with thresholds by cross-multiplication,
+never divided.
+
+The step picks the cell with the largest magnitude estimate
+``max(L, L - floor(L / 8) + floor(S / 2))``, where ``L`` and ``S`` are the
+larger and the smaller of the two parts of the cell, each taken as ``v``
+when ``v >= 0`` and as ``-v - 1`` when negative. A tie goes to the lowest
+position, counting hypotheses from ``h = -1`` and within each the plain DFT
+outputs 0 to 7 before the half-cell outputs 0 to 7. ``|C|^2`` is then the
+exact power of the picked cell. Apart from a few units of rounding, the
+estimate lies between 0.970 and 1.008 times ``|C|``, so where two cells are
+within 0.33 dB of each other the search may pick the weaker one. The
+search's own unit test follows this rule, while the reference model takes
+the exact largest cell.
 
 ``sob_all_outcome_valid[p]`` with ``sob_all_outcome[p]`` reports each armed
 context exactly once: detected with its ``start_index``, or missed. It
@@ -658,7 +671,10 @@ unit. Cells per unit come from ``make synth-unit`` runs of single units,
 which were not repeated for every unit on this revision. The rows of
 ``jh_select``, ``jh_sob`` and ``jh_loops`` come from ``make synth-unit`` runs
 after the change of the RAM wrapper's macro choice and of the search's
-storage, which the whole build has not been synthesized with yet.
+storage, and the search's row again after its peak and sum widths changed.
+The cells of ``jh_front`` and ``jh_chan`` come from runs after their timing
+fixes, whose register copies add 15 and 3,191 flops to the counts shown.
+The whole build has not been synthesized with these changes yet.
 
 .. list-table::
    :header-rows: 1
@@ -674,13 +690,13 @@ storage, which the whole build has not been synthesized with yet.
      - 0
      - 0
      - 0
-     - 11,682
+     - 12,273
    * - ``jh_chan``
      - 38,555
      - 0
      - 0
      - 0
-     - 187,444
+     - 224,336
    * - ``jh_select``
      - 103,281
      - 0
@@ -688,11 +704,11 @@ storage, which the whole build has not been synthesized with yet.
      - 464
      - 676,499
    * - ``jh_sob``
-     - 620,566
+     - 476,326
      - 0
      - 0
-     - 952
-     - 3,721,950
+     - 920
+     - 2,471,942
    * - hold buffers
      - 2,960
      - 0
@@ -776,10 +792,10 @@ Each array against the bits its job needs:
      - 8 x 8 x 128 x 20 = 163,840
      - One word per context again, 56 macros wide, 8 of 32 rows used.
    * - Search step delay
-     - 368 small macros, 541,696
-     - 8 x 16 x 2,112 = 270,336
+     - 336 small macros, 494,592
+     - 8 x 16 x 1,920 = 245,760
      - The segment sums of both sample phases under the three
-       hypotheses, 2,112 bits and 46 macros wide, in 16 entries by step
+       hypotheses, 1,920 bits and 42 macros wide, in 16 entries by step
        tag, 16 of 32 rows used.
    * - Search step records
      - 136 small macros, 200,192
@@ -856,8 +872,54 @@ The search keeps the segment sums of all three hypotheses for each step in
 its step delay and forms acquisition sums only for the hypothesis nearest
 the step's strongest cell, after reading them back, in the four stages up
 to the one after the decision. Forming them for all three hypotheses before
-the delay took 90,240 registers, against 30,848 now, and a 2,304-bit word
-in the delay instead of 2,112 bits.
+the delay took 90,240 registers, against 30,848, and a 2,304-bit word in
+the delay instead of 2,112 bits, while a segment sum was 22 bits wide.
+
+The search's arithmetic was then cut to what its job needs:
+
+* the peak picks its cell by a magnitude estimate and squares only the
+  winner (see Start-of-burst search above), where it squared all 48 cells;
+* the segment sums add the twiddle products of two symbols in the stage
+  that forms them, where every product had a register;
+* the unrounded twiddled sums, the segment sums and the DFTs take the
+  widths that their bounds need (32 and 34, 20 and 24 bits), where they
+  carried 37, 22 and 26, because a window sample stays within 2^15 and a
+  twiddle's two parts add up to at most sqrt(2).
+
+The DFTs keep their registered twiddle products, because summing them in
+the same stage missed the clock by 95 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth-unit SYNTH_UNIT=sob``
+     - Before
+     - After
+   * - Registers
+     - 620,566
+     - 476,326
+   * - of which segment sums, DFTs, peak
+     - 244,024, 114,744, 126,208
+     - 180,968, 106,728, 55,600
+   * - Cells
+     - 3,721,950
+     - 2,471,942
+   * - Area (um\ :sup:`2`)
+     - 623,172
+     - 446,159
+   * - Small register files
+     - 952
+     - 920
+   * - Worst slack on ideal clocks (ps)
+     - -80.4
+     - -109.3
+
+The worst path of both runs on ideal clocks is the window energy sum, whose
+RTL did not change. Both meet the clock by the layout estimate of synthesis
+(42 and 20 ps). Each twiddled term is summed over half a segment in stage 3
+and the hypothesis sums are formed in stage 4, because the sums of eight
+terms in one stage missed the layout estimate by 53 ps; that costs 23,536
+registers against the single stage.
 
 ``make synth-unit`` gave, before and after these two changes:
 
