@@ -1,0 +1,1 @@
+../report/jh_report_fifo.sv
