@@ -25,22 +25,75 @@ module jh_report_fifo #(
   logic [1:0][WIDTH-1:0] queue_q;
   logic [WIDTH-1:0] ram_rdata;
 
-  logic pop_ok;
   logic full;
-  logic [1:0] kept;
-  logic direct;
+
+  assign full = count_q == (PTR_W + 1)'($unsigned(DEPTH));
+
+  // NEXT STATE FOR EITHER POP
+  // The pop comes late in the cycle from the user's choice, so the next state is worked out
+  // for both of its values and picked last.
+  logic [1:0] push_accept_case;
+  logic [1:0] ram_write_case;
+  logic [1:0] ram_read_case;
+  logic [1:0][PTR_W:0] count_case;
+  logic [1:0][PTR_W:0] ram_count_case;
+  logic [1:0][1:0] queue_valid_case;
+  logic [1:0][1:0][WIDTH-1:0] queue_case;
+
+  for (genvar p = 0; p < 2; p++) begin : g_case
+    logic pop_ok;
+    logic [1:0] kept;
+    logic direct;
+
+    assign pop_ok = (p == 1) && queue_valid_q[0];
+    assign push_accept_case[p] = push_valid && (!full || pop_ok);
+    assign kept = 2'(queue_valid_q[0]) + 2'(queue_valid_q[1]) - 2'(pop_ok);
+
+    // Words go straight to the queue only when nothing older is in the RAM or on its way out.
+    assign direct = push_accept_case[p] && (ram_count_q == '0) && !landing_q && (kept < 2'd2);
+    assign ram_write_case[p] = push_accept_case[p] && !direct;
+    assign ram_read_case[p] = (ram_count_q != '0) && ((kept + 2'(landing_q)) <= 2'd1);
+
+    assign count_case[p] = count_q + (PTR_W + 1)'(push_accept_case[p]) - (PTR_W + 1)'(pop_ok);
+    assign ram_count_case[p] = ram_count_q + (PTR_W + 1)'(ram_write_case[p]) -
+        (PTR_W + 1)'(ram_read_case[p]);
+
+    always_comb begin
+      queue_valid_case[p] = '0;
+      queue_case[p] = queue_q;
+      if (pop_ok) begin
+        queue_valid_case[p][0] = queue_valid_q[1];
+        queue_case[p][0] = queue_q[1];
+      end else begin
+        queue_valid_case[p] = queue_valid_q;
+      end
+      if (landing_q) begin
+        if (!queue_valid_case[p][0]) begin
+          queue_valid_case[p][0] = 1'b1;
+          queue_case[p][0] = ram_rdata;
+        end else begin
+          queue_valid_case[p][1] = 1'b1;
+          queue_case[p][1] = ram_rdata;
+        end
+      end
+      if (direct) begin
+        if (!queue_valid_case[p][0]) begin
+          queue_valid_case[p][0] = 1'b1;
+          queue_case[p][0] = push_data;
+        end else begin
+          queue_valid_case[p][1] = 1'b1;
+          queue_case[p][1] = push_data;
+        end
+      end
+    end
+  end
+
   logic ram_write;
   logic ram_read;
 
-  assign pop_ok = pop && queue_valid_q[0];
-  assign full = count_q == (PTR_W + 1)'($unsigned(DEPTH));
-  assign push_accept = push_valid && (!full || pop_ok);
-  assign kept = 2'(queue_valid_q[0]) + 2'(queue_valid_q[1]) - 2'(pop_ok);
-
-  // Words go straight to the queue only when nothing older is in the RAM or on its way out.
-  assign direct = push_accept && (ram_count_q == '0) && !landing_q && (kept < 2'd2);
-  assign ram_write = push_accept && !direct;
-  assign ram_read = (ram_count_q != '0) && ((kept + 2'(landing_q)) <= 2'd1);
+  assign push_accept = push_accept_case[pop];
+  assign ram_write = ram_write_case[pop];
+  assign ram_read = ram_read_case[pop];
 
   jh_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -56,38 +109,6 @@ module jh_report_fifo #(
   );
 
   // OUTPUT QUEUE
-  logic [1:0] queue_valid_next;
-  logic [1:0][WIDTH-1:0] queue_next;
-
-  always_comb begin
-    queue_valid_next = '0;
-    queue_next = queue_q;
-    if (pop_ok) begin
-      queue_valid_next[0] = queue_valid_q[1];
-      queue_next[0] = queue_q[1];
-    end else begin
-      queue_valid_next = queue_valid_q;
-    end
-    if (landing_q) begin
-      if (!queue_valid_next[0]) begin
-        queue_valid_next[0] = 1'b1;
-        queue_next[0] = ram_rdata;
-      end else begin
-        queue_valid_next[1] = 1'b1;
-        queue_next[1] = ram_rdata;
-      end
-    end
-    if (direct) begin
-      if (!queue_valid_next[0]) begin
-        queue_valid_next[0] = 1'b1;
-        queue_next[0] = push_data;
-      end else begin
-        queue_valid_next[1] = 1'b1;
-        queue_next[1] = push_data;
-      end
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
@@ -97,17 +118,17 @@ module jh_report_fifo #(
       landing_q <= 1'b0;
       queue_valid_q <= '0;
     end else begin
-      count_q <= count_q + (PTR_W + 1)'(push_accept) - (PTR_W + 1)'(pop_ok);
-      ram_count_q <= ram_count_q + (PTR_W + 1)'(ram_write) - (PTR_W + 1)'(ram_read);
+      count_q <= count_case[pop];
+      ram_count_q <= ram_count_case[pop];
       wr_ptr_q <= wr_ptr_q + PTR_W'(ram_write);
       rd_ptr_q <= rd_ptr_q + PTR_W'(ram_read);
       landing_q <= ram_read;
-      queue_valid_q <= queue_valid_next;
+      queue_valid_q <= queue_valid_case[pop];
     end
   end
 
   always_ff @(posedge clk) begin
-    queue_q <= queue_next;
+    queue_q <= queue_case[pop];
   end
 
   assign head_valid = queue_valid_q[0];
