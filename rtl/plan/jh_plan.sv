@@ -207,7 +207,8 @@ module jh_plan
   logic [FRAME_NUM_W-1:0] exam_frame_q;
   logic [PLAN_IDX_W-1:0] exam_index_q;
   walk_entry_t exam_entry_q;
-  logic [TICK_W-1:0] exam_open_base_q;
+  logic [TICK_W-1:0] exam_open_tick_q;
+  logic [TICK_W-1:0] exam_arm_tick_q;
   logic [GUARD_W-1:0] exam_guard_q;
   logic range_pop;
   logic range_valid;
@@ -217,6 +218,7 @@ module jh_plan
       .NUM_ENTRIES          (NUM_ENTRIES),
       .FRAME_LEAD_TICKS     (FRAME_LEAD_TICKS),
       .ARM_LEAD_MAX_TICKS   (int'(ARM_LEAD_TICKS[0])),
+      .ARM_LEAD_TICKS       (ARM_LEAD_TICKS),
       .REPORT_LATENCY_CYCLES(REPORT_LATENCY_CYCLES),
       .TICK_RESET           (TICK_RESET)
   ) u_walk (
@@ -251,7 +253,8 @@ module jh_plan
       .exam_frame_q     (exam_frame_q),
       .exam_index_q     (exam_index_q),
       .exam_entry_q     (exam_entry_q),
-      .exam_open_base_q (exam_open_base_q),
+      .exam_open_tick_q (exam_open_tick_q),
+      .exam_arm_tick_q  (exam_arm_tick_q),
       .exam_guard_q     (exam_guard_q),
       .range_pop        (range_pop),
       .range_valid      (range_valid),
@@ -291,7 +294,8 @@ module jh_plan
       .exam_frame_q           (exam_frame_q),
       .exam_index_q           (exam_index_q),
       .exam_entry_q           (exam_entry_q),
-      .exam_open_base_q       (exam_open_base_q),
+      .exam_open_tick_q       (exam_open_tick_q),
+      .exam_arm_tick_q        (exam_arm_tick_q),
       .exam_guard_q           (exam_guard_q),
       .held_q                 (held_q),
       .free_ctx               (free_ctx),

@@ -29,7 +29,8 @@ module jh_plan_arm
     input  logic        [FRAME_NUM_W-1:0] exam_frame_q,
     input  logic        [ PLAN_IDX_W-1:0] exam_index_q,
     input  walk_entry_t                   exam_entry_q,
-    input  logic        [     TICK_W-1:0] exam_open_base_q,
+    input  logic        [     TICK_W-1:0] exam_open_tick_q,
+    input  logic        [     TICK_W-1:0] exam_arm_tick_q,
     input  logic        [    GUARD_W-1:0] exam_guard_q,
 
     // CONTEXTS
@@ -57,6 +58,18 @@ module jh_plan_arm
   ));
   localparam logic [TICK_W-1:0] REJECT_LEAD = TICK_W'(ARM_LEAD_TICKS[0]) + DUE_LEAD;
   localparam logic [CMP_W-1:0] ARM_LATE = CMP_W'($unsigned(ARM_MIN_LEAD_TICKS / 2));
+  localparam int LOW_W = CMP_W / 2;
+
+  // Top bit of a - b, the upper half worked out for both borrows of the lower half.
+  function automatic logic diff_sign(input logic [CMP_W-1:0] a, input logic [CMP_W-1:0] b);
+    logic [LOW_W:0] low;
+    logic [CMP_W-LOW_W-1:0] high_borrow0;
+    logic [CMP_W-LOW_W-1:0] high_borrow1;
+    low = {1'b0, a[LOW_W-1:0]} - {1'b0, b[LOW_W-1:0]};
+    high_borrow0 = a[CMP_W-1:LOW_W] - b[CMP_W-1:LOW_W];
+    high_borrow1 = a[CMP_W-1:LOW_W] + ~b[CMP_W-1:LOW_W];
+    return low[LOW_W] ? high_borrow1[CMP_W-LOW_W-1] : high_borrow0[CMP_W-LOW_W-1];
+  endfunction
 
   // Rejects are due A_max + 2 L after a cycle's tick, which keeps them on the cycle grid.
   if (ARM_LEAD_TICKS[0][0]) begin : g_even_check
@@ -125,9 +138,8 @@ module jh_plan_arm
     push_word.frame = exam_frame_q;
     push_word.index = exam_index_q;
     push_word.entry = exam_entry_q;
-    push_word.open_tick = exam_open_base_q + TICK_W'(exam_entry_q.tick);
-    push_word.arm_tick = exam_open_base_q + TICK_W'(exam_entry_q.tick) -
-        TICK_W'(ARM_LEAD_TICKS[exam_entry_q.fields.rate]);
+    push_word.open_tick = exam_open_tick_q;
+    push_word.arm_tick = exam_arm_tick_q;
     push_word.guard = exam_guard_q;
   end
 
@@ -161,35 +173,38 @@ module jh_plan_arm
   logic no_context;
 
   for (genvar r = 0; r < 4; r++) begin : g_due
-    logic [CMP_W-1:0] wait_ticks;
-    assign wait_ticks = tick_q[CMP_W-1:0] - head[r].arm_tick[CMP_W-1:0];
     logic [CMP_W-1:0] lead_ticks;
-    assign due[r] = head_valid[r] && !wait_ticks[CMP_W-1];
+    assign due[r] = head_valid[r] && !diff_sign(tick_q[CMP_W-1:0], head[r].arm_tick[CMP_W-1:0]);
     assign lead_ticks = head[r].open_tick[CMP_W-1:0] - tick_q[CMP_W-1:0];
     assign head_late[r] = $signed(lead_ticks) < $signed(ARM_LATE);
     for (genvar s = 0; s < 4; s++) begin : g_order
       if (r == s) begin : g_self
         assign ahead[r][s] = 1'b1;
       end else begin : g_other
-        logic [CMP_W-1:0] tick_diff;
+        logic tick_equal;
+        logic tick_before;
         logic [FRAME_NUM_W-1:0] frame_diff;
-        assign tick_diff = head[r].arm_tick[CMP_W-1:0] - head[s].arm_tick[CMP_W-1:0];
+        assign tick_equal = head[r].arm_tick[CMP_W-1:0] == head[s].arm_tick[CMP_W-1:0];
+        assign tick_before = diff_sign(head[r].arm_tick[CMP_W-1:0], head[s].arm_tick[CMP_W-1:0]);
         assign frame_diff = head[r].frame - head[s].frame;
-        assign ahead[r][s] = (tick_diff != '0) ? tick_diff[CMP_W-1] :
+        assign ahead[r][s] = !tick_equal ? tick_before :
             (frame_diff != '0) ? frame_diff[FRAME_NUM_W-1] : (head[r].index < head[s].index);
       end
     end
     assign take_pick[r] = due[r] && (&(ahead[r] | ~due));
   end
 
+  // At most one head is picked, so an AND-OR takes its word.
+  logic [$bits(waiting_t)-1:0] taken_bits;
+
   always_comb begin
-    taken = head[0];
-    for (int r = 1; r < 4; r++) begin
-      if (take_pick[r]) begin
-        taken = head[r];
-      end
+    taken_bits = '0;
+    for (int r = 0; r < 4; r++) begin
+      taken_bits = taken_bits | ($bits(waiting_t)'(head[r]) & {$bits(waiting_t){take_pick[r]}});
     end
   end
+
+  assign taken = waiting_t'(taken_bits);
 
   assign take = |take_pick;
   assign late = |(take_pick & head_late);

@@ -6,6 +6,7 @@ module jh_plan_walk
     parameter int NUM_ENTRIES = PLAN_ENTRIES,
     parameter int FRAME_LEAD_TICKS = FRAME_LEAD,
     parameter int ARM_LEAD_MAX_TICKS = ARM_LEAD_MAX,
+    parameter logic [3:0][ARM_LEAD_W-1:0] ARM_LEAD_TICKS = ARM_LEAD_RATE,
     parameter int REPORT_LATENCY_CYCLES = REPORT_LATENCY,
     parameter logic [TICK_W-1:0] TICK_RESET = '0,
     localparam int ADDR_W = $clog2(NUM_ENTRIES),
@@ -49,7 +50,8 @@ module jh_plan_walk
     output logic        [FRAME_NUM_W-1:0] exam_frame_q,
     output logic        [ PLAN_IDX_W-1:0] exam_index_q,
     output walk_entry_t                   exam_entry_q,
-    output logic        [     TICK_W-1:0] exam_open_base_q,   // F - G
+    output logic        [     TICK_W-1:0] exam_open_tick_q,
+    output logic        [     TICK_W-1:0] exam_arm_tick_q,    // open tick - A(rate)
     output logic        [    GUARD_W-1:0] exam_guard_q,
 
     // FRAME-ENDED RANGES
@@ -144,7 +146,58 @@ module jh_plan_walk
   assign engine_addr = (idx_next == '0) ? ADDR_W'(1) : ADDR_W'(idx_next);
 
   // EXAMINED ENTRY
+  // The open and arm ticks are summed here, where the head comes early in the cycle, and not
+  // after the examined entry's registers, where the sums fanned out to the four arm queues.
+  localparam int BLOCK_W = PLAN_TICK_W / 2;
+  localparam int LEAD_SUM_W = GUARD_W + 1;
+
+  if ((PLAN_TICK_W != 2 * BLOCK_W) || (TICK_W != 3 * BLOCK_W)) begin : g_block_check
+    $error("the tick sums take three blocks of half a plan tick");
+  end
+
+  // F + plan tick - offset. The offset (G, or G + A(r)) comes early from registers and the
+  // head late from the bank, so the three terms are first reduced to two, the low two blocks
+  // are summed with the middle one worked out for both carries in, and the high block is
+  // picked among F - 1, F and F + 1 by the carry out of the low two.
+  function automatic logic [TICK_W-1:0] open_sum(input logic [TICK_W-1:0] start,
+                                                 input logic [PLAN_TICK_W-1:0] tick,
+                                                 input logic [LEAD_SUM_W-1:0] offset);
+    logic [PLAN_TICK_W-1:0] start_low;
+    logic [PLAN_TICK_W-1:0] minus;  // -offset - 1 in the low blocks
+    logic [PLAN_TICK_W-1:0] save_sum;
+    logic [PLAN_TICK_W-1:0] save_carry;
+    logic [BLOCK_W:0] low;
+    logic [BLOCK_W:0] mid_carry0;
+    logic [BLOCK_W:0] mid_carry1;
+    logic mid_carry;
+    logic [1:0] high_carry;
+    logic [BLOCK_W-1:0] high;
+    start_low = start[PLAN_TICK_W-1:0];
+    minus = ~PLAN_TICK_W'(offset);
+    save_sum = start_low ^ tick ^ minus;
+    save_carry = (start_low & tick) | (start_low & minus) | (tick & minus);
+    low = {1'b0, save_sum[BLOCK_W-1:0]} + {1'b0, save_carry[BLOCK_W-2:0], 1'b1};
+    mid_carry0 = {1'b0, save_sum[PLAN_TICK_W-1:BLOCK_W]} +
+        {1'b0, save_carry[PLAN_TICK_W-2:BLOCK_W-1]};
+    mid_carry1 = {1'b0, save_sum[PLAN_TICK_W-1:BLOCK_W]} +
+        {1'b0, save_carry[PLAN_TICK_W-2:BLOCK_W-1]} + (BLOCK_W + 1)'(1'b1);
+    mid_carry = low[BLOCK_W];
+    high_carry = 2'(save_carry[PLAN_TICK_W-1]) +
+        2'(mid_carry ? mid_carry1[BLOCK_W] : mid_carry0[BLOCK_W]);
+    case (high_carry)
+      2'd0: high = start[TICK_W-1:PLAN_TICK_W] - BLOCK_W'(1'b1);
+      2'd1: high = start[TICK_W-1:PLAN_TICK_W];
+      default: high = start[TICK_W-1:PLAN_TICK_W] + BLOCK_W'(1'b1);
+    endcase
+    return {high, mid_carry ? mid_carry1[BLOCK_W-1:0] : mid_carry0[BLOCK_W-1:0], low[BLOCK_W-1:0]};
+  endfunction
+
   jh_status_e exam_status;
+  logic [3:0][LEAD_SUM_W-1:0] arm_offset;  // G + A(r)
+
+  for (genvar r = 0; r < 4; r++) begin : g_arm_offset
+    assign arm_offset[r] = LEAD_SUM_W'(guard_q) + LEAD_SUM_W'(ARM_LEAD_TICKS[r]);
+  end
 
   always_comb begin
     if (invalid) begin
@@ -179,7 +232,8 @@ module jh_plan_walk
       exam_frame_q <= cur_frame_q;
       exam_index_q <= PLAN_IDX_W'(cur_idx_q);
       exam_entry_q <= head;
-      exam_open_base_q <= cur_start_q - TICK_W'(guard_q);
+      exam_open_tick_q <= open_sum(cur_start_q, head.tick, LEAD_SUM_W'(guard_q));
+      exam_arm_tick_q <= open_sum(cur_start_q, head.tick, arm_offset[head.fields.rate]);
       exam_guard_q <= guard_q;
     end
   end
@@ -226,6 +280,21 @@ module jh_plan_walk
   ))) ? REL_MAX : $signed(
       REL_W'(delta_full)
   );
+  // The limit G + job delta sums the frame starts and G in one carry-save step, so the
+  // subtract and the add do not run one after the other.
+  logic signed [REL_W-1:0] job_limit;
+  logic [REL_W-1:0] limit_sum;
+  logic [REL_W-2:0] limit_carry;  // the top carry falls outside the sum
+  logic [REL_W-1:0] start_minus;  // -F - 1 of the walk
+
+  assign start_minus = ~cur_start_q[REL_W-1:0];
+  assign limit_sum = job_start[REL_W-1:0] ^ start_minus ^ REL_W'(guard_q);
+  assign limit_carry = (job_start[REL_W-2:0] & start_minus[REL_W-2:0]) |
+      (job_start[REL_W-2:0] & (REL_W - 1)'(guard_q)) |
+      (start_minus[REL_W-2:0] & (REL_W - 1)'(guard_q));
+  assign job_limit = (delta_full >= TICK_W'($unsigned(REL_MAX))) ?
+      REL_MAX + $signed(REL_W'(guard_q)) : $signed(limit_sum + {limit_carry, 1'b1});
+
   assign cur_last = PLAN_IDX_W'(cur_count_q - 1'b1);
   assign cur_remaining = cur_valid_q && (idx_next < cur_count_q);
 
@@ -294,7 +363,7 @@ module jh_plan_walk
         rel_open_lead_q <= lead_step;
         rel_open_min_q  <= min_step;
       end
-      next_open_limit_q <= (walk_defer ? job_delta : nxt_delta_q) + $signed(REL_W'(guard_q));
+      next_open_limit_q <= walk_defer ? job_limit : nxt_delta_q + $signed(REL_W'(guard_q));
     end
   end
 
