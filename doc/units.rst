@@ -569,7 +569,11 @@ unit. Cells per unit come from ``make synth-unit`` runs of single units,
 which were not repeated for every unit on this revision. The rows of
 ``jh_select``, ``jh_sob`` and ``jh_loops`` come from ``make synth-unit`` runs
 after the change of the RAM wrapper's macro choice and of the search's
-storage, which the whole build has not been synthesized with yet.
+storage, which the whole build has not been synthesized with yet. The rows of
+``jh_plan`` and ``jh_report`` come from ``make synth-unit SYNTH_UNIT=plan``
+and ``make synth-unit SYNTH_UNIT=report`` on this revision, with the arm
+queues, the plan's reject queue and the record store of 512 slots, and count
+the unit's own registers in the Flops column.
 
 .. list-table::
    :header-rows: 1
@@ -635,17 +639,17 @@ storage, which the whole build has not been synthesized with yet.
      - 0
      - 92,551
    * - ``jh_plan``
-     - 3,582
+     - 6,209
      - 16
+     - 24
      - 0
-     - 0
-     - 17,275
+     - 27,233
    * - ``jh_report``
-     - 13,399
+     - 16,491
      - 0
-     - 80
+     - 88
      - 0
-     - 67,786
+     - 83,715
    * - ``jh_host`` and the configuration copies
      - 1,695
      - 0
@@ -722,8 +726,43 @@ Each array against the bits its job needs:
      - 64 macros, 524,288
      - 8,192 entries, two whole banks of rejects
      - none beyond the word width
+   * - Arm queues
+     - 16 macros, 131,072
+     - 4 x 64 x 245 = 62,720
+     - A 245-bit waiting entry takes four 64-bit macros, and 64 of each
+       macro's 128 rows are used.
+   * - Plan reject queue
+     - 8 macros, 65,536
+     - 512 x 114 = 58,368
+     - Two 64-bit macros carry the 114-bit word of one cycle's rejects.
+   * - Report due list of armed records
+     - 8 macros, 65,536
+     - 512 x 66 = 33,792
+     - Two 64-bit macros carry the 66-bit word.
 
-Small macros are ``fakeregfile_32x46``. The other macros are
+At 3.0 ns, ``make synth-unit SYNTH_UNIT=plan`` gives a worst slack of
++75.2 ps before repair and +29 ps by the layout estimate (area
+64,303 um\ :sup:`2`), and ``make synth-unit SYNTH_UNIT=report`` gives
++111.9 ps and +16 ps (area 36,185 um\ :sup:`2`). The first plan build with
+the arm queues missed by 829 ps (total negative slack 60.6 ns), on these
+paths:
+
+* The open and arm ticks of an examined entry were summed after its
+  registers and fanned out to the four queues' write data. The walk now
+  sums them into the examined entry's registers, in carry-save form with
+  the upper blocks picked by the carry.
+* The arm stage's comparisons of each head's arm tick with the timebase and
+  with the other heads ran as 24-bit subtractions before the pop. They now
+  work out the upper half for both borrows of the lower half, and the tie
+  test is a plain equality.
+* The pop reached the FIFO's counters through its next-state logic. The
+  FIFO now works out its next state for both values of the pop and picks
+  one at the end.
+* The limit of the next walk subtracted the frame starts and then added G.
+  The three terms are now summed in one carry-save step.
+
+None of these changes a cycle of the unit's behaviour.
+
 ``fakeregfile_128x64`` or ``fakeram7_2048x39``, as the first table counts
 them.
 
