@@ -707,7 +707,7 @@ them.
 
 The wrappers keep every array of up to 4,096 bits in flops. Above that,
 ``jh_ram_1r1w`` takes ``fakeregfile_32x46`` for arrays of up to 32 words and
-``fakeregfile_128x64`` for deeper ones, and ``jh_ram_sp`` takes
+``fakeregfile_64x64`` for deeper ones, and ``jh_ram_sp`` takes
 ``fakeram7_2048x39``. The choice rests on the area per stored bit at the
 8 and 16 words that the per-context arrays hold:
 
@@ -722,6 +722,10 @@ The wrappers keep every array of up to 4,096 bits in flops. Above that,
      - 281
      - 0.55
      - 0.27
+   * - ``fakeregfile_64x64`` (8.36 x 28.0 um in its LEF)
+     - 234
+     - 0.46
+     - 0.23
    * - ``fakeregfile_32x46`` (6.08 x 16.8 um in its LEF)
      - 102
      - 0.28
@@ -730,6 +734,16 @@ The wrappers keep every array of up to 4,096 bits in flops. Above that,
      - 2,346
      - 0.57
      - about 0.57
+
+Deep arrays took ``fakeregfile_128x64`` until layouts of the report and the
+soft-bit buffer (``make pnr-unit``) showed that it cannot be routed clean.
+Its M4 supply rails end 24 nm from its pin column, so a wire to any pin
+beside a rail puts the rail's corner inside that wire's end-of-line
+keep-out, and the router left about 110 such violations on every macro. The
+rails of ``fakeregfile_64x64`` end 72 nm from the pins. A 128-word array now
+takes two 64-word macros, which costs about two thirds more area per bit.
+The ``fakeregfile_128x64`` columns of the tables above and the first table's
+macro counts predate this change.
 
 The flop figure comes from one synthesis of a plain 8 x 512 flop array with
 the script and libraries of ``make synth-unit``, which is not kept as a

@@ -21,13 +21,16 @@ module jh_ram_1r1w #(
   if (UseMacro) begin : g_macro
 `ifdef JH_ASAP7_MACROS
     // MACRO CHOICE
-    // An array of up to 32 words takes the 32-word register file, which stores a bit in about
-    // half the area of a flop or of a 128-word register file holding 8 or 16 words.
+    // An array of up to 32 words takes the 32-word register file, which stores a bit in less
+    // area than a flop or a 64-word register file holding 8 or 16 words. Deeper arrays take
+    // the 64-word register file. The 128-word one is not used because its M4 supply rails end
+    // one spacing from its pin column, so a wire to half of its pins breaks the end-of-line
+    // keep-out rule and the router cannot clear it.
     localparam bit ShortMacro = DEPTH <= 32;
     localparam int ADDR_W = $clog2(DEPTH);
-    localparam int MACRO_DEPTH = ShortMacro ? 32 : 128;
+    localparam int MACRO_DEPTH = ShortMacro ? 32 : 64;
     localparam int MACRO_WIDTH = ShortMacro ? 46 : 64;
-    localparam int MACRO_ADDR_W = ShortMacro ? 5 : 7;
+    localparam int MACRO_ADDR_W = ShortMacro ? 5 : 6;
     // MACRO TILING
     localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -69,7 +72,7 @@ module jh_ram_1r1w #(
               .rdata_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else begin : g_tall
-          fakeregfile_128x64 u_macro (
+          fakeregfile_64x64 u_macro (
               .wclk     (clk),
               .rclk     (clk),
               .wen_in   (wr_en && (wr_row == ROW_W'(row))),

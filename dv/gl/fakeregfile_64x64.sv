@@ -1,17 +1,17 @@
 // Simulation model of the platform's register-file macro for gate-level runs.
-module fakeregfile_128x64 (
+module fakeregfile_64x64 (
     input  logic        wclk,
     input  logic        rclk,
     input  logic        wen_in,
     input  logic        ren_in,
-    input  logic [6:0]  waddr_in,
-    input  logic [6:0]  raddr_in,
+    input  logic [5:0]  waddr_in,
+    input  logic [5:0]  raddr_in,
     input  logic [63:0] wdata_in,
     input  logic [63:0] wmask_in,
     output logic [63:0] rdata_out
 );
 
-  logic [63:0] mem[128];
+  logic [63:0] mem[64];
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin
