@@ -10,10 +10,10 @@ export SDC_FILE    = $(PNR_CONFIG_DIR)/jh_unit.sdc
 export CORNER         = WC
 export CORNERS        = WC BC
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
 export WC_LIB_FILES   = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES   = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -25,6 +25,7 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 export MACRO_PLACE_HALO   = 2 2
+export POST_MACRO_PLACE_TCL = $(PNR_CONFIG_DIR)/macro_tracks.tcl
 
 # A unit has thousands of ports, more than a die of its own size has pin
 # places at every second track, so pins take every track.

@@ -1,6 +1,7 @@
 set results $env(PNR_RESULTS)
 set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
-set macro_libs [list $lib_dir/fakeram7_2048x39.lib $lib_dir/fakeregfile_128x64.lib]
+set macro_libs [list $lib_dir/fakeram7_2048x39.lib $lib_dir/fakeregfile_64x64.lib \
+  $lib_dir/fakeregfile_32x46.lib]
 array set corner_tag {WC SS BC FF}
 set cell_libs {AO_RVT_%s_nldm_211120.lib.gz INVBUF_RVT_%s_nldm_220122.lib.gz
   OA_RVT_%s_nldm_211120.lib.gz SEQ_RVT_%s_nldm_220123.lib SIMPLE_RVT_%s_nldm_211120.lib.gz}
