@@ -1,4 +1,4 @@
-lassign $argv top file_list sdc_file out_dir threads stages_dir
+lassign $argv top file_list sdc_file out_dir threads stages_dir parameters
 
 # FILE LIST
 # Plain paths count from the current folder in a list given by -f and from
@@ -35,7 +35,7 @@ foreach lib {
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
   fakeram7_2048x39.lib
-  fakeregfile_128x64.lib
+  fakeregfile_64x64.lib
   fakeregfile_32x46.lib
 } {
   read_liberty $lib_dir/$lib
@@ -46,7 +46,14 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # DESIGN
 set_thread_count $threads
-read_rtl -top $top -define JH_ASAP7_MACROS {*}[expand_list $file_list [pwd]]
+
+# Parameters of the top, as NAME=VALUE words, for a unit laid out at a
+# reduced size.
+set parameter_args {}
+foreach parameter $parameters {
+  lappend parameter_args -parameter $parameter
+}
+read_rtl -top $top -define JH_ASAP7_MACROS {*}$parameter_args {*}[expand_list $file_list [pwd]]
 set_design_rules -same_polarity
 read_sdc $sdc_file
 

@@ -103,7 +103,7 @@ synth-unit:
 # files are read where they lie, and every copy goes under $(PNR_DIR).
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
-PNR_UNITS ?= host tbg front plan report demap acq chan
+PNR_UNITS ?= host tbg front plan demap report out acq hold chan select sob loops
 PNR_UNIT ?= host
 PNR_CORES ?= 2
 PNR_MIN_FREE_GB ?= 8
@@ -112,11 +112,17 @@ PNR_EQ_WALL_S ?= 1800
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_CONFIG_DIR := $(CURDIR)/syn/pnr
 PNR_UNIT_DIR := $(PNR_DIR)/$(PNR_UNIT)
+
+# Each unit's file list and the parameters of its top (syn/pnr/units.mk).
+-include syn/pnr/units.mk
+PNR_LIST := $(or $(PNR_LIST_$(PNR_UNIT)),rtl/$(PNR_UNIT)/$(PNR_UNIT).f)
+PNR_DEPS := $(wildcard $(basename $(PNR_LIST))_deps.f)
+PNR_PARAMS := $(PNR_PARAMS_$(PNR_UNIT))
 PNR_FLOW_RESULTS := $(PNR_UNIT_DIR)/flow/results/asap7/jh_$(PNR_UNIT)/base
 PNR_LIBS_SS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
 	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-	fakeram7_2048x39.lib fakeregfile_128x64.lib)
+	fakeram7_2048x39.lib fakeregfile_64x64.lib fakeregfile_32x46.lib)
 PNR_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 PNR_FLOW_ARGS := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG_DIR)/config.mk \
@@ -143,7 +149,7 @@ pnr-summary:
 
 pnr-unit:
 	@[ -n "$$FLOW_HOME" ] || { echo "FLOW_HOME is not set"; exit 1; }
-	@[ -f rtl/$(PNR_UNIT)/$(PNR_UNIT).f ] || { echo "no file list rtl/$(PNR_UNIT)/$(PNR_UNIT).f"; exit 1; }
+	@[ -f $(PNR_LIST) ] || { echo "no file list $(PNR_LIST)"; exit 1; }
 	@waited=0; while free_gb=$$(awk '/MemAvailable/ {print int($$2 / 1048576)}' /proc/meminfo); \
 		[ $$free_gb -lt $(PNR_MIN_FREE_GB) ]; do \
 		if [ $$waited -ge $(PNR_MEM_WAIT_S) ]; then \
@@ -151,13 +157,13 @@ pnr-unit:
 		sleep 30; waited=$$((waited + 30)); done
 	@rm -rf $(PNR_UNIT_DIR); mkdir -p $(PNR_UNIT_DIR)/synth/stages $(PNR_FLOW_RESULTS) $(PNR_UNIT_DIR)/eq/in
 	@printf '%s\n' rtl/jh_pkg.sv rtl/lib/jh_rst_sync.sv rtl/lib/jh_ram_sp.sv rtl/lib/jh_ram_1r1w.sv rtl/lib/jh_tag_shift.sv \
-		$(if $(wildcard rtl/$(PNR_UNIT)/$(PNR_UNIT)_deps.f),'-F rtl/$(PNR_UNIT)/$(PNR_UNIT)_deps.f') \
-		'-F rtl/$(PNR_UNIT)/$(PNR_UNIT).f' > $(PNR_UNIT_DIR)/files.f
+		$(if $(PNR_DEPS),'-F $(PNR_DEPS)') '-F $(PNR_LIST)' > $(PNR_UNIT_DIR)/files.f
+	@echo '$(PNR_PARAMS)' > $(PNR_UNIT_DIR)/parameters.txt
 
 	@# synthesis with the layout constraints
 	@$(call pnr_stage,synth,TMPDIR=/tmp $(GATESYN) --run-record $(PNR_UNIT_DIR)/synth/run.json tools/synth.tcl \
 		jh_$(PNR_UNIT) $(PNR_UNIT_DIR)/files.f $(PNR_CONFIG_DIR)/jh_unit.sdc $(PNR_UNIT_DIR)/synth $(PNR_CORES) \
-		$(PNR_UNIT_DIR)/synth/stages && ! grep -q SDC-002 $(PNR_UNIT_DIR)/synth.log)
+		$(PNR_UNIT_DIR)/synth/stages '$(PNR_PARAMS)' && ! grep -q SDC-002 $(PNR_UNIT_DIR)/synth.log)
 
 	@# layout, from the synthesized netlist
 	@cp -p $(PNR_UNIT_DIR)/synth/jh_$(PNR_UNIT).v $(PNR_FLOW_RESULTS)/1_2_yosys.v
@@ -173,7 +179,7 @@ pnr-unit:
 	@# routed netlist against the RTL
 	@if [ -s $(PNR_FLOW_RESULTS)/6_final.v ]; then \
 		$(call pnr_stage,eq,TMPDIR=/tmp $(GATESYN) ref --top jh_$(PNR_UNIT) $(addprefix --lib ,$(PNR_LIBS_SS)) -D JH_ASAP7_MACROS \
-		-f $(PNR_UNIT_DIR)/files.f -o $(PNR_UNIT_DIR)/eq/in/ref.v && \
+		$(addprefix -G ,$(PNR_PARAMS)) -f $(PNR_UNIT_DIR)/files.f -o $(PNR_UNIT_DIR)/eq/in/ref.v && \
 		cp $(PNR_FLOW_RESULTS)/6_final.v $(PNR_UNIT_DIR)/eq/in/net.v && cp -r $(PNR_UNIT_DIR)/synth/stages $(PNR_UNIT_DIR)/eq/in/ && \
 		$(call pnr_eq_job,jh_$(PNR_UNIT)) > $(PNR_UNIT_DIR)/eq/job.yaml && \
 		cd $(PNR_UNIT_DIR)/eq && $(EQCHECK) --config job.yaml); fi
@@ -183,7 +189,7 @@ pnr-unit:
 		$(call pnr_stage,gl,mkdir -p $(PNR_UNIT_DIR)/gl && cd $(PNR_UNIT_DIR)/gl && \
 		$(PYTHON) $(CURDIR)/dv/gl/reset_tb.py $(PNR_FLOW_RESULTS)/6_final.v jh_$(PNR_UNIT) tb_gl_reset.sv && \
 		timeout 1800 $(POPPY) sim tb_gl_reset.sv $(PNR_FLOW_RESULTS)/6_final.v $(PNR_CELL_MODELS) $(CURDIR)/dv/gl/fakeram7_2048x39.sv \
-		$(CURDIR)/dv/gl/fakeregfile_128x64.sv $(CURDIR)/dv/gl/fakeregfile_32x46.sv --top tb_gl_reset --seed $(POPPY_SEED) -nospecify && grep -q '^TEST PASSED' $(PNR_UNIT_DIR)/gl.log); fi
+		$(CURDIR)/dv/gl/fakeregfile_64x64.sv $(CURDIR)/dv/gl/fakeregfile_32x46.sv --top tb_gl_reset --seed $(POPPY_SEED) -nospecify && grep -q '^TEST PASSED' $(PNR_UNIT_DIR)/gl.log); fi
 	@$(PYTHON) syn/pnr/summary.py $(PNR_DIR) $(PNR_UNIT) | tail -n +2
 
 # Job of the equivalence check: the routed netlist against the RTL as written
