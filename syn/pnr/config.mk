@@ -32,9 +32,11 @@ export POST_MACRO_PLACE_TCL = $(PNR_CONFIG_DIR)/macro_tracks.tcl
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 
 # TIMING REPAIR
-# Hold is repaired against the fast corner with a small margin, because the
-# sign-off reads both corners after extraction.
-export HOLD_SLACK_MARGIN  ?= 20
+# Hold is repaired at both corners with a margin of 50 ps, because the
+# sign-off reads both corners after extraction, where a path between two
+# macros on clock branches 230 ps apart missed hold at WC by 6.5 ps with a
+# margin of 20 ps.
+export HOLD_SLACK_MARGIN  ?= 50
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT    = 100
 
