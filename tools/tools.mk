@@ -118,6 +118,7 @@ PNR_UNIT_DIR := $(PNR_DIR)/$(PNR_UNIT)
 PNR_LIST := $(or $(PNR_LIST_$(PNR_UNIT)),rtl/$(PNR_UNIT)/$(PNR_UNIT).f)
 PNR_DEPS := $(wildcard $(basename $(PNR_LIST))_deps.f)
 PNR_PARAMS := $(PNR_PARAMS_$(PNR_UNIT))
+PNR_EQ_WALL := $(or $(PNR_EQ_WALL_S_$(PNR_UNIT)),$(PNR_EQ_WALL_S))
 PNR_FLOW_RESULTS := $(PNR_UNIT_DIR)/flow/results/asap7/jh_$(PNR_UNIT)/base
 PNR_LIBS_SS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -199,7 +200,7 @@ pnr_eq_job = printf '%s\n' "input_paths:" \
 	"verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" \
 	"liberty_files: [$(subst $(space),$(comma) ,$(strip $(foreach lib,$(PNR_LIBS_SS),'$(lib)')))]" \
 	"mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
-	"report_json: 'report.json'" "log_file: 'eq.log'" "budget_wall_s: $(PNR_EQ_WALL_S)" "threads: $(PNR_CORES)"
+	"report_json: 'report.json'" "log_file: 'eq.log'" "budget_wall_s: $(PNR_EQ_WALL)" "threads: $(PNR_CORES)"
 comma := ,
 empty :=
 space := $(empty) $(empty)
