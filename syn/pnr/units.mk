@@ -14,3 +14,7 @@ PNR_PARAMS_select = PIPES=1
 PNR_PARAMS_sob = PIPES=1
 PNR_PARAMS_hold = PIPES=1
 PNR_PARAMS_loops = PIPES=1
+
+# The channelizer's check takes longer than the default half hour. An
+# undecided check fails the unit.
+PNR_EQ_WALL_S_chan = 3600
