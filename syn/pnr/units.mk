@@ -8,11 +8,13 @@ PNR_LIST_hold = rtl/sob/sob.f
 # the 128 large RAM macros.
 PNR_PARAMS_out = NUM_PAGES=128
 
-# Select, the search and the loops keep one of their eight pipes of eight
-# contexts. The hold buffers, about 31,000 cells and 512 macros, are laid out
-# whole.
+# Select, the search, the hold buffers and the loops keep one of their eight
+# pipes of eight contexts. The hold buffers are about 31,000 cells whole, but
+# their 512 register files left global routing 14,892 tracks short at 45%
+# utilization, so they take one pipe and 64 macros.
 PNR_PARAMS_select = PIPES=1
 PNR_PARAMS_sob = PIPES=1
+PNR_PARAMS_hold = PIPES=1
 PNR_PARAMS_loops = PIPES=1
 
 # The channelizer's check takes longer than the default half hour. An
