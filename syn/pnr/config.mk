@@ -32,10 +32,10 @@ export POST_MACRO_PLACE_TCL = $(PNR_CONFIG_DIR)/macro_tracks.tcl
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 
 # TIMING REPAIR
-# Hold is repaired at both corners with a margin of 50 ps, because the
-# sign-off reads both corners after extraction, where a path between two
-# macros on clock branches 230 ps apart missed hold at WC by 6.5 ps with a
-# margin of 20 ps.
+# Hold is repaired with a margin of 50 ps, because the sign-off reads both
+# corners after extraction. The margin does not cover a path between two
+# macros whose clock pins lie over 200 ps apart at WC, which the repair
+# leaves alone.
 export HOLD_SLACK_MARGIN  ?= 50
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT    = 100
