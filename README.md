@@ -136,7 +136,7 @@ the row says otherwise. The targets are the requirements'.
 | Line and branch coverage of 90%, with the test plan's cover points | lines 98.5%, branches 98.4% over the 130 passing tests that simulate; all 22 cover points hit | `make coverage` |
 | 30 one-line faults caught, proved equivalent or waived (at most two) | 25 killed, 2 proved equivalent, 1 waived; M05 and M22 survive and are listed as known issues | `make mutants` |
 | 333 MHz in ASAP7 | whole build: missed by 36.3 ps at the slow corner on ideal clocks before repair (11 endpoints, total -121.2 ps), met with 9 ps by the synthesis layout estimate (see `tools/README.rst`) | `make synth` |
-| Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL | met on this revision for report, select, loops and hold (the last three at one pipe of eight); sob (one pipe) routes and meets timing but its equivalence check gave no answer within half an hour; out (128 of 1,024 pages) routes clean and is equal but misses hold at WC by 33.3 ps and leaves tlast and tuser unknown after reset; chan routes and meets timing but its equivalence check gave no answer within an hour; host, tbg, front, plan, demap and acq met on the revision before; no top-level test has run on a synthesized netlist (see `tools/README.rst`) | `make pnr` |
+| Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL | met on this revision for report, select, loops and hold (the last three at one pipe of eight, and with a 50 ps hold margin where the configuration now sets 20 ps); sob (one pipe) routes and meets timing but its equivalence check gave no answer within half an hour; out (128 of 1,024 pages) routes clean and is equal but misses hold at WC by 6.5 ps (33.3 ps with a 50 ps hold margin) and leaves tlast and tuser unknown after reset; chan routes and meets timing but its equivalence check gave no answer within an hour; host, tbg, front, plan, demap and acq met on the revision before; no top-level test has run on a synthesized netlist (see `tools/README.rst`) | `make pnr` |
 
 The coverage, proof and mutant figures come from one `.ci/run` on this
 revision, which took 34 minutes of wall time on an eight-core machine. The
