@@ -35,7 +35,7 @@ foreach lib {
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
   fakeram7_2048x39.lib
-  fakeregfile_128x64.lib
+  fakeregfile_64x64.lib
   fakeregfile_32x46.lib
 } {
   read_liberty $lib_dir/$lib
@@ -46,9 +46,11 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # DESIGN
 set_thread_count $threads
-# Parameters of the top come as a comma-separated list of NAME=VALUE.
+
+# Parameters of the top, as NAME=VALUE words or a comma-separated list, for a
+# unit or the top at a reduced size.
 set parameter_args {}
-foreach parameter [split $parameters ,] {
+foreach parameter [split [string map {"," " "} $parameters]] {
   if {$parameter ne ""} {
     lappend parameter_args -parameter $parameter
   }
