@@ -70,8 +70,9 @@ module jh_out_reader
   assign m_axis_llr_tvalid = out_count_q != '0;
   assign m_axis_llr_tdata = out_head.data;
   assign m_axis_llr_tkeep = out_head.keep;
-  assign m_axis_llr_tlast = out_head.last;
-  assign m_axis_llr_tuser = out_head.user;
+  // The queue's words are not reset, so the framing flags read zero while no beat is offered.
+  assign m_axis_llr_tlast = m_axis_llr_tvalid && out_head.last;
+  assign m_axis_llr_tuser = m_axis_llr_tvalid && out_head.user;
   assign out_pop = m_axis_llr_tvalid && m_axis_llr_tready;
 
   // READ STATE
