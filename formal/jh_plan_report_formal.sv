@@ -62,8 +62,11 @@ module jh_plan_report_formal
       assume (win_req.wdata < 32'd16);
     end
     if (win_valid && win_req.write && !win_req.commit && win_req.addr[1:0] == 2'd2) begin
-      // rate codes 0 and 3, the longest and the shortest lookahead
-      assume (win_req.wdata[12:8] == 5'd0 && win_req.wdata[17] == win_req.wdata[16]);
+      assume (win_req.wdata[12:8] == 5'd0);
+`ifdef JH_PROVE_RECORD_ORDER
+      // rate codes 0 and 3 only, the longest and the shortest lookahead
+      assume (win_req.wdata[17] == win_req.wdata[16]);
+`endif
     end
 `ifdef JH_RECORDS_ALWAYS_READY
     assume (rec_tready);
