@@ -18,6 +18,9 @@ is the run's own. Every MER is in dB against the transmitted data symbols:
            them, over all data symbols and over the first 64
   reading  the record's Es/N0
   acq df   acquisition's frequency error, block and model, in 1e-5 cycles per symbol
+  timing   the timing of the wideband samples, the matched filter's on-time samples and the
+           loops' symbols in symbols, late positive: the shift of the ideal receiver on the ADC
+           samples that each matches best (the wideband figure on its own grid of 0.001 symbol)
 
 adc to loops take a gain and phase from the symbols around each one (16 each side), so a slow
 carrier or gain error does not count there, and the first four take the best timing within
@@ -81,6 +84,25 @@ def genie_mer(values, sent):
     gain = total / count
     error = values - gain * sent
     return 10 * math.log10(np.mean(np.abs(gain * sent) ** 2) / np.mean(np.abs(error) ** 2))
+
+
+def genie_timing(values, samples, sample_ticks, burst, carrier, span=0.02, steps=21):
+    """Timing of a stage's symbols in symbols, as the shift of an ideal receiver on the given
+    samples that they match best, refined by a parabola through the error powers of the best
+    three shifts, which grow with the square of the timing error."""
+    period = waveform.symbol_ticks(burst.rate)
+    centres = burst.arrival + period * np.arange(control.PREAMBLE_LEN, burst.length)
+    shifts = np.linspace(-span, span, steps)
+    scores = []
+    for shift in shifts:
+        ideal = rrc_at(samples, sample_ticks, centres + shift * period, period, carrier)
+        scores.append(10 ** (-genie_mer(values, ideal / math.sqrt(np.mean(np.abs(ideal) ** 2))) / 10))
+    scores = np.array(scores)
+    k = int(np.clip(np.argmin(scores), 1, steps - 2))
+    a, b, c = scores[k - 1:k + 2]
+    bend = a - 2 * b + c
+    step = shifts[1] - shifts[0]
+    return shifts[k] + (0.5 * step * (a - c) / bend if bend > 0 else 0.0)
 
 
 def one_gain_mer(values, sent):
@@ -164,9 +186,9 @@ def main():
     keys = sorted(case.bursts)
     if args.keys is not None:
         keys = [tuple(int(v) for v in k.split("/")) for k in args.keys]
-    print("%-6s %4s %5s %6s %6s %6s %6s %6s %6s %6s %15s %7s %13s" % (
+    print("%-6s %4s %5s %6s %6s %6s %6s %6s %6s %6s %15s %7s %13s %27s" % (
         "burst", "rate", "len", "built", "adc", "chan", "bins", "wide", "mf", "loops", "one gain (64)",
-        "reading", "acq df, model"))
+        "reading", "acq df, model", "timing: wide, mf, loops"))
     for key in keys:
         burst = case.bursts[key]
         if key not in arms or key not in records:
@@ -208,7 +230,7 @@ def main():
         order = np.argsort(rows[keep, 1])
         wide_values = (rows[keep, 2] + 1j * rows[keep, 3])[order]
         wide_ticks = wide_ticks[keep][order]
-        wide_mer, _ = best_genie(wide_values, wide_ticks, burst, burst.freq_error, sent)
+        wide_mer, wide_shift = best_genie(wide_values, wide_ticks, burst, burst.freq_error, sent, steps=41)
 
         # matched filter: odd outputs from HOLD_HISTORY on are the data symbols' on-time samples
         rows = context_run(mf_rows, arms, key)
@@ -216,10 +238,11 @@ def main():
         on_time = {int(r[1]): r[2] + 1j * r[3] for r in rows}
         mf_values = np.array([on_time.get(HOLD_HISTORY + 2 * n, 0j) for n in range(count)])
         mf_mer = genie_mer(mf_values, sent)
+        mf_shift = genie_timing(mf_values, samples, ticks, burst, burst.carrier())
 
         # loops: the symbols of the record's context, in order
         rows = symbol_rows[symbol_rows[:, 1] == records[key][3]]
-        loops_mer = one = first = float("nan")
+        loops_mer = one = first = loops_shift = float("nan")
         starts = np.nonzero(rows[:, 2] == 1)[0]
         ends = np.nonzero(rows[:, 3] == 1)[0]
         for s in starts:
@@ -229,6 +252,7 @@ def main():
                 loops_mer = genie_mer(values, sent)
                 one = one_gain_mer(values, sent)
                 first = one_gain_mer(values[:64], sent[:64])
+                loops_shift = genie_timing(values, samples, ticks, burst, burst.carrier())
                 break
 
         # acquisition: frequency of the context's result against the burst and the model's
@@ -238,10 +262,10 @@ def main():
         found = receiver.demodulate(samples, record.entry, record.frame_start, case.guard, loops=False,
                                     path="channel")
         model_df = found["acq"]["freq"] - truth if found else float("nan")
-        print("%-6s %4d %5d %6.2f %6.2f %6.2f %6.2f %6.2f %6.2f %6.2f %7.2f %7.2f %7.2f %6.1f %6.1f" % (
+        print("%-6s %4d %5d %6.2f %6.2f %6.2f %6.2f %6.2f %6.2f %6.2f %7.2f %7.2f %7.2f %6.1f %6.1f %8.4f %8.4f %8.4f" % (
             "%d/%d" % key, burst.rate, burst.length, waveform.esn0_db(burst, case.noise_rms), adc_mer,
             chan_snr, bins_mer, wide_mer, mf_mer, loops_mer, one, first, esn0_out.get(key, float("nan")),
-            1e5 * block_df, 1e5 * model_df))
+            1e5 * block_df, 1e5 * model_df, wide_shift, mf_shift, loops_shift))
     return 0
 
 
