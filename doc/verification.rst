@@ -1346,6 +1346,13 @@ late) and ``loops_stage_edges`` passes. The timing shifts change on the same sta
 but no test checks the symbol on which they do
 (``weak_stage_edges_scope``).
 
+``make test-loops_floor`` runs eight noiseless 800-symbol bursts of one pipe
+over the full offset, with acquisition's results exact apart from the
+timing's rounding to 1/128 sample, no clock drift and the reset gains. Each
+burst's MER after symbol 150 must reach the specification's 45 dB symbol
+floor. The case places the floor in the loop engine without the channel
+path in front of it. It fails as a known issue (``loops_floor``).
+
 Host and generator unit tests
 -----------------------------
 

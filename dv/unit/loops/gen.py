@@ -30,6 +30,8 @@ CASES = {
     "peak": dict(contexts=[(3, s) for s in range(8)], rounds=1, length=1000, seed=5),
     # noiseless bursts with a fixed phase error, one gain setting per round
     "stage_edges": dict(contexts=[(1, 3), (4, 6)], rounds=9, length=256, seed=23),
+    # noiseless bursts over the full offset with exact acquisition results, for the symbol floor
+    "floor": dict(contexts=[(7, s) for s in range(8)], rounds=1, length=800, seed=45),
 }
 
 # GAIN STAGE EDGES
@@ -116,7 +118,7 @@ def draw(case, number, count, rng):
         exact = number % 4 < 2
         freq = 0.1 * (1 if number % 2 == 0 else -1) if exact else rng.uniform(-0.1, 0.1)
         cls = 4 if exact else 3
-    elif case == "stage_edges":
+    elif case in ("stage_edges", "floor"):
         pull_in = False
         esn0 = math.inf
         freq = rng.uniform(-0.1, 0.1)
@@ -172,6 +174,12 @@ def main():
         if args.case == "stage_edges":
             drift = 0.0
             est_phase = phase + STAGE_PHASE_ERROR * (1 if number % 2 == 0 else -1)
+            est_freq = freq
+            est_offset = offset
+            est_amp = amp
+        if args.case == "floor":
+            drift = 0.0
+            est_phase = phase
             est_freq = freq
             est_offset = offset
             est_amp = amp

@@ -15,6 +15,7 @@ module tb_loops;
   localparam real SER_MAX_LOW = 0.01;
   localparam real MER_MIN_PULL = 22.0;  // dB, Es/N0 30 dB after large initial errors
   localparam real MER_MIN_OFFSET = 19.5;  // dB, pooled, Es/N0 20 dB at up to 10 percent offset
+  localparam real MER_MIN_FLOOR = 45.0;  // dB, noiseless bursts, the symbol floor
   localparam int WATCHDOG = 60000;
   // feeds that end early, by burst and wideband samples missing from the end
   localparam int NUM_SHORT = 2;
@@ -234,6 +235,7 @@ module tb_loops;
   // OUTPUT CHECKS
   int trace_fd;
   bit quality;  // MER and low Es/N0 SER limits
+  bit floor_limit;  // MER of noiseless bursts
   int symbols[MAX_BURSTS];
   int lasts[MAX_BURSTS];
   int reports[MAX_BURSTS];
@@ -552,6 +554,7 @@ module tb_loops;
     string outdir;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     quality = $test$plusargs("quality");
+    floor_limit = $test$plusargs("floor");
     reset_round = $test$plusargs("reset_round");
     short_feeds = $test$plusargs("short");
     common_start = $test$plusargs("common_start");
@@ -661,6 +664,11 @@ module tb_loops;
       end
       if (quality && (high ? mer < MER_MIN_HIGH : (mer < MER_MIN_LOW || ser > SER_MAX_LOW))) begin
         $error("ctx %0d: SER %f MER %0.2f dB below the limit", burst_ctx[b], ser, mer);
+        errors++;
+      end
+      if (floor_limit && mer < MER_MIN_FLOOR) begin
+        $error("ctx %0d: MER %0.2f dB without noise, below %0.1f dB", burst_ctx[b], mer,
+               MER_MIN_FLOOR);
         errors++;
       end
       if (cls >= 3) begin
