@@ -894,8 +894,8 @@ Results
 """""""
 
 On this revision's ``.ci/run`` every case of this section passes except
-``hop_strong_16m``, ``hop_strong_2m``, ``agc_step_16m`` and
-``agc_step_2m``, which are known issues. ``dc_busy`` now sets a leak shift
+``agc_step_16m`` and ``agc_step_2m``, which are known issues: the strong
+burst's Es/N0 reading there is set by the loops' symbol floor. ``dc_busy`` now sets a leak shift
 of 12 so that the estimate settles within the case, and ``host_refresh``
 expects the frame-started status bit that stays set. ``tbg_errors`` and
 ``host_time_read`` came later. Each passes with ``make test-<case>`` on the
@@ -1460,7 +1460,7 @@ Results
 
 The figures below come from the coverage step of one ``.ci/run`` on this
 revision's RTL, in which ``make check`` ran the whole test list once on the
-coverage builds and merged the 130 coverage files of the passing tests.
+coverage builds and merged the 149 coverage files of the passing tests.
 
 .. list-table::
    :header-rows: 1
@@ -1470,52 +1470,52 @@ coverage builds and merged the 130 coverage files of the passing tests.
      - Lines
      - Branches
    * - acq
-     - 358/366 (97.8%)
-     - 120/122 (98.4%)
+     - 369/377 (97.9%)
+     - 126/128 (98.4%)
    * - chan
-     - 286/286 (100.0%)
+     - 287/287 (100.0%)
      - 86/86 (100.0%)
    * - demap
      - 200/208 (96.2%)
      - 69/70 (98.6%)
    * - front
-     - 229/230 (99.6%)
+     - 230/231 (99.6%)
      - 55/56 (98.2%)
    * - host
-     - 373/373 (100.0%)
-     - 101/101 (100.0%)
+     - 305/305 (100.0%)
+     - 99/99 (100.0%)
    * - lib
      - 28/28 (100.0%)
      - 16/16 (100.0%)
    * - loops
-     - 680/698 (97.4%)
-     - 257/266 (96.6%)
+     - 751/770 (97.5%)
+     - 274/284 (96.5%)
    * - out
      - 461/462 (99.8%)
      - 161/162 (99.4%)
    * - plan
-     - 422/423 (99.8%)
-     - 117/118 (99.2%)
+     - 519/523 (99.2%)
+     - 135/138 (97.8%)
    * - report
-     - 270/275 (98.2%)
-     - 105/108 (97.2%)
+     - 278/283 (98.2%)
+     - 107/110 (97.3%)
    * - select
-     - 429/441 (97.3%)
-     - 147/150 (98.0%)
+     - 446/458 (97.4%)
+     - 153/156 (98.1%)
    * - sob
-     - 624/634 (98.4%)
-     - 219/220 (99.5%)
+     - 649/659 (98.5%)
+     - 235/236 (99.6%)
    * - tbg
      - 289/298 (97.0%)
      - 81/84 (96.4%)
    * - total
-     - 4649/4722 (98.5%)
-     - 1534/1559 (98.4%)
+     - 4812/4889 (98.4%)
+     - 1597/1625 (98.3%)
 
 Both figures are over the 90% target. The four failing known issues
-(``hop_strong_16m``, ``hop_strong_2m``, ``agc_step_16m`` and
-``agc_step_2m``) are left out of the merge. All 22 cover points are hit by
-passing top-level cases.
+(``agc_step_16m``, ``agc_step_2m``, ``symbol_floor`` and ``loops_floor``)
+are left out of the merge. All 22 cover points are hit by passing top-level
+cases.
 
 An earlier run, in which every unit test still built its own testbench, took
 74 minutes on the same machine under a load average of 30 to 45. Its jobs
