@@ -144,14 +144,15 @@ the row says otherwise. The targets are the requirements'.
 | Test list | 150 of 154 pass; `agc_step_16m`, `agc_step_2m`, `symbol_floor` and `loops_floor` fail as known issues | `make test` |
 | Control proofs | `context_once` (depth 24) and `atomic_swap` (16) with all four rate codes, `record_order` (20, rate codes 0 and 3), each with the arm queues, the record store and the drain-time release, and the unbounded soft-bit reader proof pass | `make formal` |
 | Line and branch coverage of 90%, with the test plan's cover points | lines 98.4%, branches 98.3% over the 149 passing tests that simulate; all 22 cover points hit | `make coverage` |
-| 30 one-line faults caught, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent (`M05`, `M16`), 2 waived (`M39`, `M41`), no survivor (`M42`, drawn after the run below, was run alone with `MUTANT_UNITS=acq`) | `make mutants` |
+| 30 one-line faults caught, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent (`M05`, `M16`), 2 waived (`M39`, `M41`), no survivor | `make mutants` |
 | 333 MHz in ASAP7 | missed: the whole build misses by 175.0 ps at the slow corner on ideal clocks before repair (46 endpoints, total -1,857.9 ps: the front's DC update, the search's window energy, channelizer branch products and the matched filter's coefficient products) and meets the clock with 35 ps by the synthesis layout estimate; 4,789,864 cells, 1.50 mm^2 (see `tools/README.rst`) | `make synth` |
 | Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | every unit is laid out, five at a reduced size (select, sob, loops and hold at one pipe of eight, out at 128 of 1,024 pages; see `tools/README.rst`). Met for report, select, loops and hold, and for host, tbg, front, plan, demap and acq on an earlier revision. Missed: out misses hold at WC by 6.6 ps; the equivalence checks of chan and sob give no answer within their budgets of an hour and half an hour. Every unit routes with no DRC and leaves reset with its control outputs known | `make pnr` |
 | One top-level test on the synthesized netlist, from unknown state | `rate3` passes on the netlist of the top at one pipe of eight contexts (`PIPES=1`, 1,122,299 cells), with every departure cycle exact: synthesis 188 s, simulation 299 s (`swap`, with `GL_TOP_CASE=swap`, also passes in 386 s); the whole build is not simulated at gate level (see `tools/README.rst`) | `make gl-top` |
 
 The test, coverage, proof and mutant figures come from one `.ci/run` on
-this revision's RTL, before `M42` was drawn, which took 30.5 minutes of
-wall time on an eight-core machine (the proofs were the longest part). The details are in
+this revision, which took 19.7 minutes of wall time on an otherwise idle
+eight-core machine. An earlier run on the same RTL, beside layout and
+simulation jobs, took 30.5 minutes. The details are in
 `doc/verification.rst` and `dv/mutants/README.rst`.
 
 ## Release 1.0
