@@ -594,10 +594,7 @@ for a while.
 
 The soft bits and Es/N0 of a burst must come from the matched filter
 centred on the acquired carrier, while the search and acquisition use the
-filter at the planned carrier. The block as built does not yet meet this
-rule. Its one matched filter sits at the planned carrier, so a 16 Msym/s
-burst 10% of the symbol rate off that carrier keeps ISI near -20 dB after
-the loops remove the offset (``offset_isi``, a known issue).
+filter at the planned carrier.
 
 The preamble is 64 BPSK symbols on the QPSK diagonal: symbol ``k`` is
 ``(1 + j) / sqrt(2)`` times ``+1`` when bit ``k`` of ``PREAMBLE`` is zero
