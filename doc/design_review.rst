@@ -5,8 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in
 it and worked from the requirements and the plan alone. Each row below is a
 fault they showed with a concrete case, the fix the plan took, and the test
 or run that now covers it. A later reading of the plan added the second
-table. "Not yet run" means the covering test is planned but does not run in
-CI today.
+table.
 
 First review
 ------------
@@ -69,17 +68,17 @@ First review
      - Hypotheses at 0 and plus or minus ``Rs/16`` and two DFTs each, 48
        cells at ``Rs/128``, at most about 2 dB loss inside 10%.
      - ``sob`` across plus and minus 10% offsets, and top-level
-       ``detection``: 4,000 of 4,000 bursts at Eb/N0 2 dB over that range
-       detected, and none of 4,000 empty apertures, at 16 Msym/s only.
+       ``detection`` (4,000 bursts at Eb/N0 2 dB over that range and 4,000
+       empty apertures, 1,000 of each at every rate).
    * - The capacity rule left out the arming lookahead, so short
        back-to-back bursts needed three contexts per carrier.
      - major
      - A context is held ``A + 2G + N + L``. The specification gives the
        shortest back-to-back burst for 32 carriers.
      - Top-level ``capacity_min`` (32 carriers back to back at the shortest
-       length) and ``capacity_short`` (one symbol shorter, exactly the
-       entries without a free context fail), ``nofree`` and
-       ``throughput``.
+       length) and ``capacity_short`` (a guard one tick past the rule, where
+       exactly the entries that the control model names find no free
+       context), ``nofree`` and ``throughput``.
    * - 32 lockstep bursts of 8,000 symbols needed twice the soft-bit buffer.
      - major
      - Lengths are capped at 4,096 symbols, space is reserved at arming,
@@ -122,7 +121,7 @@ Second reading
      - major
      - The loops' own matched filter, listed again in the review of the
        matched-filter change below.
-     - See that review.
+     - Unit ``loops_offset``, top-level ``offset_isi``.
    * - Back-to-back 16QAM bursts of 4,096 symbols on 32 bins reserve the
        whole 32,768-word buffer, so every second burst is dropped.
      - major
@@ -159,9 +158,8 @@ Second reading
        holds while any aperture is open, never updates, so a DC step at the
        ADC stays in bin 0 and a burst there loses its MER.
      - major
-     - DC removal keeps updating while apertures are open. Not built yet.
-     - Top-level ``dc_busy``, which fails until then and is listed as a
-       known issue.
+     - DC removal keeps updating while apertures are open.
+     - Top-level ``dc_busy``.
 
 Review of the matched-filter change
 -----------------------------------
@@ -189,7 +187,8 @@ architecture, so the plan was reviewed again in the same way.
        at the acquired timing before the loop engine.
      - Unit ``loops_offset`` (20 dB bursts at and across the full offset,
        MER of the pooled symbols at least 19.5 dB for each group).
-       Top-level ``offset_isi``, ``model`` and ``throughput``.
+       Top-level ``offset_isi`` and ``throughput``, and the model checks
+       (``model``).
    * - Eight contexts of one pipe with the same timing all emit in 96 of
        every 125 frames, one output per cycle, where the filter budget
        assumed 0.77.
@@ -254,8 +253,8 @@ Review of the per-rate lookahead
 
 Arming each rate at its own lookahead, so that 32 carriers of
 back-to-back 128-symbol bursts fit at 16 Msym/s, changed the architecture
-again, and the plan was reviewed once more. The capacity row of the first
-review is superseded by these.
+again, and the plan was reviewed once more. The capacity rows of the
+first review and of the matched-filter review are superseded by these.
 
 .. list-table::
    :header-rows: 1
