@@ -664,7 +664,7 @@ Storage and area
 ----------------
 
 The figures below come from one ``make synth`` of the whole hub build at
-3.0 ns on this revision's RTL (6,122,384 cells, 1,047,210 registers, area
+3.0 ns on an earlier revision's RTL (6,122,384 cells, 1,047,210 registers, area
 1,805,536 um\ :sup:`2`). Synthesis flattens the design and names only
 registers and macros, so flops and macros are counted by instance name per
 unit. Cells per unit come from ``make synth-unit`` runs of single units,
@@ -674,7 +674,8 @@ after the change of the RAM wrapper's macro choice and of the search's
 storage, and the search's row again after its peak and sum widths changed.
 The cells of ``jh_front`` and ``jh_chan`` come from runs after their timing
 fixes, whose register copies add 15 and 3,191 flops to the counts shown.
-The whole build has not been synthesized with these changes yet.
+The last run of the whole build, on later RTL, is given in
+``tools/README.rst`` (Synthesis).
 The rows of
 ``jh_plan`` and ``jh_report`` come from ``make synth-unit SYNTH_UNIT=plan``
 and ``make synth-unit SYNTH_UNIT=report`` with the arm
@@ -868,9 +869,6 @@ paths:
   The three terms are now summed in one carry-save step.
 
 None of these changes a cycle of the unit's behaviour.
-
-``fakeregfile_128x64`` or ``fakeram7_2048x39``, as the first table counts
-them.
 
 The wrappers keep every array of up to 4,096 bits in flops. Above that,
 ``jh_ram_1r1w`` takes ``fakeregfile_32x46`` for arrays of up to 32 words and
