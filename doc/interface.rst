@@ -498,8 +498,12 @@ burst does not lower it. The field is ``10 log10`` of this ratio in steps of
 that leave the loops (12-bit rails, ``SYM_ONE`` = 512 at unit power). The
 arithmetic sets no ceiling of its own: a burst of 4,032 data symbols at
 unit power with no error at all reads 129 dB, so a reading is limited by
-the error that the symbols carry. Noise alone reads about 2.4 dB, because
-the decisions follow the noise.
+the error that the symbols carry. The field therefore estimates the Es/N0
+of the symbols as the loops deliver them, which is the channel's Es/N0 with
+the loops' own symbol error added as noise. A burst whose Es/N0 lies well
+below the loops' error floor (Signal levels and measurements) reads its
+channel's Es/N0, and one above the floor reads near the floor. Noise alone
+reads about 2.4 dB, because the decisions follow the noise.
 Acquisition's timing, gain and bias tables are built for
 the default ``PREAMBLE``, and another preamble biases the arrival, frequency
 error and power of a record.
@@ -609,8 +613,8 @@ QPSK burst at any rate, of 100 to 900 ADC steps, up to 10% of the symbol
 rate off its planned carrier and up to half a symbol off its scheduled
 time, the MER of the data symbols that leave the loops, against the
 transmitted symbols over the whole burst, must be at least 45 dB (make
-test-symbol_floor). The Es/N0 readings of strong bursts stop near this
-floor.
+test-symbol_floor). The same error bounds the ``esn0`` field of a record
+(Records).
 
 The start-of-burst metric of a half-symbol step is ``|C|^2 / (32 E)``,
 where ``C`` is the strongest of the 48 frequency cells of the coherent sum
