@@ -15,6 +15,10 @@ transmitted symbols alone.
 Bursts listed in the case's neighbour.txt are judged on their own: Es/N0
 against the value with a stronger neighbour's leakage, and hard decisions
 (packets_out.txt) against a bound on bit errors.
+The Es/N0 reading of each burst in the case's own_symbols.txt is judged
+against the Es/N0 of that burst's loop symbols against its transmitted
+symbols, with one complex gain over the burst taken out as the reading
+does. The model's reading is printed beside it.
 Each target given fails the run when it is missed or cannot be measured.
 """
 
@@ -180,6 +184,48 @@ def check_neighbour(run, case):
     return failures
 
 
+def own_symbols_esn0(symbols, sent):
+    """Es/N0 in 1/16 dB of the symbols against the sent ones of unit power, after the common gain."""
+    gain = sum(g * s.conjugate() for g, s in zip(symbols, sent)) / len(sent)
+    noise = sum(abs(g - gain * s) ** 2 for g, s in zip(symbols, sent)) / len(sent)
+    return 160 * math.log10(abs(gain) ** 2 / noise) if noise > 0 else float("inf")
+
+
+def check_own_symbols(run, case):
+    """Es/N0 readings of the bursts in own_symbols.txt against their own loop symbols; returns the failures."""
+    received = read_records(f"{run}/records_out.txt")
+    sent = read_sent(f"{case}/symbols.txt")
+    model_errors = read_model_errors(f"{case}/model_mer.txt")
+    probed, failures = read_probe(run)
+    with open(f"{case}/own_symbols.txt") as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if len(fields) != 4:
+                raise ValueError(f"{case}/own_symbols.txt line {number}: unreadable")
+            key = (int(fields[0]), int(fields[1]))
+            tolerance = int(fields[2])
+            name = f"frame {key[0]} index {key[1]}"
+            status, values = received.get(key, (None, None))
+            symbols, got = sent.get(key), probed.get(key)
+            if status != DETECTED or values[3] is None:
+                failures.append(f"{name}: no detected record")
+                continue
+            if symbols is None or got is None or len(got) != len(symbols):
+                failures.append(f"{name}: {0 if got is None else len(got)} symbols from the loops, "
+                                f"{0 if symbols is None else len(symbols)} sent")
+                continue
+            measured = own_symbols_esn0(got, symbols)
+            mer = mer_db(len(symbols), sum(abs(g - s) ** 2 for g, s in zip(got, symbols)))
+            model = "missed" if fields[3] == "x" else fields[3]
+            if key in model_errors:
+                model += f" (its symbols' MER {mer_db(*model_errors[key]):.2f} dB)"
+            print(f"own symbols {name}: esn0 {values[3]}, on its loop symbols {measured:.1f} within {tolerance}"
+                  f" (MER {mer:.2f} dB with no gain taken out), model {model}")
+            if not abs(values[3] - measured) <= tolerance:
+                failures.append(f"{name}: esn0 {values[3]}, its loop symbols {measured:.1f} within {tolerance}")
+    return failures
+
+
 def mer_db(count, error):
     return 10 * math.log10(count / error) if error > 0 else float("inf")
 
@@ -257,6 +303,8 @@ def main(arguments):
                         help="dB by which the mean Es/N0 reading of the records may differ from the model's")
     parser.add_argument("--neighbour", action="store_true",
                         help="bursts of neighbour.txt: Es/N0 with the neighbour's leakage and the bit-error bound")
+    parser.add_argument("--own-symbols", action="store_true",
+                        help="bursts of own_symbols.txt: Es/N0 reading against that of their own loop symbols")
     parser.add_argument("--first-outputs", type=int,
                         help="that many first matched-filter outputs of each context against the model's")
     parser.add_argument("folders", nargs="+")
@@ -274,6 +322,7 @@ def main(arguments):
     mer_bursts = []  # (block MER, model MER, frame, index) per burst
     mer_problems = []
     neighbour_failures = []
+    own_failures = []
     floor_bursts = []  # (MER, frame, index) per burst
     floor_problems = []
     for run, case in zip(options.folders[0::2], options.folders[1::2]):
@@ -298,6 +347,11 @@ def main(arguments):
                 neighbour_failures += check_neighbour(run, case)
             except (OSError, ValueError) as error:
                 neighbour_failures.append(f"not measurable: {error}")
+        if options.own_symbols:
+            try:
+                own_failures += check_own_symbols(run, case)
+            except (OSError, ValueError) as error:
+                own_failures.append(f"not measurable: {error}")
         if options.mer_within is not None:
             try:
                 sent = read_sent(f"{case}/symbols.txt")
@@ -424,13 +478,14 @@ def main(arguments):
                 failures.append(f"{name} model over bound ratio {ratio:.3f} over {len(errors)} bursts, "
                                 f"target {options.bound_at_most}")
     failures += [f"neighbour {failure}" for failure in neighbour_failures]
+    failures += [f"own symbols {failure}" for failure in own_failures]
     if missing:
         failures.append(f"{missing} expected records missing from the runs")
     for failure in failures:
         print(f"TARGET MISSED: {failure}")
     judged = [options.detected_at_least, options.false_under, options.ratio_at_most, options.bound_at_most,
               options.mer_within, options.mer_at_least, options.esn0_within]
-    if any(target is not None for target in judged) or options.neighbour:
+    if any(target is not None for target in judged) or options.neighbour or options.own_symbols:
         print("TARGETS MET" if not failures else "TARGETS NOT MET")
     return 1 if failures else 0
 

@@ -74,6 +74,10 @@ TB_TARGETS_symbol_floor := --mer-at-least 45
 # The weak bursts beside a stronger carrier are judged against that carrier's leakage (neighbour.txt).
 TB_TARGETS_hop_strong_16m := --neighbour
 TB_TARGETS_hop_strong_2m := --neighbour
+# The strong burst of the gain step lies near the loops' symbol floor, so its Es/N0 reading is
+# judged against the Es/N0 of its own loop symbols (own_symbols.txt).
+TB_TARGETS_agc_step_16m := --own-symbols
+TB_TARGETS_agc_step_2m := --own-symbols
 # The first matched-filter outputs of the context against the model's, with full filter history.
 TB_TARGETS_edge_history_2m := --first-outputs 24
 TB_RUN_ARGS_edge_history_2m := +select_dump=200

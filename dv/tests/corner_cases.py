@@ -9,6 +9,7 @@ import numpy as np
 generate = sys.modules.get("generate") or sys.modules["__main__"]
 bounds = generate.bounds
 control = generate.control
+receiver = generate.receiver
 waveform = generate.waveform
 entry = generate.entry
 offset_word = generate.offset_word
@@ -86,6 +87,7 @@ class CornerCase(generate.Case):
         self.lost_keys = set()  # (frame, index) of records lost to a full record FIFO
         self.neighbour_keys = []  # (frame, index) of bursts judged against their neighbours' leakage
         self.neighbour = {}  # their expectations, by (frame, index)
+        self.own_symbol_keys = []  # (frame, index) of bursts whose Es/N0 is judged on their own loop symbols
 
     # HOST ACTIONS OUTSIDE THE CONTROL MODEL
     def response_write(self, addr, data, response, cycle=None):
@@ -164,6 +166,8 @@ class CornerCase(generate.Case):
         finally:
             waveform.synthesize = original
         self.write_extra(out_dir, captured["signal"])
+        if self.own_symbol_keys:
+            self.write_own_symbols(out_dir, result[0], result[1])
         return result
 
     def write_extra(self, out_dir, signal):
@@ -233,6 +237,34 @@ class CornerCase(generate.Case):
                 count, value = bits[key]
                 f.write("%d %d %d %d %d %s %s\n" % (key[0], key[1], expected["esn0"], expected["esn0_tol"],
                                                    expected["error_bound"], count, value))
+
+    def write_own_symbols(self, out_dir, model, samples):
+        """Moves the Es/N0 of the bursts in own_symbol_keys into own_symbols.txt.
+
+        Their reading is judged against the Es/N0 of the loops' symbols of the run, which only the
+        run gives, so their Es/N0 is written as x in records.txt. symbols.txt carries their sent
+        symbols, and own_symbols.txt the tolerance and the model's reading, which is printed only.
+        """
+        judged = [r for r in model.records
+                  if (r.frame, r.index) in self.own_symbol_keys and r.status == control.DETECTED]
+        assert len(judged) == len(self.own_symbol_keys), "a burst judged on its symbols is not detected"
+        estimates = {(r.frame, r.index): receiver.demodulate(samples, r.entry, r.frame_start, self.guard,
+                                                             self.model_settings, path="channel")
+                     for r in judged}
+        self.write_symbols(out_dir, judged, estimates)
+
+        path = os.path.join(out_dir, "records.txt")
+        with open(path) as f:
+            lines = [line.split() for line in f if line.strip()]
+        for fields in lines:
+            if tuple(int(v) for v in fields[1:3]) in estimates:
+                fields[8] = "x"
+        with open(path, "w") as f:
+            f.writelines(" ".join(fields) + "\n" for fields in lines)
+        with open(os.path.join(out_dir, "own_symbols.txt"), "w") as f:
+            for key, result in sorted(estimates.items()):
+                reading = "x" if result is None else "%.1f" % result["esn0"]
+                f.write("%d %d %d %s\n" % (key[0], key[1], OWN_SYMBOL_ESN0_TOLERANCE, reading))
 
 
 # LEAKAGE OF A STRONGER NEIGHBOUR
@@ -618,6 +650,7 @@ def aperture_cycles(case, frame, e):
 APERTURE_SETTLE = 256
 ATTACK_TIME = 1000  # cycles from the first strong samples to the last attack
 DECAY_STEP = 1  # AGC_STEPS reset value
+OWN_SYMBOL_ESN0_TOLERANCE = 25  # 1/16 dB, a reading against the Es/N0 of its own loop symbols
 
 
 def case_agc_step(rate):
@@ -656,6 +689,10 @@ def case_agc_step(rate):
     first_strong = int(strong.arrival - waveform.PULSE_SPAN * period) // 2
     case.expect(first_strong + ATTACK_TIME, end, "no_clip")
     case.expect(0, first_strong - 1, "no_clip")
+
+    # The strong burst lies near the loops' own symbol floor, which its reading estimates along with
+    # the channel, so it is judged against the Es/N0 of its own loop symbols.
+    case.own_symbol_keys = [(1, 1)]
     case.model_results = False
     return case
 
