@@ -74,31 +74,55 @@ module jh_front
 
   // DC REMOVAL
   // One leaky integrator per rail takes both samples of a cycle, so its leak is 2^-shift per
-  // sample. A shift of zero holds the estimate at zero and passes the samples unchanged.
-  // The estimate never holds: under back-to-back apertures it would never update. Its notch at
-  // the centre of bin 0 is kept harmless by a time constant long against any burst instead.
+  // sample. A shift of zero holds the estimate and both terms at zero and passes the samples
+  // unchanged. The estimate never holds: under back-to-back apertures it would never update. Its
+  // notch at the centre of bin 0 is kept harmless by a time constant long against any burst
+  // instead.
+  // The input term and the leak are formed in registers a cycle ahead of the estimate, so the
+  // recursion is a single two-operand add. The input term then lags the samples by two cycles
+  // and the leak acts on the estimate of the cycle before. The leak shifts a copy of the
+  // estimate, so the shifter's loads stay off the estimate's own add.
+  localparam int DC_SHIFT_COPIES = 4;  // two rails, two shifted terms
+  localparam logic [4:0] DC_SHIFT_MIN = 5'd2;  // 1 acts as this, being undamped with the lag
+
+  logic dc_enable;
+  logic [4:0] dc_shift;
   logic signed [DC_W-1:0] dc_re_q;
   logic signed [DC_W-1:0] dc_im_q;
   logic signed [DC_W-1:0] dc_re_next;
   logic signed [DC_W-1:0] dc_im_next;
-  logic dc_enable;
+  (* keep *) logic signed [DC_W-1:0] dc_leak_re_q;
+  (* keep *) logic signed [DC_W-1:0] dc_leak_im_q;
+  logic signed [DC_W-1:0] dc_input_re_q;
+  logic signed [DC_W-1:0] dc_input_im_q;
+  logic signed [DC_W-1:0] dc_term_re_q;
+  logic signed [DC_W-1:0] dc_term_im_q;
 
-  function automatic logic signed [DC_W-1:0] dc_update(
-      logic signed [DC_W-1:0] estimate, logic signed [ADC_W-1:0] first,
-      logic signed [ADC_W-1:0] second, logic [4:0] leak_shift, logic [4:0] input_shift);
-    logic signed [DC_W-1:0] both;
-    both = (DC_W'(first) + DC_W'(second)) <<< DC_FRAC;
-    return estimate - ((estimate <<< 1) >>> leak_shift) + (both >>> input_shift);
+  function automatic logic signed [DC_W-1:0] input_term(
+      logic signed [ADC_W-1:0] first, logic signed [ADC_W-1:0] second, logic [4:0] shift);
+    return ((DC_W'(first) + DC_W'(second)) <<< DC_FRAC) >>> shift;
   endfunction
 
-  // The clamped shift is registered so that the update path starts at a flop. A new
-  // FRONT_FILTER value takes effect one cycle later. Each rail's update has copies of the
-  // shift of its own, one for the leak and one for the input term, because a single register
-  // drives well over a hundred loads and misses the clock. The attribute keeps synthesis from
-  // joining them.
-  localparam int DC_SHIFT_COPIES = 4;  // two rails, two shifted terms
+  function automatic logic signed [DC_W-1:0] leak_term(logic signed [DC_W-1:0] estimate,
+                                                       logic [4:0] shift);
+    return (estimate <<< 1) >>> shift;
+  endfunction
 
+  // SHIFT COPIES
+  // The clamped shift is registered so that the term paths start at a flop. Each rail's terms
+  // have copies of the shift of their own, because a single register drives well over a hundred
+  // loads and misses the clock. The attribute keeps synthesis from joining them.
   (* keep *) logic [DC_SHIFT_COPIES-1:0][4:0] dc_shift_copy;
+
+  always_comb begin
+    if (host_front_cfg.dc_shift > DC_SHIFT_MAX) begin
+      dc_shift = DC_SHIFT_MAX;
+    end else if (host_front_cfg.dc_shift == 5'd1) begin
+      dc_shift = DC_SHIFT_MIN;
+    end else begin
+      dc_shift = host_front_cfg.dc_shift;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,29 +131,43 @@ module jh_front
     end else begin
       dc_enable <= (host_front_cfg.dc_shift != '0);
       for (int copy = 0; copy < DC_SHIFT_COPIES; copy++) begin
-        dc_shift_copy[copy] <= (host_front_cfg.dc_shift > DC_SHIFT_MAX) ? DC_SHIFT_MAX
-            : host_front_cfg.dc_shift;
+        dc_shift_copy[copy] <= dc_shift;
       end
     end
   end
 
-  assign dc_re_next = dc_update(
-      dc_re_q, in_pair_q.s0.re, in_pair_q.s1.re, dc_shift_copy[0], dc_shift_copy[1]
-  );
-  assign dc_im_next = dc_update(
-      dc_im_q, in_pair_q.s0.im, in_pair_q.s1.im, dc_shift_copy[2], dc_shift_copy[3]
-  );
+  // TERMS AND ESTIMATE
+  assign dc_re_next = dc_re_q + dc_term_re_q;
+  assign dc_im_next = dc_im_q + dc_term_im_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      dc_input_re_q <= '0;
+      dc_input_im_q <= '0;
+      dc_term_re_q <= '0;
+      dc_term_im_q <= '0;
       dc_re_q <= '0;
       dc_im_q <= '0;
+      dc_leak_re_q <= '0;
+      dc_leak_im_q <= '0;
     end else if (!dc_enable) begin
+      dc_input_re_q <= '0;
+      dc_input_im_q <= '0;
+      dc_term_re_q <= '0;
+      dc_term_im_q <= '0;
       dc_re_q <= '0;
       dc_im_q <= '0;
+      dc_leak_re_q <= '0;
+      dc_leak_im_q <= '0;
     end else if (in_valid_q) begin
+      dc_input_re_q <= input_term(in_pair_q.s0.re, in_pair_q.s1.re, dc_shift_copy[0]);
+      dc_input_im_q <= input_term(in_pair_q.s0.im, in_pair_q.s1.im, dc_shift_copy[2]);
+      dc_term_re_q <= dc_input_re_q - leak_term(dc_leak_re_q, dc_shift_copy[1]);
+      dc_term_im_q <= dc_input_im_q - leak_term(dc_leak_im_q, dc_shift_copy[3]);
       dc_re_q <= dc_re_next;
       dc_im_q <= dc_im_next;
+      dc_leak_re_q <= dc_re_next;
+      dc_leak_im_q <= dc_im_next;
     end
   end
 

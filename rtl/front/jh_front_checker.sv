@@ -1,7 +1,9 @@
 // Assertions on the front: gain word rules, the DC estimate and the output stream.
 module jh_front_checker
   import jh_pkg::*;
-(
+#(
+    parameter int DC_W = 38
+) (
     input logic                 clk,
     input logic                 sys_rst_n,
     input logic                 rst_n,
@@ -15,7 +17,8 @@ module jh_front_checker
     input logic [   TICK_W-1:0] front_chan_tick,
     input logic [   GAIN_W-1:0] front_amp_gain,
     input logic                 dc_enable,
-    input logic [          5:0] dc_estimate_top  // three top bits of each rail
+    input logic [ 1:0][DC_W-1:0] dc_estimate,  // im, re
+    input logic [ 1:0][DC_W-1:0] dc_leak_copy
 );
 
   localparam logic [TICK_W-1:0] TICK_STEP = TICK_W'(TICKS_PER_CYCLE);
@@ -103,14 +106,19 @@ module jh_front_checker
   assert property (p_manual);
 
   // DC ESTIMATE
-  // The leak keeps each rail's estimate inside the ADC range, so its top three bits agree.
-  function automatic logic in_range(logic [2:0] top);
-    return (top == 3'b000) || (top == 3'b111);
+  // At a shift of 2 the lagged leak lets the estimate overshoot to 5/3 of the ADC range, so
+  // only its top two bits must agree. From a shift of 3 on it stays inside the ADC range.
+  function automatic logic in_range(logic [1:0] top);
+    return (top == 2'b00) || (top == 2'b11);
   endfunction
 
   a_dc_range :
   assert property (@(posedge clk) disable iff (!rst_n) dc_enable |->
-      in_range(dc_estimate_top[2:0]) && in_range(dc_estimate_top[5:3]));
+      in_range(dc_estimate[0][DC_W-1-:2]) && in_range(dc_estimate[1][DC_W-1-:2]));
+
+  // The copy of the estimate that the leak shifts always equals it.
+  a_dc_leak_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_leak_copy == dc_estimate);
 
   // OUTPUT STREAM
   a_valid_stays :
@@ -128,7 +136,9 @@ module jh_front_checker
 
 endmodule
 
-bind jh_front jh_front_checker u_jh_front_checker (
+bind jh_front jh_front_checker #(
+    .DC_W(DC_W)
+) u_jh_front_checker (
     .clk                (clk),
     .sys_rst_n          (sys_rst_n),
     .rst_n              (rst_n),
@@ -142,5 +152,6 @@ bind jh_front jh_front_checker u_jh_front_checker (
     .front_chan_tick    (front_chan_pair.tick),
     .front_amp_gain     (front_amp_gain),
     .dc_enable          (dc_enable),
-    .dc_estimate_top    ({dc_im_q[DC_W-1-:3], dc_re_q[DC_W-1-:3]})
+    .dc_estimate        ({dc_im_q, dc_re_q}),
+    .dc_leak_copy       ({dc_leak_im_q, dc_leak_re_q})
 );
