@@ -90,7 +90,9 @@ module tb_front;
   real applied_factor[MAX_CYCLES];  // compensation the front owes each ADC cycle
   logic adc_clipped[MAX_CYCLES];
   real model_out[MAX_CYCLES][2][2];  // (ADC - DC estimate) x factor
-  real dc_model[2];
+  real dc_model[2];  // per rail, E(k)
+  real dc_model_before[2];  // E(k-1)
+  real dc_sum_delay[2][2];  // x0 + x1 of cycles k-1 and k-2
   int last_clip = -100000;
 
   function automatic logic in_window(int cycle, string first, string last);
@@ -192,20 +194,30 @@ module tb_front;
       if (adc_clipped[cycle]) last_clip = cycle;
 
       // DC removal model: one leaky integrator per rail, leak 2^-dc_shift per sample, updated in
-      // every cycle, apertures or not. The shift is kept constant in this test,
-      // because a change takes effect a cycle apart in model and front.
+      // every cycle, apertures or not. The input term lags the samples by two cycles and the leak
+      // acts on the estimate of the cycle before. The shift is kept constant in this test, and
+      // the bit-exact recursion with shift changes is checked in tb_front_limits.
       if (!rst_n) begin
-        dc_model[0] = 0.0;
-        dc_model[1] = 0.0;
+        for (int rail = 0; rail < 2; rail++) begin
+          dc_model[rail] = 0.0;
+          dc_model_before[rail] = 0.0;
+          dc_sum_delay[rail] = '{0.0, 0.0};
+        end
       end
       model_out[cycle][0][0] = (real'(pair.s0.re) - dc_model[0]) * applied_factor[cycle];
       model_out[cycle][0][1] = (real'(pair.s0.im) - dc_model[1]) * applied_factor[cycle];
       model_out[cycle][1][0] = (real'(pair.s1.re) - dc_model[0]) * applied_factor[cycle];
       model_out[cycle][1][1] = (real'(pair.s1.im) - dc_model[1]) * applied_factor[cycle];
-      dc_model[0] += (real'(pair.s0.re) + real'(pair.s1.re) - 2.0 * dc_model[0])
-          / real'(1 << cfg.dc_shift);
-      dc_model[1] += (real'(pair.s0.im) + real'(pair.s1.im) - 2.0 * dc_model[1])
-          / real'(1 << cfg.dc_shift);
+      for (int rail = 0; rail < 2; rail++) begin
+        real estimate;
+        estimate = dc_model[rail];
+        dc_model[rail] += (dc_sum_delay[rail][1] - 2.0 * dc_model_before[rail])
+            / real'(1 << cfg.dc_shift);
+        dc_model_before[rail] = estimate;
+        dc_sum_delay[rail][1] = dc_sum_delay[rail][0];
+      end
+      dc_sum_delay[0][0] = real'(pair.s0.re) + real'(pair.s1.re);
+      dc_sum_delay[1][0] = real'(pair.s0.im) + real'(pair.s1.im);
       adc_front_pair  <= pair;
       plan_front_tick <= TICK_W'(2 * cycle);
     end

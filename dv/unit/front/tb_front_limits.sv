@@ -178,6 +178,167 @@ module tb_front_limits;
     end
   endtask
 
+  // DC RECURSION
+  // With the gain at unity and GAIN_REF at 512 the front's output is the DC-removed sample
+  // rounded half up to a whole ADC step, so every output sample is checked exactly against the
+  // recursion of the specification. The input steps its DC under shifts of 24, 2, 1 and 31,
+  // changes the shift in mid-run and from cycle to cycle, turns removal off and on, and drives a
+  // full-scale square wave at the resonance of a shift of 2.
+  localparam int DC_CYCLES = 9000;
+  localparam int DC_FRAC = 24;
+  localparam int DC_OUT_FRAC = 4;  // the DC-removed samples keep 1/16 ADC step
+
+  typedef struct {
+    int first;
+    int shift;
+    int dc_re;
+    int dc_im;
+    logic square;  // a full-scale square wave of 8 cycles instead of the DC
+  } dc_segment_t;
+
+  function automatic int dc_shift_acting(int shift);
+    if (shift > 24) return 24;
+    if (shift == 1) return 2;
+    return shift;
+  endfunction
+
+  task automatic check_dc_recursion();
+    jh_cfg_front_t settings = defaults();
+    dc_segment_t segments[$];
+    int shifts[DC_CYCLES];
+    int samples[DC_CYCLES][2][2];  // cycle, sample, rail
+    int outputs[DC_CYCLES][2][2];
+    logic output_seen[DC_CYCLES];
+    longint estimate[2][DC_CYCLES+1];
+    logic [TICK_W-1:0] first_tick;
+    int segment = 0;
+    int first_valid = -1;
+    int checked = 0;
+    int mismatches = 0;
+    longint peak = 0;
+
+    segments.push_back('{first: 0, shift: 24, dc_re: 1500, dc_im: -1700, square: 1'b0});
+    segments.push_back('{first: 2500, shift: 24, dc_re: -2000, dc_im: 1900, square: 1'b0});
+    segments.push_back('{first: 4000, shift: 2, dc_re: -2000, dc_im: 1900, square: 1'b0});
+    segments.push_back('{first: 4100, shift: 2, dc_re: 700, dc_im: -300, square: 1'b0});
+    segments.push_back('{first: 4300, shift: 2, dc_re: 0, dc_im: 0, square: 1'b1});
+    segments.push_back('{first: 4600, shift: 1, dc_re: -1200, dc_im: 900, square: 1'b0});
+    segments.push_back('{first: 4800, shift: 6, dc_re: 400, dc_im: 1000, square: 1'b0});
+    segments.push_back('{first: 5200, shift: 0, dc_re: -600, dc_im: 250, square: 1'b0});
+    segments.push_back('{first: 5300, shift: 3, dc_re: -600, dc_im: 250, square: 1'b0});
+    // a shift of -1 takes a new shift every cycle
+    segments.push_back('{first: 5600, shift: -1, dc_re: 300, dc_im: -800, square: 1'b0});
+    segments.push_back('{first: 5700, shift: 31, dc_re: 1800, dc_im: -1500, square: 1'b0});
+    segments.push_back('{first: 8000, shift: 9, dc_re: -100, dc_im: 50, square: 1'b0});
+
+    settings.dc_shift = 5'd24;
+    adc_front_pair = constant_pair(0, 0);
+    restart(settings);
+
+    // DRIVE
+    for (int cycle = 0; cycle < DC_CYCLES; cycle++) begin
+      int shift;
+      int square_level;
+      jh_adc_pair_t pair;
+      @(negedge clk);
+      if (segment + 1 < segments.size() && cycle >= segments[segment+1].first) segment++;
+      shift = segments[segment].shift;
+      if (shift < 0) shift = (cycle * 7 + cycle / 3) % 26;
+      square_level = ((cycle / 4) % 2 == 0) ? 2047 : -2048;
+      for (int sample = 0; sample < 2; sample++) begin
+        int ripple;
+        ripple = ((cycle * 5 + sample * 3) % 11) - 5;
+        if (segments[segment].square) begin
+          samples[cycle][sample][0] = square_level;
+          samples[cycle][sample][1] = (sample == 0) ? -square_level - 1 : ripple;
+        end else begin
+          samples[cycle][sample][0] = segments[segment].dc_re + ripple;
+          samples[cycle][sample][1] = segments[segment].dc_im - ripple * sample;
+        end
+      end
+      pair.s0.re = ADC_W'(samples[cycle][0][0]);
+      pair.s0.im = ADC_W'(samples[cycle][0][1]);
+      pair.s1.re = ADC_W'(samples[cycle][1][0]);
+      pair.s1.im = ADC_W'(samples[cycle][1][1]);
+      adc_front_pair = pair;
+      cfg.dc_shift = 5'(shift);
+      shifts[cycle] = shift;
+      if (cycle == 0) first_tick = plan_front_tick;
+      output_seen[cycle] = 1'b0;
+
+      // outputs of earlier cycles, named by their tick
+      if (front_chan_valid) begin
+        int source;
+        source = int'(front_chan_pair.tick - first_tick) / 2;
+        if (source < 0 || source >= cycle) begin
+          fail($sformatf("dc: output tick %0d of no driven cycle", front_chan_pair.tick));
+        end else begin
+          output_seen[source] = 1'b1;
+          outputs[source][0][0] = int'(front_chan_pair.s0.re);
+          outputs[source][0][1] = int'(front_chan_pair.s0.im);
+          outputs[source][1][0] = int'(front_chan_pair.s1.re);
+          outputs[source][1][1] = int'(front_chan_pair.s1.im);
+          if (first_valid < 0) first_valid = source;
+        end
+      end
+    end
+
+    // MODEL
+    // E(k+1) = E(k) + floor(2^24 (x0(k-2) + x1(k-2)) / 2^s) - floor(2 E(k-1) / 2^s), each term
+    // with the shift of the cycle it is formed in. E is zero up to the first valid cycle, and
+    // samples before it count as zero.
+    if (first_valid < 0) begin
+      fail("dc: no valid output");
+      return;
+    end
+    for (int rail = 0; rail < 2; rail++) begin
+      for (int k = 0; k <= first_valid; k++) estimate[rail][k] = 0;
+      for (int k = first_valid; k < DC_CYCLES; k++) begin
+        longint input_term;
+        longint leak;
+        input_term = 0;
+        leak = 0;
+        if (k - 2 >= first_valid && shifts[k-2] != 0) begin
+          input_term = longint'(samples[k-2][0][rail] + samples[k-2][1][rail])
+              <<< (DC_FRAC - dc_shift_acting(shifts[k-2]));
+        end
+        if (k - 1 >= 0 && shifts[k-1] != 0) begin
+          leak = (2 * estimate[rail][k-1]) >>> dc_shift_acting(shifts[k-1]);
+        end
+        if (shifts[k] == 0) estimate[rail][k+1] = 0;
+        else if (k - 1 >= 0 && shifts[k-1] == 0) estimate[rail][k+1] = estimate[rail][k];
+        else estimate[rail][k+1] = estimate[rail][k] + input_term - leak;
+        if (estimate[rail][k+1] > peak) peak = estimate[rail][k+1];
+        if (-estimate[rail][k+1] > peak) peak = -estimate[rail][k+1];
+      end
+    end
+
+    // COMPARE
+    for (int k = first_valid; k < DC_CYCLES - 8; k++) begin
+      if (!output_seen[k]) begin
+        fail($sformatf("dc: no output for cycle %0d", k));
+        continue;
+      end
+      for (int sample = 0; sample < 2; sample++) begin
+        for (int rail = 0; rail < 2; rail++) begin
+          longint removed;
+          int want;
+          removed = (longint'(samples[k][sample][rail]) <<< DC_OUT_FRAC)
+              - (estimate[rail][k] >>> (DC_FRAC - DC_OUT_FRAC));
+          want = int'((removed + (1 <<< (DC_OUT_FRAC - 1))) >>> DC_OUT_FRAC);
+          checked++;
+          if (outputs[k][sample][rail] != want) begin
+            mismatches++;
+            fail($sformatf("dc: cycle %0d shift %0d sample %0d rail %0d: got %0d, model %0d",
+                           k, shifts[k], sample, rail, outputs[k][sample][rail], want));
+          end
+        end
+      end
+    end
+    $display("dc recursion: %0d samples checked from cycle %0d, %0d mismatches, peak estimate %.1f",
+             checked, first_valid, mismatches, real'(peak) / real'(longint'(1) <<< DC_FRAC));
+  endtask
+
   initial begin
     select_front_active = 1'b0;
     plan_front_tick = '0;
@@ -185,6 +346,7 @@ module tb_front_limits;
     check_clip_saturation();
     check_decay_ceiling();
     check_long_window();
+    check_dc_recursion();
     repeat (SETTLE_CYCLES) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
