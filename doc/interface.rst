@@ -569,28 +569,39 @@ whatever the gain word. Every later stage has unity passband gain.
 The front removes DC with a leaky average per rail, with a leak of
 ``2^-s`` per sample, where ``s`` is ``FRONT_FILTER`` bits 4:0. Values above
 24 act as 24, and 1 acts as 2, because the lagged leak below would leave the
-recursion without damping at a shift of 1. The estimate ``E`` is kept in ADC steps with 24 fraction
-bits. With ``x0(k)`` and ``x1(k)`` the two samples of the rail in cycle
-``k``, it is updated every cycle by
+recursion without damping at a shift of 1. The estimate ``E`` is kept in ADC
+steps with 24 fraction bits. With ``x0(k)`` and ``x1(k)`` the two samples of
+the rail in cycle ``k``, it is updated every cycle by
 
 ``E(k+1) = E(k) + floor(2^24 (x0(k-2) + x1(k-2)) / 2^s) - floor(2 E(k-1) / 2^s)``
 
 and the samples of cycle ``k`` leave as ``x - E(k)``, rounded down to 1/16
 ADC step. Both terms are formed in registers ahead of the recursion, so the
 input term lags the samples by two cycles and the leak acts on the estimate
-of the cycle before. The lag changes the estimate's response by about a part
-in ``2^s``. A shift of zero holds the estimate and both terms at zero and
-passes the samples unchanged. The average is updated from every ADC pair
-and never holds, because a plan with apertures back to back on every bin
-would otherwise never let it update. Its notch at the centre of bin 0 is
-made harmless by a time constant long against any burst: at the reset value
-of 20 the notch takes about 0.013% of the power of a 2 Msym/s carrier
-centred on it (the estimate's noise bandwidth is ``2^-s x 666.67 MHz / 2``,
-318 Hz, against the carrier's 2.4 MHz), and the estimate moves by well
-under an ADC step during one burst. After a step of the input DC, or a
-datapath reset, it needs about ``4 x 2^s`` samples to settle (6.3 ms at the
-reset value), so a host that needs faster settling sets a smaller shift
-for a while.
+of the cycle before. Each term takes the shift in force for the samples of
+the cycle in which it is formed, so the input term above uses the shift of
+cycle ``k-2`` and the leak that of cycle ``k-1``. The lag changes the
+estimate's noise bandwidth and settling by a few parts in ``2^s``. At a
+shift of 2 the poles are complex, so a step of the input DC overshoots by a
+quarter and a full-scale input can take the estimate to 5/3 of the ADC
+range. From a shift of 3 on the estimate stays inside the ADC range.
+
+A shift of zero holds the estimate and both terms at zero and passes the
+samples unchanged. In detail, a shift of zero in cycle ``k`` makes ``E(k+1)``
+zero, the whole update of ``E(k+2)`` zero, and the input term of the samples of
+cycle ``k`` zero. After a datapath reset ``E`` is zero up to the first cycle
+whose samples leave valid, and samples before that cycle count as zero.
+
+The average is updated from every ADC pair and never holds, because a plan
+with apertures back to back on every bin would otherwise never let it
+update. Its notch at the centre of bin 0 is made harmless by a time
+constant long against any burst: at the reset value of 20 the notch takes
+about 0.013% of the power of a 2 Msym/s carrier centred on it (the
+estimate's noise bandwidth is ``2^-s x 666.67 MHz / 2``, 318 Hz, against
+the carrier's 2.4 MHz), and the estimate moves by well under an ADC step
+during one burst. After a step of the input DC, or a datapath reset, it
+needs about ``4 x 2^s`` samples to settle (6.3 ms at the reset value), so a
+host that needs faster settling sets a smaller shift for a while.
 
 The soft bits and Es/N0 of a burst must come from the matched filter
 centred on the acquired carrier, while the search and acquisition use the

@@ -1533,10 +1533,13 @@ the 52 missed lines and 13 of the 19 missed branches; they were not counted
 again on this revision. We leave them in the figures as missed rather than
 exclude them.
 
+A DC leak shift of zero in ``jh_front``, which holds the DC estimate at
+zero and turns DC removal off, was run by no test when the figures above
+were measured. ``front_limits`` now runs it, and coverage was not measured
+again after that.
+
 Reachable logic that no test exercises yet:
 
-* ``jh_front``: a DC leak shift of zero, which holds the DC estimate at
-  zero and turns DC removal off. No test runs with removal off.
 * ``jh_plan``: the clamp of the frame-relative tick counters at ``2^34``
   ticks, which takes about 26 s without a strobe.
 * ``jh_report``: a frame-ended range whose last index leaves in the cycle a
