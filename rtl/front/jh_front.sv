@@ -80,8 +80,9 @@ module jh_front
   // instead.
   // The input term and the leak are formed in registers a cycle ahead of the estimate, so the
   // recursion is a single two-operand add. The input term then lags the samples by two cycles
-  // and the leak acts on the estimate of the cycle before. The leak shifts a copy of the
-  // estimate, so the shifter's loads stay off the estimate's own add.
+  // and the leak acts on the estimate of the cycle before. The leak register takes the new
+  // estimate already shifted, so the term's subtract starts at flops and the shift's select
+  // settles while the estimate's add ripples.
   localparam int DC_SHIFT_COPIES = 4;  // two rails, two shifted terms
   localparam logic [4:0] DC_SHIFT_MIN = 5'd2;  // 1 acts as this, being undamped with the lag
 
@@ -91,8 +92,8 @@ module jh_front
   logic signed [DC_W-1:0] dc_im_q;
   logic signed [DC_W-1:0] dc_re_next;
   logic signed [DC_W-1:0] dc_im_next;
-  (* keep *) logic signed [DC_W-1:0] dc_leak_re_q;
-  (* keep *) logic signed [DC_W-1:0] dc_leak_im_q;
+  logic signed [DC_W-1:0] dc_leak_re_q;
+  logic signed [DC_W-1:0] dc_leak_im_q;
   logic signed [DC_W-1:0] dc_input_re_q;
   logic signed [DC_W-1:0] dc_input_im_q;
   logic signed [DC_W-1:0] dc_term_re_q;
@@ -162,12 +163,12 @@ module jh_front
     end else if (in_valid_q) begin
       dc_input_re_q <= input_term(in_pair_q.s0.re, in_pair_q.s1.re, dc_shift_copy[0]);
       dc_input_im_q <= input_term(in_pair_q.s0.im, in_pair_q.s1.im, dc_shift_copy[2]);
-      dc_term_re_q <= dc_input_re_q - leak_term(dc_leak_re_q, dc_shift_copy[1]);
-      dc_term_im_q <= dc_input_im_q - leak_term(dc_leak_im_q, dc_shift_copy[3]);
+      dc_term_re_q <= dc_input_re_q - dc_leak_re_q;
+      dc_term_im_q <= dc_input_im_q - dc_leak_im_q;
       dc_re_q <= dc_re_next;
       dc_im_q <= dc_im_next;
-      dc_leak_re_q <= dc_re_next;
-      dc_leak_im_q <= dc_im_next;
+      dc_leak_re_q <= leak_term(dc_re_next, dc_shift_copy[1]);
+      dc_leak_im_q <= leak_term(dc_im_next, dc_shift_copy[3]);
     end
   end
 

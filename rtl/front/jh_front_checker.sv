@@ -17,8 +17,7 @@ module jh_front_checker
     input logic [   TICK_W-1:0] front_chan_tick,
     input logic [   GAIN_W-1:0] front_amp_gain,
     input logic                 dc_enable,
-    input logic [ 1:0][DC_W-1:0] dc_estimate,  // im, re
-    input logic [ 1:0][DC_W-1:0] dc_leak_copy
+    input logic [ 1:0][DC_W-1:0] dc_estimate  // im, re
 );
 
   localparam logic [TICK_W-1:0] TICK_STEP = TICK_W'(TICKS_PER_CYCLE);
@@ -116,10 +115,6 @@ module jh_front_checker
   assert property (@(posedge clk) disable iff (!rst_n) dc_enable |->
       in_range(dc_estimate[0][DC_W-1-:2]) && in_range(dc_estimate[1][DC_W-1-:2]));
 
-  // The copy of the estimate that the leak shifts always equals it.
-  a_dc_leak_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_leak_copy == dc_estimate);
-
   // OUTPUT STREAM
   a_valid_stays :
   assert property (@(posedge clk) disable iff (!rst_n) front_chan_valid |=> front_chan_valid);
@@ -152,6 +147,5 @@ bind jh_front jh_front_checker #(
     .front_chan_tick    (front_chan_pair.tick),
     .front_amp_gain     (front_amp_gain),
     .dc_enable          (dc_enable),
-    .dc_estimate        ({dc_im_q, dc_re_q}),
-    .dc_leak_copy       ({dc_leak_im_q, dc_leak_re_q})
+    .dc_estimate        ({dc_im_q, dc_re_q})
 );
