@@ -284,9 +284,9 @@ module tb_front_limits;
     end
 
     // MODEL
-    // E(k+1) = E(k) + floor(2^24 (x0(k-2) + x1(k-2)) / 2^s) - floor(2 E(k-1) / 2^s), each term
-    // with the shift of the cycle it is formed in. E is zero up to the first valid cycle, and
-    // samples before it count as zero.
+    // E(k+1) = E(k) + floor(2^24 (x0(k-2) + x1(k-2)) / 2^s) - floor(2 E(k-1) / 2^s), both terms
+    // with the shift of cycle k-2. E is zero up to the first valid cycle, and samples before it
+    // count as zero.
     if (first_valid < 0) begin
       fail("dc: no valid output");
       return;
@@ -302,8 +302,8 @@ module tb_front_limits;
           input_term = longint'(samples[k-2][0][rail] + samples[k-2][1][rail])
               <<< (DC_FRAC - dc_shift_acting(shifts[k-2]));
         end
-        if (k - 1 >= 0 && shifts[k-1] != 0) begin
-          leak = (2 * estimate[rail][k-1]) >>> dc_shift_acting(shifts[k-1]);
+        if (k - 2 >= 0 && shifts[k-2] != 0) begin
+          leak = (2 * estimate[rail][k-1]) >>> dc_shift_acting(shifts[k-2]);
         end
         if (shifts[k] == 0) estimate[rail][k+1] = 0;
         else if (k - 1 >= 0 && shifts[k-1] == 0) estimate[rail][k+1] = estimate[rail][k];
