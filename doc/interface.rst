@@ -578,19 +578,19 @@ the rail in cycle ``k``, it is updated every cycle by
 and the samples of cycle ``k`` leave as ``x - E(k)``, rounded down to 1/16
 ADC step. Both terms are formed in registers ahead of the recursion, so the
 input term lags the samples by two cycles and the leak acts on the estimate
-of the cycle before. Each term takes the shift in force for the samples of
-the cycle in which it is formed, so the input term above uses the shift of
-cycle ``k-2`` and the leak that of cycle ``k-1``. The lag changes the
-estimate's noise bandwidth and settling by a few parts in ``2^s``. At a
-shift of 2 the poles are complex, so a step of the input DC overshoots by a
-quarter and a full-scale input can take the estimate to 5/3 of the ADC
-range. From a shift of 3 on the estimate stays inside the ADC range.
+of the cycle before. Both terms take the shift in force for the samples of
+cycle ``k-2``. The lag changes the estimate's noise bandwidth and settling
+by a few parts in ``2^s``. At a shift of 2 the poles are complex, so a step
+of the input DC overshoots by a quarter and a full-scale input can take the
+estimate to 5/3 of the ADC range. From a shift of 3 on the estimate stays
+inside the ADC range.
 
 A shift of zero holds the estimate and both terms at zero and passes the
 samples unchanged. In detail, a shift of zero in cycle ``k`` makes ``E(k+1)``
-zero, the whole update of ``E(k+2)`` zero, and the input term of the samples of
-cycle ``k`` zero. After a datapath reset ``E`` is zero up to the first cycle
-whose samples leave valid, and samples before that cycle count as zero.
+zero, the whole update of ``E(k+2)`` zero, and both terms of ``E(k+3)``,
+which take the shift of cycle ``k``, zero. After a datapath reset ``E`` is
+zero up to the first cycle whose samples leave valid, and samples before
+that cycle count as zero.
 
 The average is updated from every ADC pair and never holds, because a plan
 with apertures back to back on every bin would otherwise never let it
