@@ -434,7 +434,7 @@ module jh_control_checker
           int unsigned f;
           f = 32'(plan_host_status.frame);
           frame_copy[f] = new[bank_valid[active] ? bank_count[active] : 0];
-          foreach (frame_copy[f][i]) begin
+          for (int i = 0; i < frame_copy[f].size(); i++) begin
             frame_copy[f][i].tick = bank_tick[active][i];
             frame_copy[f][i].offset = bank_offset[active][i];
             frame_copy[f][i].word2 = bank_word2[active][i];

@@ -166,7 +166,9 @@ module jh_drain_checker
   endfunction
 
   // EVENTS
-  always_ff @(posedge clk or negedge dp_rst_n) begin
+  // The summary figures start in an initial block and are kept across a datapath reset, so this
+  // is a plain always block, because always_ff must be the only writer of its variables.
+  always @(posedge clk or negedge dp_rst_n) begin
     longint now;
     longint late_768;
     int ctx;

@@ -249,6 +249,7 @@ module jh_tb;
   longint adc_lines = 0;
   bit ready_to_run = 1'b0;
   longint tb_cycle = -1;  // cycle now being driven, counted from the first clock edge
+  longint probe_cycle = -1;  // case cycle whose outputs the probes see at this edge
 
   // Host master state
   bit axil_busy = 1'b0;
@@ -405,7 +406,7 @@ module jh_tb;
   function automatic void register_written(longint now, logic [AXIL_ADDR_W-1:0] addr,
                                            logic [AXIL_DATA_W-1:0] data);
     case (addr)
-      AMP_LATENCY_ADDR: amp_latency_q = data[5:0];
+      AMP_LATENCY_ADDR: amp_latency_q <= data[5:0];
       CTRL_ADDR: begin
         ctrl_copy = data;
         $display("cycle %0d: CTRL set to 0x%0h with a soft-bit packet %s", now, data,
@@ -490,7 +491,7 @@ module jh_tb;
   endfunction
 
   function automatic void registers_reset();
-    amp_latency_q = AMP_LATENCY_RESET;
+    amp_latency_q <= AMP_LATENCY_RESET;
     ctrl_copy = '0;
     irq_enable_copy = '0;
     gain_manual_copy = GAIN_W'(GAIN_UNITY);
@@ -674,6 +675,7 @@ module jh_tb;
     ended = tb_cycle - CASE_ORIGIN;
     tb_cycle++;
     now = tb_cycle - CASE_ORIGIN;
+    probe_cycle <= now;
 
     if (ready_to_run) begin
       // Sample
@@ -745,9 +747,9 @@ module jh_tb;
         if (u_dut.loops_demap_valid[p]) begin
           jh_symbol_t symbol;
           symbol = u_dut.loops_demap_symbol[p];
-          $fdisplay(symbols_fd, "%0d %0d %0d %0d %0d %0d", tb_cycle - CASE_ORIGIN - 1,
-                    int'(symbol.ctx), int'(symbol.first), int'(symbol.last),
-                    int'(symbol.data.re), int'(symbol.data.im));
+          $fdisplay(symbols_fd, "%0d %0d %0d %0d %0d %0d", probe_cycle, int'(symbol.ctx),
+                    int'(symbol.first), int'(symbol.last), int'(symbol.data.re),
+                    int'(symbol.data.im));
         end
       end
       if (m_axis_rec_tvalid && m_axis_rec_tready) begin
@@ -778,9 +780,9 @@ module jh_tb;
         if (u_dut.select_all_valid[p] && int'(u_dut.select_all_sample[p].index) < select_count) begin
           jh_sel_sample_t sample;
           sample = u_dut.select_all_sample[p];
-          $fdisplay(select_fd, "%0d %0d %0d %0d %0d %0d", tb_cycle - CASE_ORIGIN - 1,
-                    int'(sample.ctx), int'(sample.index), int'(sample.exponent),
-                    int'(sample.data.re), int'(sample.data.im));
+          $fdisplay(select_fd, "%0d %0d %0d %0d %0d %0d", probe_cycle, int'(sample.ctx),
+                    int'(sample.index), int'(sample.exponent), int'(sample.data.re),
+                    int'(sample.data.im));
         end
       end
     end
@@ -801,8 +803,8 @@ module jh_tb;
 
   initial begin
     if ($test$plusargs("stage_probe")) begin
-      string names[5] = '{"stage_arm.txt", "stage_acq.txt", "stage_bins.txt", "stage_wide.txt",
-                          "stage_mf.txt"};
+      automatic string names[5] = '{"stage_arm.txt", "stage_acq.txt", "stage_bins.txt",
+                                    "stage_wide.txt", "stage_mf.txt"};
       void'($value$plusargs("stage_bins=%h", stage_bins));
       foreach (names[i]) begin
         stage_fd[i] = $fopen(names[i], "w");
@@ -814,14 +816,14 @@ module jh_tb;
   always @(posedge clk) begin
     if (ready_to_run && rst_n && stage_fd[0] != 0) begin
       if (u_dut.plan_all_arm_valid) begin
-        $fdisplay(stage_fd[0], "%0d %0d %0d %0d %0d %0d %0d %0d %0d", tb_cycle - CASE_ORIGIN - 1,
+        $fdisplay(stage_fd[0], "%0d %0d %0d %0d %0d %0d %0d %0d %0d", probe_cycle,
                   int'(u_dut.plan_all_arm.ctx), int'(u_dut.plan_all_arm.frame),
                   int'(u_dut.plan_all_arm.index), int'(u_dut.plan_all_arm.entry.bin),
                   int'(u_dut.plan_all_arm.entry.rate), int'(u_dut.plan_all_arm.entry.offset),
                   longint'(u_dut.plan_all_arm.open_tick), longint'(u_dut.plan_all_arm.close_tick));
       end
       if (u_dut.acq_all_valid) begin
-        $fdisplay(stage_fd[1], "%0d %0d %0d %0d %0d %0d %0d %0d %0d", tb_cycle - CASE_ORIGIN - 1,
+        $fdisplay(stage_fd[1], "%0d %0d %0d %0d %0d %0d %0d %0d %0d", probe_cycle,
                   int'(u_dut.acq_all_result.ctx), int'(u_dut.acq_all_result.start_index),
                   int'(u_dut.acq_all_result.tau), int'(u_dut.acq_all_result.phase),
                   int'(u_dut.acq_all_result.freq), int'(u_dut.acq_all_result.amplitude),

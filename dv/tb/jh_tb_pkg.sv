@@ -878,9 +878,14 @@ package jh_tb_pkg;
       if (packets_fd != 0) begin
         $fwrite(packets_fd, "%0d %0d %0d %0d ", descriptor.frame, descriptor.index,
                 descriptor.llr_count, descriptor.dropped);
-        foreach (llrs[i])
-        $fwrite(packets_fd, "%0d%s", $signed(llrs[i]), (i == llrs.size() - 1) ? "" : ",");
-        $fwrite(packets_fd, "%s\n", llrs.size() == 0 ? "-" : "");
+        // An empty string literal is a NUL byte, which simulators print differently, so the
+        // separators are written only where they are wanted.
+        foreach (llrs[i]) begin
+          if (i != 0) $fwrite(packets_fd, ",");
+          $fwrite(packets_fd, "%0d", $signed(llrs[i]));
+        end
+        if (llrs.size() == 0) $fwrite(packets_fd, "-");
+        $fwrite(packets_fd, "\n");
       end
 
       check_descriptor(now);
