@@ -1435,7 +1435,7 @@ files are left out for the bound checkers and the generated constant tables.
 Single lines are left out only where no input of the hub build reaches them:
 
 * the default arms of three state cases whose registers hold only named
-  states after reset (``jh_out`` sweep, ``jh_out_reader`` read,
+  states after reset (``jh_out_writer`` sweep, ``jh_out_reader`` read,
   ``jh_host_axil`` write);
 * the error arm of the plan-window merge in ``jh_host_axil``, because the plan
   window answers SLVERR only to writes and commits;
