@@ -473,6 +473,24 @@ For every arm command the buffer answers on ``out_report_reserve`` exactly
 ``OUT_RESERVE_LATENCY`` cycles later with the dropped flag. It never
 stalls the demappers.
 
+The buffer's top (``jh_out``) wires its parts together and gathers the
+status word:
+
+* ``jh_out_lanes`` packs each lane's LLR groups into per-context words
+  (``jh_out_pack``) and offers the writer one word a cycle, taking the
+  lanes in turn;
+* ``jh_out_reserve`` works out the pages an arm needs and reserves them
+  against the free count, to which missed, completed and swept bursts and
+  the reader give pages back;
+* ``jh_out_writer`` holds the context table, gives each word its page and
+  address, closes completed bursts and runs the sweep after a datapath
+  reset;
+* ``jh_out_store`` holds the free pages, the page links and the four
+  buffer banks;
+* ``jh_out_done`` queues completed bursts, each with the plan fields kept
+  from its arm, for the reader;
+* ``jh_out_reader`` sends each burst as a descriptor and its LLR beats.
+
 The bank and link writes leave from registers one cycle after the write
 decision. A stream read that meets a write to the same bank waits a cycle,
 so the writer never waits for the reader. This moves only the timing of
