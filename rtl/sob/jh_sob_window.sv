@@ -106,6 +106,7 @@ module jh_sob_window
   logic [      WORD_W-1:0] word_q2;
   logic [  POWER_IN_W-1:0] power_in_q2;
   logic [  POWER_IN_W-1:0] power_out_q2;
+  logic [    ENERGY_W-1:0] energy_base_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,6 +116,11 @@ module jh_sob_window
     end
   end
 
+  // The context's energy is read here, a stage ahead of its sum, so that the sum alone fills
+  // stage 2. The spacing of a context's samples keeps this read behind the previous write.
+  // Positions older than sample 0 still hold an earlier context and are read as zero.
+  logic [SLOTS_PER_PIPE-1:0][ENERGY_W-1:0] slot_energy;
+
   always_ff @(posedge clk) begin
     if (valid_q1) begin
       slot_q2 <= slot_q1;
@@ -123,17 +129,14 @@ module jh_sob_window
       word_q2 <= word_shifted;
       power_in_q2 <= stored_power(incoming_q1);
       power_out_q2 <= (index_q1 >= WINDOW_FULL) ? stored_power(leaving) : '0;
+      energy_base_q2 <= (index_q1 == '0) ? '0 : slot_energy[slot_q1];
     end
   end
 
   // STAGE 2: ENERGY AND EXPANSION
-  // Positions older than sample 0 still hold an earlier context and are read as zero.
-  logic [SLOTS_PER_PIPE-1:0][ENERGY_W-1:0] slot_energy;
-  logic [ENERGY_W-1:0] energy_base;
   logic [ENERGY_W-1:0] energy_next;
 
-  assign energy_base = (index_q2 == '0) ? '0 : slot_energy[slot_q2];
-  assign energy_next = energy_base + ENERGY_W'(power_in_q2) - ENERGY_W'(power_out_q2);
+  assign energy_next = energy_base_q2 + ENERGY_W'(power_in_q2) - ENERGY_W'(power_out_q2);
 
   for (genvar slot = 0; slot < SLOTS_PER_PIPE; slot++) begin : g_energy
     localparam bit [SLOT_W-1:0] SLOT_ID = SLOT_W'(slot);
