@@ -9,7 +9,7 @@ module jh_sob_seg
     input logic [PREAMBLE_LEN-1:0] host_sob_preamble,
 
     input logic      window_seg_valid,
-    input sob_meta_t window_seg_meta,
+    input sob_meta_t window_seg_meta,                   // one cycle after its samples
     input sob_x_t    window_seg_samples[WINDOW_LEN][2],
 
     output logic                                          seg_dft_valid,
@@ -28,10 +28,11 @@ module jh_sob_seg
   typedef logic signed [HYP_SUM_W-1:0] hyp_sum_t;
 
   // VALID AND STEP RECORD
+  // The window's step record follows its samples by one cycle and joins here at stage 1.
   logic [LATENCY:1] valid_q;
-  sob_meta_t meta_q[LATENCY+1];
+  sob_meta_t meta_q[1:LATENCY];
 
-  assign meta_q[0] = window_seg_meta;
+  assign meta_q[1] = window_seg_meta;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -41,15 +42,9 @@ module jh_sob_seg
     end
   end
 
-  for (genvar stage = 1; stage <= LATENCY; stage++) begin : g_meta
-    logic enable;
-    if (stage == 1) begin : g_first
-      assign enable = window_seg_valid;
-    end else begin : g_later
-      assign enable = valid_q[stage-1];
-    end
+  for (genvar stage = 2; stage <= LATENCY; stage++) begin : g_meta
     always_ff @(posedge clk) begin
-      if (enable) begin
+      if (valid_q[stage-1]) begin
         meta_q[stage] <= meta_q[stage-1];
       end
     end

@@ -10,7 +10,7 @@ module jh_sob_window
     input jh_sel_sample_t select_sob_sample,
 
     output logic      window_corr_valid,
-    output sob_meta_t window_corr_meta,
+    output sob_meta_t window_corr_meta,                   // one cycle after its samples
     output sob_x_t    window_corr_samples[WINDOW_LEN][2]  // [j][0] real, [j][1] imaginary
 );
 
@@ -24,6 +24,11 @@ module jh_sob_window
   localparam logic signed [SOB_MANT_W-1:0] STORED_HIGH = 2 ** (SOB_MANT_W - 1) - 1;
   localparam logic signed [SOB_MANT_W-1:0] STORED_LOW = -(2 ** (SOB_MANT_W - 1));
   localparam bit [TAG_W-1:0] TAG_STEP = TAG_W'(1);
+  localparam int READ_COPIES = 4;  // copies of the energy read select
+  localparam int COPY_W = ENERGY_W / READ_COPIES;
+  localparam int LOW_W = ENERGY_W / 2;
+  localparam int HIGH_W = ENERGY_W - LOW_W;
+  localparam int HIGH_IN_W = POWER_IN_W - LOW_W;
 
   function automatic logic signed [SOB_MANT_W-1:0] compress(logic signed [SEL_W-1:0] value,
                                                             logic [SEL_EXP_W-1:0] exponent);
@@ -46,6 +51,10 @@ module jh_sob_window
     mantissa_power = {1'b0, re_square} + {1'b0, im_square};
     return POWER_IN_W'(mantissa_power) << {EXP_TOP - value.exponent, 1'b0};
   endfunction
+
+  if (ENERGY_W % READ_COPIES != 0) begin : g_copy_check
+    $error("the energy read select must cover whole slices of the energy");
+  end
 
   // STAGE 0: READ REQUEST AND COMPRESSION
   logic                           valid_q1;
@@ -74,6 +83,23 @@ module jh_sob_window
       incoming_q1.exponent <= exponent_in;
       incoming_q1.re <= compress(select_sob_sample.data.re, exponent_in);
       incoming_q1.im <= compress(select_sob_sample.data.im, exponent_in);
+    end
+  end
+
+  // The energy read select is decoded here, one bit per slot and none at sample 0, and kept in
+  // copies that each drive a slice of the read. The copies are kept because synthesis
+  // otherwise joins equal registers into one select of too many loads.
+  (* keep *) logic [SLOTS_PER_PIPE-1:0] energy_pick_q1[READ_COPIES];
+  logic [SLOTS_PER_PIPE-1:0] energy_pick;
+
+  assign energy_pick = (select_sob_sample.index == '0) ?
+      '0 : SLOTS_PER_PIPE'(1) << select_sob_sample.ctx[SLOT_W-1:0];
+
+  for (genvar copy = 0; copy < READ_COPIES; copy++) begin : g_pick
+    always_ff @(posedge clk) begin
+      if (select_sob_valid) begin
+        energy_pick_q1[copy] <= energy_pick;
+      end
     end
   end
 
@@ -116,10 +142,21 @@ module jh_sob_window
     end
   end
 
-  // The context's energy is read here, a stage ahead of its sum, so that the sum alone fills
-  // stage 2. The spacing of a context's samples keeps this read behind the previous write.
+  // The context's energy is read here, two stages ahead of its write. The spacing of a
+  // context's samples keeps this read behind the write of the sample before.
   // Positions older than sample 0 still hold an earlier context and are read as zero.
   logic [SLOTS_PER_PIPE-1:0][ENERGY_W-1:0] slot_energy;
+  logic [ENERGY_W-1:0] energy_read;
+
+  always_comb begin
+    energy_read = '0;
+    for (int copy = 0; copy < READ_COPIES; copy++) begin
+      for (int slot = 0; slot < SLOTS_PER_PIPE; slot++) begin
+        energy_read[copy*COPY_W+:COPY_W] |= slot_energy[slot][copy*COPY_W+:COPY_W] &
+            {COPY_W{energy_pick_q1[copy][slot]}};
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_q1) begin
@@ -129,52 +166,59 @@ module jh_sob_window
       word_q2 <= word_shifted;
       power_in_q2 <= stored_power(incoming_q1);
       power_out_q2 <= (index_q1 >= WINDOW_FULL) ? stored_power(leaving) : '0;
-      energy_base_q2 <= (index_q1 == '0) ? '0 : slot_energy[slot_q1];
+      energy_base_q2 <= energy_read;
     end
   end
 
-  // STAGE 2: ENERGY AND EXPANSION
-  logic [ENERGY_W-1:0] energy_next;
+  // STAGE 2: EXPANSION AND LOW ENERGY HALF
+  // The energy update is split at bit LOW_W with its carry registered, because the 40-bit sum
+  // of three terms does not fit one cycle. The carry into the high half is -1, 0 or +1.
+  logic signed [LOW_W+1:0] base_low;
+  logic signed [LOW_W+1:0] power_in_low;
+  logic signed [LOW_W+1:0] power_out_low;
+  logic signed [LOW_W+1:0] low_sum;
 
-  assign energy_next = energy_base_q2 + ENERGY_W'(power_in_q2) - ENERGY_W'(power_out_q2);
+  assign base_low = signed'({2'b00, energy_base_q2[LOW_W-1:0]});
+  assign power_in_low = signed'({2'b00, power_in_q2[LOW_W-1:0]});
+  assign power_out_low = signed'({2'b00, power_out_q2[LOW_W-1:0]});
+  assign low_sum = base_low + power_in_low - power_out_low;
 
-  for (genvar slot = 0; slot < SLOTS_PER_PIPE; slot++) begin : g_energy
-    localparam bit [SLOT_W-1:0] SLOT_ID = SLOT_W'(slot);
+  logic                           valid_q3;
+  logic        [      SLOT_W-1:0] slot_q3;
+  logic        [SAMPLE_IDX_W-1:0] index_q3;
+  logic                           last_q3;
+  logic        [       LOW_W-1:0] energy_low_q3;
+  logic signed [             1:0] energy_carry_q3;
+  logic        [      HIGH_W-1:0] base_high_q3;
+  logic        [   HIGH_IN_W-1:0] power_in_high_q3;
+  logic        [   HIGH_IN_W-1:0] power_out_high_q3;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slot_energy[slot] <= '0;
-      end else if (valid_q2 && (slot_q2 == SLOT_ID)) begin
-        slot_energy[slot] <= energy_next;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q3 <= 1'b0;
+    end else begin
+      valid_q3 <= valid_q2;
     end
   end
 
-  logic [TAG_W-1:0] step_tag;
+  always_ff @(posedge clk) begin
+    if (valid_q2) begin
+      slot_q3 <= slot_q2;
+      index_q3 <= index_q2;
+      last_q3 <= last_q2;
+      energy_low_q3 <= low_sum[LOW_W-1:0];
+      energy_carry_q3 <= signed'(low_sum[LOW_W+1:LOW_W]);
+      base_high_q3 <= energy_base_q2[ENERGY_W-1:LOW_W];
+      power_in_high_q3 <= power_in_q2[POWER_IN_W-1:LOW_W];
+      power_out_high_q3 <= power_out_q2[POWER_IN_W-1:LOW_W];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_corr_valid <= 1'b0;
     end else begin
       window_corr_valid <= valid_q2;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_tag <= '0;
-    end else if (valid_q2) begin
-      step_tag <= step_tag + TAG_STEP;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q2) begin
-      window_corr_meta.slot <= slot_q2;
-      window_corr_meta.index <= index_q2;
-      window_corr_meta.last <= last_q2;
-      window_corr_meta.energy <= energy_next;
-      window_corr_meta.tag <= step_tag;
     end
   end
 
@@ -197,6 +241,46 @@ module jh_sob_window
         window_corr_samples[position][1] <= present ?
             sob_x_t'(stored.im) <<< (EXP_TOP - stored.exponent) : sob_x_t'(0);
       end
+    end
+  end
+
+  // STAGE 3: HIGH ENERGY HALF AND STEP RECORD
+  logic [  HIGH_W-1:0] energy_high;
+  logic [ENERGY_W-1:0] energy_next;
+
+  assign energy_high = base_high_q3 + HIGH_W'(power_in_high_q3) - HIGH_W'(power_out_high_q3) +
+      {{(HIGH_W - 2) {energy_carry_q3[1]}}, energy_carry_q3};
+  assign energy_next = {energy_high, energy_low_q3};
+
+  for (genvar slot = 0; slot < SLOTS_PER_PIPE; slot++) begin : g_energy
+    localparam bit [SLOT_W-1:0] SLOT_ID = SLOT_W'(slot);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_energy[slot] <= '0;
+      end else if (valid_q3 && (slot_q3 == SLOT_ID)) begin
+        slot_energy[slot] <= energy_next;
+      end
+    end
+  end
+
+  logic [TAG_W-1:0] step_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_tag <= '0;
+    end else if (valid_q3) begin
+      step_tag <= step_tag + TAG_STEP;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q3) begin
+      window_corr_meta.slot <= slot_q3;
+      window_corr_meta.index <= index_q3;
+      window_corr_meta.last <= last_q3;
+      window_corr_meta.energy <= energy_next;
+      window_corr_meta.tag <= step_tag;
     end
   end
 
