@@ -975,6 +975,52 @@ and the hypothesis sums are formed in stage 4, because the sums of eight
 terms in one stage missed the layout estimate by 53 ps; that costs 23,536
 registers against the single stage.
 
+The window energy was then taken off the critical path without a change of
+its arithmetic. A context's energy is read one stage ahead of its update,
+through a select decoded from the incoming sample and kept in four copies of
+10 bits each, and the update is split at bit 20 with the carry of the low
+half registered. The update is written back two stages after the read, which
+the spacing of a context's samples (at least 7 cycles) allows. The step
+record now leaves the window one cycle after its samples and joins the
+segment sums at their stage 1, so a step's latency through the search is
+unchanged. The two steps on the way gave -297.8 ps (the read select as one
+net of 64 loads) and -74.8 ps (the three-term sum whole). ``make synth-unit
+SYNTH_UNIT=sob`` gave, before and after:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth-unit SYNTH_UNIT=sob``
+     - Before
+     - After
+   * - Registers
+     - 476,326
+     - 477,094
+   * - Cells
+     - 2,471,942
+     - 2,473,479
+   * - Area (um\ :sup:`2`)
+     - 446,159
+     - 446,316
+   * - Worst slack on ideal clocks (ps)
+     - -109.3
+     - -107.7
+   * - Total negative slack (ps)
+     - -11,710.5
+     - -768.7
+   * - Negative endpoints
+     - 203
+     - 34
+   * - Layout estimate of synthesis (ps)
+     - +20
+     - +82
+
+No window endpoint is among the 2,000 worst after the change, so the energy
+update has more than 404 ps to spare. The worst path is now the final sum of
+the decision's products (``u_new_mul.product`` and ``u_best_mul.product``,
+-107.7 ps, against -100.5 ps before), then the metric's ``check_q4``
+(-14.3 ps). The whole build was not synthesized with this change.
+
 ``make synth-unit`` gave, before and after these two changes:
 
 .. list-table::
