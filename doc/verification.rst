@@ -1342,9 +1342,30 @@ tolerance. The phase must first move on the symbol after the gained
 stage's symbol, or after the damped stage's first symbol where the gained
 stage is empty. On a copy of the tree whose engine reads stage 2's
 integral shift in stage 1, the test fails (the first move comes a symbol
-late) and ``loops_stage_edges`` passes. The timing shifts change on the same stage,
-but no test checks the symbol on which they do
-(``weak_stage_edges_scope``).
+late) and ``loops_stage_edges`` passes.
+
+``make test-loops_timing_edges`` checks the symbol on which the timing
+shifts change, which the loops' symbols show only through intersymbol
+interference. Its six rounds of two 20 dB bursts have acquisition's timing
+off by a tenth of a symbol and timing shifts of their own in every stage
+(proportional 6, 9 and 12, integral 14, 17 and 20). ``LOOP_STAGE_SYMBOLS``
+puts the edges at symbols 20 and 90, 45 and 131, both at 60 (stage 1
+empty), 0 and 70, 33 and past the burst, and 100 and 101. The testbench
+reads the engine's timing loop directly, through one probe block, on every
+update of a data symbol:
+
+* the timing shifts must be those of the symbol's stage;
+* each term must lie within half a step of the Gardner error shifted by
+  them;
+* next to an edge, both terms must also differ from what the other stage's
+  shifts would give, so that an edge one symbol early or late shows;
+* the next sample of the context must read the timing and drift that the
+  terms give.
+
+Every update and both sides of every edge must have been checked. On copies
+of the tree, a proportional shift that keeps stage 0 for the first symbol
+of the next stage and a stage 1 that ends one symbol early each fail the
+test.
 
 ``make test-loops_floor`` runs eight noiseless 800-symbol bursts of one pipe
 over the full offset, with acquisition's results exact apart from the

@@ -32,6 +32,8 @@ CASES = {
     "stage_edges": dict(contexts=[(1, 3), (4, 6)], rounds=9, length=256, seed=23),
     # noiseless bursts over the full offset with exact acquisition results, for the symbol floor
     "floor": dict(contexts=[(7, s) for s in range(8)], rounds=1, length=800, seed=45),
+    # 20 dB bursts with a timing error from acquisition, timing gains that differ by stage
+    "timing_edges": dict(contexts=[(2, 5), (6, 0)], rounds=6, length=256, seed=31),
 }
 
 # GAIN STAGE EDGES
@@ -81,6 +83,38 @@ def stage_rounds(length):
     return rows
 
 
+# TIMING STAGE EDGES
+# Every stage has timing shifts of its own, three steps apart, and the carrier loop, gain loop and
+# quadricorrelator run at their reset settings. Acquisition leaves a tenth of a symbol of timing
+# error so that the Gardner error stays large enough to tell the stages' terms apart.
+TIMING_OFFSET_ERROR = 0.2  # output samples
+TIMING_WORDS = [
+    (0x0E << 24) | (0x06 << 16) | (0x09 << 8) | 0x04,
+    (0x11 << 24) | (0x09 << 16) | (0x0B << 8) | 0x05,
+    (0x14 << 24) | (0x0C << 16) | (0x0D << 8) | 0x06,
+]
+TIMING_MISC = 0x0006_0106
+# first symbols of stages 1 and 2
+TIMING_ROUNDS = [
+    (20, 90),
+    (45, 131),
+    (60, 60),
+    (0, 70),
+    (33, 4095),
+    (100, 101),
+]
+
+
+def timing_rounds():
+    """Register words of each round, in the stage edge file's format with no phase move."""
+    rows = []
+    for first_one, first_two in TIMING_ROUNDS:
+        symbols = (first_two << 16) | first_one
+        words = " ".join(f"{w:x}" for w in TIMING_WORDS)
+        rows.append(f"{symbols:x} {words} {TIMING_MISC:x} -1")
+    return rows
+
+
 def rrc_pulse(t):
     """Unit-energy root raised cosine, t in symbols."""
     b = ROLLOFF
@@ -118,6 +152,11 @@ def draw(case, number, count, rng):
         exact = number % 4 < 2
         freq = 0.1 * (1 if number % 2 == 0 else -1) if exact else rng.uniform(-0.1, 0.1)
         cls = 4 if exact else 3
+    elif case == "timing_edges":
+        pull_in = False
+        esn0 = 20.0
+        freq = rng.uniform(-0.02, 0.02)
+        cls = 1
     elif case in ("stage_edges", "floor"):
         pull_in = False
         esn0 = math.inf
@@ -177,6 +216,8 @@ def main():
             est_freq = freq
             est_offset = offset
             est_amp = amp
+        if args.case == "timing_edges":
+            est_offset = offset + TIMING_OFFSET_ERROR * (1 if number % 2 == 0 else -1)
         if args.case == "floor":
             drift = 0.0
             est_phase = phase
@@ -230,6 +271,9 @@ def main():
     if args.case == "stage_edges":
         with open(f"{args.outdir}/stages.txt", "w") as handle:
             handle.write("\n".join(stage_rounds(length)) + "\n")
+    if args.case == "timing_edges":
+        with open(f"{args.outdir}/stages.txt", "w") as handle:
+            handle.write("\n".join(timing_rounds()) + "\n")
     print(f"{args.case}: {len(contexts)} bursts of {length} symbols")
 
 

@@ -411,6 +411,178 @@ module tb_loops;
     end
   endtask
 
+  // TIMING LOOP PROBE
+  // White-box reads of each engine's timing loop, kept here alone so that a change of the
+  // engine's hierarchy changes only this block. The shifts are held one cycle because the
+  // engine's stage 7 registers may take the next sample before its terms are read.
+  logic [NUM_PIPES-1:0] probe_term_valid;  // loop terms of one sample
+  logic [NUM_PIPES-1:0][SLOT_W-1:0] probe_term_slot;
+  logic [NUM_PIPES-1:0][LEN_W:0] probe_term_index;  // sample number, data symbol n at 13 + 2n
+  logic [NUM_PIPES-1:0] probe_term_update;
+  longint probe_term_error[NUM_PIPES];  // Gardner error the terms are formed from
+  logic [NUM_PIPES-1:0][4:0] probe_term_kp;
+  logic [NUM_PIPES-1:0][4:0] probe_term_ki;
+  longint probe_term_prop[NUM_PIPES];
+  longint probe_term_integ[NUM_PIPES];
+  longint probe_term_tau[NUM_PIPES];  // state before the update
+  longint probe_term_drift[NUM_PIPES];
+  logic [NUM_PIPES-1:0] probe_sample_valid;  // state snapshot of one sample
+  logic [NUM_PIPES-1:0][SLOT_W-1:0] probe_sample_slot;
+  longint probe_sample_tau[NUM_PIPES];
+  longint probe_sample_drift[NUM_PIPES];
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_timing_probe
+    logic [4:0] kp_held;
+    logic [4:0] ki_held;
+
+    always @(posedge clk) begin
+      if (u_dut.g_pipe[p].u_engine.valid_q[7]) begin
+        kp_held <= u_dut.g_pipe[p].u_engine.timing_kp_s7;
+        ki_held <= u_dut.g_pipe[p].u_engine.timing_ki_s7;
+      end
+    end
+
+    always_comb begin
+      probe_term_valid[p] = u_dut.g_pipe[p].u_engine.valid_q[8];
+      probe_term_slot[p] = u_dut.g_pipe[p].u_engine.tag_q[8].slot;
+      probe_term_index[p] = u_dut.g_pipe[p].u_engine.tag_q[8].index;
+      probe_term_update[p] = u_dut.g_pipe[p].u_engine.tag_q[8].update &&
+          !u_dut.g_pipe[p].u_engine.tag_q[8].pad;
+      probe_term_error[p] = longint'(u_dut.g_pipe[p].u_engine.terr_q[probe_term_slot[p]]);
+      probe_term_kp[p] = kp_held;
+      probe_term_ki[p] = ki_held;
+      probe_term_prop[p] = longint'(u_dut.g_pipe[p].u_engine.terr_prop_s8);
+      probe_term_integ[p] = longint'(u_dut.g_pipe[p].u_engine.terr_integ_s8);
+      probe_term_tau[p] = longint'(u_dut.g_pipe[p].u_engine.tau_d[8]);
+      probe_term_drift[p] = longint'(u_dut.g_pipe[p].u_engine.drift_d[8]);
+      probe_sample_valid[p] = u_dut.g_pipe[p].u_engine.valid_q[0];
+      probe_sample_slot[p] = u_dut.g_pipe[p].u_engine.tag_q[0].slot;
+      probe_sample_tau[p] = longint'(u_dut.g_pipe[p].u_engine.tau_s0);
+      probe_sample_drift[p] = longint'(u_dut.g_pipe[p].u_engine.drift_s0);
+    end
+  end
+
+  // TIMING STAGE EDGES
+  // With +timing_edges every update's timing shifts must be those of its symbol's stage, each
+  // term must be the Gardner error shifted by them and rounded to within half a step, and the
+  // next sample of the context must read the state the terms give. On both sides of every stage
+  // edge the term must also differ from what the other side's shift would give, so that an edge
+  // one symbol early or late cannot pass.
+  localparam longint TAU_LIMIT = longint'(2) << 24;  // interpolator range, samples
+  bit timing_edges;
+  int timing_checked[MAX_BURSTS];  // updates whose terms were checked
+  int timing_resolved[MAX_BURSTS];  // edge sides on which both terms tell the stages apart
+  int timing_followed[MAX_BURSTS];  // updates whose state the next sample was seen to read
+  bit timing_pending[NUM_CTX];
+  int timing_symbol[NUM_CTX];
+  longint timing_tau[NUM_CTX];
+  longint timing_drift[NUM_CTX];
+
+  function automatic int stage_of_symbol(int round, int n);
+    if (n >= int'(stage_symbols_word[round][27:16])) return 2;
+    if (n >= int'(stage_symbols_word[round][11:0])) return 1;
+    return 0;
+  endfunction
+
+  function automatic int timing_shift(int round, int stage, bit integral);
+    return integral ? int'(stage_word[round][stage][28:24]) : int'(stage_word[round][stage][20:16]);
+  endfunction
+
+  // A term is taken as the error shifted right by the given amount when it lies within half a
+  // step of the exact quotient.
+  function automatic bit term_fits(longint term, longint error, int shift);
+    longint scaled = term <<< shift;
+    longint half = longint'(1) <<< shift;
+    longint diff = 2 * (scaled - error);
+    return diff <= half && diff >= -half;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && !quiet && timing_edges) begin
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        automatic int ctx = p * SLOTS_PER_PIPE + int'(probe_term_slot[p]);
+        automatic int b = burst_of_ctx[ctx];
+        if (probe_term_valid[p] && probe_term_update[p] && started[b] && burst_ctx[b] == ctx) begin
+          automatic int round = b / per_round;
+          automatic int n = (int'(probe_term_index[p]) - FIRST_DATA_SAMPLE) / 2;
+          automatic int stage = stage_of_symbol(round, n);
+          automatic int kp = timing_shift(round, stage, 1'b0);
+          automatic int ki = timing_shift(round, stage, 1'b1);
+          automatic longint error = probe_term_error[p];
+          automatic int sides = 0;
+          if (int'(probe_term_kp[p]) != kp || int'(probe_term_ki[p]) != ki) begin
+            $error("ctx %0d symbol %0d: timing shifts %0d and %0d, stage %0d has %0d and %0d",
+                   ctx, n, probe_term_kp[p], probe_term_ki[p], stage, kp, ki);
+            errors++;
+          end
+          if (!term_fits(probe_term_prop[p], error, kp) ||
+              !term_fits(probe_term_integ[p], error, ki)) begin
+            $error("ctx %0d symbol %0d: timing terms %0d and %0d from Gardner error %0d, stage %0d shifts %0d and %0d",
+                   ctx, n, probe_term_prop[p], probe_term_integ[p], error, stage, kp, ki);
+            errors++;
+          end
+          // the stage across an edge on either side of this symbol
+          for (int side = -1; side <= 1; side += 2) begin
+            automatic int other = stage_of_symbol(round, n + side);
+            if (n + side >= 0 && n + side < length - PREAMBLE_LEN && other != stage) begin
+              if (term_fits(probe_term_prop[p], error, timing_shift(round, other, 1'b0)) ||
+                  term_fits(probe_term_integ[p], error, timing_shift(round, other, 1'b1))) begin
+                $error("ctx %0d symbol %0d: Gardner error %0d does not tell stage %0d from stage %0d",
+                       ctx, n, error, stage, other);
+                errors++;
+              end else begin
+                sides++;
+              end
+            end
+          end
+          timing_resolved[b] += sides;
+          timing_checked[b]++;
+          timing_symbol[ctx] = n;
+          timing_tau[ctx] = probe_term_tau[p] + probe_term_drift[p] + probe_term_prop[p];
+          timing_drift[ctx] = probe_term_drift[p] + probe_term_integ[p];
+          timing_pending[ctx] = 1'b1;
+          if (timing_tau[ctx] >= TAU_LIMIT || timing_tau[ctx] < -TAU_LIMIT) begin
+            $error("ctx %0d symbol %0d: timing state %0d leaves the interpolator's range", ctx, n,
+                   timing_tau[ctx]);
+            errors++;
+          end
+        end
+      end
+      // the first sample after an update reads its state
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        automatic int ctx = p * SLOTS_PER_PIPE + int'(probe_sample_slot[p]);
+        if (probe_sample_valid[p] && timing_pending[ctx]) begin
+          timing_followed[burst_of_ctx[ctx]]++;
+          if (probe_sample_tau[p] != timing_tau[ctx] || probe_sample_drift[p] != timing_drift[ctx]) begin
+            $error("ctx %0d: sample after symbol %0d reads timing %0d drift %0d, expected %0d and %0d",
+                   ctx, timing_symbol[ctx], probe_sample_tau[p], probe_sample_drift[p],
+                   timing_tau[ctx], timing_drift[ctx]);
+            errors++;
+          end
+          timing_pending[ctx] = 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic check_timing_edges(int b, int real_symbols);
+    automatic int round = b / per_round;
+    automatic int edges = 0;
+    for (int n = 1; n < length - PREAMBLE_LEN; n++) begin
+      if (stage_of_symbol(round, n) != stage_of_symbol(round, n - 1)) edges++;
+    end
+    $display("ctx %0d round %0d: timing terms checked on %0d symbols, state on %0d, %0d stage edges, %0d sides resolved",
+             burst_ctx[b], round, timing_checked[b], timing_followed[b], edges, timing_resolved[b]);
+    // the last symbol's update may have no sample after it
+    if (timing_checked[b] != real_symbols || timing_followed[b] < real_symbols - 1 ||
+        timing_resolved[b] != 2 * edges) begin
+      $error("ctx %0d round %0d: %0d updates checked and %0d followed of %0d, %0d edge sides resolved of %0d",
+             burst_ctx[b], round, timing_checked[b], timing_followed[b], real_symbols,
+             timing_resolved[b], 2 * edges);
+      errors++;
+    end
+  endtask
+
   // ROUNDS
   task automatic start_round(int round);
     int first = round * per_round;
@@ -427,6 +599,10 @@ module tb_loops;
       padded[b] = 0;
       signal_power[b] = 0.0;
       error_power[b] = 0.0;
+      timing_checked[b] = 0;
+      timing_resolved[b] = 0;
+      timing_followed[b] = 0;
+      timing_pending[burst_ctx[b]] = 1'b0;
     end
     for (int b = first; b < first + per_round; b++) begin
       @(posedge clk);
@@ -560,9 +736,10 @@ module tb_loops;
     common_start = $test$plusargs("common_start");
     offset_limit = $test$plusargs("offset_limit");
     stage_edges = $test$plusargs("stage_edges");
+    timing_edges = $test$plusargs("timing_edges");
     for (int i = 0; i < NUM_CTX; i++) burst_of_ctx[i] = 0;
     read_bursts({outdir, "/bursts.txt"});
-    if (stage_edges) begin
+    if (stage_edges || timing_edges) begin
       read_stages({outdir, "/stages.txt"});
       if (stage_rounds != num_bursts / per_round) $fatal(1, "%0d stage lines for %0d rounds",
                                                          stage_rounds, num_bursts / per_round);
@@ -579,8 +756,12 @@ module tb_loops;
       padded[b] = 0;
       signal_power[b] = 0.0;
       error_power[b] = 0.0;
+      timing_checked[b] = 0;
+      timing_resolved[b] = 0;
+      timing_followed[b] = 0;
       feed[b] = acq_fields[b][11];
     end
+    for (int i = 0; i < NUM_CTX; i++) timing_pending[i] = 1'b0;
     if (short_feeds) begin
       for (int i = 0; i < NUM_SHORT; i++) begin
         if (SHORT_BURST[i] >= num_bursts)
@@ -614,7 +795,7 @@ module tb_loops;
     // rounds on the same contexts, each released before the next
     for (int round = 0; round < num_bursts / per_round; round++) begin
       if (round > 0) release_round(round - 1);
-      if (stage_edges) begin
+      if (stage_edges || timing_edges) begin
         set_loop_registers(stage_word[round], stage_symbols_word[round], stage_misc_word[round]);
       end
       if (round == 1 && reset_round) run_round(1, RESET_AFTER);
@@ -639,6 +820,7 @@ module tb_loops;
       end
       counted = real_symbols - SETTLE;
       if (stage_edges) check_stage_edge(b, real_symbols);
+      if (timing_edges) check_timing_edges(b, real_symbols);
       ser = real'(symbol_errors[b]) / real'(counted);
       $display("ctx %0d: %0d symbols, %0d zero padded, SER %f, MER %0.2f dB", burst_ctx[b],
                symbols[b], padded[b], ser, mer);
