@@ -1547,8 +1547,9 @@ function when the arm ends in ``return``, although the arm runs. A
 three-function example shows it: the arms that return read zero, while the
 same chain written with a result variable is counted. Such arms stand as
 missed in the saturation functions of ``jh_select_halfband``,
-``jh_select_nco``, ``jh_select_rrc``, ``jh_sob_window``, ``jh_demap_lane``
-and ``jh_loops_engine``, in ``stage_shift`` of ``jh_loops_engine`` and in the
+``jh_select_nco``, ``jh_select_rrc``, ``jh_sob_window``, ``jh_demap_lane``,
+``jh_loops_interp``, ``jh_loops_detect`` and ``jh_loops_engine``, in
+``stage_shift`` of ``jh_loops_update`` and in the
 record order function of ``jh_report``. In an earlier run they made 37 of
 the 52 missed lines and 13 of the 19 missed branches; they were not counted
 again on this revision. We leave them in the figures as missed rather than

@@ -38,4 +38,46 @@ package jh_loops_pkg;
     mf_cplx_t data;
   } mf_sample_t;
 
+  // LOOP ENGINE
+  localparam int unsigned ENGINE_STAGES = 12;  // issue pipeline of one loop engine
+  localparam int ENGINE_COUNT_W = LEN_W + 1;
+  localparam int ENGINE_LINE = 10;  // interpolator samples stored before the newest
+  localparam int ENGINE_Y_W = 19;  // interpolator output, two fraction bits
+  localparam int ENGINE_S_W = 18;  // normalized sample, three fraction bits
+  // Eight bits below the interpolator phase keep the shifted loop terms unbiased.
+  localparam int ENGINE_TAU_FRAC = 24;
+  localparam int ENGINE_TAUS_W = 28;  // timing state in samples
+  localparam int ENGINE_GM_W = 16;  // gain mantissa, 14 fraction bits
+  localparam int ENGINE_EN_W = 24;
+  localparam int ENGINE_ERR_W = 18;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [ENGINE_COUNT_W-1:0] index;
+    logic strobe;  // on-time sample
+    logic update;  // loops run on this symbol
+    logic first;
+    logic last;
+    logic pad;  // zero symbol after the feed has ended
+    logic [1:0] stage;
+    logic quad_close;  // first symbol after stage 0
+  } engine_tag_t;
+
+  typedef struct packed {
+    logic signed [ENGINE_Y_W-1:0] im;
+    logic signed [ENGINE_Y_W-1:0] re;
+  } engine_y_t;
+
+  typedef struct packed {
+    logic signed [ENGINE_S_W-1:0] im;
+    logic signed [ENGINE_S_W-1:0] re;
+  } engine_s_t;
+
+  typedef struct packed {
+    logic signed [ENGINE_ERR_W-1:0] costas;  // phase error, twice the detector output
+    logic signed [ENGINE_ERR_W-1:0] quad;  // quadricorrelator error of stage 0 and its close
+    logic signed [ENGINE_ERR_W-1:0] amplitude;  // target less the symbol's magnitude sum
+    logic signed [ENGINE_EN_W-1:0] gardner;  // normalized Gardner error
+  } engine_error_t;
+
 endpackage

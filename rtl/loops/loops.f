@@ -3,6 +3,9 @@ jh_loops_coef_table.sv
 jh_loops_sin_table.sv
 jh_loops_sched.sv
 jh_loops_report.sv
+jh_loops_interp.sv
+jh_loops_detect.sv
+jh_loops_update.sv
 jh_loops_engine.sv
 jh_loops_mf_load.sv
 jh_loops_mf_buffer.sv

@@ -437,8 +437,8 @@ module tb_loops;
 
     always @(posedge clk) begin
       if (u_dut.g_pipe[p].u_engine.valid_q[7]) begin
-        kp_held <= u_dut.g_pipe[p].u_engine.timing_kp_s7;
-        ki_held <= u_dut.g_pipe[p].u_engine.timing_ki_s7;
+        kp_held <= u_dut.g_pipe[p].u_engine.u_update.timing_kp_s7;
+        ki_held <= u_dut.g_pipe[p].u_engine.u_update.timing_ki_s7;
       end
     end
 
@@ -448,17 +448,17 @@ module tb_loops;
       probe_term_index[p] = u_dut.g_pipe[p].u_engine.tag_q[8].index;
       probe_term_update[p] = u_dut.g_pipe[p].u_engine.tag_q[8].update &&
           !u_dut.g_pipe[p].u_engine.tag_q[8].pad;
-      probe_term_error[p] = longint'(u_dut.g_pipe[p].u_engine.terr_q[probe_term_slot[p]]);
+      probe_term_error[p] = longint'(u_dut.g_pipe[p].u_engine.u_update.terr_q[probe_term_slot[p]]);
       probe_term_kp[p] = kp_held;
       probe_term_ki[p] = ki_held;
-      probe_term_prop[p] = longint'(u_dut.g_pipe[p].u_engine.terr_prop_s8);
-      probe_term_integ[p] = longint'(u_dut.g_pipe[p].u_engine.terr_integ_s8);
-      probe_term_tau[p] = longint'(u_dut.g_pipe[p].u_engine.tau_d[8]);
-      probe_term_drift[p] = longint'(u_dut.g_pipe[p].u_engine.drift_d[8]);
+      probe_term_prop[p] = longint'(u_dut.g_pipe[p].u_engine.u_update.terr_prop_s8);
+      probe_term_integ[p] = longint'(u_dut.g_pipe[p].u_engine.u_update.terr_integ_s8);
+      probe_term_tau[p] = longint'(u_dut.g_pipe[p].u_engine.u_update.tau_d[8]);
+      probe_term_drift[p] = longint'(u_dut.g_pipe[p].u_engine.u_update.drift_d[8]);
       probe_sample_valid[p] = u_dut.g_pipe[p].u_engine.valid_q[0];
       probe_sample_slot[p] = u_dut.g_pipe[p].u_engine.tag_q[0].slot;
-      probe_sample_tau[p] = longint'(u_dut.g_pipe[p].u_engine.tau_s0);
-      probe_sample_drift[p] = longint'(u_dut.g_pipe[p].u_engine.drift_s0);
+      probe_sample_tau[p] = longint'(u_dut.g_pipe[p].u_engine.u_update.tau_s0);
+      probe_sample_drift[p] = longint'(u_dut.g_pipe[p].u_engine.u_update.drift_s0);
     end
   end
 
