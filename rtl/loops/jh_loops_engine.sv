@@ -133,7 +133,7 @@ module jh_loops_engine
   // LOOP FILTERS
   logic [31:0] update_interp_theta_s0;
   logic signed [ENGINE_TAUS_W-1:0] update_interp_tau_s0;
-  logic [ENGINE_GM_W-1:0] update_interp_gm_s0;
+  logic [ENGINE_GM_W-1:0] update_interp_gm_s1;
   logic signed [UF_EXP_W-1:0] update_interp_gexp_s4;
   logic signed [UF_EXP_W-1:0] update_detect_gexp_s5;
   logic [31:0] update_report_freq_s8;
@@ -153,7 +153,7 @@ module jh_loops_engine
       .error_s7      (detect_update_error_s7),
       .theta_s0      (update_interp_theta_s0),
       .tau_s0        (update_interp_tau_s0),
-      .gm_s0         (update_interp_gm_s0),
+      .gm_s1         (update_interp_gm_s1),
       .gexp_s4       (update_interp_gexp_s4),
       .gexp_s5       (update_detect_gexp_s5),
       .report_freq   (update_report_freq_s8)
@@ -175,7 +175,7 @@ module jh_loops_engine
       .arrival    (arrival),
       .theta_s0   (update_interp_theta_s0),
       .tau_s0     (update_interp_tau_s0),
-      .gm_s0      (update_interp_gm_s0),
+      .gm_s1      (update_interp_gm_s1),
       .gexp_s4    (update_interp_gexp_s4),
       .sample     (interp_detect_sample),
       .sample_s3  (interp_detect_sample_s3),

@@ -22,7 +22,7 @@ module jh_loops_interp
     input logic        [             31:0] theta_s0,
     input logic signed [ENGINE_TAUS_W-1:0] tau_s0,
     // verilator lint_on UNUSEDSIGNAL
-    input logic        [  ENGINE_GM_W-1:0] gm_s0,
+    input logic        [  ENGINE_GM_W-1:0] gm_s1,
     input logic signed [     UF_EXP_W-1:0] gexp_s4,
 
     output engine_y_t sample,     // interpolated sample in stage 2, before its register
@@ -130,12 +130,6 @@ module jh_loops_interp
   mf_cplx_t [TAPS-1:0] window;
   logic signed [GM_W+13:0] gain_cos;
   logic signed [GM_W+13:0] gain_sin;
-
-  logic [GM_W-1:0] gm_s1;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[0]) gm_s1 <= gm_s0;
-  end
 
   always_comb begin
     window = window_s1;

@@ -24,7 +24,7 @@ module jh_loops_update
 
     output logic        [             31:0] theta_s0,
     output logic signed [ENGINE_TAUS_W-1:0] tau_s0,
-    output logic        [  ENGINE_GM_W-1:0] gm_s0,
+    output logic        [  ENGINE_GM_W-1:0] gm_s1,
     output logic signed [     UF_EXP_W-1:0] gexp_s4,
     output logic signed [     UF_EXP_W-1:0] gexp_s5,
     output logic        [             31:0] report_freq  // stage 8
@@ -54,6 +54,7 @@ module jh_loops_update
   // STAGE 0: STATE SNAPSHOT
   logic [31:0] freq_s0;
   logic signed [TAUS_W-1:0] drift_s0;
+  logic [GM_W-1:0] gm_s0;
   logic signed [UF_EXP_W-1:0] gexp_s0;
 
   always_ff @(posedge clk) begin
@@ -110,6 +111,7 @@ module jh_loops_update
     end
   end
 
+  assign gm_s1   = gm_d[1];
   assign gexp_s4 = gexp_d[4];
   assign gexp_s5 = gexp_d[5];
 
