@@ -36,7 +36,7 @@ $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 # Goals are started in this order as job slots free up: the testbench build,
 # the top-level cases (longest first), the unit builds, the mutant rows and the
 # unit tests. A goal whose build is still running waits while later ones start.
-ci-pool:
+ci-pool: $(COVERAGE_OFF_VLT)
 	@rm -f $(COVERAGE_BUILD)/test/*/result $(COVERAGE_BUILD)/test/*/coverage.dat
 	@$(COVERAGE_MAKE) -k -j $(JOBS) \
 		TB_BUILD_FLAGS='--build-jobs $(CI_TB_BUILD_JOBS)' UNIT_BUILD_FLAGS='--build-jobs $(CI_UNIT_BUILD_JOBS)' \

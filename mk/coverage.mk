@@ -11,7 +11,15 @@ COVERAGE_BRANCH_TARGET := 90
 
 # Coverage adds one set-up function with a call for every point of every
 # instance. Left whole, its file alone had not compiled after 28 minutes.
-COVERAGE_SIM_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line --output-split-cfuncs 1000
+# A file that the report leaves out whole is built without coverage, because
+# the generated tables hold a point for every entry and most of the compile.
+COVERAGE_OFF_VLT := $(COVERAGE_BUILD)/coverage_off.vlt
+COVERAGE_SIM_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line --output-split-cfuncs 1000 $(COVERAGE_OFF_VLT)
+
+$(COVERAGE_OFF_VLT): $(COVERAGE_EXCLUDE)
+	@mkdir -p $(@D)
+	@{ echo '`verilator_config'; \
+		awk '!/^#/ && NF && $$1 !~ /@/ { printf "coverage_off -file \"%s\"\n", $$1 }' $<; } > $@
 
 .PHONY: coverage coverage-run coverage-report
 coverage: coverage-run
@@ -22,7 +30,7 @@ coverage: coverage-run
 COVERAGE_MAKE := $(MAKE) --no-print-directory BUILD=$(COVERAGE_BUILD) TB_COVERAGE=1 \
 	VERILATOR_SIM_FLAGS='$(COVERAGE_SIM_FLAGS)'
 
-coverage-run:
+coverage-run: $(COVERAGE_OFF_VLT)
 	@rm -f $(COVERAGE_BUILD)/test/*/result $(COVERAGE_BUILD)/test/*/coverage.dat
 	@$(COVERAGE_MAKE) tb-build || true
 	@$(COVERAGE_MAKE) -k -j $(COVERAGE_JOBS) $(addprefix test-,$(TESTS)) || true

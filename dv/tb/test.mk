@@ -33,7 +33,7 @@ $(TB_DIR)/build.cmd: tb-build-cmd
 	@mkdir -p $(TB_DIR)
 	@echo '$(TB_BUILD_CMD)' | cmp -s - $@ || echo '$(TB_BUILD_CMD)' > $@
 
-$(TB_STAMP): $(TB_SOURCES) $(TB_DIR)/build.cmd
+$(TB_STAMP): $(TB_SOURCES) $(filter %.vlt,$(VERILATOR_SIM_FLAGS)) $(TB_DIR)/build.cmd
 	@start=$$(date +%s); if $(TB_BUILD_CMD) > $(TB_DIR)/build.log 2>&1; \
 		then echo ok > $@; else echo fail > $@; echo "testbench build failed, see $(TB_DIR)/build.log"; fi; \
 		echo $$(( $$(date +%s) - start )) > $(TB_DIR)/seconds
