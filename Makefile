@@ -13,6 +13,18 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 	--x-assign unique --x-initial unique -j $(JOBS) -O2 -CFLAGS -O1
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# COMPILER CACHE
+# Every build compiles the simulator's run-time files again, and every mutant
+# row rebuilds a whole unit testbench in its own copy of the tree, so objects
+# are cached in the build folder. A copy inherits the cache and base folder of
+# the tree that started it.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := true
+endif
+
 TESTS :=
 KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_issues.txt 2>/dev/null | awk 'NF {print $$1}')
 
