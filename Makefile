@@ -36,7 +36,8 @@ include tools/tools.mk
 # SIMULATION TEST RULE
 # Tests that share a top module and a file list run on one binary, built once
 # per make run in its own folder under $(BUILD)/unit. A failed build shows as
-# failed tests.
+# failed tests. A build and a test leave their wall time in seconds and their
+# processor time, as the shell's times builtin gives it, in cpu.
 UNIT_TESTS :=
 UNIT_BUILDS :=
 unit_build_name = $(1)__$(subst /,_,$(basename $(2)))
@@ -52,7 +53,7 @@ unit-build-$(1):
 	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(UNIT_BUILD_FLAGS) -f $(3) --top-module $(2) -Mdir $(BUILD)/unit/$(1)/obj \
 		> $(BUILD)/unit/$(1)/build.log 2>&1; then echo ok > $(BUILD)/unit/$(1)/build.status; \
 		else echo fail > $(BUILD)/unit/$(1)/build.status; fi; \
-	echo $$$$(( $$$$(date +%s) - start )) > $(BUILD)/unit/$(1)/seconds
+	echo $$$$(( $$$$(date +%s) - start )) > $(BUILD)/unit/$(1)/seconds; times > $(BUILD)/unit/$(1)/cpu
 endef
 
 # $(1) test name, $(2) top module, $(3) file list, $(4) run arguments, $(5) generator command or empty

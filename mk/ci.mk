@@ -46,42 +46,59 @@ ci-pool: $(COVERAGE_OFF_VLT)
 		$(addprefix mutant-,$(MUTANT_IDS)) \
 		$(addprefix test-,$(filter $(UNIT_TESTS),$(CI_ORDER))) || true
 
-# Wall times of the last pool, longest first.
-# A test's processor time is that of its generator and simulation, as the shell's
-# times builtin reports it for the recipe's children.
+# Wall and processor times of the last pool, longest first, and the processor
+# time of each kind of job in minutes. A processor time is the user and system
+# time of a job's children as the shell's times builtin reports it, so a unit
+# test's figure leaves out its generator, which only the pool's total holds.
+ci_cpu = awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, part, "m"); total += part[1] * 60 + part[2] } } \
+	END { printf "%.1f\n", total }'
+
 ci-times:
 	@echo "longest tests (wall s, processor time):"; for t in $(TESTS); do \
 		[ -f $(COVERAGE_BUILD)/test/$$t/seconds ] && \
 		echo "$$(cat $(COVERAGE_BUILD)/test/$$t/seconds) $$t $$(tail -1 $(COVERAGE_BUILD)/test/$$t/cpu 2>/dev/null)"; \
 	done | sort -nr | head -25 | awk '{ printf "  %5d %-28s user %s sys %s\n", $$1, $$2, $$3, $$4 }'
-	@echo "builds (s):"; for f in $(COVERAGE_BUILD)/tb_coverage/seconds $(COVERAGE_BUILD)/unit/*/seconds; do \
-		[ -f $$f ] && echo "$$(cat $$f) $$(basename $$(dirname $$f))"; \
-	done | sort -nr | awk '{ printf "  %5d %s\n", $$1, $$2 }'
-	@echo "longest mutant rows (s):"; cat $(COVERAGE_BUILD)/mutants/rows/*.time 2>/dev/null | \
-		sort -k2,2nr | head -10 | awk '{ printf "  %5d %s\n", $$2, $$1 }'
+	@echo "builds (wall s, processor s):"; for f in $(COVERAGE_BUILD)/tb_coverage/seconds $(COVERAGE_BUILD)/unit/*/seconds; do \
+		[ -f $$f ] && echo "$$(cat $$f) $$($(ci_cpu) $$(dirname $$f)/cpu) $$(basename $$(dirname $$f))"; \
+	done | sort -nr | awk '{ printf "  %5d %7.1f %s\n", $$1, $$2, $$3 }'
+	@echo "longest mutant rows (wall s, processor s):"; for f in $(COVERAGE_BUILD)/mutants/rows/*.time; do \
+		[ -f $$f ] && echo "$$(cat $$f) $$($(ci_cpu) $${f%.time}.cpu)"; \
+	done | sort -k2,2nr | head -10 | awk '{ printf "  %5d %7.1f %s\n", $$2, $$3, $$1 }'
+	@sum() { for f in "$$@"; do [ -f $$f ] && $(ci_cpu) $$f; done | awk '{ total += $$1; n++ } END { printf "%7.1f min in %d jobs", total / 60, n }'; }; \
+	echo "processor time by kind of job:"; \
+	echo "  testbench coverage build      $$(sum $(COVERAGE_BUILD)/tb_coverage/cpu)"; \
+	echo "  unit coverage builds          $$(sum $(COVERAGE_BUILD)/unit/*/cpu)"; \
+	echo "  top-level cases               $$(sum $(addsuffix /cpu,$(addprefix $(COVERAGE_BUILD)/test/,$(filter-out $(UNIT_TESTS),$(TESTS)))))"; \
+	echo "  unit tests                    $$(sum $(addsuffix /cpu,$(addprefix $(COVERAGE_BUILD)/test/,$(UNIT_TESTS))))"; \
+	echo "  mutant rows                   $$(sum $(COVERAGE_BUILD)/mutants/rows/*.cpu)"; \
+	echo "  the pool as a whole           $$(sum $(BUILD)/pool.cpu)"; \
+	echo "  proofs                        $$(sum $(BUILD)/formal.cpu)"; \
+	echo "  lint and elaboration          $$(sum $(BUILD)/static.cpu)"
 
 # A phase line gives the seconds from the start of make check to the phase's end
 # and the phase's own wall time.
 check:
-	@mkdir -p $(BUILD) $(COVERAGE_BUILD); rm -rf $(COVERAGE_BUILD)/mutants/rows; \
+	@mkdir -p $(BUILD) $(COVERAGE_BUILD); rm -rf $(COVERAGE_BUILD)/mutants/rows $(BUILD)/*.cpu; \
 	begin=$$(date +%s); \
 	phase() { echo "PHASE $$1: $$(( $$(date +%s) - $$2 )) s, ended at $$(( $$(date +%s) - begin )) s"; }; \
 	( t=$$(date +%s); $(MAKE) --no-print-directory -k -j $(CI_PROOF_JOBS) formal > $(BUILD)/formal.log 2>&1; \
 		rc=$$?; echo "PHASE formal: $$(( $$(date +%s) - t )) s, ended at $$(( $$(date +%s) - begin )) s" >> $(BUILD)/formal.log; \
-		exit $$rc ) & proofs=$$!; \
+		times > $(BUILD)/formal.cpu; exit $$rc ) & proofs=$$!; \
 	( t=$$(date +%s); rc=0; $(MAKE) --no-print-directory lint > $(BUILD)/lint.log 2>&1 || rc=1; \
 		echo "PHASE lint: $$(( $$(date +%s) - t )) s, ended at $$(( $$(date +%s) - begin )) s" >> $(BUILD)/lint.log; \
 		t=$$(date +%s); $(MAKE) --no-print-directory elab >> $(BUILD)/lint.log 2>&1 || rc=1; \
 		echo "PHASE elab: $$(( $$(date +%s) - t )) s, ended at $$(( $$(date +%s) - begin )) s" >> $(BUILD)/lint.log; \
-		exit $$rc ) & static=$$!; \
-	rc=0; t=$$(date +%s); $(MAKE) --no-print-directory ci-pool; phase "tests, coverage builds and mutant rows" $$t; \
+		times > $(BUILD)/static.cpu; exit $$rc ) & static=$$!; \
+	rc=0; t=$$(date +%s); ( $(MAKE) --no-print-directory ci-pool; times > $(BUILD)/pool.cpu ); \
+	phase "tests, coverage builds and mutant rows" $$t; \
 	wait $$static || rc=1; cat $(BUILD)/lint.log; \
 	echo "TEST RESULTS"; $(MAKE) --no-print-directory test-summary BUILD=$(COVERAGE_BUILD) || rc=1; \
 	echo "COVERAGE"; t=$$(date +%s); $(MAKE) --no-print-directory coverage-report || rc=1; phase "coverage report" $$t; \
 	echo "MUTANTS"; t=$$(date +%s); JOBS=$(JOBS) BUILD=$(COVERAGE_BUILD) TESTS_DIR=$(COVERAGE_BUILD)/test \
 		dv/mutants/run.sh summary || rc=1; phase "mutant summary" $$t; \
-	$(MAKE) --no-print-directory ci-times; \
 	t=$$(date +%s); wait $$proofs; proofs_rc=$$?; phase "wait for the proofs" $$t; cat $(BUILD)/formal.log; \
 	[ $$proofs_rc -eq 0 ] || echo "FAIL: formal"; \
+	$(MAKE) --no-print-directory ci-times; \
+	[ -z "$$OBJCACHE" ] || ccache --show-stats; \
 	phase "check" $$begin; \
 	[ $$rc -eq 0 ] && [ $$proofs_rc -eq 0 ]

@@ -126,7 +126,9 @@ listed=$proofs
 # Survivors without a proof or waiver that the known-issues list names
 known=$(sed -e 's/#.*//' dv/known_issues.txt 2>/dev/null | awk '$1 ~ /^mutant_/ { sub(/^mutant_/, "", $1); print $1 }')
 
-# Each row's outcome goes to a file of its own, with its wall time beside it.
+# Each row's outcome goes to a file of its own, with its wall time beside it
+# and its processor time in the output of the shell's times builtin, which
+# counts only this shell's children when it is not run in a subshell.
 mkdir -p "$work/rows"
 timed_row() {
   local id=$1 start outcome
@@ -134,6 +136,7 @@ timed_row() {
   outcome=$(run_one "$@")
   echo "$outcome" >"$work/rows/$id.txt"
   echo "$id $(($(date +%s) - start))" >"$work/rows/$id.time"
+  times >"$work/rows/$id.cpu"
   echo "$outcome"
 }
 export -f timed_row

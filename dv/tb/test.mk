@@ -36,7 +36,7 @@ $(TB_DIR)/build.cmd: tb-build-cmd
 $(TB_STAMP): $(TB_SOURCES) $(filter %.vlt,$(VERILATOR_SIM_FLAGS)) $(TB_DIR)/build.cmd
 	@start=$$(date +%s); if $(TB_BUILD_CMD) > $(TB_DIR)/build.log 2>&1; \
 		then echo ok > $@; else echo fail > $@; echo "testbench build failed, see $(TB_DIR)/build.log"; fi; \
-		echo $$(( $$(date +%s) - start )) > $(TB_DIR)/seconds
+		echo $$(( $$(date +%s) - start )) > $(TB_DIR)/seconds; times > $(TB_DIR)/cpu
 
 .PHONY: tb-build
 tb-build: $(TB_STAMP)
