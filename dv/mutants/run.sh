@@ -119,7 +119,8 @@ proofs=$(printf '%s\n' "$rows" | awk -F'\t' 'NF >= 6 { print $1 }' |
   grep -xF -f <(sed -e 's/#.*//' "$equivalents" 2>/dev/null | awk 'NF { print $1 }') || true)
 
 # The proofs take over an hour, so by default a listed mutant counts as proved
-# from the recorded run of make mutants-eqy; MUTANT_PROOFS=1 runs them here.
+# from the recorded run of make mutants-eqy, while its file is the one that run
+# proved; MUTANT_PROOFS=1 runs them here.
 listed=$proofs
 [ "${MUTANT_PROOFS:-0}" = 1 ] || proofs=""
 
@@ -181,6 +182,30 @@ done | cat - "$work/base.txt" | sort >"$work/results.txt"
 # SUMMARY
 cat "$work/results.txt"
 bad=0
+
+# RECORDED PROOFS
+# A listed row counts as proved from the recorded run only while its file has
+# the sha256 that make mutants-eqy wrote beside the row when it proved it.
+stale=""
+if [ -z "$proofs" ]; then
+  for id in $listed; do
+    file=$(printf '%s\n' "$rows" | awk -F'\t' -v id="$id" '$1 == id { print $2 }')
+    recorded=$(sed -e 's/#.*//' "$equivalents" | awk -v id="$id" '$1 == id { print $2 }')
+    current=$(sha256sum "$file" 2>/dev/null | cut -d' ' -f1)
+    if [ -z "$current" ]; then
+      echo "$id: no sha256 of $file, so its recorded proof cannot be checked"
+    elif [ "$recorded" = - ]; then
+      echo "$id: no proof of $file as it stands is on record; make mutants-eqy proves it and records the file's sha256"
+    elif [ "$current" != "$recorded" ]; then
+      echo "$id: $file has changed since its recorded proof (sha256 $recorded recorded, $current now); make mutants-eqy proves it again"
+    else
+      continue
+    fi
+    stale="$stale $id"
+    bad=$((bad + 1))
+  done
+fi
+
 for test in $tests; do
   if ! grep -q "^base-$test pass$" "$work/results.txt"; then
     echo "test $test fails on the unchanged tree, so its mutants count for nothing"
@@ -198,6 +223,8 @@ while read -r id outcome rest; do
   elif [ "$outcome" = survived ] && grep -q "^proof-$id equivalent$" "$work/results.txt"; then
     equivalent=$((equivalent + 1))
     echo "$id proved equivalent"
+  elif [ "$outcome" = survived ] && [ -z "$proofs" ] && printf '%s\n' $stale | grep -qx "$id"; then
+    echo "$id survived, and its recorded proof does not stand for its file"
   elif [ "$outcome" = survived ] && [ -z "$proofs" ] && printf '%s\n' $listed | grep -qx "$id"; then
     equivalent=$((equivalent + 1))
     echo "$id proved equivalent by the recorded proof run"

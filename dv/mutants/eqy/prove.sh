@@ -35,6 +35,21 @@ sources() {
 # instances are kept as they are rather than cut to the wrapper's defaults.
 rams=$(for ram in rtl/lib/jh_ram_*.sv; do printf -- '--blackboxed-module %s ' "$(basename "$ram" .sv)"; done)
 
+# RECORDED HASH
+# A proof writes the sha256 of the file it was run on beside its row in
+# equivalent.txt, which is how a row of that list gets a new hash.
+record() {
+  local id=$1 hash=$2
+  if ! sed -e 's/#.*//' "$here/equivalent.txt" | awk -v id="$id" '$1 == id { found = 1 } END { exit !found }'; then
+    echo "$id: not listed in $here/equivalent.txt, so its hash is not recorded"
+    return
+  fi
+  (
+    flock 9
+    sed -E -i "s/^($id[[:space:]]+)[^[:space:]]+/\\1$hash/" "$here/equivalent.txt"
+  ) 9>"$work/equivalent.lock"
+}
+
 status=0
 for id in "${ids[@]}"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -49,6 +64,8 @@ for id in "${ids[@]}"; do
   dir=$work/$id
   rm -rf "$dir"
   mkdir -p "$dir/gate"
+
+  hash=$(sha256sum "$file" | cut -d' ' -f1)
 
   # MUTATED COPY
   python3 dv/mutants/apply.py "$file" "$dir/gate/$(basename "$file")" "$line" "$old" "$new" || { echo "$id: line gone"; status=1; continue; }
@@ -73,6 +90,7 @@ for id in "${ids[@]}"; do
   (cd "$dir" && timeout 3600 "$EQY" -j "${JOBS:-1}" -f "$id.eqy" >eqy.log 2>&1)
   rc=$?
   if [ $rc -eq 0 ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"; then
+    record "$id" "$hash"
     echo "$id: equivalent ($dir/eqy.log)"
   else
     echo "$id: not proved, rc $rc ($dir/eqy.log)"
