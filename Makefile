@@ -17,9 +17,9 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Every build compiles the simulator's run-time files again, and every mutant
 # row rebuilds a whole unit testbench in its own copy of the tree, so objects
 # are cached in the build folder. A copy inherits the cache and base folder of
-# the tree that started it.
+# the tree that started it. OBJCACHE= turns the cache off, in the copies too.
 ifneq ($(shell command -v ccache),)
-export OBJCACHE := ccache
+export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR := true
