@@ -28,12 +28,12 @@ TB_BUILD_CMD := $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(HUB_F) $(TB_CHECKER_ARG
 	$(TB_COVERAGE_FLAGS) $(TB_BUILD_FLAGS) --timescale 1ns/1ps --top-module jh_tb -Mdir $(TB_DIR)/obj
 
 # The command is kept in a file so that a change of file list or flags rebuilds the binary.
-.PHONY: tb-build-cmd
-$(TB_DIR)/build.cmd: tb-build-cmd
-	@mkdir -p $(TB_DIR)
-	@echo '$(TB_BUILD_CMD)' | cmp -s - $@ || echo '$(TB_BUILD_CMD)' > $@
+# The file is brought up to date while the makefile is read, because a prerequisite with a
+# recipe held the build back in a parallel make until every later goal had taken a job slot.
+TB_BUILD_CMD_FILE := $(shell mkdir -p $(TB_DIR) && { echo '$(TB_BUILD_CMD)' | cmp -s - $(TB_DIR)/build.cmd || \
+	echo '$(TB_BUILD_CMD)' > $(TB_DIR)/build.cmd; } && echo $(TB_DIR)/build.cmd)
 
-$(TB_STAMP): $(TB_SOURCES) $(filter %.vlt,$(VERILATOR_SIM_FLAGS)) $(TB_DIR)/build.cmd
+$(TB_STAMP): $(TB_SOURCES) $(filter %.vlt,$(VERILATOR_SIM_FLAGS)) $(TB_BUILD_CMD_FILE)
 	@start=$$(date +%s); if $(TB_BUILD_CMD) > $(TB_DIR)/build.log 2>&1; \
 		then echo ok > $@; else echo fail > $@; echo "testbench build failed, see $(TB_DIR)/build.log"; fi; \
 		echo $$(( $$(date +%s) - start )) > $(TB_DIR)/seconds; times > $(TB_DIR)/cpu
