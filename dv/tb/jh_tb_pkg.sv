@@ -368,6 +368,7 @@ package jh_tb_pkg;
     int dropped;
     bit measured[4];  // arrival, freq_error, power, esn0
     longint value[4];
+    int ctx;
     int line;
   } record_exp_t;
 
@@ -397,13 +398,14 @@ package jh_tb_pkg;
     ) > 0) begin
       record_exp_t record;
       string fields[$];
-      longint number[5];
+      longint number[6];
       bit good;
       line_number++;
       if (is_blank(line)) continue;
       split(line, fields);
-      good = fields.size() == 9;
+      good = fields.size() == 10;
       for (int i = 0; i < 5 && good; i++) good &= to_decimal(fields[i], number[i]);
+      if (good) good &= to_decimal(fields[9], number[5]);
       record.line = line_number;
       for (int i = 0; i < 4 && good; i++) begin
         record.measured[i] = fields[5+i] != "x";
@@ -420,6 +422,7 @@ package jh_tb_pkg;
       record.index = int'(number[2]);
       record.status = int'(number[3]);
       record.dropped = int'(number[4]);
+      record.ctx = int'(number[5]);
       records.push_back(record);
     end
     $fclose(fd);
@@ -707,6 +710,15 @@ package jh_tb_pkg;
                 got.dropped,
                 expected.dropped
                 ));
+      if (got.ctx != expected.ctx)
+        tb_fail($sformatf(
+                "cycle %0d: record frame %0d index %0d context %0d, expected %0d",
+                now,
+                got.frame,
+                got.index,
+                got.ctx,
+                expected.ctx
+                ));
       if (check_departure && now != expected.departure)
         tb_fail($sformatf(
                 "record frame %0d index %0d departed in cycle %0d, expected %0d",
@@ -721,7 +733,7 @@ package jh_tb_pkg;
       if (records_fd != 0)
         $fdisplay(
             records_fd,
-            "%0d %0d %0d %0d %0d %0d %0d %0d %0d",
+            "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
             now,
             int'(got.frame),
             int'(got.index),
@@ -730,7 +742,8 @@ package jh_tb_pkg;
             measured[0],
             measured[1],
             measured[2],
-            measured[3]
+            measured[3],
+            int'(got.ctx)
         );
       tolerance = '{settings.arrival_tol, settings.freq_tol, settings.power_tol, settings.esn0_tol};
       if (got.status == STATUS_DETECTED) begin

@@ -36,11 +36,11 @@ def read_records(path):
             fields = line.split()
             if not fields or fields[0].startswith("#"):
                 continue
-            if len(fields) != 9:
+            if len(fields) != 10:
                 raise ValueError(f"{path} line {number}: {line.strip()}")
             key = (int(fields[1]), int(fields[2]))
             status = int(fields[3])
-            values = [None if text == "x" else int(text) for text in fields[5:]]
+            values = [None if text == "x" else int(text) for text in fields[5:9]]
             records[key] = (status, values)
     return records
 

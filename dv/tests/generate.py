@@ -276,8 +276,8 @@ class Case:
                 values = []
                 for field in ("arrival", "freq_error", "power", "esn0"):
                     values.append("x" if m and field in self.unchecked else str(m.get(field, 0)))
-                f.write("%d %d %d %d %d %s\n" % (r.departure, r.frame, r.index, r.status, r.dropped,
-                                                  " ".join(values)))
+                f.write("%d %d %d %d %d %s %d\n" % (r.departure, r.frame, r.index, r.status, r.dropped,
+                                                     " ".join(values), r.ctx))
         with open(os.path.join(out_dir, "packets.txt"), "w") as f:
             for _, frame, index, count, cut, bits in listed:
                 if bits is None:
