@@ -136,8 +136,8 @@ case, because the constant of the block's own timebase cannot be observed.
        What is checked).
    * - ``records.txt``
      - Expected records in departure order: ``<departure cycle> <frame>
-       <index> <status> <dropped> <arrival> <freq_error> <power> <esn0>``
-       in decimal. A measurement of ``x`` is not compared.
+       <index> <status> <dropped> <arrival> <freq_error> <power> <esn0>
+       <ctx>`` in decimal. A measurement of ``x`` is not compared.
    * - ``packets.txt``
      - Expected packets in order: ``<frame> <index> <llr_count> <dropped>
        <bits>``, where ``bits`` is a hex number whose bit ``i`` is the
@@ -178,6 +178,9 @@ What is checked
      - scoreboard
      - control model
    * - Record departure cycle, exactly, when the record sink is always ready
+     - scoreboard
+     - control model
+   * - Record context, exactly, whatever the sinks do
      - scoreboard
      - control model
    * - Arrival, frequency error, power and Es/N0 of a detected burst, within
