@@ -445,7 +445,7 @@ and ``REC_LOST`` counts it.
    * - 110:99
      - ``index``, plan index
    * - 98:93
-     - ``ctx``, context, zero for a rejected entry; an entry aborted
+     - ``ctx``, context, zero for a rejected entry. An entry aborted
        while it holds a context carries that context
    * - 92:89
      - ``status``
