@@ -107,13 +107,20 @@ faults of `dv/mutants/table.tsv`, each on a copy against its test). The test
 results stand for `make test` and the coverage files for `make coverage`
 (line and branch coverage and the test plan's cover points). A failing test
 that is listed in `dv/known_issues.txt` is reported without failing the
-run. Each phase prints a `PHASE` line with its wall time, and the log ends
-with the longest tests, builds and mutant rows (`mk/ci.mk`).
-`.ci/run` installs the Python packages the model uses
-(`dv/requirements.txt`) and runs `make check`. `make synth` (the whole
-build), `make pnr` (layout unit by unit at both corners) and `make gl-top`
-(one top-level case on the synthesized netlist of the top at one pipe) run
-outside it.
+run. Each phase prints a `PHASE` line, and the log ends with the wall and
+processor times of the longest tests, builds and mutant rows, the processor
+time of each kind of job and, last, that of the whole `make check`
+(`mk/ci.mk`). `.ci/run` installs the compiler cache (`ccache`) and the
+Python packages the model uses (`dv/requirements.txt`) and runs
+`make check`, with `JOBS` from the environment as the size of the pool. The
+builds share the cache in `build/ccache`, and the coverage builds leave out
+the points of the files that the coverage report excludes whole. The
+equivalence proofs of the mutant rows listed as equivalent run in
+`make mutants-eqy`, outside CI. Each proof records the sha256 of its row's
+file, and CI fails a listed row whose file has changed since. `make synth`
+(the whole build), `make pnr` (layout unit by unit at both corners) and
+`make gl-top` (one top-level case on the synthesized netlist of the top at
+one pipe) also run outside CI.
 The commands of the synthesis, layout, simulation and equivalence tools,
 their versions and which step each runs are in [tools/](tools/README.rst).
 
