@@ -351,9 +351,8 @@ whose open tick is at or past the new frame start, or at its last entry.
 
 An examined entry is rejected in this order of precedence:
 
-* invalid: rate or modulation reserved (8PSK and 16QAM are reserved in
-  this release), length outside 128 to 4,096, bin over 31, or
-  ``T - G`` before the frame start;
+* invalid: modulation code 3, length outside 128 to 4,096, bin over 31,
+  or ``T - G`` before the frame start;
 * late: fewer than ``ARM_MIN_LEAD`` ticks remain from the timebase in
   ``w(e)`` to ``open(e)``;
 * no free context: the arm queue of its rate holds ``ARM_QUEUE`` entries,
@@ -491,10 +490,12 @@ and ``REC_LOST`` counts it.
 
 ``power`` is the burst's mean power at the amplifier input in dB relative to
 a complex tone of amplitude 2,048 ADC steps through a 0 dB amplifier.
-``esn0`` is measured over the data symbols ``y`` with their QPSK decisions
-``d`` of unit power. With ``S = mean(y d*)`` it is
-``|S|^2 / mean(|y - S d|^2)``, so a gain or phase error common to the
-burst does not lower it. The field is ``10 log10`` of this ratio in steps of
+``esn0`` is measured over the data symbols ``y`` with their decisions
+``d``, the nearest points of the burst's modulation at unit mean energy.
+With ``S = sum(y d*) / sum(|d|^2)`` it is
+``|S|^2 mean(|d|^2) / mean(|y - S d|^2)``, which is
+``|sum(y d*)|^2 / (sum(|d|^2) sum(|y|^2) - |sum(y d*)|^2)``, so a gain or
+phase error common to the burst does not lower it. The field is ``10 log10`` of this ratio in steps of
 1/16 dB, within one step of the ratio worked out exactly from the symbols
 that leave the loops (12-bit rails, ``SYM_ONE`` = 512 at unit power). The
 arithmetic sets no ceiling of its own: a burst of 4,032 data symbols at
@@ -504,7 +505,8 @@ of the symbols as the loops deliver them, which is the channel's Es/N0 with
 the loops' own symbol error added as noise. A burst whose Es/N0 lies well
 below the loops' error floor (Signal levels and measurements) reads its
 channel's Es/N0, and one above the floor reads near the floor. Noise alone
-reads about 2.4 dB, because the decisions follow the noise.
+reads about 2.4 dB for QPSK, because the decisions follow the noise, and
+more for 8PSK and 16QAM, whose decisions follow it more closely.
 Acquisition's timing, gain and bias tables are built for
 the default ``PREAMBLE``, and another preamble biases the arrival, frequency
 error and power of a record.
@@ -549,18 +551,70 @@ descriptor itself for a packet without LLRs.
    * - 31:0
      - ``tick``, plan tick ``T``
 
-A burst carries ``(length - 64) x bits per symbol`` LLRs in symbol order,
-the bits of a symbol in mapping order. QPSK is Gray mapped with bit 0 on
-the in-phase sign and bit 1 on the quadrature sign, a zero bit giving a
-positive component.
+A burst carries ``(length - 64) x m`` LLRs in symbol order, ``m`` being
+its bits per symbol (2 for QPSK, 3 for 8PSK, 4 for 16QAM), and the ``m``
+LLRs of a symbol in the order of its bits ``b0`` to ``b(m-1)``
+(Modulations). LLRs are packed 16 to a beat without regard to symbol
+boundaries, so LLR ``i`` of the burst is LLR ``i mod 16`` of beat
+``i div 16``, and an 8PSK symbol may straddle two beats.
 
-Soft-bit space is reserved at arming for ``length x bits per symbol``
-LLRs, rounded up to 64-word pages of the 65,536-word buffer. A burst whose
+Soft-bit space is reserved at arming for ``(length - 64) x m`` LLRs,
+rounded up to 64-word pages of the 65,536-word buffer. A burst whose
 reservation fails is still demodulated and measured, but its soft bits are
 dropped whole: its packet is the descriptor alone with ``dropped`` set and
 ``llr_count`` zero, and its record carries the dropped flag. A missed burst
 returns its reservation and produces no packet. With a sink that is always
 ready no burst is dropped while the reservations in flight fit.
+
+Modulations
+-----------
+
+Every modulation has unit mean symbol energy, and the preamble (Signal
+levels and measurements) is sent at the same mean energy whatever the
+modulation of the data. Bit labels are Gray, so neighbouring points differ
+in one bit. A bit of zero gives a positive component where a bit sets a
+sign. In every modulation ``b0`` is the sign of the in-phase component and
+``b1`` that of the quadrature component.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Points
+     - Labels
+   * - QPSK (0)
+     - ``((1 - 2 b0) + j (1 - 2 b1)) / sqrt(2)``
+     - ``b0``, ``b1``: signs of the in-phase and quadrature components
+   * - 8PSK (1)
+     - ``exp(j (pi / 8 + k pi / 4))``, ``k`` = 0 to 7
+     - ``b0``, ``b1`` as for QPSK; ``b2`` is one where the quadrature
+       component is the larger in magnitude (``k`` = 1, 2, 5, 6)
+   * - 16QAM (2)
+     - ``(a + j c) / sqrt(10)`` with ``a`` and ``c`` from -3, -1, 1, 3
+     - ``b0``, ``b1`` as for QPSK; ``b2`` is one where ``abs(a)`` is 3,
+       ``b3`` where ``abs(c)`` is 3
+
+Going round the 8PSK circle from ``k`` = 0 the labels ``b0 b1 b2`` are
+000, 001, 101, 100, 110, 111, 011 and 010.
+
+Each LLR is the max-log ratio ``(min over S1 of |y - s|^2 - min over S0
+of |y - s|^2) / N0``, where ``y`` is the symbol at unit mean energy,
+``S0`` and ``S1`` are the points whose bit is 0 and 1, and ``N0`` is the
+burst's noise estimate from acquisition (``noise``, noise variance over
+unit symbol power). It is sent in steps of 0.5 and saturated at plus and
+minus 31. Written out, with ``y = u + j v``:
+
+* QPSK: ``b0`` is ``2 sqrt(2) u / N0`` and ``b1`` is ``2 sqrt(2) v / N0``.
+* 16QAM, with ``d = 1 / sqrt(10)``: the sign bit ``b0`` is ``4 d u / N0``
+  while ``abs(u) <= 2 d`` and ``8 d (u - d sgn(u)) / N0`` beyond, and
+  ``b2`` is ``4 d (2 d - abs(u)) / N0``. ``b1`` and ``b3`` are the same
+  forms in ``v``.
+* 8PSK: ``2 (max over S0 of Re(y s*) - max over S1 of Re(y s*)) / N0``,
+  because every point has unit magnitude.
+
+The demapper's rounding of these values is given in Unit interfaces
+(Demapper). Only the sign of an LLR is checked at the top level, with a
+negative LLR read as a one.
 
 Signal levels and measurements
 ------------------------------
@@ -636,13 +690,27 @@ The frequency error is the acquisition estimate plus the carrier loop's
 integrator at the end of the burst. The arrival is the acquisition estimate
 of the tick of preamble symbol 0.
 
-The loops count a burst's data symbols from 0. Data symbol ``n`` is in gain
-stage 0 while ``n`` is below ``LOOP_STAGE_SYMBOLS`` bits 11:0, in stage 2
-once it reaches bits 27:16, and in stage 1 between the two. Equal fields
-therefore leave stage 1 empty, and zero in bits 11:0 starts the burst in
-stage 1. The loop update on symbol ``n`` uses the shifts of that symbol's
-stage and acts from the next sample on, so symbol ``n + 1`` is the first
-output it moves.
+The loops count a burst's data symbols from 0. With ``Nd = length - 64``
+data symbols, symbol ``n`` is in gain stage 0 while ``n`` is below
+``floor(Nd / 8)``, in stage 2 once it reaches ``floor(Nd / 2)``, and in
+stage 1 between the two. The shifts of stage 0 come from the row of
+``LOOP_GAINS`` for the burst's modulation and length class
+``floor(log2(length))`` (7 for 128 to 255 symbols up to 12 for 4,096),
+taken at arming, so a later write to the table does not change a burst in
+flight. Stage ``s`` adds ``s`` to both proportional shifts and to the
+timing integral shift, and ``2 s`` to the carrier integral shift, so each
+stage halves the loop bandwidths at the same damping. A shift that would
+pass 31 is 31. The loop update on symbol ``n`` uses the shifts of that
+symbol's stage and acts from the next sample on, so symbol ``n + 1`` is
+the first output it moves.
+
+The carrier detector is the modified Costas form for QPSK and
+``Im(y a*)`` for 8PSK and 16QAM, ``a`` being the nearest point of the
+burst's modulation, each scaled so that its slope at lock is the same at
+unit mean energy. The gain detector is ``Re(y a*)`` against its value at
+unit gain for every modulation. Gardner and the quadricorrelator do not
+depend on the modulation. The forms and their scaling are given in Unit
+interfaces (Loops).
 
 Capacity
 --------
@@ -743,7 +811,7 @@ for radiation tolerance.
      - front
    * - ``PREAMBLE_LO`` to ``SOB_SEARCH``
      - search
-   * - ``LOOP_STAGE0`` to ``LOOP_MISC``
+   * - ``LOOP_MISC`` and ``LOOP_GAINS`` rows 0 to 17
      - loops
    * - host time offset
      - plan
@@ -760,7 +828,7 @@ copy one cycle before the plan's copy, which puts it in force from the third
 cycle after the ``TIME_HI`` write (see Time); a refresh visit is held off
 in the cycle in which the plan's copy takes it.
 
-The refresh runs in passes. A pass visits the 21 entries in the order of the
+The refresh runs in passes. A pass visits the 35 entries in the order of the
 table above (the registers in address order, then the time offset), one
 entry per cycle. A visit compares the operational copy of the entry's
 fields with the golden copy and then rewrites the operational copy from the
@@ -772,13 +840,13 @@ Passes are separated by ``REFRESH_PERIOD`` idle cycles, counted from the
 cycle after the last visit of a pass, from the release of ``rst_n`` and from
 a write to ``REFRESH_PERIOD``. A period of zero stops the refresh after the
 pass in progress. A visit is held off for one cycle in every cycle in which
-a host write changes an operational copy, so a pass lasts 21 cycles plus one
+a host write changes an operational copy, so a pass lasts 35 cycles plus one
 for every such write.
 
 Test burst generator
 --------------------
 
-The generator builds one QPSK burst at a time and adds it into one bin of
+The generator builds one burst at a time, in any of the three modulations, and adds it into one bin of
 the bin frame between the channelizer and select, so the burst passes the
 search, acquisition, loops, demapper, soft-bit buffer and report like a
 received one. A checker follows the context that carries it and counts the
@@ -790,9 +858,8 @@ Writing ``START`` to ``TBG_CTRL`` takes a copy of ``TBG_START_LO/HI``,
 ``TBG_FORMAT``, ``TBG_OFFSET``, ``TBG_LEVEL``, ``TBG_PATTERN``,
 ``TBG_FLIP`` and ``PREAMBLE_LO/HI``, so later writes to them do not touch
 the burst in hand. It clears ``TBG_BITS``, ``TBG_ERRORS`` and the status
-bits 2 to 7, and restarts the checker. A format with a reserved modulation
-(8PSK, 16QAM or code 3) or a length outside 128 to 4,096 is refused as the
-plan refuses such an entry: the write answers OKAY, ``REJECTED`` is set and
+bits 2 to 7, and restarts the checker. A format with modulation code 3 or a
+length outside 128 to 4,096 is refused as the plan refuses such an entry: the write answers OKAY, ``REJECTED`` is set and
 nothing is armed. A ``START`` while ``ARMED`` or ``SENDING`` is set answers
 SLVERR and changes nothing.
 ``ABORT`` stops the burst and the checker at once, sets ``STOPPED`` if a
@@ -802,11 +869,25 @@ with both bits set aborts and starts nothing.
 Symbols
 ^^^^^^^
 
-Let ``N`` be ``LENGTH``. Symbols 0 to 63 are the preamble, symbol ``k``
-being ``(1 - 2 p_k)(1 + j)`` with ``p_k`` bit ``k`` of the preamble.
-Symbols 64 to ``N - 1`` carry the sent payload bits ``d_0, d_1, ...``,
-two per symbol in the soft-bit mapping: symbol ``64 + m`` is
-``(1 - 2 d_(2m)) + j (1 - 2 d_(2m+1))``. The sent bit is
+Let ``N`` be ``LENGTH`` and ``m`` the bits per symbol of ``MODULATION``.
+Symbols are kept as two integer rails ``x = X / 256``, scaled so that a
+QPSK symbol has rails of plus and minus 256 and every modulation the same
+mean energy. Symbols 0 to 63 are the preamble, symbol ``k`` having both
+rails ``256 (1 - 2 p_k)`` with ``p_k`` bit ``k`` of the preamble. Symbols
+64 to ``N - 1`` carry the sent payload bits ``d_0, d_1, ...``, ``m`` per
+symbol in the soft-bit mapping (Modulations): symbol ``64 + i`` takes
+``b0`` to ``b(m-1)`` from ``d_(m i)`` to ``d_(m i + m - 1)``. Its rails are
+``(1 - 2 b0) A`` and ``(1 - 2 b1) C`` with:
+
+* QPSK: ``A = C = 256``;
+* 8PSK: ``A = 334`` and ``C = 139`` when ``b2`` is zero, and the two
+  swapped when it is one (``256 sqrt(2)`` times the cosine and sine of
+  ``pi / 8``, rounded);
+* 16QAM: ``A`` is 114 when ``b2`` is zero and 343 when it is one, and
+  ``C`` likewise from ``b3`` (``256 sqrt(2 / 10)`` times 1 and 3,
+  rounded).
+
+The sent bit is
 ``d_n = b_n XOR f_n``, with ``f_n`` bit ``n mod 32`` of ``TBG_FLIP``. With
 ``FIXED`` clear the payload ``b_n`` is the PRBS of polynomial
 ``x^15 + x^14 + 1``, ``b_n = b_(n-15) XOR b_(n-14)`` with ``b_-15`` to
@@ -814,7 +895,7 @@ two per symbol in the soft-bit mapping: symbol ``64 + m`` is
 ``TBG_PATTERN``.
 
 ``TBG_FLIP`` inserts a known count of bit errors, because the checker keeps
-comparing with ``b_n``. A burst carries ``B = 2 (N - 64)`` payload bits, of
+comparing with ``b_n``. A burst carries ``B = m (N - 64)`` payload bits, of
 which exactly
 
 ``E = (B div 32) x popcount(TBG_FLIP) + popcount(TBG_FLIP[(B mod 32) - 1 : 0])``
@@ -843,14 +924,15 @@ For frame ``f``, with ``P = 6 (t_f - S) + 1500 D`` in sixths of a tick,
 takes the phase ``p = floor((64 a + 125 D) / (250 D))`` (0 to 64) and
 forms per rail
 
-``s = sum over i = 0 to 11 of c(p, i) x(k_0 + 6 - i)``
+``s = sum over i = 0 to 11 of c(p, i) X(k_0 + 6 - i)``
 
-where ``x(k)`` is symbol ``k`` for ``0 <= k < N`` and zero otherwise, and
+where ``X(k)`` is the rail of symbol ``k`` for ``0 <= k < N`` and zero
+otherwise, and
 ``c(p, i) = round(2048 g(i - 6 + p / 64))``. ``g`` is the root raised
 cosine pulse of roll-off 0.2 and unit symbol period, scaled to
 ``g(0) = 1``. The sample is then scaled and turned to the carrier:
 
-* ``v = (L s + 2^10) >> 11`` per rail, ``L`` from ``TBG_LEVEL``;
+* ``v = (L s + 2^18) >> 19`` per rail, ``L`` from ``TBG_LEVEL``;
 * the carrier phase is ``OFFSET x (f - f_0)`` modulo ``2^32``, and
   ``q`` is that phase plus ``2^21``, shifted right by 22, modulo 1,024;
 * ``e = C_q + j S_q`` with ``C_q = round(32767 cos(2 pi q / 1024))`` and
@@ -861,7 +943,7 @@ Shifts are arithmetic, and round takes the nearest integer with halves away
 from zero. The channelizer's sample of bin ``BIN`` in frame ``f`` leaves to
 select as its sum with ``y``, saturated to 18 bits. Every other sample, and
 the bin and frame tags, pass unchanged and without delay. ``L`` is the
-peak rail amplitude of a lone symbol in bin sample steps.
+peak rail amplitude of a lone QPSK symbol in bin sample steps.
 
 The burst ends after its last sample (``SENT``). When the channelizer
 presents a frame of ``BIN`` later than the burst's next sample, because the
@@ -1109,35 +1191,19 @@ as zero with OKAY.
      - RW
      - 8
      - 7:0 max-search length in half-symbol steps
-   * - 0x00A0
-     - ``LOOP_STAGE0``
-     - RW
-     - 0x11070904
-     - 4:0 carrier proportional shift, 12:8 carrier integral shift,
-       20:16 timing proportional shift, 28:24 timing integral shift
-   * - 0x00A4
-     - ``LOOP_STAGE1``
-     - RW
-     - 0x12080B05
-     - same fields, second stage
-   * - 0x00A8
-     - ``LOOP_STAGE2``
-     - RW
-     - 0x13090D06
-     - same fields, third stage
-   * - 0x00AC
-     - ``LOOP_STAGE_SYMBOLS``
-     - RW
-     - 0x00800020
-     - 11:0 first data symbol of stage 1, 27:16 first data symbol of stage
-       2, not below bits 11:0; a write that would leave bits 27:16 below
-       bits 11:0 answers SLVERR and changes nothing
    * - 0x00B0
      - ``LOOP_MISC``
      - RW
      - 0x00060106
      - 4:0 quadricorrelator shift, 8 quadricorrelator enable, 20:16
        digital gain loop shift
+   * - 0x0180 + 4 r
+     - ``LOOP_GAINS`` row ``r``
+     - RW
+     - see below
+     - stage 0 shifts of modulation ``r div 6`` and length class
+       ``7 + r mod 6``, ``r`` = 0 to 17: 4:0 carrier proportional, 12:8
+       carrier integral, 20:16 timing proportional, 28:24 timing integral
    * - 0x00C0
      - ``REC_SENT``
      - RO
@@ -1259,7 +1325,39 @@ as zero with OKAY.
      - entry ``e`` word ``w`` at ``0x10000 + 16 e + 4 w``, shadow bank
 
 A plan-window write to the protected shadow answers SLVERR and changes
-nothing. RO registers ignore writes and answer OKAY. The order of the two
-fields of ``LOOP_STAGE_SYMBOLS`` is judged on the value the register would
-hold after the write, with the bytes of a partial ``wstrb`` merged into the
-old value.
+nothing. RO registers ignore writes and answer OKAY.
+
+The reset values of ``LOOP_GAINS`` come from the reference model's design
+of the stepped loops for each modulation and length class:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Length class
+     - QPSK (rows 0 to 5)
+     - 8PSK (rows 6 to 11)
+     - 16QAM (rows 12 to 17)
+   * - 7 (128 to 255)
+     - 0x11070904
+     - 0x11070904
+     - 0x11070904
+   * - 8 (256 to 511)
+     - 0x11070904
+     - 0x11070904
+     - 0x11070904
+   * - 9 (512 to 1,023)
+     - 0x11070904
+     - 0x11070904
+     - 0x11070904
+   * - 10 (1,024 to 2,047)
+     - 0x11070904
+     - 0x11070904
+     - 0x11070904
+   * - 11 (2,048 to 4,095)
+     - 0x11070904
+     - 0x11070904
+     - 0x11070904
+   * - 12 (4,096)
+     - 0x11070904
+     - 0x11070904
+     - 0x11070904

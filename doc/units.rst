@@ -415,7 +415,21 @@ The engine starts a context with its carrier NCO, carrier integrator and
 fine interpolator at zero, since the filter has removed acquisition's
 phase, frequency and fractional timing, and with the digital gain from
 acq's ``gain``. Gardner with basepoint slips, the carrier loop stages and
-the quadricorrelator run as before. The fine interpolator has 8 taps and
+the quadricorrelator run as before.
+
+Every modulation shares one pair of decision-directed detectors. With the
+normalized symbol ``y`` at unit mean energy and ``a`` the nearest point of
+the burst's modulation (Interface specification, Modulations), the carrier
+error is ``sqrt(2) Im(y a*)`` and the gain error is
+``sqrt(2) (|a|^2 - Re(y a*))``. For QPSK these are exactly the modified
+Costas output ``sgn(u) v - sgn(v) u`` and the old magnitude-sum error
+``sqrt(2) - abs(u) - abs(v)``, so QPSK keeps its scaling, and the other
+two modulations get the same slope at lock, ``sqrt(2)`` per radian and per
+unit of gain, averaged over their points. The slicer compares the
+normalized symbol with constant thresholds, because the digital gain has
+already placed it at unit mean energy: the component signs for QPSK, the
+signs and ``abs(v) > abs(u)`` for 8PSK, and the signs and ``abs(u)`` or
+``abs(v)`` against ``2 / sqrt(10)`` for 16QAM. The fine interpolator has 8 taps and
 256 phases, fitted over the band of the raised cosine, and the carrier NCO
 2,048 phase steps. A context sees at most one sample per
 ``LOOP_ISSUE_CYCLES`` cycles.

@@ -106,6 +106,17 @@ package jh_pkg;
   localparam int LLR_MAX = 31;  // LLR saturates at plus and minus this, 0.5 nat per step
   localparam int MAX_BITS_PER_SYM = 4;
 
+  // STEPPED LOOP GAINS
+  // A burst's stages switch at fixed sixteenths of its data symbols, and its stage 0 shifts come
+  // from a table row chosen by modulation and length class, floor(log2(length)).
+  localparam int LOOP_GAIN_MODS = 3;  // QPSK, 8PSK, 16QAM
+  localparam int LOOP_CLASS_MIN = 7;  // lengths 128 to 255
+  localparam int LOOP_CLASSES = 6;  // classes 7 to 12
+  localparam int LOOP_CLASS_W = 3;
+  localparam int LOOP_STAGE1_SIXTEENTHS = 2;  // stage 1 from data symbol floor(2 Nd / 16)
+  localparam int LOOP_STAGE2_SIXTEENTHS = 8;  // stage 2 from data symbol floor(8 Nd / 16)
+  localparam int LOOP_SHIFT_W = 5;
+
   // SOFT-BIT BUFFER AND STREAMS
   localparam int AXIS_W = 128;
   localparam int AXIS_KEEP_W = 16;
@@ -141,6 +152,24 @@ package jh_pkg;
     MOD_16QAM = 2'd2,
     MOD_RSVD  = 2'd3
   } jh_mod_e;
+
+  // LLRs per symbol, zero for the reserved code
+  function automatic logic [2:0] bits_per_symbol(jh_mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 3'd2;
+      MOD_8PSK: return 3'd3;
+      MOD_16QAM: return 3'd4;
+      default: return 3'd0;
+    endcase
+  endfunction
+
+  // Length class of a legal length, floor(log2(length)) - 7
+  function automatic logic [LOOP_CLASS_W-1:0] length_class(logic [LEN_W-1:0] length);
+    for (int b = LEN_W - 1; b >= LOOP_CLASS_MIN; b--) begin
+      if (length[b]) return LOOP_CLASS_W'(b - LOOP_CLASS_MIN);
+    end
+    return '0;
+  endfunction
 
   typedef enum logic [3:0] {
     STATUS_DETECTED    = 4'd0,
@@ -356,12 +385,17 @@ package jh_pkg;
     logic [7:0] search_steps;  // max-search length, half-symbol steps
   } jh_cfg_sob_t;
 
+  // Stage s of a burst shifts by carrier_kp + s, carrier_ki + 2 s, timing_kp + s and
+  // timing_ki + s, each saturating at 31.
   typedef struct packed {
-    logic [2:0][4:0] carrier_kp_shift;  // stage 0 to 2
-    logic [2:0][4:0] carrier_ki_shift;
-    logic [2:0][4:0] timing_kp_shift;
-    logic [2:0][4:0] timing_ki_shift;
-    logic [1:0][11:0] stage_symbols;  // symbol count at which stage 1 and 2 begin
+    logic [LOOP_SHIFT_W-1:0] timing_ki;
+    logic [LOOP_SHIFT_W-1:0] timing_kp;
+    logic [LOOP_SHIFT_W-1:0] carrier_ki;
+    logic [LOOP_SHIFT_W-1:0] carrier_kp;
+  } jh_loop_gains_t;
+
+  typedef struct packed {
+    jh_loop_gains_t [LOOP_GAIN_MODS-1:0][LOOP_CLASSES-1:0] gains;  // stage 0, [modulation][class - 7]
     logic [4:0] quad_shift;  // quadricorrelator gain in stage 0
     logic quad_enable;
     logic [4:0] gain_shift;  // digital gain loop
@@ -406,16 +440,36 @@ package jh_pkg;
       search_steps: 8'd8
   };
 
-  localparam jh_cfg_loops_t CFG_LOOPS_RESET = '{
-      carrier_kp_shift: '{5'd6, 5'd5, 5'd4},
-      carrier_ki_shift: '{5'd13, 5'd11, 5'd9},
-      timing_kp_shift: '{5'd9, 5'd8, 5'd7},
-      timing_ki_shift: '{5'd19, 5'd18, 5'd17},
-      stage_symbols: '{12'd128, 12'd32},
-      quad_shift: 5'd6,
-      quad_enable: 1'b1,
-      gain_shift: 5'd6
+  // Reset rows of the gain table, LOOP_GAINS words as in the register table.
+  localparam logic [LOOP_GAIN_MODS-1:0][LOOP_CLASSES-1:0][31:0] LOOP_GAINS_RESET = '{
+      '{32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904},
+      '{32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904},
+      '{32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904}
   };
+
+  function automatic jh_loop_gains_t loop_gains_of_word(logic [31:0] word);
+    return '{
+        timing_ki: word[28:24],
+        timing_kp: word[20:16],
+        carrier_ki: word[12:8],
+        carrier_kp: word[4:0]
+    };
+  endfunction
+
+  function automatic jh_cfg_loops_t cfg_loops_reset();
+    jh_cfg_loops_t cfg;
+    for (int m = 0; m < LOOP_GAIN_MODS; m++) begin
+      for (int c = 0; c < LOOP_CLASSES; c++) begin
+        cfg.gains[m][c] = loop_gains_of_word(LOOP_GAINS_RESET[m][c]);
+      end
+    end
+    cfg.quad_shift = 5'd6;
+    cfg.quad_enable = 1'b1;
+    cfg.gain_shift = 5'd6;
+    return cfg;
+  endfunction
+
+  localparam jh_cfg_loops_t CFG_LOOPS_RESET = cfg_loops_reset();
 
   localparam jh_cfg_plan_t CFG_PLAN_RESET = '{guard: GUARD_W'(64), time_offset: '0};
 
@@ -474,6 +528,7 @@ package jh_pkg;
     logic [TICK_W-1:0] start_tick;  // centre of preamble symbol 0, free timebase
     logic [LEN_W-1:0] length;
     jh_rate_e rate;
+    jh_mod_e modulation;
     logic [BIN_IDX_W-1:0] bin;
     logic signed [OFFSET_W-1:0] offset;
     logic [TBG_LEVEL_W-1:0] level;
