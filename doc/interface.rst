@@ -692,8 +692,8 @@ of the tick of preamble symbol 0.
 
 The loops count a burst's data symbols from 0. With ``Nd = length - 64``
 data symbols, symbol ``n`` is in gain stage 0 while ``n`` is below
-``floor(Nd / 8)``, in stage 2 once it reaches ``floor(Nd / 2)``, and in
-stage 1 between the two. The shifts of stage 0 come from the row of
+``floor(3 Nd / 16)``, in stage 2 once it reaches ``floor(3 Nd / 4)``, and
+in stage 1 between the two. The shifts of stage 0 come from the row of
 ``LOOP_GAINS`` for the burst's modulation and length class
 ``floor(log2(length))`` (7 for 128 to 255 symbols up to 12 for 4,096),
 taken at arming, so a later write to the table does not change a burst in

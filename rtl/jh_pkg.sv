@@ -113,8 +113,8 @@ package jh_pkg;
   localparam int LOOP_CLASS_MIN = 7;  // lengths 128 to 255
   localparam int LOOP_CLASSES = 6;  // classes 7 to 12
   localparam int LOOP_CLASS_W = 3;
-  localparam int LOOP_STAGE1_SIXTEENTHS = 2;  // stage 1 from data symbol floor(2 Nd / 16)
-  localparam int LOOP_STAGE2_SIXTEENTHS = 8;  // stage 2 from data symbol floor(8 Nd / 16)
+  localparam int LOOP_STAGE1_SIXTEENTHS = 3;  // stage 1 from data symbol floor(3 Nd / 16)
+  localparam int LOOP_STAGE2_SIXTEENTHS = 12;  // stage 2 from data symbol floor(12 Nd / 16)
   localparam int LOOP_SHIFT_W = 5;
 
   // SOFT-BIT BUFFER AND STREAMS
