@@ -39,6 +39,7 @@ module jh_tbg
   logic [BINS_PER_CYCLE-1:0] hit;
 
   logic symbols_valid;
+  logic symbols_preamble;
   logic [MAX_BITS_PER_SYM-1:0] symbols_bits;
   logic symbols_advance;
   logic shaper_valid;
@@ -89,31 +90,31 @@ module jh_tbg
 
   // SYMBOLS AND SHAPING
   jh_tbg_symbols u_symbols (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .tbg_symbols_load        (host_tbg_start),
-      .tbg_symbols_payload_only(1'b0),
-      .tbg_symbols_burst       (host_tbg_burst),
-      .tbg_symbols_flip        (host_tbg_burst.flip),
-      .tbg_symbols_advance     (symbols_advance),
-      .symbols_tbg_valid       (symbols_valid),
-      .symbols_tbg_bits        (symbols_bits)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tbg_symbols_load    (host_tbg_start),
+      .tbg_symbols_burst   (host_tbg_burst),
+      .tbg_symbols_advance (symbols_advance),
+      .symbols_tbg_valid   (symbols_valid),
+      .symbols_tbg_preamble(symbols_preamble),
+      .symbols_tbg_bits    (symbols_bits)
   );
 
   jh_tbg_shaper u_shaper (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .tbg_shaper_start      (host_tbg_start),
-      .tbg_shaper_stop       (stop),
-      .tbg_shaper_burst      (host_tbg_burst),
-      .symbols_shaper_valid  (symbols_valid),
-      .symbols_shaper_bits   (symbols_bits),
-      .shaper_symbols_advance(symbols_advance),
-      .shaper_tbg_valid      (shaper_valid),
-      .shaper_tbg_frame      (shaper_frame),
-      .shaper_tbg_last       (shaper_last),
-      .shaper_tbg_data       (shaper_data),
-      .tbg_shaper_pop        (shaper_pop)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .tbg_shaper_start       (host_tbg_start),
+      .tbg_shaper_stop        (stop),
+      .tbg_shaper_burst       (host_tbg_burst),
+      .symbols_shaper_valid   (symbols_valid),
+      .symbols_shaper_preamble(symbols_preamble),
+      .symbols_shaper_bits    (symbols_bits),
+      .shaper_symbols_advance (symbols_advance),
+      .shaper_tbg_valid       (shaper_valid),
+      .shaper_tbg_frame       (shaper_frame),
+      .shaper_tbg_last        (shaper_last),
+      .shaper_tbg_data        (shaper_data),
+      .tbg_shaper_pop         (shaper_pop)
   );
 
   // BIN FRAME ADDER

@@ -5,17 +5,18 @@ module jh_tbg_ber
     input logic clk,
     input logic rst_n,
 
-    input logic          tbg_ber_start,
-    input logic          tbg_ber_clear,
-    input logic          tbg_ber_abort,
-    input jh_tbg_burst_t tbg_ber_burst,
+    input logic tbg_ber_start,
+    input logic tbg_ber_clear,
+    input logic tbg_ber_abort,
 
-    // Broadcast commands and soft-bit groups, of which the checker takes a few fields.
+    // The burst record, broadcast commands and soft-bit groups, of which the checker takes a
+    // few fields.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                plan_all_arm_valid,
-    input jh_arm_t             plan_all_arm,
-    input logic                plan_all_release_valid,
-    input logic    [CTX_W-1:0] plan_all_release_ctx,
+    input jh_tbg_burst_t             tbg_ber_burst,
+    input logic                      plan_all_arm_valid,
+    input jh_arm_t                   plan_all_arm,
+    input logic                      plan_all_release_valid,
+    input logic          [CTX_W-1:0] plan_all_release_ctx,
 
     input logic          [NUM_LANES-1:0] demap_all_valid,
     input jh_llr_group_t [NUM_LANES-1:0] demap_all_llr,
@@ -34,6 +35,7 @@ module jh_tbg_ber
 
   localparam int LANE_W = 2;
   localparam int COUNT_W = 3;
+  localparam int PAYLOAD_W = LEN_W + 2;  // B = m (N - 64), at most 16,128
 
   typedef enum logic [1:0] {
     IDLE,
@@ -112,8 +114,9 @@ module jh_tbg_ber
     end else begin
       g_valid_q <= group_valid && !tbg_ber_abort && !tbg_ber_start;
       if (group_valid) begin
-        g_last_q  <= group.last;
-        g_count_q <= group.count;
+        g_last_q <= group.last;
+        g_count_q <= (group.count > COUNT_W'(unsigned'(MAX_BITS_PER_SYM))) ? COUNT_W'(unsigned'(MAX_BITS_PER_SYM))
+            : group.count;
         for (int i = 0; i < MAX_BITS_PER_SYM; i++) begin
           g_signs_q[i] <= group.llr[i][LLR_W-1];
         end
@@ -122,30 +125,53 @@ module jh_tbg_ber
   end
 
   // EXPECTED BITS
-  logic symbols_valid;
-  logic [MAX_BITS_PER_SYM-1:0] symbols_bits;
+  // The LLRs are compared as one stream of bits, however the demapper groups them, with
+  // the payload as it was before the generator's flip.
+  logic [MAX_BITS_PER_SYM-1:0] expected;
+  logic [COUNT_W-1:0] expected_step;
+  logic [PAYLOAD_W-1:0] payload_left_q;  // payload bits not yet compared
+  logic [LEN_W-1:0] data_symbols;
+  logic [PAYLOAD_W-1:0] payload_bits;
   logic [MAX_BITS_PER_SYM-1:0] compared;
   logic [MAX_BITS_PER_SYM-1:0] wrong;
   logic [COUNT_W-1:0] wrong_count;
 
-  // The checker compares with the payload as it was before the generator's flip.
-  jh_tbg_symbols u_symbols (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .tbg_symbols_load        (tbg_ber_start),
-      .tbg_symbols_payload_only(1'b1),
-      .tbg_symbols_burst       (tbg_ber_burst),
-      .tbg_symbols_flip        ('0),
-      .tbg_symbols_advance     (g_valid_q),
-      .symbols_tbg_valid       (symbols_valid),
-      .symbols_tbg_bits        (symbols_bits)
+  jh_tbg_bits u_bits (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tbg_bits_load   (tbg_ber_start),
+      .tbg_bits_fixed  (tbg_ber_burst.fixed),
+      .tbg_bits_pattern(tbg_ber_burst.pattern),
+      .tbg_bits_flip   ('0),
+      .tbg_bits_step   (expected_step),
+      .bits_tbg_next   (expected)
   );
 
+  assign expected_step = g_valid_q ? g_count_q : '0;
+  assign data_symbols = tbg_ber_burst.length - LEN_W'(unsigned'(PREAMBLE_LEN));
+
+  assign payload_bits = PAYLOAD_W'(data_symbols) * PAYLOAD_W'(bits_per_symbol(
+      tbg_ber_burst.modulation
+  ));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      payload_left_q <= '0;
+    end else if (tbg_ber_start) begin
+      payload_left_q <= payload_bits;
+    end else if (g_valid_q) begin
+      payload_left_q <= (payload_left_q > PAYLOAD_W'(g_count_q)) ?
+          payload_left_q - PAYLOAD_W'(g_count_q) : '0;
+    end
+  end
+
+  // Soft bits past the end of the payload count as errors.
   always_comb begin
     wrong_count = '0;
     for (int i = 0; i < MAX_BITS_PER_SYM; i++) begin
       compared[i] = COUNT_W'(unsigned'(i)) < g_count_q;
-      wrong[i] = compared[i] && (g_signs_q[i] != symbols_bits[i]);
+      wrong[i] = compared[i] && ((PAYLOAD_W'(unsigned'(i)) >= payload_left_q)
+          || (g_signs_q[i] != expected[i]));
       wrong_count = wrong_count + COUNT_W'(wrong[i]);
     end
   end
@@ -183,10 +209,9 @@ module jh_tbg_ber
           end
         end
         FOLLOW: begin
-          // Soft bits past the end of the pattern count as errors.
           if (g_valid_q) begin
             ber_tbg_bits   <= ber_tbg_bits + 32'(g_count_q);
-            ber_tbg_errors <= ber_tbg_errors + 32'(symbols_valid ? wrong_count : g_count_q);
+            ber_tbg_errors <= ber_tbg_errors + 32'(wrong_count);
           end
           if ((g_valid_q && g_last_q) || release_hit) begin
             state_q         <= IDLE;

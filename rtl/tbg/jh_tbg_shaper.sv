@@ -8,14 +8,14 @@ module jh_tbg_shaper
 
     input logic tbg_shaper_start,
     input logic tbg_shaper_stop,
-    // The burst record also carries the symbol source's fields, and QPSK takes two of the
-    // symbol bits.
+    // The burst record also carries the symbol source's fields.
     /* verilator lint_off UNUSEDSIGNAL */
     input jh_tbg_burst_t tbg_shaper_burst,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic                        symbols_shaper_valid,
+    input  logic                        symbols_shaper_preamble,
     input  logic [MAX_BITS_PER_SYM-1:0] symbols_shaper_bits,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                        shaper_symbols_advance,
 
     output logic                           shaper_tbg_valid,
@@ -29,21 +29,82 @@ module jh_tbg_shaper
   localparam int INDEX_W = LEN_W + 1;
   localparam int PHASE_IDX_W = 7;
   localparam int TRIG_IDX_W = 10;
+  // A pulse row sums to at most 4,095 in magnitude and a rail to at most 343, so the rail sum
+  // stays within 22 bits, the level product within 38 and the scaled sample within 19.
   localparam int SUM_W = 14;
-  // A pulse row sums to at most 4,095 in magnitude, so the level product stays within 29 bits
-  // and the scaled sample within 18.
-  localparam int LEVEL_PROD_W = 29;
-  localparam int SCALED_W = 18;
-  localparam int ROT_W = SCALED_W + TBG_TRIG_W;
+  localparam int WEIGHT_W = 9;
+  localparam int RAIL_SUM_W = 22;
+  localparam int LEVEL_HALF_W = 8;
+  localparam int LEVEL_PART_W = RAIL_SUM_W + LEVEL_HALF_W;
+  localparam int LEVEL_PROD_W = 38;
+  localparam int SCALED_W = 19;
+  localparam int TRIG_HALF_W = TBG_TRIG_W / 2;
+  localparam int CARRIER_PART_W = SCALED_W + TRIG_HALF_W;
+  localparam int ROT_SUM_W = SCALED_W + TBG_TRIG_W + 1;
   localparam int OUT_MAX = (1 << (BIN_W - 1)) - 1;
   localparam int FIFO_DEPTH = 2;
   localparam logic [ACC_W-1:0] FRAME_STEP = ACC_W'(96);  // 16 ticks in sixths
   localparam int RECIPROCAL_250 = 16778;  // 2^22 / 250 rounded up, exact below 21,399
 
+  // RAIL WEIGHTS
+  // Rails are X = (1 - 2 sign) W with W one of 256 (preamble and QPSK), the inner or the outer
+  // weight of the burst's modulation (8PSK 139 and 334, 16QAM 114 and 343), or 0 outside.
+  typedef enum logic [1:0] {
+    WEIGHT_NONE,
+    WEIGHT_FULL,
+    WEIGHT_INNER,
+    WEIGHT_OUTER
+  } weight_e;
+
   typedef struct packed {
-    logic valid;  // symbol inside the burst
-    logic [1:0] bits;
+    logic negative;
+    weight_e weight;
+  } rail_t;
+
+  typedef struct packed {
+    rail_t re;
+    rail_t im;
   } window_entry_t;
+
+  localparam logic [WEIGHT_W-1:0] WEIGHT_8PSK_INNER = WEIGHT_W'(139);
+  localparam logic [WEIGHT_W-1:0] WEIGHT_8PSK_OUTER = WEIGHT_W'(334);
+  localparam logic [WEIGHT_W-1:0] WEIGHT_16QAM_INNER = WEIGHT_W'(114);
+  localparam logic [WEIGHT_W-1:0] WEIGHT_16QAM_OUTER = WEIGHT_W'(343);
+  localparam logic [WEIGHT_W-1:0] WEIGHT_QPSK = WEIGHT_W'(256);
+
+  // b0 and b1 give the signs. 8PSK takes its outer weight in-phase when b2 is zero and in
+  // quadrature when it is one, 16QAM in-phase where b2 is one and in quadrature where b3 is.
+  function automatic window_entry_t window_entry(input logic valid, input logic preamble,
+                                                 input logic [MAX_BITS_PER_SYM-1:0] bits,
+                                                 input jh_mod_e modulation);
+    window_entry_t entry;
+    entry.re.negative = bits[0];
+    entry.im.negative = bits[1];
+    entry.re.weight   = WEIGHT_NONE;
+    entry.im.weight   = WEIGHT_NONE;
+    if (valid) begin
+      if (preamble || modulation == MOD_QPSK) begin
+        entry.re.weight = WEIGHT_FULL;
+        entry.im.weight = WEIGHT_FULL;
+      end else if (modulation == MOD_8PSK) begin
+        entry.re.weight = bits[2] ? WEIGHT_INNER : WEIGHT_OUTER;
+        entry.im.weight = bits[2] ? WEIGHT_OUTER : WEIGHT_INNER;
+      end else if (modulation == MOD_16QAM) begin
+        entry.re.weight = bits[2] ? WEIGHT_OUTER : WEIGHT_INNER;
+        entry.im.weight = bits[3] ? WEIGHT_OUTER : WEIGHT_INNER;
+      end
+    end
+    return entry;
+  endfunction
+
+  window_entry_t symbol_entry;
+
+  assign symbol_entry = window_entry(
+      symbols_shaper_valid,
+      symbols_shaper_preamble,
+      symbols_shaper_bits,
+      tbg_shaper_burst.modulation
+  );
 
   typedef enum logic [2:0] {
     IDLE,
@@ -53,9 +114,12 @@ module jh_tbg_shaper
     DRAIN
   } state_e;
 
-  // BURST TIMING
+  // BURST CONSTANTS
   logic [1:0] rate_log_q;  // log2 D
   logic [ACC_W-1:0] symbol_sixths_q;  // 250 D
+  logic [WEIGHT_W-1:0] weight_inner_q;
+  logic [WEIGHT_W-1:0] weight_outer_q;
+  logic [TBG_LEVEL_W-1:0] level_q;
   logic [TICK_W-1:0] first_tick_reach;
 
 
@@ -96,6 +160,9 @@ module jh_tbg_shaper
       start_q         <= '0;
       rate_log_q      <= '0;
       symbol_sixths_q <= '0;
+      weight_inner_q  <= '0;
+      weight_outer_q  <= '0;
+      level_q         <= '0;
       reach_q         <= '0;
       acc_q           <= '0;
       newest_q        <= '0;
@@ -112,6 +179,17 @@ module jh_tbg_shaper
             start_q <= tbg_shaper_burst.start_tick;
             rate_log_q <= 2'd3 - 2'(tbg_shaper_burst.rate);
             symbol_sixths_q <= ACC_W'(unsigned'(250)) << (2'd3 - 2'(tbg_shaper_burst.rate));
+            level_q <= tbg_shaper_burst.level;
+            if (tbg_shaper_burst.modulation == MOD_8PSK) begin
+              weight_inner_q <= WEIGHT_8PSK_INNER;
+              weight_outer_q <= WEIGHT_8PSK_OUTER;
+            end else if (tbg_shaper_burst.modulation == MOD_16QAM) begin
+              weight_inner_q <= WEIGHT_16QAM_INNER;
+              weight_outer_q <= WEIGHT_16QAM_OUTER;
+            end else begin
+              weight_inner_q <= WEIGHT_QPSK;
+              weight_outer_q <= WEIGHT_QPSK;
+            end
           end
         end
         LOAD: begin
@@ -124,7 +202,7 @@ module jh_tbg_shaper
           acc_q <= ACC_W'(unsigned'(6)) * ACC_W'(reach_remainder) + ACC_W'(unsigned'(3));
           newest_q <= '0;
           window_q <= '0;
-          window_q[0] <= '{valid: symbols_shaper_valid, bits: symbols_shaper_bits[1:0]};
+          window_q[0] <= symbol_entry;
           carrier_q <= '0;
           state_q <= ISSUE;
         end
@@ -135,7 +213,7 @@ module jh_tbg_shaper
             if (symbol_step) begin
               acc_q <= ACC_W'(acc_step - {1'b0, symbol_sixths_q});
               newest_q <= newest_q + 1'b1;
-              window_q[0] <= '{valid: symbols_shaper_valid, bits: symbols_shaper_bits[1:0]};
+              window_q[0] <= symbol_entry;
               for (int i = 1; i < TBG_TAPS; i++) begin
                 window_q[i] <= window_q[i-1];
               end
@@ -168,9 +246,9 @@ module jh_tbg_shaper
   end
 
   // STAGE TAGS
-  // Stage s takes entry s - 1. A stop clears the flags in flight, and the issue into stage 1
-  // excludes it.
-  localparam int STAGES = 10;
+  // Stage s holds valid data where entry s - 1 is set. A stop clears the flags in flight, and
+  // the issue into stage 1 excludes it.
+  localparam int STAGES = 12;
 
   typedef struct packed {
     logic last;
@@ -239,7 +317,7 @@ module jh_tbg_shaper
     end
   end
 
-  // STAGE 3: TABLE READS
+  // STAGE 3: PULSE ROW
   // The phase never exceeds 64, and the last row stands for any larger index so that the
   // read stays inside the table.
   function automatic logic [TBG_TAPS-1:0][TBG_COEF_W-1:0] pulse_row(
@@ -252,6 +330,160 @@ module jh_tbg_shaper
     end
   endfunction
 
+  logic [TBG_TAPS-1:0][TBG_COEF_W-1:0] s3_row_q;
+  window_entry_t [TBG_TAPS-1:0] s3_window_q;
+  logic [TRIG_IDX_W-1:0] s3_trig_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[1]) begin
+      s3_row_q    <= pulse_row(s2_phase_q);
+      s3_window_q <= s2_window_q;
+      s3_trig_q   <= s2_trig_q;
+    end
+  end
+
+  // STAGE 4: SIGNED TAPS BY WEIGHT, FIRST ADDER LEVEL
+  // Each rail keeps three tap sums, one per weight, so that the weights are applied once
+  // after the sums instead of once per tap.
+  localparam int WEIGHTS = 3;  // full, inner, outer
+  localparam int HALF_TAPS = TBG_TAPS / 2;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  function automatic sum_t weighted_term(input rail_t rail, input weight_e weight,
+                                         input logic [TBG_COEF_W-1:0] coef);
+    sum_t value;
+    value = SUM_W'($signed(coef));
+    if (rail.weight != weight) begin
+      return '0;
+    end
+    return rail.negative ? -value : value;
+  endfunction
+
+  sum_t term_re[WEIGHTS][TBG_TAPS];
+  sum_t term_im[WEIGHTS][TBG_TAPS];
+
+  always_comb begin
+    for (int w = 0; w < WEIGHTS; w++) begin
+      for (int i = 0; i < TBG_TAPS; i++) begin
+        term_re[w][i] = weighted_term(s3_window_q[i].re, weight_e'(w + 1), s3_row_q[i]);
+        term_im[w][i] = weighted_term(s3_window_q[i].im, weight_e'(w + 1), s3_row_q[i]);
+      end
+    end
+  end
+
+  sum_t s4_re_q[WEIGHTS][HALF_TAPS];
+  sum_t s4_im_q[WEIGHTS][HALF_TAPS];
+  logic [TRIG_IDX_W-1:0] s4_trig_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[2]) begin
+      s4_trig_q <= s3_trig_q;
+      for (int w = 0; w < WEIGHTS; w++) begin
+        for (int i = 0; i < HALF_TAPS; i++) begin
+          s4_re_q[w][i] <= term_re[w][2*i] + term_re[w][2*i+1];
+          s4_im_q[w][i] <= term_im[w][2*i] + term_im[w][2*i+1];
+        end
+      end
+    end
+  end
+
+  // STAGE 5: TWO ADDER LEVELS
+  sum_t s5_re_q[WEIGHTS][2];
+  sum_t s5_im_q[WEIGHTS][2];
+  logic [TRIG_IDX_W-1:0] s5_trig_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[3]) begin
+      s5_trig_q <= s4_trig_q;
+      for (int w = 0; w < WEIGHTS; w++) begin
+        s5_re_q[w][0] <= s4_re_q[w][0] + s4_re_q[w][1] + s4_re_q[w][2];
+        s5_re_q[w][1] <= s4_re_q[w][3] + s4_re_q[w][4] + s4_re_q[w][5];
+        s5_im_q[w][0] <= s4_im_q[w][0] + s4_im_q[w][1] + s4_im_q[w][2];
+        s5_im_q[w][1] <= s4_im_q[w][3] + s4_im_q[w][4] + s4_im_q[w][5];
+      end
+    end
+  end
+
+  // STAGE 6: TAP SUMS
+  sum_t s6_re_q[WEIGHTS];
+  sum_t s6_im_q[WEIGHTS];
+  logic [TRIG_IDX_W-1:0] s6_trig_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[4]) begin
+      s6_trig_q <= s5_trig_q;
+      for (int w = 0; w < WEIGHTS; w++) begin
+        s6_re_q[w] <= s5_re_q[w][0] + s5_re_q[w][1];
+        s6_im_q[w] <= s5_im_q[w][0] + s5_im_q[w][1];
+      end
+    end
+  end
+
+  // STAGE 7: RAIL SUM
+  // s = 256 s_full + W_inner s_inner + W_outer s_outer, the pulse sum over the symbol rails.
+  typedef logic signed [RAIL_SUM_W-1:0] rail_sum_t;
+
+  function automatic rail_sum_t rail_sum(input sum_t full, input sum_t inner, input sum_t outer,
+                                         input logic [WEIGHT_W-1:0] weight_inner,
+                                         input logic [WEIGHT_W-1:0] weight_outer);
+    rail_sum_t full_part;
+    rail_sum_t inner_part;
+    rail_sum_t outer_part;
+    full_part  = RAIL_SUM_W'(full) <<< 8;
+    inner_part = RAIL_SUM_W'(inner) * RAIL_SUM_W'($signed({1'b0, weight_inner}));
+    outer_part = RAIL_SUM_W'(outer) * RAIL_SUM_W'($signed({1'b0, weight_outer}));
+    return full_part + inner_part + outer_part;
+  endfunction
+
+  rail_sum_t s7_re_q;
+  rail_sum_t s7_im_q;
+  logic [TRIG_IDX_W-1:0] s7_trig_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[5]) begin
+      s7_trig_q <= s6_trig_q;
+      s7_re_q   <= rail_sum(s6_re_q[0], s6_re_q[1], s6_re_q[2], weight_inner_q, weight_outer_q);
+      s7_im_q   <= rail_sum(s6_im_q[0], s6_im_q[1], s6_im_q[2], weight_inner_q, weight_outer_q);
+    end
+  end
+
+  // STAGE 8: LEVEL PRODUCTS BY HALVES OF L
+  // L s is split into two 8-bit partial products so that no multiply here is deeper than
+  // the carrier products.
+  typedef logic signed [LEVEL_PART_W-1:0] level_part_t;
+
+  logic signed [LEVEL_HALF_W:0] level_high;
+  logic signed [LEVEL_HALF_W:0] level_low;
+
+  assign level_high = $signed({1'b0, level_q[TBG_LEVEL_W-1:LEVEL_HALF_W]});
+  assign level_low  = $signed({1'b0, level_q[LEVEL_HALF_W-1:0]});
+
+  level_part_t s8_re_high_q;
+  level_part_t s8_re_low_q;
+  level_part_t s8_im_high_q;
+  level_part_t s8_im_low_q;
+  logic [TRIG_IDX_W-1:0] s8_trig_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[6]) begin
+      s8_trig_q    <= s7_trig_q;
+      s8_re_high_q <= LEVEL_PART_W'(s7_re_q) * LEVEL_PART_W'(level_high);
+      s8_re_low_q  <= LEVEL_PART_W'(s7_re_q) * LEVEL_PART_W'(level_low);
+      s8_im_high_q <= LEVEL_PART_W'(s7_im_q) * LEVEL_PART_W'(level_high);
+      s8_im_low_q  <= LEVEL_PART_W'(s7_im_q) * LEVEL_PART_W'(level_low);
+    end
+  end
+
+  // STAGE 9: SCALED SAMPLE AND CARRIER TABLE READ
+  // v = (L s + 2^18) >> 19
+  function automatic logic signed [SCALED_W-1:0] scaled(input level_part_t high,
+                                                        input level_part_t low);
+    logic signed [LEVEL_PROD_W-1:0] product;
+    product = (LEVEL_PROD_W'(high) <<< LEVEL_HALF_W) + LEVEL_PROD_W'(low) + LEVEL_PROD_W'(1 << 18);
+    return SCALED_W'(product >>> 19);
+  endfunction
+
   function automatic logic signed [TBG_TRIG_W-1:0] sine(input logic [TRIG_IDX_W-1:0] angle);
     logic [8:0] address;
     logic [TBG_TRIG_W-1:0] magnitude;
@@ -260,140 +492,79 @@ module jh_tbg_shaper
     return angle[9] ? -$signed(magnitude) : $signed(magnitude);
   endfunction
 
-  logic [TBG_TAPS-1:0][TBG_COEF_W-1:0] s3_row_q;
-  window_entry_t [TBG_TAPS-1:0] s3_window_q;
-  logic signed [TBG_TRIG_W-1:0] s3_cos_q;
-  logic signed [TBG_TRIG_W-1:0] s3_sin_q;
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_q[1]) begin
-      s3_row_q    <= pulse_row(s2_phase_q);
-      s3_window_q <= s2_window_q;
-      s3_cos_q    <= sine(s2_trig_q + TRIG_IDX_W'(unsigned'(256)));
-      s3_sin_q    <= sine(s2_trig_q);
-    end
-  end
-
-  // STAGE 4: SIGNED TAPS, FIRST ADDER LEVEL
-  localparam int HALF_TAPS = TBG_TAPS / 2;
-  logic signed [SUM_W-1:0] term_re[TBG_TAPS];
-  logic signed [SUM_W-1:0] term_im[TBG_TAPS];
-
-  always_comb begin
-    for (int i = 0; i < TBG_TAPS; i++) begin
-      logic signed [SUM_W-1:0] coef;
-      coef = SUM_W'($signed(s3_row_q[i]));
-      term_re[i] = '0;
-      term_im[i] = '0;
-      if (s3_window_q[i].valid) begin
-        term_re[i] = s3_window_q[i].bits[0] ? -coef : coef;
-        term_im[i] = s3_window_q[i].bits[1] ? -coef : coef;
-      end
-    end
-  end
-
-  logic signed [SUM_W-1:0] s4_re_q[HALF_TAPS];
-  logic signed [SUM_W-1:0] s4_im_q[HALF_TAPS];
-  logic signed [TBG_TRIG_W-1:0] s4_cos_q;
-  logic signed [TBG_TRIG_W-1:0] s4_sin_q;
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_q[2]) begin
-      s4_cos_q <= s3_cos_q;
-      s4_sin_q <= s3_sin_q;
-      for (int i = 0; i < HALF_TAPS; i++) begin
-        s4_re_q[i] <= term_re[2*i] + term_re[2*i+1];
-        s4_im_q[i] <= term_im[2*i] + term_im[2*i+1];
-      end
-    end
-  end
-
-  // STAGE 5: TWO ADDER LEVELS
-  logic signed [SUM_W-1:0] s5_re_q[2];
-  logic signed [SUM_W-1:0] s5_im_q[2];
-  logic signed [TBG_TRIG_W-1:0] s5_cos_q;
-  logic signed [TBG_TRIG_W-1:0] s5_sin_q;
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_q[3]) begin
-      s5_cos_q   <= s4_cos_q;
-      s5_sin_q   <= s4_sin_q;
-      s5_re_q[0] <= s4_re_q[0] + s4_re_q[1] + s4_re_q[2];
-      s5_re_q[1] <= s4_re_q[3] + s4_re_q[4] + s4_re_q[5];
-      s5_im_q[0] <= s4_im_q[0] + s4_im_q[1] + s4_im_q[2];
-      s5_im_q[1] <= s4_im_q[3] + s4_im_q[4] + s4_im_q[5];
-    end
-  end
-
-  // STAGE 6: PULSE SUM
-  logic signed [SUM_W-1:0] s6_re_q;
-  logic signed [SUM_W-1:0] s6_im_q;
-  logic signed [TBG_TRIG_W-1:0] s6_cos_q;
-  logic signed [TBG_TRIG_W-1:0] s6_sin_q;
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_q[4]) begin
-      s6_cos_q <= s5_cos_q;
-      s6_sin_q <= s5_sin_q;
-      s6_re_q  <= s5_re_q[0] + s5_re_q[1];
-      s6_im_q  <= s5_im_q[0] + s5_im_q[1];
-    end
-  end
-
-  // STAGE 7: LEVEL
-  logic signed [LEVEL_PROD_W-1:0] s7_re_q;
-  logic signed [LEVEL_PROD_W-1:0] s7_im_q;
-  logic signed [TBG_TRIG_W-1:0] s7_cos_q;
-  logic signed [TBG_TRIG_W-1:0] s7_sin_q;
-  logic signed [TBG_LEVEL_W:0] level;
-
-  assign level = $signed({1'b0, tbg_shaper_burst.level});
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_q[5]) begin
-      s7_cos_q <= s6_cos_q;
-      s7_sin_q <= s6_sin_q;
-      s7_re_q  <= LEVEL_PROD_W'(s6_re_q) * LEVEL_PROD_W'(level);
-      s7_im_q  <= LEVEL_PROD_W'(s6_im_q) * LEVEL_PROD_W'(level);
-    end
-  end
-
-  // STAGE 8: ROUND TO THE SCALED SAMPLE
-  logic signed [  SCALED_W-1:0] s8_re_q;
-  logic signed [  SCALED_W-1:0] s8_im_q;
-  logic signed [TBG_TRIG_W-1:0] s8_cos_q;
-  logic signed [TBG_TRIG_W-1:0] s8_sin_q;
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_q[6]) begin
-      s8_cos_q <= s7_cos_q;
-      s8_sin_q <= s7_sin_q;
-      s8_re_q  <= SCALED_W'((s7_re_q + LEVEL_PROD_W'(1 << 10)) >>> 11);
-      s8_im_q  <= SCALED_W'((s7_im_q + LEVEL_PROD_W'(1 << 10)) >>> 11);
-    end
-  end
-
-  // STAGE 9: CARRIER PRODUCTS
-  logic signed [ROT_W-1:0] s9_re_cos_q;
-  logic signed [ROT_W-1:0] s9_im_sin_q;
-  logic signed [ROT_W-1:0] s9_re_sin_q;
-  logic signed [ROT_W-1:0] s9_im_cos_q;
+  logic signed [  SCALED_W-1:0] s9_re_q;
+  logic signed [  SCALED_W-1:0] s9_im_q;
+  logic signed [TBG_TRIG_W-1:0] s9_cos_q;
+  logic signed [TBG_TRIG_W-1:0] s9_sin_q;
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[7]) begin
-      s9_re_cos_q <= ROT_W'(s8_re_q) * ROT_W'(s8_cos_q);
-      s9_im_sin_q <= ROT_W'(s8_im_q) * ROT_W'(s8_sin_q);
-      s9_re_sin_q <= ROT_W'(s8_re_q) * ROT_W'(s8_sin_q);
-      s9_im_cos_q <= ROT_W'(s8_im_q) * ROT_W'(s8_cos_q);
+      s9_re_q  <= scaled(s8_re_high_q, s8_re_low_q);
+      s9_im_q  <= scaled(s8_im_high_q, s8_im_low_q);
+      s9_cos_q <= sine(s8_trig_q + TRIG_IDX_W'(unsigned'(256)));
+      s9_sin_q <= sine(s8_trig_q);
     end
   end
 
-  // STAGE 10: ROTATED SAMPLE, ROUNDED AND SATURATED
-  localparam int ROT_SUM_W = ROT_W + 1;
+  // STAGE 10: CARRIER PRODUCTS BY HALVES OF THE TABLE VALUE
+  // Each product v e is taken as v e_high 2^8 + v e_low with e_high signed and e_low
+  // unsigned, which keeps the multiplies at 19 by 8 bits.
+  typedef logic signed [CARRIER_PART_W-1:0] carrier_part_t;
+  typedef logic signed [TRIG_HALF_W:0] trig_half_t;
 
-  function automatic logic signed [BIN_W-1:0] round_saturate(
-      input logic signed [ROT_SUM_W-1:0] value);
-    logic signed [ROT_SUM_W-1:0] shifted;
+  trig_half_t cos_half[2];  // high, low
+  trig_half_t sin_half[2];
+
+  assign cos_half[0] = $signed({s9_cos_q[TBG_TRIG_W-1], s9_cos_q[TBG_TRIG_W-1:TRIG_HALF_W]});
+  assign cos_half[1] = $signed({1'b0, s9_cos_q[TRIG_HALF_W-1:0]});
+  assign sin_half[0] = $signed({s9_sin_q[TBG_TRIG_W-1], s9_sin_q[TBG_TRIG_W-1:TRIG_HALF_W]});
+  assign sin_half[1] = $signed({1'b0, s9_sin_q[TRIG_HALF_W-1:0]});
+
+  carrier_part_t s10_re_cos_q[2];  // high, low
+  carrier_part_t s10_im_sin_q[2];
+  carrier_part_t s10_re_sin_q[2];
+  carrier_part_t s10_im_cos_q[2];
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[8]) begin
+      for (int h = 0; h < 2; h++) begin
+        s10_re_cos_q[h] <= CARRIER_PART_W'(s9_re_q) * CARRIER_PART_W'(cos_half[h]);
+        s10_im_sin_q[h] <= CARRIER_PART_W'(s9_im_q) * CARRIER_PART_W'(sin_half[h]);
+        s10_re_sin_q[h] <= CARRIER_PART_W'(s9_re_q) * CARRIER_PART_W'(sin_half[h]);
+        s10_im_cos_q[h] <= CARRIER_PART_W'(s9_im_q) * CARRIER_PART_W'(cos_half[h]);
+      end
+    end
+  end
+
+  // STAGE 11: ROTATED SAMPLE
+  typedef logic signed [ROT_SUM_W-1:0] rot_sum_t;
+
+  function automatic rot_sum_t joined(input carrier_part_t high, input carrier_part_t low);
+    return (ROT_SUM_W'(high) <<< TRIG_HALF_W) + ROT_SUM_W'(low);
+  endfunction
+
+  rot_sum_t re_cos;
+  rot_sum_t im_sin;
+  rot_sum_t re_sin;
+  rot_sum_t im_cos;
+  rot_sum_t s11_re_q;
+  rot_sum_t s11_im_q;
+
+  assign re_cos = joined(s10_re_cos_q[0], s10_re_cos_q[1]);
+  assign im_sin = joined(s10_im_sin_q[0], s10_im_sin_q[1]);
+  assign re_sin = joined(s10_re_sin_q[0], s10_re_sin_q[1]);
+  assign im_cos = joined(s10_im_cos_q[0], s10_im_cos_q[1]);
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[9]) begin
+      s11_re_q <= re_cos - im_sin;
+      s11_im_q <= re_sin + im_cos;
+    end
+  end
+
+  // STAGE 12: ROUNDED AND SATURATED
+  function automatic logic signed [BIN_W-1:0] round_saturate(input rot_sum_t value);
+    rot_sum_t shifted;
     shifted = (value + ROT_SUM_W'(1 << 14)) >>> 15;
     if (shifted > ROT_SUM_W'(OUT_MAX)) begin
       return BIN_W'(OUT_MAX);
@@ -403,22 +574,18 @@ module jh_tbg_shaper
     return BIN_W'(shifted);
   endfunction
 
-  jh_bin_cplx_t s10_data_q;
+  jh_bin_cplx_t s12_data_q;
 
   always_ff @(posedge clk) begin
-    if (stage_valid_q[8]) begin
-      s10_data_q.re <= round_saturate(
-          ROT_SUM_W'($signed(s9_re_cos_q)) - ROT_SUM_W'($signed(s9_im_sin_q))
-      );
-      s10_data_q.im <= round_saturate(
-          ROT_SUM_W'($signed(s9_re_sin_q)) + ROT_SUM_W'($signed(s9_im_cos_q))
-      );
+    if (stage_valid_q[10]) begin
+      s12_data_q.re <= round_saturate(s11_re_q);
+      s12_data_q.im <= round_saturate(s11_im_q);
     end
   end
 
   // OUTPUT FIFO
   // The pipe runs ahead of the channelizer, so a burst's next sample is always waiting when
-  // its bin comes round again eight cycles later. Two entries cover the pipe's ten cycles.
+  // its bin comes round again eight cycles later. Two entries cover the pipe's twelve cycles.
   typedef struct packed {
     logic [BIN_FRAME_W-1:0] frame;
     logic last;
@@ -431,7 +598,7 @@ module jh_tbg_shaper
 
   assign push_index = 1'(fifo_count_q - 2'(fifo_pop));
 
-  assign fifo_push  = stage_valid_q[9] && !tbg_shaper_stop;
+  assign fifo_push  = stage_valid_q[STAGES-1] && !tbg_shaper_stop;
   assign fifo_pop   = tbg_shaper_pop && (fifo_count_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -449,11 +616,7 @@ module jh_tbg_shaper
       fifo_q[0] <= fifo_q[1];
     end
     if (fifo_push) begin
-      fifo_q[push_index] <= '{
-          frame: last_tag.frame,
-          last: last_tag.last,
-          data: s10_data_q
-      };
+      fifo_q[push_index] <= '{frame: last_tag.frame, last: last_tag.last, data: s12_data_q};
     end
   end
 

@@ -1,4 +1,5 @@
 jh_tbg_table_pkg.sv
+jh_tbg_bits.sv
 jh_tbg_symbols.sv
 jh_tbg_shaper.sv
 jh_tbg_ber.sv
