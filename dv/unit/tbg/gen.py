@@ -11,8 +11,10 @@ BIN_MAX = (1 << 17) - 1
 
 # kind: 0 sent and checked to its last soft bit, 1 late, 2 aborted, 3 datapath reset,
 # 4 sent and checked until the context's release, 5 sent with no context armed
-# flip: TBG_FLIP, None for a random word; channel: soft-bit signs the channel inverts
-BURSTS = [
+# mod: 0 QPSK, 1 8PSK, 2 16QAM; flip: TBG_FLIP, None for a random word
+# channel: soft-bit signs the channel inverts; extra: LLRs sent past the payload
+# mixed: LLR groups of 2 to 4 at random instead of one symbol's m
+QPSK_BURSTS = [
     dict(kind=0, rate=3, length=128, bin=5, offset=0, level=1000, fixed=0, pattern=0, flip=0, channel=5),
     dict(kind=0, rate=0, length=130, bin=31, offset=0x01234567, level=300, fixed=1, pattern=0xA5C30F1E,
          flip=0xFFFFFFFF, channel=0),
@@ -35,6 +37,38 @@ BURSTS = [
     dict(kind=5, rate=3, length=128, bin=2, offset=0, level=800, fixed=1, pattern=0x12345678, flip=0, channel=0),
 ]
 
+# The 16QAM pattern 0xCCFCFFCF repeats eight outer symbols whose signs follow the pulse closely
+# enough at level 65535 to take |v| past 2^17 and the output into saturation.
+HIGHER_BURSTS = [
+    dict(kind=0, mod=1, rate=3, length=128, bin=6, offset=0, level=1000, fixed=0, pattern=0, flip=0, channel=5),
+    dict(kind=0, mod=1, rate=0, length=131, bin=30, offset=0x0ABCDEF1, level=300, fixed=1, pattern=0x5A0FC396,
+         flip=0xFFFFFFFF, channel=0),
+    dict(kind=0, mod=1, rate=1, length=250, bin=1, offset=-0x00345678, level=65535, fixed=0, pattern=0,
+         flip=None, channel=3, extra=6, mixed=1),
+    dict(kind=4, mod=1, rate=2, length=170, bin=17, offset=0x7FFFFFFF, level=4000, fixed=0, pattern=0,
+         flip=None, channel=5),
+    dict(kind=3, mod=1, rate=2, length=140, bin=21, offset=-5, level=800, fixed=0, pattern=0, flip=None, channel=5),
+    dict(kind=0, mod=2, rate=3, length=128, bin=8, offset=0, level=1000, fixed=0, pattern=0, flip=0x00010001,
+         channel=5),
+    dict(kind=0, mod=2, rate=0, length=133, bin=29, offset=0x01234567, level=65535, fixed=1, pattern=0xCCFCFFCF,
+         flip=0, channel=0),
+    dict(kind=0, mod=2, rate=2, length=1000, bin=25, offset=-0x00200000, level=1200, fixed=1, pattern=0x3C5A9617,
+         flip=None, channel=0, extra=5, mixed=1),
+    dict(kind=0, mod=2, rate=3, length=4096, bin=4, offset=0x00100000, level=700, fixed=0, pattern=0,
+         flip=None, channel=7),
+    dict(kind=2, mod=2, rate=3, length=300, bin=13, offset=0x00400000, level=1500, fixed=1, pattern=0x0000FFFF,
+         flip=None, channel=5),
+    dict(kind=1, mod=2, rate=3, length=128, bin=10, offset=0, level=2000, fixed=0, pattern=0, flip=None, channel=5),
+    dict(kind=5, mod=2, rate=1, length=150, bin=12, offset=0x00300000, level=500, fixed=0, pattern=0, flip=None,
+         channel=0),
+    dict(kind=4, mod=2, rate=1, length=222, bin=19, offset=0x00050000, level=2500, fixed=0, pattern=0,
+         flip=None, channel=4, mixed=1),
+    dict(kind=0, mod=1, rate=3, length=512, bin=27, offset=0x00012345, level=900, fixed=0, pattern=0,
+         flip=0x00000004, channel=0),
+]
+
+BURSTS = [dict(mod=0, **burst) for burst in QPSK_BURSTS] + HIGHER_BURSTS
+
 
 def round_away(x):
     return int(math.floor(abs(x) + 0.5)) * (1 if x >= 0 else -1)
@@ -54,6 +88,44 @@ def pulse(t, beta=0.2):
 
 COEF = [[round_away(2048 * pulse(i - 6 + p / 64.0) / pulse(0.0)) for i in range(12)] for p in range(65)]
 
+BITS_PER_SYMBOL = [2, 3, 4]
+
+
+def constellations():
+    """Unit-energy points by label, label bit j being b_j, from the specification's Modulations."""
+    qpsk = {}
+    for label in range(4):
+        qpsk[label] = complex(1 - 2 * (label & 1), 1 - 2 * (label >> 1 & 1)) / math.sqrt(2)
+    psk = {}
+    ring = ["000", "001", "101", "100", "110", "111", "011", "010"]  # b0 b1 b2 from k = 0
+    for k, text in enumerate(ring):
+        label = sum(int(bit) << j for j, bit in enumerate(text))
+        psk[label] = complex(math.cos(math.pi / 8 + k * math.pi / 4), math.sin(math.pi / 8 + k * math.pi / 4))
+    qam = {}
+    for a in (-3, -1, 1, 3):
+        for c in (-3, -1, 1, 3):
+            label = int(a < 0) | int(c < 0) << 1 | int(abs(a) == 3) << 2 | int(abs(c) == 3) << 3
+            qam[label] = complex(a, c) / math.sqrt(10)
+    return [qpsk, psk, qam]
+
+
+def rails_by_label():
+    """Integer rails X with X / 256 the point scaled so that a QPSK rail is 1."""
+    tables = []
+    for points in constellations():
+        energy = sum(abs(z) ** 2 for z in points.values()) / len(points)
+        assert abs(energy - 1.0) < 1e-12
+        scale = 256 * math.sqrt(2)
+        tables.append({label: (round_away(scale * z.real), round_away(scale * z.imag)) for label, z in points.items()})
+    # the magnitudes the specification lists
+    assert {abs(x) for rails in tables[0].values() for x in rails} == {256}
+    assert {abs(x) for rails in tables[1].values() for x in rails} == {334, 139}
+    assert {abs(x) for rails in tables[2].values() for x in rails} == {114, 343}
+    return tables
+
+
+RAILS = rails_by_label()
+
 
 def payload_bits(burst, count):
     if burst["fixed"]:
@@ -68,15 +140,23 @@ def payload_bits(burst, count):
 
 
 def symbols(burst, bits):
+    """Label of every symbol, b_j in bit j. A preamble symbol's bit stands on b0 and b1."""
+    m = BITS_PER_SYMBOL[burst["mod"]]
     out = []
     for k in range(burst["length"]):
         if k < 64:
             b = (burst["preamble"] >> k) & 1
-            out.append((b, b))
+            out.append(b | b << 1)
         else:
-            m = k - 64
-            out.append((bits[2 * m], bits[2 * m + 1]))
+            i = k - 64
+            out.append(sum(bits[m * i + j] << j for j in range(m)))
     return out
+
+
+def rails(burst, label, k):
+    if k < 64:
+        return (256 * (1 - 2 * (label & 1)), 256 * (1 - 2 * (label >> 1 & 1)))
+    return RAILS[burst["mod"]][label]
 
 
 def saturate(x):
@@ -101,20 +181,27 @@ def shape(burst, syms):
         for i in range(12):
             k = k0 + 6 - i
             if 0 <= k < n:
-                b_re, b_im = syms[k]
-                s_re += COEF[p][i] * (1 - 2 * b_re)
-                s_im += COEF[p][i] * (1 - 2 * b_im)
+                x_re, x_im = rails(burst, syms[k], k)
+                s_re += COEF[p][i] * x_re
+                s_im += COEF[p][i] * x_im
         level = burst["level"]
-        v_re = (level * s_re + 1024) >> 11
-        v_im = (level * s_im + 1024) >> 11
+        v_re = (level * s_re + (1 << 18)) >> 19
+        v_im = (level * s_im + (1 << 18)) >> 19
+        PEAKS["v"] = max(PEAKS["v"], abs(v_re), abs(v_im))
         phase = (offset * (f - f0)) % (1 << 32)
         q = ((phase + (1 << 21)) >> 22) % 1024
         c = round_away(32767 * math.cos(2 * math.pi * q / 1024))
         s = round_away(32767 * math.sin(2 * math.pi * q / 1024))
-        y_re = saturate((v_re * c - v_im * s + (1 << 14)) >> 15)
-        y_im = saturate((v_re * s + v_im * c + (1 << 14)) >> 15)
+        y_re = (v_re * c - v_im * s + (1 << 14)) >> 15
+        y_im = (v_re * s + v_im * c + (1 << 14)) >> 15
+        if saturate(y_re) != y_re or saturate(y_im) != y_im:
+            PEAKS["saturated"] += 1
+        y_re, y_im = saturate(y_re), saturate(y_im)
         samples.append((f, y_re, y_im))
     return samples
+
+
+PEAKS = {"v": 0, "saturated": 0}
 
 
 def main():
@@ -128,7 +215,7 @@ def main():
         if burst["flip"] is None:
             burst["flip"] = rng.getrandbits(32)
         # The symbol list is written unflipped, and the samples are shaped from the sent bits.
-        bits = payload_bits(burst, 2 * (burst["length"] - 64))
+        bits = payload_bits(burst, BITS_PER_SYMBOL[burst["mod"]] * (burst["length"] - 64))
         sent = [b ^ ((burst["flip"] >> (n % 32)) & 1) for n, b in enumerate(bits)]
         syms = symbols(burst, bits)
         samples = shape(burst, symbols(burst, sent))
@@ -136,14 +223,18 @@ def main():
         lines.append(
             f"{burst['kind']} {burst['start']:012x} {burst['length']} {burst['rate']} {burst['bin']} "
             f"{burst['offset'] & 0xFFFFFFFF:08x} {burst['level']} {burst['fixed']} {burst['pattern']:08x} "
-            f"{burst['preamble']:016x} {burst['flip']:08x} {len(samples)} {len(syms)} {len(bits)} {len(flips)}"
+            f"{burst['preamble']:016x} {burst['flip']:08x} {len(samples)} {len(syms)} {len(bits)} {len(flips)} "
+            f"{burst['mod']} {burst.get('extra', 0)} {burst.get('mixed', 0)}"
         )
         lines.extend(f"{f:011x} {re} {im}" for f, re, im in samples)
-        lines.extend(f"{b_re | (b_im << 1)}" for b_re, b_im in syms)
+        lines.extend(str(label) for label in syms)
         lines.append("".join(str(b) for b in bits))
         lines.extend(str(i) for i in flips)
     (outdir / "bursts.txt").write_text("\n".join(lines) + "\n")
-    print(f"{len(BURSTS)} bursts")
+    # The 19-bit scaled sample and the output saturation must both be reached.
+    assert PEAKS["v"] >= 1 << 17, PEAKS
+    assert PEAKS["saturated"] > 0, PEAKS
+    print(f"{len(BURSTS)} bursts, largest |v| {PEAKS['v']}, {PEAKS['saturated']} saturated samples")
 
 
 if __name__ == "__main__":

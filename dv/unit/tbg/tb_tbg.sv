@@ -69,6 +69,7 @@ module tb_tbg;
   // BURST FROM THE MODEL
   int fd;
   int kind, length, rate, bin, level, fixed, n_samples, n_symbols, n_bits, n_channel_flips;
+  int modulation, bits_per_sym, extra_llrs, mixed_groups;
   logic [47:0] start_tick;
   logic [31:0] offset, pattern, flip;
   logic [63:0] preamble;
@@ -85,7 +86,7 @@ module tb_tbg;
     int re, im, value;
     n = $fscanf(
         fd,
-        "%d %h %d %d %d %h %d %d %h %h %h %d %d %d %d\n",
+        "%d %h %d %d %d %h %d %d %h %h %h %d %d %d %d %d %d %d\n",
         kind,
         start_tick,
         length,
@@ -100,9 +101,13 @@ module tb_tbg;
         n_samples,
         n_symbols,
         n_bits,
-        n_channel_flips
+        n_channel_flips,
+        modulation,
+        extra_llrs,
+        mixed_groups
     );
-    if (n != 15) return 0;
+    if (n != 18) return 0;
+    bits_per_sym = modulation + 2;
     model_re.delete();
     model_im.delete();
     model_symbols.delete();
@@ -216,12 +221,13 @@ module tb_tbg;
     return flip[n%32];
   endfunction
 
-  function automatic logic [1:0] sent_symbol(int k);
-    logic [1:0] bits;
-    bits = 2'(model_symbols[k]);
+  function automatic logic [MAX_BITS_PER_SYM-1:0] sent_symbol(int k);
+    logic [MAX_BITS_PER_SYM-1:0] bits;
+    bits = MAX_BITS_PER_SYM'(model_symbols[k]);
     if (k >= PREAMBLE_LEN) begin
-      bits[0] ^= flip_bit(2 * (k - PREAMBLE_LEN));
-      bits[1] ^= flip_bit(2 * (k - PREAMBLE_LEN) + 1);
+      for (int j = 0; j < bits_per_sym; j++) begin
+        bits[j] ^= flip_bit(bits_per_sym * (k - PREAMBLE_LEN) + j);
+      end
     end
     return bits;
   endfunction
@@ -233,17 +239,29 @@ module tb_tbg;
   endfunction
 
   // SYMBOL CHECK
+  // Every symbol's bits against the model's, and a count of the payload bits that the
+  // generator sent inverted.
   int symbol_count = 0;
+  int bits_inverted = 0;
   always @(posedge clk) begin
     if (rst_n && dut.symbols_advance && dut.symbols_valid && dut.running_q) begin
-      logic [1:0] want;
+      logic [MAX_BITS_PER_SYM-1:0] want;
       if (symbol_count >= model_symbols.size()) begin
         fail("more symbols than the burst holds");
       end else begin
         want = sent_symbol(symbol_count);
-        if (dut.symbols_bits[1:0] !== want)
+        if (dut.symbols_bits !== want || dut.symbols_preamble !== (symbol_count < PREAMBLE_LEN))
           fail($sformatf(
-               "symbol %0d bits %0d, expected %0d", symbol_count, dut.symbols_bits[1:0], want));
+               "symbol %0d bits %h preamble %0d, expected %h",
+               symbol_count,
+               dut.symbols_bits,
+               dut.symbols_preamble,
+               want
+               ));
+        if (symbol_count >= PREAMBLE_LEN)
+          bits_inverted += $countones(
+              dut.symbols_bits ^ MAX_BITS_PER_SYM'(model_symbols[symbol_count])
+          );
       end
       symbol_count++;
     end
@@ -276,6 +294,7 @@ module tb_tbg;
     burst.start_tick = start_tick;
     burst.length = LEN_W'(length);
     burst.rate = jh_rate_e'(rate);
+    burst.modulation = jh_mod_e'(modulation);
     burst.bin = BIN_IDX_W'(bin);
     burst.offset = offset;
     burst.level = TBG_LEVEL_W'(level);
@@ -303,10 +322,24 @@ module tb_tbg;
   endtask
 
   // Soft bits of the followed context on its lane, mixed with groups of other contexts. The
-  // signs carry the sent bits, with the listed channel errors on top.
-  task automatic send_llrs(logic [CTX_W-1:0] ctx, int groups, bit mark_last);
+  // signs carry the sent bits, with the listed channel errors on top, and LLRs past the
+  // payload carry random signs. A group holds one symbol's m LLRs, or 2 to 4 at random
+  // when the burst asks for mixed groups, and the slots past its count hold noise.
+  function automatic int next_group_size(int remaining);
+    if (!mixed_groups) return remaining < bits_per_sym ? remaining : bits_per_sym;
+    if (remaining <= MAX_BITS_PER_SYM) return remaining;
+    return $urandom_range(2, remaining - 2 < MAX_BITS_PER_SYM ? remaining - 2 : MAX_BITS_PER_SYM);
+  endfunction
+
+  task automatic send_llrs(logic [CTX_W-1:0] ctx, int total, bit mark_last, output int wrong);
     int channel_next = 0;
-    for (int g = 0; g < groups; g++) begin
+    int n = 0;
+    int lane_of_ctx;
+    lane_of_ctx = int'(ctx[5:4]);
+    wrong = 0;
+    while (n < total) begin
+      int size;
+      size = next_group_size(total - n);
       llr_valid = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if ($urandom_range(2) == 0) begin
@@ -314,28 +347,36 @@ module tb_tbg;
           llr[lane] = '0;
           llr[lane].ctx = {2'(lane), 4'($urandom_range(15))};
           if (llr[lane].ctx == ctx) llr[lane].ctx[0] = ~ctx[0];
-          llr[lane].count  = 3'd2;
-          llr[lane].llr[0] = 6'($urandom_range(63));
-          llr[lane].llr[1] = 6'($urandom_range(63));
+          llr[lane].count = 3'($urandom_range(2, 4));
+          for (int b = 0; b < MAX_BITS_PER_SYM; b++) llr[lane].llr[b] = 6'($urandom_range(63));
         end
       end
-      llr_valid[ctx[5:4]] = 1;
-      llr[ctx[5:4]] = '0;
-      llr[ctx[5:4]].ctx = ctx;
-      llr[ctx[5:4]].count = 3'd2;
-      llr[ctx[5:4]].first = g == 0;
-      llr[ctx[5:4]].last = mark_last && g == groups - 1;
-      for (int b = 0; b < 2; b++) begin
-        int n;
+      llr_valid[lane_of_ctx] = 1;
+      llr[lane_of_ctx] = '0;
+      llr[lane_of_ctx].ctx = ctx;
+      llr[lane_of_ctx].count = 3'(size);
+      llr[lane_of_ctx].first = n == 0;
+      llr[lane_of_ctx].last = mark_last && n + size == total;
+      for (int b = 0; b < MAX_BITS_PER_SYM; b++) begin
         bit value;
-        n = 2 * g + b;
-        value = (payload[n] == "1") ^ flip_bit(n);
-        if (channel_next < channel_flips.size() && channel_flips[channel_next] == n) begin
-          value = !value;
-          channel_next++;
+        if (b >= size) begin
+          llr[lane_of_ctx].llr[b] = 6'($urandom_range(63));
+          continue;
+        end
+        if (n < n_bits) begin
+          value = (payload[n] == "1") ^ flip_bit(n);
+          if (channel_next < channel_flips.size() && channel_flips[channel_next] == n) begin
+            value = !value;
+            channel_next++;
+          end
+          wrong += int'(value != (payload[n] == "1"));
+        end else begin
+          value = 1'($urandom_range(1));
+          wrong++;
         end
         // a zero LLR reads as bit 0
-        llr[ctx[5:4]].llr[b] = value ? 6'(-$urandom_range(1, 31)) : 6'($urandom_range(0, 31));
+        llr[lane_of_ctx].llr[b] = value ? 6'(-$urandom_range(1, 31)) : 6'($urandom_range(0, 31));
+        n++;
       end
       @(negedge clk);
       llr_valid = '0;
@@ -346,11 +387,11 @@ module tb_tbg;
   // TEST SEQUENCE
   int bursts_run = 0;
   int total_added = 0;
+  int checked_by_mod  [3] = '{0, 0, 0};
   initial begin
     int ctx;
-    int groups, errors_expected, channel_index, flipped_count, give_ups_before;
+    int llrs, errors_expected, flipped_count, give_ups_before;
     logic [CTX_W-1:0] ctx_before;
-    bit channel_error;
     logic [47:0] symbol_ticks;
     fd = $fopen("bursts.txt", "r");
     if (fd == 0) $fatal(1, "bursts.txt missing");
@@ -366,6 +407,7 @@ module tb_tbg;
       chan_full_scale = bursts_run % 2 == 0;
       added = 0;
       symbol_count = 0;
+      bits_inverted = 0;
       chan_on = 0;
       repeat (3) @(negedge clk);
       chan_frame = kind == KIND_LATE ? first_frame + 5 : first_frame - 12;
@@ -430,6 +472,13 @@ module tb_tbg;
             fail($sformatf("%0d samples added, the model has %0d", added, n_samples));
           if (symbol_count != n_symbols)
             fail($sformatf("%0d symbols taken, the burst has %0d", symbol_count, n_symbols));
+          flipped_count = flipped_in_burst(n_bits);
+          if (bits_inverted != flipped_count)
+            fail($sformatf(
+                 "%0d payload bits sent inverted, the specification's count is %0d",
+                 bits_inverted,
+                 flipped_count
+                 ));
           if (status.stopped || status.armed || status.sending) fail("status after the burst");
         end
       endcase
@@ -446,22 +495,9 @@ module tb_tbg;
 
       // bit errors
       if (kind == KIND_SENT || kind == KIND_RELEASE) begin
-        groups = kind == KIND_SENT ? n_bits / 2 : n_bits / 4;
-        errors_expected = 0;
-        channel_index = 0;
-        for (int n = 0; n < 2 * groups; n++) begin
-          channel_error = channel_index < channel_flips.size() && channel_flips[channel_index] == n;
-          if (channel_error) channel_index++;
-          errors_expected += int'(flip_bit(n) ^ channel_error);
-        end
-        flipped_count = flipped_in_burst(n_bits);
-        if (kind == KIND_SENT && channel_flips.size() == 0 && errors_expected != flipped_count)
-          fail($sformatf(
-               "%0d flipped bits sent, the specification's count is %0d",
-               errors_expected,
-               flipped_count
-               ));
-        send_llrs(6'(ctx), groups, kind == KIND_SENT);
+        llrs = kind == KIND_SENT ? n_bits + extra_llrs
+            : bits_per_sym * ((length - PREAMBLE_LEN) / 2);
+        send_llrs(6'(ctx), llrs, kind == KIND_SENT, errors_expected);
         repeat (3) @(negedge clk);
         if (kind == KIND_RELEASE) begin
           if (status.checked) fail("checker finished before the release");
@@ -475,21 +511,28 @@ module tb_tbg;
         end
         if (!status.checked || status.checking) fail("checker did not finish");
         if (status.check_ctx !== 6'(ctx)) fail("checker followed the wrong context");
-        if (status.bits !== 32'(2 * groups) || status.errors !== 32'(errors_expected))
+        if (status.bits !== 32'(llrs) || status.errors !== 32'(errors_expected))
           fail($sformatf(
                "checker counted %0d bits %0d errors, expected %0d and %0d",
                status.bits,
                status.errors,
-               2 * groups,
+               llrs,
                errors_expected
                ));
+        if (kind == KIND_SENT && channel_flips.size() == 0 && extra_llrs == 0
+            && errors_expected != flipped_in_burst(
+                n_bits
+            ))
+          fail("a clean channel's error count differs from the specification's count");
+        checked_by_mod[modulation]++;
       end
       total_added += added;
       if (unexpected != 0) fail($sformatf("%0d output samples differ", unexpected));
       unexpected = 0;
     end
-    if (bursts_run < 13) fail("bursts missing");
-    if (give_ups != 2) fail("bursts without a context missing");
+    if (bursts_run < 27) fail("bursts missing");
+    if (give_ups != 3) fail("bursts without a context missing");
+    for (int m = 0; m < 3; m++) if (checked_by_mod[m] < 3) fail("checked bursts missing");
     $display("%0d bursts, %0d samples added in all", bursts_run, total_added);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
