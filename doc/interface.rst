@@ -846,13 +846,14 @@ for every such write.
 Test burst generator
 --------------------
 
-The generator builds one burst at a time, in any of the three modulations, and adds it into one bin of
-the bin frame between the channelizer and select, so the burst passes the
-search, acquisition, loops, demapper, soft-bit buffer and report like a
-received one. A checker follows the context that carries it and counts the
-bit errors of its soft-bit signs. It follows the built-in test circuit of the
-1997 burst modem (Burst Mode ASIC-Based Modem, section 3.1), which makes
-test bursts of selectable length and data pattern.
+The generator builds one burst at a time, in any of the three modulations,
+and adds it into one bin of the bin frame between the channelizer and
+select, so the burst passes the search, acquisition, loops, demapper,
+soft-bit buffer and report like a received one. A checker follows the
+context that carries it and counts the bit errors of its soft-bit signs.
+It follows the built-in test circuit of the 1997 burst modem (Burst Mode
+ASIC-Based Modem, section 3.1), which makes test bursts of selectable
+length and data pattern.
 
 Writing ``START`` to ``TBG_CTRL`` takes a copy of ``TBG_START_LO/HI``,
 ``TBG_FORMAT``, ``TBG_OFFSET``, ``TBG_LEVEL``, ``TBG_PATTERN``,
@@ -870,14 +871,15 @@ Symbols
 ^^^^^^^
 
 Let ``N`` be ``LENGTH`` and ``m`` the bits per symbol of ``MODULATION``.
-Symbols are kept as two integer rails ``x = X / 256``, scaled so that a
-QPSK symbol has rails of plus and minus 256 and every modulation the same
-mean energy. Symbols 0 to 63 are the preamble, symbol ``k`` having both
-rails ``256 (1 - 2 p_k)`` with ``p_k`` bit ``k`` of the preamble. Symbols
-64 to ``N - 1`` carry the sent payload bits ``d_0, d_1, ...``, ``m`` per
-symbol in the soft-bit mapping (Modulations): symbol ``64 + i`` takes
-``b0`` to ``b(m-1)`` from ``d_(m i)`` to ``d_(m i + m - 1)``. Its rails are
-``(1 - 2 b0) A`` and ``(1 - 2 b1) C`` with:
+Each symbol is kept as two integer rails ``X``, in-phase and quadrature,
+with ``X / 256`` the value, scaled so that a QPSK symbol has rails of plus
+and minus 256 and every modulation the same mean energy. Symbols 0 to 63
+are the preamble, symbol ``k`` having both rails ``256 (1 - 2 p_k)`` with
+``p_k`` bit ``k`` of the preamble. Symbols 64 to ``N - 1`` carry the sent
+payload bits ``d_0, d_1, ...``, ``m`` per symbol in the soft-bit mapping
+(Modulations): symbol ``64 + i`` takes ``b0`` to ``b(m-1)`` from
+``d_(m i)`` to ``d_(m i + m - 1)``. Its rails are ``(1 - 2 b0) A`` and
+``(1 - 2 b1) C``, in-phase and quadrature, with:
 
 * QPSK: ``A = C = 256``;
 * 8PSK: ``A = 334`` and ``C = 139`` when ``b2`` is zero, and the two
@@ -932,7 +934,8 @@ otherwise, and
 cosine pulse of roll-off 0.2 and unit symbol period, scaled to
 ``g(0) = 1``. The sample is then scaled and turned to the carrier:
 
-* ``v = (L s + 2^18) >> 19`` per rail, ``L`` from ``TBG_LEVEL``;
+* ``v = (L s + 2^18) >> 19`` per rail, ``L`` from ``TBG_LEVEL``, not
+  saturated (in 8PSK and 16QAM ``v`` can need 19 bits);
 * the carrier phase is ``OFFSET x (f - f_0)`` modulo ``2^32``, and
   ``q`` is that phase plus ``2^21``, shifted right by 22, modulo 1,024;
 * ``e = C_q + j S_q`` with ``C_q = round(32767 cos(2 pi q / 1024))`` and
@@ -943,7 +946,7 @@ Shifts are arithmetic, and round takes the nearest integer with halves away
 from zero. The channelizer's sample of bin ``BIN`` in frame ``f`` leaves to
 select as its sum with ``y``, saturated to 18 bits. Every other sample, and
 the bin and frame tags, pass unchanged and without delay. ``L`` is the
-peak rail amplitude of a lone QPSK symbol in bin sample steps.
+peak rail amplitude of a lone preamble or QPSK symbol in bin sample steps.
 
 The burst ends after its last sample (``SENT``). When the channelizer
 presents a frame of ``BIN`` later than the burst's next sample, because the
@@ -956,18 +959,18 @@ Checker
 ^^^^^^^
 
 After ``START`` the checker follows the first context armed with bin
-``BIN`` whose aperture (open to close tick) contains ``S``, and shows it in
-``CHECK_CTX``. ``CHECKING`` is set from ``START`` until the checker
-finishes or is aborted. The checker takes each LLR of that context from the
-demapper, with a negative LLR read as bit 1 and any other as bit 0,
-compares them in order with ``b_0, b_1, ...`` and counts the bits in
-``TBG_BITS`` and the mismatches in ``TBG_ERRORS``. A burst whose LLR signs
-all match the sent bits ``d_n`` therefore ends with ``TBG_BITS`` equal to
-``B`` and ``TBG_ERRORS`` equal to ``E``. LLRs beyond the burst's payload
-count as errors. It finishes at the context's LLR flagged last or
-at the context's release, and sets ``CHECKED`` and bit 5 of
-``IRQ_STATUS``. A missed burst gives no LLRs, so it is checked
-with ``TBG_BITS`` zero.
+``BIN`` whose aperture (open to close tick) contains ``S``, and shows it
+in ``CHECK_CTX``. ``CHECKING`` is set from ``START`` until the checker
+finishes or is aborted. The checker takes the LLRs of that context from
+the demapper as one stream in order, however they are grouped, with a
+negative LLR read as bit 1 and any other as bit 0. It compares LLR ``n``
+with ``b_n``, counts the LLRs in ``TBG_BITS`` and the mismatches in
+``TBG_ERRORS``, and counts every LLR with ``n >= B`` as an error. A
+complete burst whose LLR signs all match the sent bits ``d_n`` therefore
+ends with ``TBG_BITS`` equal to ``B`` and ``TBG_ERRORS`` equal to ``E``.
+It finishes at the context's LLR flagged last or at the context's release,
+and sets ``CHECKED`` and bit 5 of ``IRQ_STATUS``. A missed burst gives no
+LLRs, so it is checked with ``TBG_BITS`` zero.
 
 When no such context is armed, the checker gives up in the first cycle
 after ``START`` in which the channelizer presents a frame ``f`` with
