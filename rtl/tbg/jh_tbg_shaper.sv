@@ -38,8 +38,9 @@ module jh_tbg_shaper
   localparam int LEVEL_PART_W = RAIL_SUM_W + LEVEL_HALF_W;
   localparam int LEVEL_PROD_W = 38;
   localparam int SCALED_W = 19;
-  localparam int TRIG_HALF_W = TBG_TRIG_W / 2;
-  localparam int CARRIER_PART_W = SCALED_W + TRIG_HALF_W;
+  localparam int SCALED_LOW_W = 9;
+  localparam int SCALED_PART_W = SCALED_W - SCALED_LOW_W;  // high part, and low part with a sign bit
+  localparam int CARRIER_PART_W = SCALED_PART_W + TBG_TRIG_W;
   localparam int ROT_SUM_W = SCALED_W + TBG_TRIG_W + 1;
   localparam int OUT_MAX = (1 << (BIN_W - 1)) - 1;
   localparam int FIFO_DEPTH = 2;
@@ -506,19 +507,29 @@ module jh_tbg_shaper
     end
   end
 
-  // STAGE 10: CARRIER PRODUCTS BY HALVES OF THE TABLE VALUE
-  // Each product v e is taken as v e_high 2^8 + v e_low with e_high signed and e_low
-  // unsigned, which keeps the multiplies at 19 by 8 bits.
+  // STAGE 10: CARRIER PRODUCTS BY PARTS OF THE SCALED SAMPLE
+  // Each product v e is taken as v_high e 2^9 + v_low e, with v_high signed and v_low the
+  // unsigned low 9 bits, which keeps the multiplies at 10 by 16 bits.
   typedef logic signed [CARRIER_PART_W-1:0] carrier_part_t;
-  typedef logic signed [TRIG_HALF_W:0] trig_half_t;
+  typedef logic signed [SCALED_PART_W-1:0] scaled_part_t;
 
-  trig_half_t cos_half[2];  // high, low
-  trig_half_t sin_half[2];
+  function automatic scaled_part_t scaled_part(input logic signed [SCALED_W-1:0] value,
+                                               input logic high);
+    if (high) begin
+      return $signed(value[SCALED_W-1:SCALED_LOW_W]);
+    end
+    return $signed({1'b0, value[SCALED_LOW_W-1:0]});
+  endfunction
 
-  assign cos_half[0] = $signed({s9_cos_q[TBG_TRIG_W-1], s9_cos_q[TBG_TRIG_W-1:TRIG_HALF_W]});
-  assign cos_half[1] = $signed({1'b0, s9_cos_q[TRIG_HALF_W-1:0]});
-  assign sin_half[0] = $signed({s9_sin_q[TBG_TRIG_W-1], s9_sin_q[TBG_TRIG_W-1:TRIG_HALF_W]});
-  assign sin_half[1] = $signed({1'b0, s9_sin_q[TRIG_HALF_W-1:0]});
+  scaled_part_t re_part[2];  // high, low
+  scaled_part_t im_part[2];
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      re_part[h] = scaled_part(s9_re_q, h == 0);
+      im_part[h] = scaled_part(s9_im_q, h == 0);
+    end
+  end
 
   carrier_part_t s10_re_cos_q[2];  // high, low
   carrier_part_t s10_im_sin_q[2];
@@ -528,10 +539,10 @@ module jh_tbg_shaper
   always_ff @(posedge clk) begin
     if (stage_valid_q[8]) begin
       for (int h = 0; h < 2; h++) begin
-        s10_re_cos_q[h] <= CARRIER_PART_W'(s9_re_q) * CARRIER_PART_W'(cos_half[h]);
-        s10_im_sin_q[h] <= CARRIER_PART_W'(s9_im_q) * CARRIER_PART_W'(sin_half[h]);
-        s10_re_sin_q[h] <= CARRIER_PART_W'(s9_re_q) * CARRIER_PART_W'(sin_half[h]);
-        s10_im_cos_q[h] <= CARRIER_PART_W'(s9_im_q) * CARRIER_PART_W'(cos_half[h]);
+        s10_re_cos_q[h] <= CARRIER_PART_W'(re_part[h]) * CARRIER_PART_W'(s9_cos_q);
+        s10_im_sin_q[h] <= CARRIER_PART_W'(im_part[h]) * CARRIER_PART_W'(s9_sin_q);
+        s10_re_sin_q[h] <= CARRIER_PART_W'(re_part[h]) * CARRIER_PART_W'(s9_sin_q);
+        s10_im_cos_q[h] <= CARRIER_PART_W'(im_part[h]) * CARRIER_PART_W'(s9_cos_q);
       end
     end
   end
@@ -540,7 +551,7 @@ module jh_tbg_shaper
   typedef logic signed [ROT_SUM_W-1:0] rot_sum_t;
 
   function automatic rot_sum_t joined(input carrier_part_t high, input carrier_part_t low);
-    return (ROT_SUM_W'(high) <<< TRIG_HALF_W) + ROT_SUM_W'(low);
+    return (ROT_SUM_W'(high) <<< SCALED_LOW_W) + ROT_SUM_W'(low);
   endfunction
 
   rot_sum_t re_cos;
