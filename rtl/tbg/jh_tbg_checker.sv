@@ -5,13 +5,17 @@
 module jh_tbg_checker
   import jh_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      dp_rst_n,
-    input logic [BINS_PER_CYCLE-1:0] hit,
-    input logic                      late_q,
-    input logic                      running_q,
-    input logic                      added_q
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               dp_rst_n,
+    input logic          [BINS_PER_CYCLE-1:0] hit,
+    input logic                               late_q,
+    input logic                               running_q,
+    input logic                               added_q,
+    // only the modulation is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input jh_tbg_burst_t                      host_tbg_burst
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ONE SAMPLE PER FRAME
@@ -26,6 +30,11 @@ module jh_tbg_checker
   // is ready before its bin comes round again.
   a_never_behind :
   assert property (@(posedge clk) disable iff (!rst_n) running_q && added_q && dp_rst_n |-> !late_q);
+
+  // The host refuses modulation code 3, so no burst runs with it.
+  a_known_modulation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running_q |-> host_tbg_burst.modulation != MOD_RSVD);
 
 endmodule
 
