@@ -1448,24 +1448,34 @@ register, plan-window and host-time checks it covers:
   rule gives.
 
 ``make test-tbg`` runs ``jh_tbg`` alone on a channelizer stream of random
-samples, some at full scale. ``dv/unit/tbg/gen.py`` builds 13 bursts
-from the specification in floating point (the pulse taps, sine and rounding
-of the Test burst generator section) at all four rates, with PRBS and fixed
-payloads, positive and negative offsets and levels up to 65,535. The
-samples are shaped from the sent bits, with ``TBG_FLIP`` zero, one bit
-(inside and past the last partial word), all ones or a random word, and
-lengths whose payload is 128, 132, 154, 272, 286, 1,872 and 8,064 bits. The
-testbench compares every output sample of every bin with the channelizer's
-sample plus the model's, the symbol source's symbols with the model's
-symbols flipped by the testbench itself, and the sample and symbol counts.
-It also runs a late start, an ``ABORT`` and a datapath reset in mid-burst.
-The checker gets soft bits carrying the sent bits, with up to seven channel
-errors on top, among groups of other contexts, ending at the last LLR or at
-the context's release. ``TBG_BITS`` and ``TBG_ERRORS`` are compared with the
-testbench's own count, and with the specification's formula for ``E`` on
-bursts without channel errors. Two bursts arm no matching context, and the
-checker must show ``CHECKED`` and ``NO_CONTEXT`` from the cycle after the
-first frame with ``16 f >= S``, and not before.
+samples, some at full scale. ``dv/unit/tbg/gen.py`` builds 27 bursts (13
+QPSK, 6 8PSK and 8 16QAM) from the specification in floating point (the
+pulse taps, sine and rounding of the Test burst generator section) at all
+four rates, with PRBS and fixed payloads, positive and negative offsets
+and levels up to 65,535. It derives the rails of every label from the
+constellations of the Modulations section and checks them against the
+integers that the generator's section lists. The samples are shaped from
+the sent bits, with ``TBG_FLIP`` zero, one bit (inside and past the last
+partial word), two bits, all ones or a random word, and payloads from 128
+to 16,128 bits, several of them not a multiple of 32. One 16QAM burst
+repeats eight outer symbols at level 65,535, which takes ``|v|`` to
+153,919, past 18 bits, and the output into saturation. The testbench
+compares every output sample of every bin with the channelizer's sample
+plus the model's, every symbol's bits and preamble flag from the symbol
+source with the model's symbols flipped by the testbench itself, the count
+of payload bits that the generator sent inverted with the specification's
+``E``, and the sample and symbol counts. It also runs a late start, an
+``ABORT`` and a datapath reset in mid-burst. The checker gets soft bits
+carrying the sent bits, with up to seven channel errors on top, among
+groups of other contexts with random counts, ending at the last LLR or at
+the context's release. Its groups hold one symbol's ``m`` LLRs, or 2 to 4
+at random on three bursts, with noise in the slots past the count, and two
+bursts send 5 or 6 LLRs past the payload, which count as errors.
+``TBG_BITS`` and ``TBG_ERRORS`` are compared with the testbench's own
+count, and with the specification's formula for ``E`` on bursts without
+channel errors. Three bursts arm no matching context, and the checker must
+show ``CHECKED`` and ``NO_CONTEXT`` from the cycle after the first frame
+with ``16 f >= S``, and not before.
 
 Coverage
 --------
