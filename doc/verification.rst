@@ -1468,7 +1468,7 @@ of payload bits that the generator sent inverted with the specification's
 ``ABORT`` and a datapath reset in mid-burst. The checker gets soft bits
 carrying the sent bits, with up to seven channel errors on top, among
 groups of other contexts with random counts, ending at the last LLR or at
-the context's release. Its groups hold one symbol's ``m`` LLRs, or 2 to 4
+the context's release. Its groups hold one symbol's ``m`` LLRs, or 1 to 4
 at random on three bursts, with noise in the slots past the count, and two
 bursts send 5 or 6 LLRs past the payload, which count as errors.
 ``TBG_BITS`` and ``TBG_ERRORS`` are compared with the testbench's own

@@ -13,7 +13,7 @@ BIN_MAX = (1 << 17) - 1
 # 4 sent and checked until the context's release, 5 sent with no context armed
 # mod: 0 QPSK, 1 8PSK, 2 16QAM; flip: TBG_FLIP, None for a random word
 # channel: soft-bit signs the channel inverts; extra: LLRs sent past the payload
-# mixed: LLR groups of 2 to 4 at random instead of one symbol's m
+# mixed: LLR groups of 1 to 4 at random instead of one symbol's m
 QPSK_BURSTS = [
     dict(kind=0, rate=3, length=128, bin=5, offset=0, level=1000, fixed=0, pattern=0, flip=0, channel=5),
     dict(kind=0, rate=0, length=130, bin=31, offset=0x01234567, level=300, fixed=1, pattern=0xA5C30F1E,

@@ -323,12 +323,13 @@ module tb_tbg;
 
   // Soft bits of the followed context on its lane, mixed with groups of other contexts. The
   // signs carry the sent bits, with the listed channel errors on top, and LLRs past the
-  // payload carry random signs. A group holds one symbol's m LLRs, or 2 to 4 at random
+  // payload carry random signs. A group holds one symbol's m LLRs, or 1 to 4 at random
   // when the burst asks for mixed groups, and the slots past its count hold noise.
   function automatic int next_group_size(int remaining);
+    int most;
+    most = remaining < MAX_BITS_PER_SYM ? remaining : MAX_BITS_PER_SYM;
     if (!mixed_groups) return remaining < bits_per_sym ? remaining : bits_per_sym;
-    if (remaining <= MAX_BITS_PER_SYM) return remaining;
-    return $urandom_range(2, remaining - 2 < MAX_BITS_PER_SYM ? remaining - 2 : MAX_BITS_PER_SYM);
+    return $urandom_range(1, most);
   endfunction
 
   task automatic send_llrs(logic [CTX_W-1:0] ctx, int total, bit mark_last, output int wrong);
