@@ -92,6 +92,7 @@ module jh_tbg_ber
   logic [CTX_W-1:0] ctx_q;
   logic [LANE_W-1:0] lane;
   logic group_valid;
+  logic [COUNT_W-1:0] group_count;
   /* verilator lint_off UNUSEDSIGNAL */
   jh_llr_group_t group;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -99,6 +100,10 @@ module jh_tbg_ber
   assign lane = ctx_q[CTX_W-1:CTX_W-LANE_W];
   assign group = demap_all_llr[lane];
   assign group_valid = (state_q == FOLLOW) && demap_all_valid[lane] && (group.ctx == ctx_q);
+
+  // A group holds at most four LLRs.
+  assign group_count = (group.count > COUNT_W'(unsigned'(MAX_BITS_PER_SYM))) ?
+      COUNT_W'(unsigned'(MAX_BITS_PER_SYM)) : group.count;
 
   logic g_valid_q;
   logic g_last_q;
@@ -114,9 +119,8 @@ module jh_tbg_ber
     end else begin
       g_valid_q <= group_valid && !tbg_ber_abort && !tbg_ber_start;
       if (group_valid) begin
-        g_last_q <= group.last;
-        g_count_q <= (group.count > COUNT_W'(unsigned'(MAX_BITS_PER_SYM))) ? COUNT_W'(unsigned'(MAX_BITS_PER_SYM))
-            : group.count;
+        g_last_q  <= group.last;
+        g_count_q <= group_count;
         for (int i = 0; i < MAX_BITS_PER_SYM; i++) begin
           g_signs_q[i] <= group.llr[i][LLR_W-1];
         end
@@ -131,6 +135,7 @@ module jh_tbg_ber
   logic [COUNT_W-1:0] expected_step;
   logic [PAYLOAD_W-1:0] payload_left_q;  // payload bits not yet compared
   logic [LEN_W-1:0] data_symbols;
+  logic [2:0] bits_per_sym;
   logic [PAYLOAD_W-1:0] payload_bits;
   logic [MAX_BITS_PER_SYM-1:0] compared;
   logic [MAX_BITS_PER_SYM-1:0] wrong;
@@ -148,11 +153,10 @@ module jh_tbg_ber
   );
 
   assign expected_step = g_valid_q ? g_count_q : '0;
-  assign data_symbols = tbg_ber_burst.length - LEN_W'(unsigned'(PREAMBLE_LEN));
+  assign data_symbols  = tbg_ber_burst.length - LEN_W'(unsigned'(PREAMBLE_LEN));
 
-  assign payload_bits = PAYLOAD_W'(data_symbols) * PAYLOAD_W'(bits_per_symbol(
-      tbg_ber_burst.modulation
-  ));
+  assign bits_per_sym  = bits_per_symbol(tbg_ber_burst.modulation);
+  assign payload_bits  = PAYLOAD_W'(data_symbols) * PAYLOAD_W'(bits_per_sym);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
