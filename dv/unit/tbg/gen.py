@@ -112,9 +112,15 @@ def constellations():
 def rails_by_label():
     """Integer rails X with X / 256 the point scaled so that a QPSK rail is 1."""
     tables = []
-    for points in constellations():
+    for m, points in zip(BITS_PER_SYMBOL, constellations()):
+        assert sorted(points) == list(range(1 << m))
         energy = sum(abs(z) ** 2 for z in points.values()) / len(points)
         assert abs(energy - 1.0) < 1e-12
+        # b0 and b1 are the signs, and the 8PSK b2 marks |v| > |u|
+        for label, z in points.items():
+            assert (label & 1, label >> 1 & 1) == (int(z.real < 0), int(z.imag < 0))
+            if m == 3:
+                assert label >> 2 == int(abs(z.imag) > abs(z.real))
         scale = 256 * math.sqrt(2)
         tables.append({label: (round_away(scale * z.real), round_away(scale * z.imag)) for label, z in points.items()})
     # the magnitudes the specification lists
