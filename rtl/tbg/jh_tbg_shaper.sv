@@ -121,6 +121,7 @@ module jh_tbg_shaper
   logic [WEIGHT_W-1:0] weight_inner_q;
   logic [WEIGHT_W-1:0] weight_outer_q;
   logic [TBG_LEVEL_W-1:0] level_q;
+  logic [ACC_W-1:0] reach_lead_q;  // 250 D - 241
   logic [TICK_W-1:0] first_tick_reach;
 
 
@@ -143,7 +144,8 @@ module jh_tbg_shaper
 
   logic [3:0] reach_remainder;  // ticks from the reach up to the first frame's tick
 
-  assign first_tick_reach = start_q + TICK_W'(unsigned'(241)) - TICK_W'(symbol_sixths_q);
+  // The lead is formed at START, which leaves a single 48-bit subtraction here.
+  assign first_tick_reach = start_q - TICK_W'(reach_lead_q);
   assign reach_remainder = 4'd0 - reach_q[3:0];
   assign acc_step = {1'b0, acc_q} + {1'b0, FRAME_STEP};
   assign symbol_step = acc_step >= {1'b0, symbol_sixths_q};
@@ -161,6 +163,7 @@ module jh_tbg_shaper
       start_q         <= '0;
       rate_log_q      <= '0;
       symbol_sixths_q <= '0;
+      reach_lead_q    <= '0;
       weight_inner_q  <= '0;
       weight_outer_q  <= '0;
       level_q         <= '0;
@@ -180,6 +183,8 @@ module jh_tbg_shaper
             start_q <= tbg_shaper_burst.start_tick;
             rate_log_q <= 2'd3 - 2'(tbg_shaper_burst.rate);
             symbol_sixths_q <= ACC_W'(unsigned'(250)) << (2'd3 - 2'(tbg_shaper_burst.rate));
+            reach_lead_q <= (ACC_W'(unsigned'(250)) << (2'd3 - 2'(tbg_shaper_burst.rate)))
+                - ACC_W'(unsigned'(241));
             level_q <= tbg_shaper_burst.level;
             if (tbg_shaper_burst.modulation == MOD_8PSK) begin
               weight_inner_q <= WEIGHT_8PSK_INNER;
