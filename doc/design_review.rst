@@ -313,6 +313,70 @@ first review and of the matched-filter review are superseded by these.
        on one arm tick, the last one's fields against the signal model),
        against the control model of the per-rate lookahead, which pass.
 
+Review of 8PSK and 16QAM
+------------------------
+
+The plan's part for 8PSK and 16QAM was reviewed in the same way before its
+design work. The buffer size had already been fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The plan's memory table still gave 32,768 soft-bit words. At that
+       size 32 back-to-back 16 Msym/s carriers of 4,096-symbol 16QAM bursts
+       (1,008 words each) hold 32,256 words, every next reservation fails,
+       and every second burst is dropped with an idle sink.
+     - critical
+     - The plan gives 65,536 words of 128 bits, enough for 64
+       reservations of 4,096 16QAM symbols, as the specification does.
+     - Top-level ``buffer_16qam`` with real 16QAM bursts, and the 16QAM
+       throughput case at the longest length with an always-ready sink
+       and no drop.
+   * - The frequency target at 16QAM was set against the data-aided bound.
+       At Es/N0 10 dB about 22% of 16QAM decisions are wrong, the
+       decision-directed detector's slope falls to about 0.33 and even an
+       ideal estimator lands near 2.3 times that bound in RMS. One gain set
+       for every modulation also runs 16QAM at about 0.58 of its design
+       bandwidth.
+     - major
+     - The model's bound is the Cramér-Rao bound of the actual observation
+       (known preamble and equiprobable unknown data of the burst's
+       modulation), computed numerically, and the factor of 2 is on RMS.
+       Gains come per modulation, and the model shows its margin at every
+       modulation before the RTL follows it.
+     - The model's own check of its bound against the data-aided one for
+       QPSK, its margin per modulation and length, and the accuracy cases
+       per modulation.
+   * - Three gain stages switched at fixed symbol counts give a frequency
+       report whose variance stops falling once the burst outlasts the
+       loop's memory, while the bound falls as the cube of the length, so
+       one set of stages serves a band of lengths about 8 wide against the
+       32 of the legal range.
+     - major
+     - Each burst's stages are set at arming from its modulation and
+       length: switch points at fixed fractions of its data symbols, and
+       stage 0 shifts from a host table by modulation and
+       ``floor(log2(length))`` whose reset values the model designs with
+       the same rule.
+     - The accuracy cases at 128, 240, 512 and 4,096 symbols for every
+       modulation, and the loops unit case that arms every length class
+       and modulation and checks the switch symbols and shifts taken.
+   * - The plan gave the 16QAM sign bit's LLR as proportional to the
+       component. The max-log form is proportional to ``y`` only for
+       ``abs(y)`` up to ``2d`` and to ``2 (y - d sgn(y))`` beyond, so an
+       outer point came out 25% low.
+     - minor
+     - The specification gives the piecewise form, and the inner and outer
+       bit's ``2d - abs(y)``, which was already exact.
+     - The demapper unit test over the full input range of every
+       modulation against an exact max-log reference, saturation
+       included.
+
 Findings from the corner cases
 ------------------------------
 
