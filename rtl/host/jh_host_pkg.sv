@@ -37,6 +37,7 @@ package jh_host_pkg;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_TBG_STATUS = 18'h00144;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_TBG_BITS = 18'h00160;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_TBG_ERRORS = 18'h00164;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LOOP_GAINS = 18'h00180;  // row r at 0x180 + 4 r
   localparam logic [DATA_W-1:0] BLOCK_ID = 32'h4A48_0001;
 
   // Plain read-write registers, with their reset values and writable fields.
@@ -56,122 +57,142 @@ package jh_host_pkg;
   localparam int RW_PREAMBLE_HI = 13;
   localparam int RW_SOB_THRESHOLD = 14;
   localparam int RW_SOB_SEARCH = 15;
-  localparam int RW_LOOP_STAGE0 = 16;
-  localparam int RW_LOOP_STAGE_SYMBOLS = 19;
-  localparam int RW_LOOP_MISC = 20;
-  localparam int RW_REFRESH_PERIOD = 21;
-  localparam int RW_TBG_START_LO = 22;
-  localparam int RW_TBG_START_HI = 23;
-  localparam int RW_TBG_FORMAT = 24;
-  localparam int RW_TBG_OFFSET = 25;
-  localparam int RW_TBG_LEVEL = 26;
-  localparam int RW_TBG_PATTERN = 27;
-  localparam int RW_TBG_FLIP = 28;
-  localparam int NUM_RW = 29;
+  localparam int RW_LOOP_MISC = 16;
+  localparam int RW_LOOP_GAINS = 17;  // row r at RW_LOOP_GAINS + r
+  localparam int LOOP_GAIN_ROWS = LOOP_GAIN_MODS * LOOP_CLASSES;
+  localparam int RW_REFRESH_PERIOD = RW_LOOP_GAINS + LOOP_GAIN_ROWS;
+  localparam int RW_TBG_START_LO = RW_REFRESH_PERIOD + 1;
+  localparam int RW_TBG_START_HI = RW_REFRESH_PERIOD + 2;
+  localparam int RW_TBG_FORMAT = RW_REFRESH_PERIOD + 3;
+  localparam int RW_TBG_OFFSET = RW_REFRESH_PERIOD + 4;
+  localparam int RW_TBG_LEVEL = RW_REFRESH_PERIOD + 5;
+  localparam int RW_TBG_PATTERN = RW_REFRESH_PERIOD + 6;
+  localparam int RW_TBG_FLIP = RW_REFRESH_PERIOD + 7;
+  localparam int NUM_RW = RW_REFRESH_PERIOD + 8;
 
   // Registers whose fields live in an operational copy: CTRL for AGC_ENABLE, then GUARD to
-  // LOOP_MISC. The time offset is one more refresh item after the registers.
-  localparam logic [NUM_RW-1:0] RW_IS_CFG = NUM_RW'(32'h001F_FFFD);
-  localparam int ITEM_W = 5;
+  // the last LOOP_GAINS row. The time offset is one more refresh item after the registers.
+  localparam int ITEM_W = 6;
   localparam logic [ITEM_W-1:0] ITEM_FIRST = ITEM_W'(RW_CTRL);
-  localparam logic [ITEM_W-1:0] ITEM_LAST_REG = ITEM_W'(RW_LOOP_MISC);
+  localparam logic [ITEM_W-1:0] ITEM_LAST_REG = ITEM_W'(RW_REFRESH_PERIOD - 1);
   localparam logic [ITEM_W-1:0] ITEM_TIME = ITEM_W'(NUM_RW);
 
-  localparam logic [NUM_RW-1:0][AXIL_ADDR_W-1:0] RW_ADDR = {
-    18'h00168,
-    18'h0015C,
-    18'h00158,
-    18'h00154,
-    18'h00150,
-    18'h0014C,
-    18'h00148,
-    18'h00100,
-    18'h000B0,
-    18'h000AC,
-    18'h000A8,
-    18'h000A4,
-    18'h000A0,
-    18'h0008C,
-    18'h00088,
-    18'h00084,
-    18'h00080,
-    18'h00060,
-    18'h0005C,
-    18'h00058,
-    18'h00054,
-    18'h00050,
-    18'h0004C,
-    18'h00048,
-    18'h00044,
-    18'h00040,
-    18'h00030,
-    ADDR_IRQ_ENABLE,
-    ADDR_CTRL
-  };
+  function automatic logic [NUM_RW-1:0] rw_is_cfg_table();
+    logic [NUM_RW-1:0] is_cfg;
+    is_cfg = '0;
+    is_cfg[RW_CTRL] = 1'b1;
+    for (int r = RW_GUARD; r < RW_REFRESH_PERIOD; r++) begin
+      is_cfg[r] = 1'b1;
+    end
+    return is_cfg;
+  endfunction
 
-  localparam logic [NUM_RW-1:0][DATA_W-1:0] RW_RESET = {
-    32'h0000_0000,
-    32'h0000_0000,
-    32'h0000_0200,
-    32'h0000_0000,
-    32'h0003_0080,
-    32'h0000_0000,
-    32'h0000_0000,
-    32'h0001_0000,
-    32'h0006_0106,
-    32'h0080_0020,
-    32'h1309_0D06,
-    32'h1208_0B05,
-    32'h1107_0904,
-    32'h0000_0008,
-    32'h2000_1800,
-    PREAMBLE_DEFAULT[63:32],
-    PREAMBLE_DEFAULT[31:0],
-    32'h0000_0140,
-    32'h1000_0400,
-    32'h0000_0160,
-    32'h0004_0060,
-    32'h0000_0614,
-    32'h0000_0004,
-    32'h0000_0200,
-    32'h03FF_0000,
-    32'h0000_0200,
-    32'h0000_0040,
-    32'h0000_0000,
-    32'h0000_0000
-  };
+  localparam logic [NUM_RW-1:0] RW_IS_CFG = rw_is_cfg_table();
 
-  localparam logic [NUM_RW-1:0][DATA_W-1:0] RW_MASK = {
-    32'hFFFF_FFFF,
-    32'hFFFF_FFFF,
-    32'h0000_FFFF,
-    32'hFFFF_FFFF,
-    32'h9F33_1FFF,
-    32'h0000_FFFF,
-    32'hFFFF_FFFF,
-    32'h00FF_FFFF,
-    32'h001F_011F,
-    32'h0FFF_0FFF,
-    32'h1F1F_1F1F,
-    32'h1F1F_1F1F,
-    32'h1F1F_1F1F,
-    32'h0000_00FF,
-    32'hFFFF_FFFF,
-    32'hFFFF_FFFF,
-    32'hFFFF_FFFF,
-    32'h0000_FFFF,
-    32'hFFFF_FFFF,
-    32'h0000_0FFF,
-    32'h00FF_FFFF,
-    32'h0000_1F1F,
-    32'h0000_003F,
-    32'h0000_03FF,
-    32'h03FF_03FF,
-    32'h0000_03FF,
-    32'h0000_3FFF,
-    32'h0000_003F,
-    32'h0000_0003
-  };
+  function automatic logic [NUM_RW-1:0][AXIL_ADDR_W-1:0] rw_addr_table();
+    logic [NUM_RW-1:0][AXIL_ADDR_W-1:0] addr;
+    addr[RW_CTRL]          = ADDR_CTRL;
+    addr[RW_IRQ_ENABLE]    = ADDR_IRQ_ENABLE;
+    addr[RW_GUARD]         = 18'h00030;
+    addr[RW_GAIN_MANUAL]   = 18'h00040;
+    addr[RW_GAIN_LIMITS]   = 18'h00044;
+    addr[RW_GAIN_REF]      = 18'h00048;
+    addr[RW_AMP_LATENCY]   = 18'h0004C;
+    addr[RW_FRONT_FILTER]  = 18'h00050;
+    addr[RW_ATTACK]        = 18'h00054;
+    addr[RW_AGC_STEPS]     = 18'h00058;
+    addr[RW_AGC_TIMES]     = 18'h0005C;
+    addr[RW_AGC_TARGET]    = 18'h00060;
+    addr[RW_PREAMBLE_LO]   = 18'h00080;
+    addr[RW_PREAMBLE_HI]   = 18'h00084;
+    addr[RW_SOB_THRESHOLD] = 18'h00088;
+    addr[RW_SOB_SEARCH]    = 18'h0008C;
+    addr[RW_LOOP_MISC]     = 18'h000B0;
+    for (int r = 0; r < LOOP_GAIN_ROWS; r++) begin
+      addr[RW_LOOP_GAINS+r] = ADDR_LOOP_GAINS + AXIL_ADDR_W'(unsigned'(4 * r));
+    end
+    addr[RW_REFRESH_PERIOD] = 18'h00100;
+    addr[RW_TBG_START_LO]   = 18'h00148;
+    addr[RW_TBG_START_HI]   = 18'h0014C;
+    addr[RW_TBG_FORMAT]     = 18'h00150;
+    addr[RW_TBG_OFFSET]     = 18'h00154;
+    addr[RW_TBG_LEVEL]      = 18'h00158;
+    addr[RW_TBG_PATTERN]    = 18'h0015C;
+    addr[RW_TBG_FLIP]       = 18'h00168;
+    return addr;
+  endfunction
+
+  function automatic logic [NUM_RW-1:0][DATA_W-1:0] rw_reset_table();
+    logic [NUM_RW-1:0][DATA_W-1:0] value;
+    value[RW_CTRL]          = 32'h0000_0000;
+    value[RW_IRQ_ENABLE]    = 32'h0000_0000;
+    value[RW_GUARD]         = 32'h0000_0040;
+    value[RW_GAIN_MANUAL]   = 32'h0000_0200;
+    value[RW_GAIN_LIMITS]   = 32'h03FF_0000;
+    value[RW_GAIN_REF]      = 32'h0000_0200;
+    value[RW_AMP_LATENCY]   = 32'h0000_0004;
+    value[RW_FRONT_FILTER]  = 32'h0000_0614;
+    value[RW_ATTACK]        = 32'h0004_0060;
+    value[RW_AGC_STEPS]     = 32'h0000_0160;
+    value[RW_AGC_TIMES]     = 32'h1000_0400;
+    value[RW_AGC_TARGET]    = 32'h0000_0140;
+    value[RW_PREAMBLE_LO]   = PREAMBLE_DEFAULT[31:0];
+    value[RW_PREAMBLE_HI]   = PREAMBLE_DEFAULT[63:32];
+    value[RW_SOB_THRESHOLD] = 32'h2000_1800;
+    value[RW_SOB_SEARCH]    = 32'h0000_0008;
+    value[RW_LOOP_MISC]     = 32'h0006_0106;
+    for (int m = 0; m < LOOP_GAIN_MODS; m++) begin
+      for (int c = 0; c < LOOP_CLASSES; c++) begin
+        value[RW_LOOP_GAINS+LOOP_CLASSES*m+c] = LOOP_GAINS_RESET[m][c] & 32'h1F1F_1F1F;
+      end
+    end
+    value[RW_REFRESH_PERIOD] = 32'h0001_0000;
+    value[RW_TBG_START_LO]   = 32'h0000_0000;
+    value[RW_TBG_START_HI]   = 32'h0000_0000;
+    value[RW_TBG_FORMAT]     = 32'h0003_0080;
+    value[RW_TBG_OFFSET]     = 32'h0000_0000;
+    value[RW_TBG_LEVEL]      = 32'h0000_0200;
+    value[RW_TBG_PATTERN]    = 32'h0000_0000;
+    value[RW_TBG_FLIP]       = 32'h0000_0000;
+    return value;
+  endfunction
+
+  function automatic logic [NUM_RW-1:0][DATA_W-1:0] rw_mask_table();
+    logic [NUM_RW-1:0][DATA_W-1:0] mask;
+    mask[RW_CTRL]          = 32'h0000_0003;
+    mask[RW_IRQ_ENABLE]    = 32'h0000_003F;
+    mask[RW_GUARD]         = 32'h0000_3FFF;
+    mask[RW_GAIN_MANUAL]   = 32'h0000_03FF;
+    mask[RW_GAIN_LIMITS]   = 32'h03FF_03FF;
+    mask[RW_GAIN_REF]      = 32'h0000_03FF;
+    mask[RW_AMP_LATENCY]   = 32'h0000_003F;
+    mask[RW_FRONT_FILTER]  = 32'h0000_1F1F;
+    mask[RW_ATTACK]        = 32'h00FF_FFFF;
+    mask[RW_AGC_STEPS]     = 32'h0000_0FFF;
+    mask[RW_AGC_TIMES]     = 32'hFFFF_FFFF;
+    mask[RW_AGC_TARGET]    = 32'h0000_FFFF;
+    mask[RW_PREAMBLE_LO]   = 32'hFFFF_FFFF;
+    mask[RW_PREAMBLE_HI]   = 32'hFFFF_FFFF;
+    mask[RW_SOB_THRESHOLD] = 32'hFFFF_FFFF;
+    mask[RW_SOB_SEARCH]    = 32'h0000_00FF;
+    mask[RW_LOOP_MISC]     = 32'h001F_011F;
+    for (int r = 0; r < LOOP_GAIN_ROWS; r++) begin
+      mask[RW_LOOP_GAINS+r] = 32'h1F1F_1F1F;
+    end
+    mask[RW_REFRESH_PERIOD] = 32'h00FF_FFFF;
+    mask[RW_TBG_START_LO]   = 32'hFFFF_FFFF;
+    mask[RW_TBG_START_HI]   = 32'h0000_FFFF;
+    mask[RW_TBG_FORMAT]     = 32'h9F33_1FFF;
+    mask[RW_TBG_OFFSET]     = 32'hFFFF_FFFF;
+    mask[RW_TBG_LEVEL]      = 32'h0000_FFFF;
+    mask[RW_TBG_PATTERN]    = 32'hFFFF_FFFF;
+    mask[RW_TBG_FLIP]       = 32'hFFFF_FFFF;
+    return mask;
+  endfunction
+
+  localparam logic [NUM_RW-1:0][AXIL_ADDR_W-1:0] RW_ADDR = rw_addr_table();
+  localparam logic [NUM_RW-1:0][DATA_W-1:0] RW_RESET = rw_reset_table();
+  localparam logic [NUM_RW-1:0][DATA_W-1:0] RW_MASK = rw_mask_table();
 
   // CONFIGURATION FIELDS
   function automatic jh_cfg_t cfg_from_words(input logic [NUM_RW-1:0][DATA_W-1:0] words,
@@ -198,19 +219,19 @@ package jh_host_pkg;
     cfg.sob.threshold_low    = words[RW_SOB_THRESHOLD][15:0];
     cfg.sob.threshold_high   = words[RW_SOB_THRESHOLD][31:16];
     cfg.sob.search_steps     = words[RW_SOB_SEARCH][7:0];
-    for (int s = 0; s < 3; s++) begin
-      cfg.loops.carrier_kp_shift[s] = words[RW_LOOP_STAGE0+s][4:0];
-      cfg.loops.carrier_ki_shift[s] = words[RW_LOOP_STAGE0+s][12:8];
-      cfg.loops.timing_kp_shift[s]  = words[RW_LOOP_STAGE0+s][20:16];
-      cfg.loops.timing_ki_shift[s]  = words[RW_LOOP_STAGE0+s][28:24];
+    for (int m = 0; m < LOOP_GAIN_MODS; m++) begin
+      for (int c = 0; c < LOOP_CLASSES; c++) begin
+        cfg.loops.gains[m][c].carrier_kp = words[RW_LOOP_GAINS+LOOP_CLASSES*m+c][4:0];
+        cfg.loops.gains[m][c].carrier_ki = words[RW_LOOP_GAINS+LOOP_CLASSES*m+c][12:8];
+        cfg.loops.gains[m][c].timing_kp  = words[RW_LOOP_GAINS+LOOP_CLASSES*m+c][20:16];
+        cfg.loops.gains[m][c].timing_ki  = words[RW_LOOP_GAINS+LOOP_CLASSES*m+c][28:24];
+      end
     end
-    cfg.loops.stage_symbols[0] = words[RW_LOOP_STAGE_SYMBOLS][11:0];
-    cfg.loops.stage_symbols[1] = words[RW_LOOP_STAGE_SYMBOLS][27:16];
-    cfg.loops.quad_shift       = words[RW_LOOP_MISC][4:0];
-    cfg.loops.quad_enable      = words[RW_LOOP_MISC][8];
-    cfg.loops.gain_shift       = words[RW_LOOP_MISC][20:16];
-    cfg.plan.guard             = words[RW_GUARD][GUARD_W-1:0];
-    cfg.plan.time_offset       = time_offset;
+    cfg.loops.quad_shift  = words[RW_LOOP_MISC][4:0];
+    cfg.loops.quad_enable = words[RW_LOOP_MISC][8];
+    cfg.loops.gain_shift  = words[RW_LOOP_MISC][20:16];
+    cfg.plan.guard        = words[RW_GUARD][GUARD_W-1:0];
+    cfg.plan.time_offset  = time_offset;
     return cfg;
   endfunction
 
@@ -236,21 +257,20 @@ package jh_host_pkg;
     words[RW_PREAMBLE_HI] = cfg.sob.preamble[63:32];
     words[RW_SOB_THRESHOLD] = {cfg.sob.threshold_high, cfg.sob.threshold_low};
     words[RW_SOB_SEARCH] = DATA_W'(cfg.sob.search_steps);
-    for (int s = 0; s < 3; s++) begin
-      words[RW_LOOP_STAGE0+s] = {
-        3'd0,
-        cfg.loops.timing_ki_shift[s],
-        3'd0,
-        cfg.loops.timing_kp_shift[s],
-        3'd0,
-        cfg.loops.carrier_ki_shift[s],
-        3'd0,
-        cfg.loops.carrier_kp_shift[s]
-      };
+    for (int m = 0; m < LOOP_GAIN_MODS; m++) begin
+      for (int c = 0; c < LOOP_CLASSES; c++) begin
+        words[RW_LOOP_GAINS+LOOP_CLASSES*m+c] = {
+          3'd0,
+          cfg.loops.gains[m][c].timing_ki,
+          3'd0,
+          cfg.loops.gains[m][c].timing_kp,
+          3'd0,
+          cfg.loops.gains[m][c].carrier_ki,
+          3'd0,
+          cfg.loops.gains[m][c].carrier_kp
+        };
+      end
     end
-    words[RW_LOOP_STAGE_SYMBOLS] = {
-      4'd0, cfg.loops.stage_symbols[1], 4'd0, cfg.loops.stage_symbols[0]
-    };
     words[RW_LOOP_MISC] = {
       11'd0, cfg.loops.gain_shift, 7'd0, cfg.loops.quad_enable, 3'd0, cfg.loops.quad_shift
     };

@@ -103,24 +103,8 @@ module jh_host_regs
                                     ADDR_TBG_BITS, ADDR_TBG_ERRORS};
   assign wr_is_tbg_ctrl = wr_addr == ADDR_TBG_CTRL;
 
-  // A write that would leave the first symbol of gain stage 2 below that of stage 1 is refused
-  // whole, with the bytes of its strobe merged into the register first.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [DATA_W-1:0] stage_symbols_next;  // reserved bits unused
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic stage_order_bad;
-  logic write_refused;
-  logic rw_write;
-
-  assign stage_symbols_next = (rw_q[RW_LOOP_STAGE_SYMBOLS]
-      & ~(w_strb_bits & RW_MASK[RW_LOOP_STAGE_SYMBOLS]))
-      | (axil_all_write_data & w_strb_bits & RW_MASK[RW_LOOP_STAGE_SYMBOLS]);
-  assign stage_order_bad = stage_symbols_next[27:16] < stage_symbols_next[11:0];
-  assign write_refused = wr_rw_hit[RW_LOOP_STAGE_SYMBOLS] && stage_order_bad;
-  assign rw_write = reg_write && !write_refused;
-
-  assign regs_axil_write_ok = (wr_is_rw || wr_is_ro || wr_is_irq_status || wr_is_time_lo
-      || wr_is_time_hi || wr_is_tbg_ctrl) && !write_refused;
+  assign regs_axil_write_ok = wr_is_rw || wr_is_ro || wr_is_irq_status || wr_is_time_lo
+      || wr_is_time_hi || wr_is_tbg_ctrl;
 
   // A write waits while a new time offset is on its way to the plan's copy, because the copy
   // port takes one item per cycle.
@@ -134,7 +118,7 @@ module jh_host_regs
   always_comb begin
     for (int r = 0; r < NUM_RW; r++) begin
       rw_d[r] = rw_q[r];
-      if (rw_write && wr_rw_hit[r]) begin
+      if (reg_write && wr_rw_hit[r]) begin
         rw_d[r] = (rw_q[r] & ~(w_strb_bits & RW_MASK[r]))
             | (axil_all_write_data & w_strb_bits & RW_MASK[r]);
       end
@@ -145,7 +129,7 @@ module jh_host_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rw_q[r] <= RW_RESET[r];
-      end else if (rw_write && wr_rw_hit[r]) begin
+      end else if (reg_write && wr_rw_hit[r]) begin
         rw_q[r] <= rw_d[r];
       end
     end
@@ -154,7 +138,7 @@ module jh_host_regs
   assign regs_all_words = rw_q;
   assign regs_refresh_next_words = rw_d;
   assign regs_refresh_write_hit = wr_rw_hit;
-  assign regs_refresh_write = rw_write;
+  assign regs_refresh_write = reg_write;
 
   // HOST TIME
   // The offset that makes host time read the written value in the cycle of the TIME_HI write
