@@ -35,6 +35,7 @@ module jh_host_tbg
   logic tbg_abort_write;
   logic tbg_format_bad;
   logic [LEN_W-1:0] tbg_length;
+  jh_mod_e tbg_modulation;
 
   logic tbg_pending_q;  // START accepted, the generator commanded in the next cycle
   logic tbg_pending_arm_q;
@@ -49,7 +50,8 @@ module jh_host_tbg
   assign tbg_start_write = wr_is_tbg_ctrl && ctrl_bits[0] && !ctrl_bits[1];
   assign tbg_axil_write_refused = tbg_start_write && tbg_busy;
   assign tbg_length = regs_all_words[RW_TBG_FORMAT][LEN_W-1:0];
-  assign tbg_format_bad = (regs_all_words[RW_TBG_FORMAT][21:20] != MOD_QPSK)
+  assign tbg_modulation = jh_mod_e'(regs_all_words[RW_TBG_FORMAT][21:20]);
+  assign tbg_format_bad = (tbg_modulation == MOD_RSVD)
       || (tbg_length < LEN_W'(unsigned'(LEN_MIN))) || (tbg_length > LEN_W'(unsigned'(LEN_MAX)));
 
   // START TICK
@@ -103,6 +105,7 @@ module jh_host_tbg
         tbg_rejected_q <= tbg_format_bad;
         host_tbg_burst.length <= tbg_length;
         host_tbg_burst.rate <= jh_rate_e'(regs_all_words[RW_TBG_FORMAT][17:16]);
+        host_tbg_burst.modulation <= tbg_modulation;
         host_tbg_burst.bin <= regs_all_words[RW_TBG_FORMAT][28:24];
         host_tbg_burst.fixed <= regs_all_words[RW_TBG_FORMAT][31];
         host_tbg_burst.offset <= signed'(regs_all_words[RW_TBG_OFFSET]);
