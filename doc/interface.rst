@@ -1197,13 +1197,6 @@ as zero with OKAY.
      - 0x00060106
      - 4:0 quadricorrelator shift, 8 quadricorrelator enable, 20:16
        digital gain loop shift
-   * - 0x0180 + 4 r
-     - ``LOOP_GAINS`` row ``r``
-     - RW
-     - see below
-     - stage 0 shifts of modulation ``r div 6`` and length class
-       ``7 + r mod 6``, ``r`` = 0 to 17: 4:0 carrier proportional, 12:8
-       carrier integral, 20:16 timing proportional, 28:24 timing integral
    * - 0x00C0
      - ``REC_SENT``
      - RO
@@ -1318,6 +1311,12 @@ as zero with OKAY.
      - 0
      - payload bits inverted by the generator, bit ``n mod 32`` for payload
        bit ``n``
+   * - 0x0180 + 4 r
+     - ``LOOP_GAINS`` row ``r``
+     - RW
+     - see below
+     - 4:0 ``CARRIER_KP``, 12:8 ``CARRIER_KI``, 20:16 ``TIMING_KP``, 28:24
+       ``TIMING_KI``, stage 0 shifts of the carrier and timing loops
    * - 0x10000
      - plan window
      - RW
@@ -1327,8 +1326,10 @@ as zero with OKAY.
 A plan-window write to the protected shadow answers SLVERR and changes
 nothing. RO registers ignore writes and answer OKAY.
 
-The reset values of ``LOOP_GAINS`` come from the reference model's design
-of the stepped loops for each modulation and length class:
+``LOOP_GAINS`` has 18 rows. Row ``r`` holds the stage 0 shifts of
+modulation ``r div 6`` and length class ``7 + r mod 6``. The reset values
+come from the reference model's design of the stepped loops for each
+modulation and length class:
 
 .. list-table::
    :header-rows: 1

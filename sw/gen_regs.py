@@ -75,14 +75,61 @@ def named_fields(fields):
     return named
 
 
+def row_resets(text, name):
+    """Reset value of each row of a register array, from the table after its reset paragraph."""
+    start = text.index(f"``{name}`` has ")
+    body = text[text.index(".. list-table::", start):]
+    table = []
+    for line in body.splitlines()[1:]:
+        if line.startswith("   * - "):
+            table.append([line[7:].strip()])
+        elif line.startswith("     - ") and table:
+            table[-1].append(line[7:].strip())
+        elif line and not line.startswith(" "):
+            break
+    resets = {}
+    for column, heading in enumerate(table[0][1:], start=1):
+        match = re.search(r"rows (\d+) to (\d+)", heading)
+        if match is None:
+            raise SystemExit(f"the reset table of {name} has no row range in '{heading}'")
+        first, last = int(match.group(1)), int(match.group(2))
+        if len(table) - 1 != last - first + 1:
+            raise SystemExit(f"the reset table of {name} does not give rows {first} to {last}")
+        for index, row in enumerate(table[1:]):
+            resets[first + index] = int(row[column], 0)
+    if sorted(resets) != list(range(len(resets))):
+        raise SystemExit(f"the reset table of {name} does not give rows 0 to n")
+    return [resets[r] for r in range(len(resets))]
+
+
 def registers(spec_text):
+    """One entry per register; an array such as LOOP_GAINS gives one entry per row."""
     regs = []
     previous = 0xFFFFFFFF
     for row in table_rows(spec_text):
         address, name, access, reset, fields = (row + [""] * 5)[:5]
+        array = re.match(r"``(\w+)`` row ``r``", name)
         name = name.strip("`").upper().replace(" ", "_")
         mask = field_mask(fields, previous)
         previous = mask
+        if array:
+            base = re.match(r"(0x[0-9A-Fa-f]+) \+ 4 r$", address)
+            if base is None:
+                raise SystemExit(f"the address of {array.group(1)} is not understood")
+            for r, value in enumerate(row_resets(spec_text, array.group(1))):
+                regs.append(
+                    {
+                        "address": int(base.group(1), 0) + 4 * r,
+                        "name": f"{array.group(1)}_{r}",
+                        "array": array.group(1),
+                        "row": r,
+                        "access": access,
+                        "reset": value,
+                        "mask": mask,
+                        "fields": named_fields(fields),
+                    }
+                )
+            continue
         reset_value = int(reset.replace(",", ""), 0) if reset else None
         regs.append(
             {
@@ -110,6 +157,24 @@ def header(regs, leads):
     lines.append(f"#define JH_ARM_LEAD_MAX_TICKS {max(leads)}u")
     lines.append("")
     for reg in regs:
+        if "array" in reg:
+            prefix = f"JH_{reg['array']}"
+            if reg["row"] == 0:
+                rows = sum(1 for other in regs if other.get("array") == reg["array"])
+                lines.append(f"#define {prefix}_ROWS {rows}u")
+                lines.append(
+                    f"#define {prefix}_ADDR(row) (0x{reg['address']:05X}u + 4u * (row)) "
+                    f"/* {reg['access']} */"
+                )
+                lines.append(f"#define {prefix}_MASK 0x{reg['mask']:08X}u")
+                for field, high, low in reg["fields"]:
+                    width_mask = (1 << (high - low + 1)) - 1
+                    lines.append(f"#define {prefix}_{field}_SHIFT {low}u")
+                    lines.append(f"#define {prefix}_{field}_MASK 0x{width_mask << low:08X}u")
+            lines.append(f"#define {prefix}_RESET_ROW{reg['row']} 0x{reg['reset']:08X}u")
+            if reg["row"] == rows - 1:
+                lines.append("")
+            continue
         prefix = f"JH_{reg['name']}"
         lines.append(f"#define {prefix}_ADDR 0x{reg['address']:05X}u /* {reg['access']} */")
         if reg["name"] == "PLAN_WINDOW":
