@@ -433,11 +433,12 @@ module tb_host;
   endfunction
 
   // CONFIGURATION MAPPING
+  function automatic string gains_name(int modulation, int length_class);
+    return $sformatf("LOOP_GAINS_%0d", LOOP_CLASSES * modulation + length_class);
+  endfunction
+
   task automatic check_cfg();
-    logic [31:0] stage[3];
-    stage[0] = expected[addr_of("LOOP_STAGE0")];
-    stage[1] = expected[addr_of("LOOP_STAGE1")];
-    stage[2] = expected[addr_of("LOOP_STAGE2")];
+    logic [31:0] row;
     if (cfg.datapath_reset !== expected[addr_of(
             "CTRL"
         )][0] || cfg.front.agc_enable !== expected[addr_of(
@@ -480,11 +481,7 @@ module tb_host;
             "SOB_THRESHOLD"
         )][31:16] || cfg.sob.search_steps !== expected[addr_of(
             "SOB_SEARCH"
-        )][7:0] || cfg.loops.stage_symbols[0] !== expected[addr_of(
-            "LOOP_STAGE_SYMBOLS"
-        )][11:0] || cfg.loops.stage_symbols[1] !== expected[addr_of(
-            "LOOP_STAGE_SYMBOLS"
-        )][27:16] || cfg.loops.quad_shift !== expected[addr_of(
+        )][7:0] || cfg.loops.quad_shift !== expected[addr_of(
             "LOOP_MISC"
         )][4:0] || cfg.loops.quad_enable !== expected[addr_of(
             "LOOP_MISC"
@@ -494,12 +491,15 @@ module tb_host;
             "GUARD"
         )][13:0])
       fail("configuration does not match the registers");
-    for (int s = 0; s < 3; s++) begin
-      if (cfg.loops.carrier_kp_shift[s] !== stage[s][4:0]
-          || cfg.loops.carrier_ki_shift[s] !== stage[s][12:8]
-          || cfg.loops.timing_kp_shift[s] !== stage[s][20:16]
-          || cfg.loops.timing_ki_shift[s] !== stage[s][28:24])
-        fail($sformatf("loop stage %0d configuration does not match", s));
+    for (int m = 0; m < LOOP_GAIN_MODS; m++) begin
+      for (int c = 0; c < LOOP_CLASSES; c++) begin
+        row = expected[addr_of(gains_name(m, c))];
+        if (cfg.loops.gains[m][c].carrier_kp !== row[4:0]
+            || cfg.loops.gains[m][c].carrier_ki !== row[12:8]
+            || cfg.loops.gains[m][c].timing_kp !== row[20:16]
+            || cfg.loops.gains[m][c].timing_ki !== row[28:24])
+          fail($sformatf("loop gains of modulation %0d class %0d do not match", m, c + 7));
+      end
     end
   endtask
 
@@ -536,9 +536,25 @@ module tb_host;
   end
 
   // REFRESH MONITOR
-  // With no host traffic every copy write is a refresh visit. A pass is 21 visits in the
+  // With no host traffic every copy write is a refresh visit. A pass is 35 visits in the
   // order of the refresh table, and passes are REFRESH_PERIOD idle cycles apart.
-  localparam string GROUP_ORDER = "FPFFFFFFFFFSSSSLLLLLP";
+  localparam int PASS_VISITS = 35;
+  localparam string GROUP_ORDER = {"FPFFFFFFFFFSSSS", {(PASS_VISITS - 16) {"L"}}, "P"};
+  // Fields of the loops' copy that visit 15 (LOOP_MISC) and visits 16 to 33 (LOOP_GAINS rows
+  // in address order) rewrite.
+  function automatic jh_cfg_loops_t loops_visit_mask(int visit);
+    jh_cfg_loops_t mask;
+    mask = '0;
+    if (visit == 15) begin
+      mask.quad_shift  = '1;
+      mask.quad_enable = 1'b1;
+      mask.gain_shift  = '1;
+    end else if (visit > 15 && visit < PASS_VISITS - 1) begin
+      mask.gains[(visit-16)/LOOP_CLASSES][(visit-16)%LOOP_CLASSES] = '1;
+    end
+    return mask;
+  endfunction
+
   bit monitor_on = 0;
   bit monitor_strict = 0;
   int monitor_period;
@@ -556,14 +572,20 @@ module tb_host;
         copy_write_cycles++;
         if (monitor_strict && run_len == 0 && runs_seen > 0 && gap_len != monitor_period)
           fail($sformatf("refresh passes %0d cycles apart, expected %0d", gap_len, monitor_period));
-        if (monitor_strict && (run_len > 20 || group != GROUP_ORDER.substr(run_len, run_len)))
+        if (monitor_strict && (run_len >= PASS_VISITS || group != GROUP_ORDER.substr(
+                run_len, run_len
+            )))
           fail($sformatf("refresh visit %0d wrote copy %s", run_len, group));
+        else if (monitor_strict && loops_copy_valid && loops_copy_mask !== loops_visit_mask(
+                run_len
+            ))
+          fail($sformatf("refresh visit %0d wrote other loop fields", run_len));
         gap_len = 0;
         run_len++;
       end else begin
         if (run_len != 0) begin
           runs_seen++;
-          if (monitor_strict && run_len != 21)
+          if (monitor_strict && run_len != PASS_VISITS)
             fail($sformatf("refresh pass of %0d visits", run_len));
         end
         run_len = 0;
@@ -603,29 +625,34 @@ module tb_host;
   // CONFIGURATION UPSETS
   // The testbench flips bits of an operational copy through the copy's own write port, as a
   // single-event upset would, and keeps its own image of what the copies hold.
-  string cfg_names[20] = '{
-      "CTRL",
-      "GUARD",
-      "GAIN_MANUAL",
-      "GAIN_LIMITS",
-      "GAIN_REF",
-      "AMP_LATENCY",
-      "FRONT_FILTER",
-      "ATTACK",
-      "AGC_STEPS",
-      "AGC_TIMES",
-      "AGC_TARGET",
-      "PREAMBLE_LO",
-      "PREAMBLE_HI",
-      "SOB_THRESHOLD",
-      "SOB_SEARCH",
-      "LOOP_STAGE0",
-      "LOOP_STAGE1",
-      "LOOP_STAGE2",
-      "LOOP_STAGE_SYMBOLS",
-      "LOOP_MISC"
-  };
-  localparam int TIME_ITEM = 20;
+  string cfg_names[PASS_VISITS-1];
+
+  initial begin
+    string base_names[16] = '{
+        "CTRL",
+        "GUARD",
+        "GAIN_MANUAL",
+        "GAIN_LIMITS",
+        "GAIN_REF",
+        "AMP_LATENCY",
+        "FRONT_FILTER",
+        "ATTACK",
+        "AGC_STEPS",
+        "AGC_TIMES",
+        "AGC_TARGET",
+        "PREAMBLE_LO",
+        "PREAMBLE_HI",
+        "SOB_THRESHOLD",
+        "SOB_SEARCH",
+        "LOOP_MISC"
+    };
+    foreach (base_names[i]) cfg_names[i] = base_names[i];
+    for (int r = 0; r < LOOP_GAIN_MODS * LOOP_CLASSES; r++) begin
+      cfg_names[16+r] = $sformatf("LOOP_GAINS_%0d", r);
+    end
+  end
+
+  localparam int TIME_ITEM = PASS_VISITS - 1;
   logic [31:0] copy_word[int];
   logic [TICK_W-1:0] copy_offset;
   logic [TICK_W-1:0] golden_offset;
@@ -636,7 +663,7 @@ module tb_host;
 
   function automatic jh_cfg_t pack_copy();
     jh_cfg_t c;
-    logic [31:0] stage;
+    logic [31:0] row;
     c = '0;
     c.datapath_reset = cw("CTRL") [0];
     c.front.agc_enable = cw("CTRL") [1];
@@ -658,15 +685,15 @@ module tb_host;
     c.sob.threshold_low = cw("SOB_THRESHOLD") [15:0];
     c.sob.threshold_high = cw("SOB_THRESHOLD") [31:16];
     c.sob.search_steps = cw("SOB_SEARCH") [7:0];
-    for (int s = 0; s < 3; s++) begin
-      stage = cw($sformatf("LOOP_STAGE%0d", s));
-      c.loops.carrier_kp_shift[s] = stage[4:0];
-      c.loops.carrier_ki_shift[s] = stage[12:8];
-      c.loops.timing_kp_shift[s] = stage[20:16];
-      c.loops.timing_ki_shift[s] = stage[28:24];
+    for (int m = 0; m < LOOP_GAIN_MODS; m++) begin
+      for (int k = 0; k < LOOP_CLASSES; k++) begin
+        row = cw(gains_name(m, k));
+        c.loops.gains[m][k].carrier_kp = row[4:0];
+        c.loops.gains[m][k].carrier_ki = row[12:8];
+        c.loops.gains[m][k].timing_kp = row[20:16];
+        c.loops.gains[m][k].timing_ki = row[28:24];
+      end
     end
-    c.loops.stage_symbols[0] = cw("LOOP_STAGE_SYMBOLS") [11:0];
-    c.loops.stage_symbols[1] = cw("LOOP_STAGE_SYMBOLS") [27:16];
     c.loops.quad_shift = cw("LOOP_MISC") [4:0];
     c.loops.quad_enable = cw("LOOP_MISC") [8];
     c.loops.gain_shift = cw("LOOP_MISC") [20:16];
@@ -715,20 +742,12 @@ module tb_host;
     if (resp !== OKAY) fail($sformatf("read of %s answered %0d", name, resp));
   endtask
 
-  // A read-write register written with the response that the register rules give: a write
-  // that would leave LOOP_STAGE_SYMBOLS with stage 2 before stage 1 answers SLVERR and changes
-  // nothing. Returns whether the write was taken.
-  function automatic bit stage_order_ok(int addr, logic [31:0] value);
-    return reg_name[addr] != "LOOP_STAGE_SYMBOLS" || value[27:16] >= value[11:0];
-  endfunction
-
-  task automatic write_rw(int addr, logic [31:0] data, logic [3:0] strb, output bit taken);
-    logic [31:0] merged, bits;
+  // Every write of a read-write register is taken, with its strobe.
+  task automatic write_rw(int addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] bits;
     bits = strb_bits(strb) & reg_mask[addr];
-    merged = (expected[addr] & ~bits) | (data & bits);
-    taken = stage_order_ok(addr, merged);
-    write_expect(18'(addr), data, strb, taken ? OKAY : SLVERR);
-    if (taken) expected[addr] = merged;
+    write_expect(18'(addr), data, strb, OKAY);
+    expected[addr] = (expected[addr] & ~bits) | (data & bits);
   endtask
 
   task automatic write_reg(string name, logic [31:0] value);
@@ -779,7 +798,6 @@ module tb_host;
   logic [31:0] data, value;
   logic [1:0] resp, resp2;
   int a;
-  bit taken;
   int taken_writes;
   int holes[$] = '{
       'h0000C,
@@ -788,6 +806,8 @@ module tb_host;
       'h0003C,
       'h00070,
       'h00090,
+      'h000A0,
+      'h000AC,
       'h000B4,
       'h000D4,
       'h000E8,
@@ -795,6 +815,8 @@ module tb_host;
       'h00110,
       'h0013C,
       'h0016C,
+      'h0017C,
+      'h001C8,
       'h001FC,
       'h0FFFC,
       'h20000,
@@ -834,11 +856,11 @@ module tb_host;
     foreach (reg_access[addr]) begin
       if (reg_access[addr] == ACC_RW && !(reg_name[addr] inside {"TIME_LO", "TIME_HI"})) begin
         for (int k = 0; k < 3; k++) begin
-          write_rw(addr, $urandom, 4'hF, taken);
+          write_rw(addr, $urandom, 4'hF);
           read_expect(18'(addr), expected[addr], OKAY);
         end
         // partial strobe
-        write_rw(addr, $urandom, 4'b0101, taken);
+        write_rw(addr, $urandom, 4'b0101);
         read_expect(18'(addr), expected[addr], OKAY);
       end
     end
@@ -1049,9 +1071,9 @@ module tb_host;
       set_refresh_period(1);
       taken_writes = 0;
       for (int k = 0; k < 60; k++) begin
-        a = addr_of(cfg_names[$urandom_range(1, 19)]);
-        write_rw(a, $urandom, 4'hF, taken);
-        taken_writes += int'(taken);
+        a = addr_of(cfg_names[$urandom_range(1, TIME_ITEM-1)]);
+        write_rw(a, $urandom, 4'hF);
+        taken_writes++;
         if ($urandom_range(1)) read_expect(18'(a), expected[a], OKAY);
       end
       set_refresh_period(0);
@@ -1059,14 +1081,13 @@ module tb_host;
       read_value("REFRESH_FIXES", value);
       if (value !== fixes1) fail("a host write beside a refresh visit was counted as a mismatch");
       read_value("REFRESH_PASSES", value0);
-      if (copy_write_cycles != 21 * int'(value0 - passes1) + taken_writes)
-        fail(
-            $sformatf(
-            "%0d copy writes for %0d passes and %0d host writes",
-            copy_write_cycles,
-            value0 - passes1,
-            taken_writes
-            ));
+      if (copy_write_cycles != PASS_VISITS * int'(value0 - passes1) + taken_writes)
+        fail($sformatf(
+             "%0d copy writes for %0d passes and %0d host writes",
+             copy_write_cycles,
+             value0 - passes1,
+             taken_writes
+             ));
       if (write_meets_visit == 0) fail("no host write met a refresh visit");
       check_readback();
 
@@ -1140,7 +1161,8 @@ module tb_host;
       if (tbg_starts != starts0 + 1 || tbg_clears != clears0 + 1)
         fail("START did not clear and arm the generator once");
       if (tbg_burst.start_tick !== start_host - plan_copy.time_offset
-          || tbg_burst.length !== 13'h200 || tbg_burst.rate !== RATE_8M || tbg_burst.bin !== 5
+          || tbg_burst.length !== 13'h200 || tbg_burst.rate !== RATE_8M
+          || tbg_burst.modulation !== MOD_QPSK || tbg_burst.bin !== 5
           || tbg_burst.fixed !== 1'b1 || tbg_burst.offset !== 32'hFFF0_1234
           || tbg_burst.level !== 16'h0321 || tbg_burst.pattern !== 32'hC0FF_EE01
           || tbg_burst.flip !== 32'h8000_0421
@@ -1156,11 +1178,28 @@ module tb_host;
       tbg_rejected_expect = 0;
       read_expect(18'(addr_of("TBG_STATUS")), status_value("TBG_STATUS"), OKAY);
 
-      // reserved modulation and lengths out of range
-      foreach (holes[i]) begin
+      // 8PSK and 16QAM taken with their modulation code
+      for (int m = 1; m < 3; m++) begin
         logic [31:0] format;
-        if (i >= 4) break;
-        format = i == 0 ? 32'h0013_0200 : i == 1 ? 32'h0033_0200 : i == 2 ? 32'h0003_007F
+        format = 32'h0301_0000 | (32'(m) << 20) | 32'(128 + m * 100);
+        write_reg("TBG_FORMAT", format);
+        starts0 = tbg_starts;
+        clears0 = tbg_clears;
+        write_expect(18'(addr_of("TBG_CTRL")), 32'h1, 4'hF, OKAY);
+        repeat (2) @(negedge clk);
+        if (tbg_starts != starts0 + 1 || tbg_clears != clears0 + 1)
+          fail($sformatf("format 0x%08x refused", format));
+        if (tbg_burst.modulation !== jh_mod_e'(m) || tbg_burst.length !== 13'(128 + m * 100)
+            || tbg_burst.rate !== RATE_4M || tbg_burst.bin !== 3)
+          fail($sformatf("format 0x%08x not passed on", format));
+        tbg_rejected_expect = 0;
+        read_expect(18'(addr_of("TBG_STATUS")), status_value("TBG_STATUS"), OKAY);
+      end
+
+      // reserved modulation and lengths out of range
+      for (int i = 0; i < 4; i++) begin
+        logic [31:0] format;
+        format = i == 0 ? 32'h0033_0200 : i == 1 ? 32'h8034_1000 : i == 2 ? 32'h0003_007F
             : 32'h0003_1001;
         write_reg("TBG_FORMAT", format);
         starts0 = tbg_starts;
@@ -1216,45 +1255,45 @@ module tb_host;
     end
     check_cfg();
 
-    // loop stage order: refused writes change neither the register nor the loops' copy
+    // LOOP_GAINS rows: distinct values read back from the loops' copy, then one corrupted row
+    // found and rewritten by a refresh pass
     begin
-      int stage_addr;
-      int accepted;
-      stage_addr = addr_of("LOOP_STAGE_SYMBOLS");
+      int row;
+      logic [31:0] fixes0;
       set_refresh_period(0);
-      write_reg("LOOP_STAGE_SYMBOLS", 32'h0040_0010);
-      copy_write_cycles = 0;
-      monitor_strict = 0;
-      monitor_on = 1;
-      accepted = 0;
-      // stage 2 before stage 1, whole word and by single bytes
-      write_rw(stage_addr, 32'h0010_0040, 4'hF, taken);
-      accepted += int'(taken);
-      write_rw(stage_addr, 32'h0000_0041, 4'h1, taken);
-      accepted += int'(taken);
-      write_rw(stage_addr, 32'h000F_0000, 4'h4, taken);
-      accepted += int'(taken);
-      write_rw(stage_addr, 32'hF000_0FFF, 4'hF, taken);
-      accepted += int'(taken);
-      if (accepted != 0) fail("a write of stage 2 before stage 1 was expected to be taken");
-      read_expect(18'(stage_addr), 32'h0040_0010, OKAY);
+      for (int r = 0; r < LOOP_GAIN_MODS * LOOP_CLASSES; r++) begin
+        write_reg($sformatf("LOOP_GAINS_%0d", r), {
+                  3'd5, 5'(r), 3'd6, 5'(r + 8), 3'd7, 5'(31 - r), 3'd1, 5'(r + 1)});
+      end
+      for (int r = 0; r < LOOP_GAIN_MODS * LOOP_CLASSES; r++) begin
+        a = addr_of($sformatf("LOOP_GAINS_%0d", r));
+        if (a != 'h180 + 4 * r) fail($sformatf("LOOP_GAINS row %0d at 0x%05x", r, a));
+        read_expect(18'(a), expected[a], OKAY);
+      end
       check_cfg();
-      if (copy_write_cycles != 0) fail("a refused stage write reached the loops' copy");
-      // equal fields, zero and reserved bits are taken
-      write_rw(stage_addr, 32'h0040_0040, 4'hF, taken);
-      accepted += int'(taken);
-      write_rw(stage_addr, 32'hF000_F000, 4'hF, taken);
-      accepted += int'(taken);
-      write_rw(stage_addr, 32'h0FFF_0000, 4'h4, taken);
-      accepted += int'(taken);
-      write_rw(stage_addr, 32'h0000_00F0, 4'h3, taken);
-      accepted += int'(taken);
-      monitor_on = 0;
-      if (accepted != 4) fail("an ordered stage write was expected to be refused");
-      if (copy_write_cycles != 4) fail($sformatf("%0d copy writes for 4 stage writes",
-                                                 copy_write_cycles));
-      read_expect(18'(stage_addr), 32'h00FF_00F0, OKAY);
-      check_cfg();
+      for (int k = 0; k < 3; k++) begin
+        row = k == 0 ? 0 : k == 1 ? LOOP_GAIN_MODS * LOOP_CLASSES - 1 :
+            $urandom_range(1, LOOP_GAIN_MODS * LOOP_CLASSES - 2);
+        sync_copy();
+        read_value("REFRESH_FIXES", fixes0);
+        upset(16 + row);
+        a = addr_of($sformatf("LOOP_GAINS_%0d", row));
+        read_expect(18'(a), copy_word[a], OKAY);
+        if (copy_word[a] === expected[a]) fail("upset left the row as it was");
+        monitor_period = 7;
+        monitor_strict = 1;
+        monitor_on = 1;
+        set_refresh_period(7);
+        while (runs_seen < 1) @(negedge clk);
+        set_refresh_period(0);
+        monitor_on = 0;
+        read_value("REFRESH_FIXES", value);
+        if (value !== fixes0 + 1)
+          fail($sformatf("row %0d upset counted %0d times", row, value - fixes0));
+        read_expect(18'(addr_of("REFRESH_LAST")), 32'h180 + 32'(4 * row), OKAY);
+        read_expect(18'(a), expected[a], OKAY);
+        check_cfg();
+      end
     end
 
     // datapath reset bit
