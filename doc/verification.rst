@@ -1426,9 +1426,15 @@ register, plan-window and host-time checks it covers:
 * readback of every configuration register from its operational copy, with
   eight registers (``CTRL`` always among them) and the time offset upset at
   once;
-* refresh passes of 21 visits in the table's order, exactly
+* refresh passes of 35 visits in the table's order, exactly
   ``REFRESH_PERIOD`` idle cycles apart, ``REFRESH_FIXES``, ``REFRESH_LAST``
-  and the interrupt after them;
+  and the interrupt after them. Each visit to the loops' copy must rewrite
+  the fields of its own entry (``LOOP_MISC``, then the ``LOOP_GAINS`` rows
+  in address order);
+* the 18 ``LOOP_GAINS`` rows written with distinct values, read back from
+  the loops' copy at ``0x0180 + 4 r`` and found in ``gains[r div 6][r mod 6]``,
+  and the first, the last and one random row each upset alone and
+  corrected by one pass, with ``REFRESH_LAST`` giving the row's address;
 * 60 host writes under back-to-back passes, with no mismatch counted and one
   extra copy-write cycle per host write;
 * the refresh under ``DATAPATH_RESET``;
@@ -1438,14 +1444,10 @@ register, plan-window and host-time checks it covers:
   protected plan window, with their responses and no change to any
   register or copy;
 * ``TBG_CTRL``: the burst settings taken at ``START`` (``TBG_FLIP`` among
-  them, and a later ``TBG_FLIP`` write leaving the burst in hand alone), the
-  refused formats, SLVERR while busy, and ``ABORT``;
-* the order rule of ``LOOP_STAGE_SYMBOLS``: writes that would put stage 2
-  before stage 1, whole and by single bytes, answer SLVERR, leave the
-  register and the loops' copy as they were and write no copy, and writes
-  with equal fields, zero fields or reserved bits are taken. Every random
-  write to the register elsewhere in the test expects the response that the
-  rule gives.
+  them, and a later ``TBG_FLIP`` write leaving the burst in hand alone),
+  8PSK and 16QAM formats started with their modulation passed on, the
+  refused formats (modulation code 3 with an otherwise legal format, and
+  lengths out of range), SLVERR while busy, and ``ABORT``.
 
 ``make test-tbg`` runs ``jh_tbg`` alone on a channelizer stream of random
 samples, some at full scale. ``dv/unit/tbg/gen.py`` builds 13 bursts
