@@ -13,7 +13,7 @@ BIN_MAX = (1 << 17) - 1
 # 4 sent and checked until the context's release, 5 sent with no context armed
 # mod: 0 QPSK, 1 8PSK, 2 16QAM; flip: TBG_FLIP, None for a random word
 # channel: soft-bit signs the channel inverts; extra: LLRs sent past the payload
-# mixed: LLR groups of 2 to 4 at random instead of one symbol's m
+# mixed: LLR groups of 1 to 4 at random instead of one symbol's m
 QPSK_BURSTS = [
     dict(kind=0, rate=3, length=128, bin=5, offset=0, level=1000, fixed=0, pattern=0, flip=0, channel=5),
     dict(kind=0, rate=0, length=130, bin=31, offset=0x01234567, level=300, fixed=1, pattern=0xA5C30F1E,
@@ -112,9 +112,15 @@ def constellations():
 def rails_by_label():
     """Integer rails X with X / 256 the point scaled so that a QPSK rail is 1."""
     tables = []
-    for points in constellations():
+    for m, points in zip(BITS_PER_SYMBOL, constellations()):
+        assert sorted(points) == list(range(1 << m))
         energy = sum(abs(z) ** 2 for z in points.values()) / len(points)
         assert abs(energy - 1.0) < 1e-12
+        # b0 and b1 are the signs, and the 8PSK b2 marks |v| > |u|
+        for label, z in points.items():
+            assert (label & 1, label >> 1 & 1) == (int(z.real < 0), int(z.imag < 0))
+            if m == 3:
+                assert label >> 2 == int(abs(z.imag) > abs(z.real))
         scale = 256 * math.sqrt(2)
         tables.append({label: (round_away(scale * z.real), round_away(scale * z.imag)) for label, z in points.items()})
     # the magnitudes the specification lists
