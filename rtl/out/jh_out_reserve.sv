@@ -28,18 +28,26 @@ module jh_out_reserve
   localparam int PAGE_LLR_SHIFT = 10;  // 64 words of 16 LLRs
 
   // ARM: PAGES NEEDED
-  logic [LLR_COUNT_W-1:0] arm_llrs;
+  // A packet holds (length - 64) x m LLRs. The preamble's share comes off the rounding
+  // constant, (length x m + 1023 - 64 m) >> 10, so no subtractor sits in front of the sum.
+  localparam int PAGE_ROUND = (1 << PAGE_LLR_SHIFT) - 1;
+
+  logic [LLR_COUNT_W-1:0] arm_length;
+  logic [LLR_COUNT_W-1:0] arm_llrs_rounded;
   logic arm_a_valid_q;
   logic [CTX_W-1:0] arm_a_ctx_q;
   logic [USED_W-1:0] arm_a_need_q;
 
+  assign arm_length = LLR_COUNT_W'(plan_all_arm.entry.length);
+
   always_comb begin
     if (plan_all_arm.entry.modulation == MOD_8PSK) begin
-      arm_llrs = LLR_COUNT_W'(plan_all_arm.entry.length) * LLR_COUNT_W'(unsigned'(3));
+      arm_llrs_rounded = (arm_length << 1) + arm_length
+          + LLR_COUNT_W'(unsigned'(PAGE_ROUND - 3 * PREAMBLE_LEN));
     end else if (plan_all_arm.entry.modulation == MOD_16QAM) begin
-      arm_llrs = LLR_COUNT_W'(plan_all_arm.entry.length) << 2;
+      arm_llrs_rounded = (arm_length << 2) + LLR_COUNT_W'(unsigned'(PAGE_ROUND - 4 * PREAMBLE_LEN));
     end else begin
-      arm_llrs = LLR_COUNT_W'(plan_all_arm.entry.length) << 1;
+      arm_llrs_rounded = (arm_length << 1) + LLR_COUNT_W'(unsigned'(PAGE_ROUND - 2 * PREAMBLE_LEN));
     end
   end
 
@@ -51,9 +59,8 @@ module jh_out_reserve
     end else begin
       arm_a_valid_q <= plan_all_arm_valid;
       if (plan_all_arm_valid) begin
-        arm_a_ctx_q <= plan_all_arm.ctx;
-        arm_a_need_q <= USED_W'((arm_llrs + LLR_COUNT_W'(unsigned'((1 << PAGE_LLR_SHIFT) - 1)))
-                                >> PAGE_LLR_SHIFT);
+        arm_a_ctx_q  <= plan_all_arm.ctx;
+        arm_a_need_q <= USED_W'(arm_llrs_rounded >> PAGE_LLR_SHIFT);
       end
     end
   end

@@ -120,6 +120,21 @@ module tb_out;
   int forced_arms = 0;
   int dp_reset_cycle = -1;
 
+  // Bursts armed first, as (bits per symbol, data symbols): every fill a last group can meet,
+  // 8PSK symbols straddling words, a last 8PSK group spilling into a second word, and every
+  // partial last beat of 16QAM.
+  int planned_bits[$] = '{3, 3, 3, 3, 3, 4, 4, 4, 4, 2, 2, 2};
+  int planned_symbols[$] = '{64, 65, 69, 70, 75, 64, 65, 66, 67, 64, 65, 71};
+  burst_c planned[$];
+
+  function automatic int pages_needed(int length, int bits);
+    return ((length - PREAMBLE_LEN) * bits + 1023) / 1024;
+  endfunction
+
+  function automatic jh_mod_e modulation_of(int bits);
+    return bits == 2 ? MOD_QPSK : (bits == 3 ? MOD_8PSK : MOD_16QAM);
+  endfunction
+
   // STIMULUS
   always @(negedge clk) begin
     cycle++;
@@ -155,15 +170,20 @@ module tb_out;
               b.entry.tick = $urandom;
               b.entry.bin = BIN_IDX_W'($urandom);
               b.entry.rate = jh_rate_e'($urandom_range(3));
-              // The packer and the reservation handle every modulation, so
-              // all three are sent although the demapper yields QPSK only.
               b.bits = $urandom_range(2, 4);
-              b.entry.modulation = b.bits == 2 ? MOD_QPSK : (b.bits == 3 ? MOD_8PSK : MOD_16QAM);
               b.entry.offset = $urandom;
-              b.need = (int'(b.entry.length) * b.bits + 1023) / 1024;
               b.nsym = int'(b.entry.length) - PREAMBLE_LEN;
               if (b.entry.length == LEN_W'(LEN_MAX)) b.nsym = $urandom_range(64, 200);
               b.detect = $urandom_range(99) >= miss_percent;
+              if (planned_bits.size() != 0) begin
+                b.bits = planned_bits.pop_front();
+                b.nsym = planned_symbols.pop_front();
+                b.entry.length = LEN_W'(b.nsym + PREAMBLE_LEN);
+                b.detect = 1;
+                planned.push_back(b);
+              end
+              b.entry.modulation = modulation_of(b.bits);
+              b.need = pages_needed(int'(b.entry.length), b.bits);
               b.state = B_ARMED;
               b.arm_cycle = cycle;
               b.outcome_cycle = cycle + $urandom_range(3, 30);
@@ -447,16 +467,16 @@ module tb_out;
   // DIRECTED RELEASE TIMING
   // A miss in cycle t returns its pages to an arm in cycle t + 2, which is
   // the cycle the release and the reservation meet, and not to one in t + 1.
-  function automatic burst_c new_burst(int ctx, int length, bit detect);
+  function automatic burst_c new_burst(int ctx, int length, bit detect, int bits = 2);
     burst_c b = new();
     b.id = next_id++;
     b.ctx = ctx;
     b.entry = '0;
     b.entry.length = LEN_W'(length);
-    b.entry.modulation = MOD_QPSK;
-    b.bits = 2;
+    b.entry.modulation = modulation_of(bits);
+    b.bits = bits;
     b.entry.tick = $urandom;
-    b.need = (length * 2 + 1023) / 1024;
+    b.need = pages_needed(length, bits);
     b.nsym = length - PREAMBLE_LEN;
     b.detect = detect;
     b.state = B_ARMED;
@@ -545,6 +565,41 @@ module tb_out;
     manual = 0;
   endtask
 
+  // DIRECTED RESERVATION SIZES
+  // Each burst is armed alone on an empty buffer and must take the pages of (length - 64) x m
+  // LLRs, then gives them back with a miss. The lengths sit on both sides of a page edge.
+  task automatic directed_reservation();
+    int lengths[9] = '{576, 577, 405, 406, 320, 321, 4096, 4096, 4096};
+    int bits[9] = '{2, 2, 3, 3, 4, 4, 2, 3, 4};
+    int pages[9] = '{1, 2, 1, 2, 1, 2, 8, 12, 16};
+    manual = 1;
+    step();
+    foreach (lengths[i]) begin
+      burst_c b = new_burst(i, lengths[i], 0, bits[i]);
+      if (b.need != pages[i]) $fatal(1, "page table of the directed reservations");
+      b.arm_cycle = cycle;
+      drive_arm(b);
+      step();
+      arm_valid = 0;
+      repeat (4) step();
+      if (b.resp_dropped) fail($sformatf("directed reservation %0d dropped", i));
+      if (int'(status.free_pages) != NUM_PAGES - pages[i])
+        fail($sformatf(
+             "%0d LLRs a symbol over %0d symbols reserved %0d pages, expected %0d",
+             bits[i],
+             lengths[i],
+             NUM_PAGES - int'(status.free_pages),
+             pages[i]
+             ));
+      drive_miss(b);
+      step();
+      outcome_valid = '0;
+      repeat (20) step();
+      if (status.free_pages != 16'(NUM_PAGES)) fail("directed reservation not returned");
+    end
+    manual = 0;
+  endtask
+
   // SEQUENCE
   initial begin
     int phase_bursts;
@@ -577,6 +632,12 @@ module tb_out;
     while (next_id < total_bursts) @(negedge clk);
     drain(200000);
     check_all_received();
+    foreach (planned[i]) begin
+      if (!planned[i].received || planned[i].resp_dropped || planned[i].state != B_DONE)
+        fail($sformatf("planned burst %0d did not leave whole", i));
+    end
+    if (planned.size() != 12 || planned_bits.size() != 0) fail("planned bursts not all armed");
+    directed_reservation();
     if ($test$plusargs("small")) directed_release();
 
     $display(
