@@ -130,7 +130,7 @@ module jh_plan_walk
   assign head_ok = cur_valid_q && !exhausted && head_valid;
   assign due_now = rel_open_lead >= head_tick;
   assign late = rel_open_min > head_tick;
-  assign invalid = (head.fields.modulation != MOD_QPSK) ||
+  assign invalid = (head.fields.modulation == MOD_RSVD) ||
       (head.fields.length < LEN_LOW) || (head.fields.length > LEN_HIGH) ||
       (head.tick < PLAN_TICK_W'(guard_q));
   assign opens_past = nxt_valid_q && (head_tick >= next_open_limit);

@@ -47,10 +47,12 @@ def lockstep():
     s.at(2, 'R', 5, 3)
     plan = [entry(20000, bin_=i % 32, offset=i * 1000) for i in range(64)]
     plan += [entry(20000), entry(20000)]  # no free context
-    plan += [entry(20000, modulation=1), entry(20000, length=100), entry(10)]  # invalid
+    plan += [entry(20000, modulation=3), entry(20000, length=100), entry(10)]  # invalid
     plan += [entry(19000)]  # out of order, late
     plan += [entry(21100)]  # no free context
-    plan += [entry(30000 + 4000 * k, rate=k % 4, length=128 + 64 * k) for k in range(3)]
+    # QPSK, 8PSK and 16QAM
+    plan += [entry(30000 + 4000 * k, rate=k % 4, length=128 + 64 * k, modulation=k)
+             for k in range(3)]
     # examined one and two cycles after the first lockstep record departs
     plan += [entry(40014, bin_=1), entry(40014, bin_=2)]
     plan += [entry(30000 + 4000 * k, rate=k % 4, length=128 + 64 * k) for k in range(3, 8)]
@@ -69,7 +71,7 @@ def lockstep():
     s.at(strobe2, 'S')
     s.at(strobe2 + 8191, 'S')  # early by one cycle
     # frame 3: a bank of invalid entries whose rejects overflow a stalled sink
-    bad = [entry(40000 + k, modulation=1) for k in range(700)]
+    bad = [entry(40000 + k, modulation=3) for k in range(700)]
     c = s.write_plan(strobe2 + 50, bad)
     s.at(c + 1, 'C', len(bad))
     strobe3 = strobe2 + 110000
@@ -202,10 +204,11 @@ def random_mix(seed=1):
             if rng.random() < 0.1:
                 t = max(0, t - rng.randint(0, 3000))  # out of order
             e = entry(t, rate=rng.randint(0, 3), length=rng.randint(128, 600),
-                      bin_=rng.randint(0, 31), offset=rng.getrandbits(32))
+                      bin_=rng.randint(0, 31), offset=rng.getrandbits(32),
+                      modulation=len(plan) % 3)
             r = rng.random()
             if r < 0.03:
-                e.modulation = rng.choice([1, 2, 3])
+                e.modulation = 3
             elif r < 0.06:
                 e.length = rng.choice([0, 127, 4097])
             plan.append(e)
@@ -355,21 +358,21 @@ def ranges():
     for k, (pushers, size, _) in enumerate(sweep):
         ticks = 2 * spacing[k]
         close_tick = ticks - 2 - s.guard - m.duration_ticks(push_length, 3)
-        plan = [entry(s.guard, modulation=1, bin_=31)]  # due with the previous frame's range
+        plan = [entry(s.guard, modulation=3, bin_=31)]  # due with the previous frame's range
         plan += [entry(close_tick, length=push_length, bin_=i, offset=i * 77777) for i in range(pushers)]
         plan += [entry(close_tick + 2, length=push_length, bin_=30 + i) for i in range(2)]
         plan += [entry(ticks + 5000 + i, bin_=i % 32) for i in range(size)]
         plans.append(plan)
     # still draining at the next strobe but one: the rest of it and the whole next frame end together
-    plans.append([entry(s.guard, modulation=1, bin_=31)] +
-                 [entry(2 * frame_cycles - 100 + s.guard, modulation=1, bin_=i % 32) for i in range(lump)])
+    plans.append([entry(s.guard, modulation=3, bin_=31)] +
+                 [entry(2 * frame_cycles - 100 + s.guard, modulation=3, bin_=i % 32) for i in range(lump)])
     # walked again in the frame after, where its own range ends
-    rewalked = [entry(s.guard, modulation=1, bin_=31)] + \
+    rewalked = [entry(s.guard, modulation=3, bin_=31)] + \
         [entry(3000 + 40 * i, rate=i % 4, length=200, bin_=i) for i in range(5)] + \
         [entry(2 * frame_cycles + 5000 + i, bin_=i % 32) for i in range(60)]
     plans.append(rewalked)
     plans.append(None)  # no commit: the active bank is walked again
-    plans.append([entry(s.guard, modulation=1, bin_=31), entry(3000, rate=2, length=200, bin_=3),
+    plans.append([entry(s.guard, modulation=3, bin_=31), entry(3000, rate=2, length=200, bin_=3),
                   entry(9000, rate=1, length=150, bin_=4)])
 
     strobes = []

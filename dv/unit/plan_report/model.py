@@ -19,6 +19,7 @@ ARM_DELAY = 2  # arm stage to arm broadcast, cycles
 QUEUE_DELAY = 2  # examination to the first cycle the arm stage may take the entry
 
 DETECTED, MISSED, INVALID, LATE, NO_CONTEXT, FRAME_ENDED, ABORTED = range(7)
+MOD_RSVD = 3  # modulation code of an invalid entry
 
 
 def duration_ticks(length, rate):
@@ -195,7 +196,7 @@ class Model:
         t = self.tick()
         open_ = self.open_tick(walk, e)
         index = walk.idx
-        if (e.modulation != 0 or e.length < 128 or e.length > 4096 or e.tick < self.guard):
+        if (e.modulation == MOD_RSVD or e.length < 128 or e.length > 4096 or e.tick < self.guard):
             status = INVALID
         elif open_ - t < ARM_MIN_LEAD:
             status = LATE
