@@ -505,6 +505,24 @@ status word:
   from its arm, for the reader;
 * ``jh_out_reader`` sends each burst as a descriptor and its LLR beats.
 
+A reservation is ``(length - 64) x m`` LLRs rounded up to pages of 1,024
+LLRs. The reservation unit forms it as ``(length x m + 1023 - 64 m) >> 10``
+from the arm command alone, so it needs no subtractor in front of the sum.
+A burst of 4,096 symbols takes 8, 12 or 16 pages for QPSK, 8PSK or 16QAM.
+The demapper sends exactly the LLRs that the reservation counts, so the
+words of a burst always fit its pages, and the writer's checker asserts that
+no page is taken beyond the reservation.
+
+A lane packer keeps one partial word per context and appends each LLR group
+(2, 3 or 4 LLRs) behind the LLRs it holds, whatever the symbol boundaries.
+A group that fills the word queues it and keeps the LLRs that spill over as
+the start of the next word, so an 8PSK symbol can straddle two words. The
+burst's last group queues the word it ends in even when it is short, and
+when it spills past a full word, the spill (at most three LLRs) follows as
+a second word in the same cycle. Each word carries its LLR count, whose sum
+is the descriptor's ``llr_count``, and the reader sets ``tkeep`` of the
+last beat from ``llr_count mod 16``.
+
 The bank and link writes leave from registers one cycle after the write
 decision. A stream read that meets a write to the same bank waits a cycle,
 so the writer never waits for the reader. This moves only the timing of
@@ -512,6 +530,10 @@ the soft-bit stream, never its contents.
 
 Plan to report
 --------------
+
+The walk rejects modulation code 3 as invalid, so every arm command carries
+modulation 0, 1 or 2 and a unit may take its bits per symbol from
+``bits_per_symbol`` without a case for the reserved code.
 
 ``plan_report_sched`` announces every plan entry once, with its context
 (if any), its reject status (or detected for an armed entry) and its due
