@@ -583,4 +583,10 @@ module jh_control_checker
   assert property (!arm_out_of_order_q)
   else $error("arms of one rate out of walk order");
 
+  // only valid entries are armed, so every unit can take the bits per symbol from the arm
+  p_arm_valid_entry :
+  assert property (plan_all_arm_valid |-> plan_all_arm.entry.modulation != MOD_RSVD
+      && plan_all_arm.entry.length inside {[LEN_W'(LEN_MIN) : LEN_W'(LEN_MAX)]})
+  else $error("an invalid entry was armed");
+
 endmodule
