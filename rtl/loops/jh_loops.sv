@@ -18,7 +18,7 @@ module jh_loops
     output logic            [PIPES-1:0][        SLOT_W-1:0] loops_hold_pop_slot,
 
     input logic                plan_all_arm_valid,
-    // only the context, length and rate of an arm command are kept
+    // only the context, open tick, length, rate and modulation of an arm command are kept
     // verilator lint_off UNUSEDSIGNAL
     input jh_arm_t             plan_all_arm,
     // verilator lint_on UNUSEDSIGNAL
@@ -60,12 +60,60 @@ module jh_loops
       .load_mf_frac  (load_mf_frac)
   );
 
+  // ENGINE ARMING
+  // The engines take a burst's modulation, stage switch points and stage 0 shifts one cycle
+  // after its arm command. The gains row is read from the configuration in the arm cycle, so a
+  // later write to the table leaves the burst's loops as they were armed.
+  if (LOOP_STAGE1_SIXTEENTHS != 3 || LOOP_STAGE2_SIXTEENTHS != 12) begin : g_sixteenths
+    $error("the switch points are built as 3 Nd >> 4 and 3 Nd >> 2");
+  end
+
+  logic arm_engine_valid_q;
+  logic [CTX_W-1:0] arm_engine_ctx_q;
+  logic [LEN_W-1:0] arm_engine_length_q;
+  jh_rate_e arm_engine_rate_q;
+  engine_burst_t arm_engine_burst_q;
+  engine_burst_t arm_burst;
+  logic [LEN_W-1:0] data_symbols;
+  logic [LEN_W+1:0] data_symbols_x3;
+  logic [LOOP_CLASS_W-1:0] arm_class;
+
+  always_comb begin
+    data_symbols = plan_all_arm.entry.length - LEN_W'(PREAMBLE_LEN);
+    data_symbols_x3 = {data_symbols, 1'b0} + (LEN_W + 2)'(data_symbols);
+    arm_class = length_class(plan_all_arm.entry.length);
+    arm_burst.modulation = plan_all_arm.entry.modulation;
+    arm_burst.stage1_symbol = ENGINE_COUNT_W'(data_symbols_x3 >> 4);
+    arm_burst.stage2_symbol = ENGINE_COUNT_W'(data_symbols_x3 >> 2);
+    // code 3 is never armed
+    case (plan_all_arm.entry.modulation)
+      MOD_8PSK: arm_burst.gains = host_loops_cfg.gains[1][arm_class];
+      MOD_16QAM: arm_burst.gains = host_loops_cfg.gains[2][arm_class];
+      default: arm_burst.gains = host_loops_cfg.gains[0][arm_class];
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) arm_engine_valid_q <= 1'b0;
+    else arm_engine_valid_q <= plan_all_arm_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (plan_all_arm_valid) begin
+      arm_engine_ctx_q <= plan_all_arm.ctx;
+      arm_engine_length_q <= plan_all_arm.entry.length;
+      arm_engine_rate_q <= plan_all_arm.entry.rate;
+      arm_engine_burst_q <= arm_burst;
+    end
+  end
+
   // PIPES
   for (genvar p = 0; p < PIPES; p++) begin : g_pipe
     localparam logic [PIPE_W-1:0] PIPE_ID = p;
     logic acq_valid;
     logic load_valid;
     logic arm_valid;
+    logic engine_arm_valid;
     logic release_valid;
     logic [SLOTS_PER_PIPE-1:0] mf_engine_ready;
     logic mf_engine_valid;
@@ -76,6 +124,7 @@ module jh_loops
     assign acq_valid = acq_all_valid && acq_all_result.ctx[CTX_W-1:SLOT_W] == PIPE_ID;
     assign load_valid = load_mf_valid && load_mf_ctx[CTX_W-1:SLOT_W] == PIPE_ID;
     assign arm_valid = plan_all_arm_valid && plan_all_arm.ctx[CTX_W-1:SLOT_W] == PIPE_ID;
+    assign engine_arm_valid = arm_engine_valid_q && arm_engine_ctx_q[CTX_W-1:SLOT_W] == PIPE_ID;
     assign release_valid = plan_all_release_valid && plan_all_release_ctx[CTX_W-1:SLOT_W] == PIPE_ID;
 
     jh_loops_mf #(
@@ -119,10 +168,11 @@ module jh_loops
         .mf_engine_sample        (mf_engine_sample),
         .engine_mf_pop_valid     (engine_mf_pop_valid),
         .engine_mf_pop_slot      (engine_mf_pop_slot),
-        .plan_loops_arm_valid    (arm_valid),
-        .plan_loops_arm_slot     (plan_all_arm.ctx[SLOT_W-1:0]),
-        .plan_loops_arm_length   (plan_all_arm.entry.length),
-        .plan_loops_arm_rate     (plan_all_arm.entry.rate),
+        .plan_loops_arm_valid    (engine_arm_valid),
+        .plan_loops_arm_slot     (arm_engine_ctx_q[SLOT_W-1:0]),
+        .plan_loops_arm_length   (arm_engine_length_q),
+        .plan_loops_arm_rate     (arm_engine_rate_q),
+        .plan_loops_arm_burst    (arm_engine_burst_q),
         .plan_loops_release_valid(release_valid),
         .plan_loops_release_slot (plan_all_release_ctx[SLOT_W-1:0]),
         .host_loops_cfg          (host_loops_cfg),

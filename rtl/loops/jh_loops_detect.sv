@@ -1,4 +1,4 @@
-// Gardner, Costas, quadricorrelator and amplitude detectors of one loop engine.
+// Gardner, decision-directed carrier and gain, and quadricorrelator detectors of one loop engine.
 module jh_loops_detect
   import jh_pkg::*;
   import jh_loops_pkg::*;
@@ -29,7 +29,6 @@ module jh_loops_detect
   localparam int S_W = ENGINE_S_W;
   localparam int EN_W = ENGINE_EN_W;
   localparam int ERR_W = ENGINE_ERR_W;
-  localparam logic signed [ERR_W-1:0] AMP_TARGET = 5793;  // SYM_ONE sqrt(2) with three fraction bits
 
   typedef logic signed [Y_W-1:0] y_t;
   typedef logic signed [ERR_W-1:0] err_t;
@@ -136,11 +135,136 @@ module jh_loops_detect
     end
   end
 
-  // STAGE 7: COSTAS, AMPLITUDE, GARDNER NORMALIZATION
+  // STAGE 7: SLICER
+  // The normalized symbol y = u + j v has unit mean energy at 4,096. The slicer names the
+  // nearest point a of the burst's modulation by the magnitudes of the components of sqrt(2) a,
+  // in units of 1/1024, and the signs of u and v give their signs. A zero component counts
+  // as positive.
+  localparam int POINT_FRAC = 10;
+  localparam int POINT_W = 11;
+  localparam logic [POINT_W-1:0] POINT_8PSK_MAJOR = 11'd1338;  // sqrt(2) cos(pi/8)
+  localparam logic [POINT_W-1:0] POINT_8PSK_MINOR = 11'd554;  // sqrt(2) sin(pi/8)
+  localparam logic [POINT_W-1:0] POINT_16QAM_INNER = 11'd458;  // sqrt(2/10)
+  localparam logic [POINT_W-1:0] POINT_16QAM_OUTER = 11'd1374;  // 3 sqrt(2/10)
+  localparam logic signed [S_W-1:0] QAM_EDGE = 18'sd2590;  // 2/sqrt(10), outer above it
+  // sqrt(2) |a|^2 with three fraction bits
+  localparam logic signed [ERR_W-1:0] TARGET_UNIT = 18'sd5793;
+  localparam logic signed [ERR_W-1:0] TARGET_16QAM_INNER = 18'sd1159;
+  localparam logic signed [ERR_W-1:0] TARGET_16QAM_OUTER = 18'sd10427;
+
+  typedef enum logic [2:0] {
+    POINT_IS_QPSK,
+    POINT_IS_MAJOR,
+    POINT_IS_MINOR,
+    POINT_IS_INNER,
+    POINT_IS_OUTER
+  } point_e;
+
+  typedef struct packed {
+    point_e re;
+    point_e im;
+    logic signed [ERR_W-1:0] target;
+  } decision_t;
+
   logic signed [S_W-1:0] s_re_s6;
   logic signed [S_W-1:0] s_im_s6;
-  logic signed [S_W:0] costas;
-  logic [S_W:0] amp_sum;
+  logic [S_W-1:0] mag_re;
+  logic [S_W-1:0] mag_im;
+  logic steep;  // |v| > |u|
+  logic outer_re;
+  logic outer_im;
+  decision_t decision;
+
+  assign s_re_s6 = norm_s6.re;
+  assign s_im_s6 = norm_s6.im;
+  assign mag_re = unsigned'(s_re_s6[S_W-1] ? -s_re_s6 : s_re_s6);
+  assign mag_im = unsigned'(s_im_s6[S_W-1] ? -s_im_s6 : s_im_s6);
+  assign steep = mag_im > mag_re;
+  assign outer_re = s_re_s6 > QAM_EDGE || s_re_s6 < -QAM_EDGE;
+  assign outer_im = s_im_s6 > QAM_EDGE || s_im_s6 < -QAM_EDGE;
+
+  always_comb begin
+    case (tag_q[6].modulation)
+      MOD_8PSK: begin
+        decision.re = steep ? POINT_IS_MINOR : POINT_IS_MAJOR;
+        decision.im = steep ? POINT_IS_MAJOR : POINT_IS_MINOR;
+        decision.target = TARGET_UNIT;
+      end
+      MOD_16QAM: begin
+        decision.re = outer_re ? POINT_IS_OUTER : POINT_IS_INNER;
+        decision.im = outer_im ? POINT_IS_OUTER : POINT_IS_INNER;
+        decision.target = (outer_re && outer_im) ? TARGET_16QAM_OUTER :
+            (outer_re || outer_im) ? TARGET_UNIT : TARGET_16QAM_INNER;
+      end
+      default: begin
+        decision.re = POINT_IS_QPSK;
+        decision.im = POINT_IS_QPSK;
+        decision.target = TARGET_UNIT;
+      end
+    endcase
+  end
+
+  // STAGE 7: CONSTANT MULTIPLES
+  // Every multiple of both components is formed alongside the slicer's compares, and the
+  // decision only selects among them.
+  localparam int PROD_W = S_W + POINT_W;
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+
+  typedef struct packed {
+    prod_t unit;
+    prod_t major;
+    prod_t minor;
+    prod_t inner;
+    prod_t outer;
+  } multiples_t;
+
+  function automatic multiples_t multiples_of(logic signed [S_W-1:0] value);
+    multiples_t m;
+    m.unit  = prod_t'(value) <<< POINT_FRAC;
+    m.major = prod_t'(value) * prod_t'(POINT_8PSK_MAJOR);
+    m.minor = prod_t'(value) * prod_t'(POINT_8PSK_MINOR);
+    m.inner = prod_t'(value) * prod_t'(POINT_16QAM_INNER);
+    m.outer = prod_t'(value) * prod_t'(POINT_16QAM_OUTER);
+    return m;
+  endfunction
+
+  function automatic prod_t pick(multiples_t m, point_e point);
+    case (point)
+      POINT_IS_MAJOR: return m.major;
+      POINT_IS_MINOR: return m.minor;
+      POINT_IS_INNER: return m.inner;
+      POINT_IS_OUTER: return m.outer;
+      default: return m.unit;
+    endcase
+  endfunction
+
+  multiples_t re_multiples;
+  multiples_t im_multiples;
+
+  assign re_multiples = multiples_of(s_re_s6);
+  assign im_multiples = multiples_of(s_im_s6);
+
+  // STAGE 7: CARRIER, GAIN AND GARDNER NORMALIZATION
+  // With A = sqrt(2) a, the carrier error sqrt(2) Im(y a*) is v A_re - u A_im and the gain error
+  // sqrt(2) (|a|^2 - Re(y a*)) is the target less u A_re + v A_im. A component of A carries the
+  // sign of its own rail, so u A_re is |u| times the magnitude. Both sums round half up at the
+  // point scale, which is exact for QPSK.
+  localparam int SUM_W = PROD_W + 2;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  localparam sum_t POINT_HALF = sum_t'(1) <<< (POINT_FRAC - 1);
+  localparam int ERROR_W = SUM_W - POINT_FRAC + 1;
+
+  prod_t im_by_re;  // v times the magnitude of A_re
+  prod_t re_by_im;  // u times the magnitude of A_im
+  prod_t re_by_re;
+  prod_t im_by_im;
+  sum_t carrier_sum;
+  sum_t gain_sum;
+  logic signed [ERROR_W-1:0] carrier;
+  logic signed [ERROR_W-1:0] gain;
   logic signed [EN_W-1:0] gard_norm;
 
   function automatic logic signed [EN_W-1:0] shift_saturate(logic signed [2*Y_W+2:0] value,
@@ -154,12 +278,20 @@ module jh_loops_detect
     return EN_W'(wide);
   endfunction
 
-  assign s_re_s6 = norm_s6.re;
-  assign s_im_s6 = norm_s6.im;
-  assign costas = (s_re_s6[S_W-1] ? -(S_W + 1)'(s_im_s6) : (S_W + 1)'(s_im_s6)) -
-      (s_im_s6[S_W-1] ? -(S_W + 1)'(s_re_s6) : (S_W + 1)'(s_re_s6));
-  assign amp_sum = (S_W + 1)'(unsigned'(s_re_s6[S_W-1] ? -s_re_s6 : s_re_s6)) +
-      (S_W + 1)'(unsigned'(s_im_s6[S_W-1] ? -s_im_s6 : s_im_s6));
+  assign im_by_re = pick(im_multiples, decision.re);
+  assign re_by_im = pick(re_multiples, decision.im);
+  assign re_by_re = pick(re_multiples, decision.re);
+  assign im_by_im = pick(im_multiples, decision.im);
+
+  always_comb begin
+    carrier_sum = (s_re_s6[S_W-1] ? -sum_t'(im_by_re) : sum_t'(im_by_re)) -
+        (s_im_s6[S_W-1] ? -sum_t'(re_by_im) : sum_t'(re_by_im)) + POINT_HALF;
+    gain_sum = (s_re_s6[S_W-1] ? -sum_t'(re_by_re) : sum_t'(re_by_re)) +
+        (s_im_s6[S_W-1] ? -sum_t'(im_by_im) : sum_t'(im_by_im)) + POINT_HALF;
+    carrier = ERROR_W'(carrier_sum >>> POINT_FRAC);
+    gain = ERROR_W'(decision.target) - ERROR_W'(gain_sum >>> POINT_FRAC);
+  end
+
   assign gard_norm = shift_saturate(
       gard_sum_s6, gard_right_s6, gard_right_shift_s6, gard_left_shift_s6
   );
@@ -168,12 +300,16 @@ module jh_loops_detect
   logic signed [ERR_W-1:0] amp_err_s7;
   logic signed [ EN_W-1:0] gard_s7;
 
+  localparam logic signed [ERROR_W-1:0] CARRIER_MAX = ERROR_W'(16383);
+  localparam logic signed [ERROR_W-1:0] GAIN_MAX = ERROR_W'((1 << (ERR_W - 1)) - 1);
+
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
       // error in phase units is about twice the detector output at this scale
-      costas_s7 <= (costas > (S_W + 1)'(16383)) ? ERR_W'(32767) :
-          (costas < -(S_W + 1)'(16383)) ? -ERR_W'(32767) : ERR_W'(costas <<< 1);
-      amp_err_s7 <= AMP_TARGET - err_t'(signed'({1'b0, amp_sum}));
+      costas_s7 <= (carrier > CARRIER_MAX) ? ERR_W'(32767) :
+          (carrier < -CARRIER_MAX) ? -ERR_W'(32767) : ERR_W'(carrier <<< 1);
+      amp_err_s7 <= (gain > GAIN_MAX) ? ERR_W'(GAIN_MAX) :
+          (gain < -GAIN_MAX) ? -ERR_W'(GAIN_MAX) : ERR_W'(gain);
       gard_s7 <= gard_norm;
     end
   end

@@ -28,11 +28,15 @@ module jh_loops_engine
     input logic     [SLOT_W-1:0] plan_loops_arm_slot,
     input logic     [ LEN_W-1:0] plan_loops_arm_length,
     input jh_rate_e              plan_loops_arm_rate,
+    input engine_burst_t         plan_loops_arm_burst,
 
     input logic              plan_loops_release_valid,
     input logic [SLOT_W-1:0] plan_loops_release_slot,
 
+    // the gains table is read at arming, outside the engine
+    // verilator lint_off UNUSEDSIGNAL
     input jh_cfg_loops_t host_loops_cfg,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic         loops_demap_valid,
     output jh_symbol_t   loops_demap_symbol,
@@ -48,6 +52,8 @@ module jh_loops_engine
   // CONTEXT STATE
   logic [SLOTS-1:0][LEN_W-1:0] length_q;
   logic [SLOTS-1:0][RATE_W-1:0] rate_q;
+  engine_burst_t [SLOTS-1:0] burst_q;
+  jh_loop_gains_t [SLOTS-1:0] slot_gains;
 
   // SCHEDULER
   logic issue_valid;
@@ -82,14 +88,19 @@ module jh_loops_engine
       .pop_last(pop_last)
   );
 
-  // LENGTH AND RATE AT ARMING
+  // BURST SETTINGS AT ARMING
   always_ff @(posedge clk) begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
       if (plan_loops_arm_valid && plan_loops_arm_slot == SLOT_W'(s)) begin
         length_q[s] <= plan_loops_arm_length;
         rate_q[s]   <= plan_loops_arm_rate;
+        burst_q[s]  <= plan_loops_arm_burst;
       end
     end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) slot_gains[s] = burst_q[s].gains;
   end
 
   // VALID CHAIN
@@ -106,8 +117,12 @@ module jh_loops_engine
   assign arrival = tag_q[1].pad ? '0 : mf_engine_sample.data;
 
   logic [COUNT_W-1:0] symbol_index;
+  logic [COUNT_W-1:0] stage1_symbol;
+  logic [COUNT_W-1:0] stage2_symbol;
 
-  assign symbol_index = (pop_index - FIRST_DATA) >> 1;
+  assign symbol_index  = (pop_index - FIRST_DATA) >> 1;
+  assign stage1_symbol = burst_q[engine_mf_pop_slot].stage1_symbol;
+  assign stage2_symbol = burst_q[engine_mf_pop_slot].stage2_symbol;
 
   always_comb begin
     tag_in.slot   = engine_mf_pop_slot;
@@ -117,10 +132,11 @@ module jh_loops_engine
     tag_in.first  = pop_index == FIRST_DATA;
     tag_in.last   = pop_last;
     tag_in.pad    = issue_pad;
-    if (symbol_index < COUNT_W'(host_loops_cfg.stage_symbols[0])) tag_in.stage = 2'd0;
-    else if (symbol_index < COUNT_W'(host_loops_cfg.stage_symbols[1])) tag_in.stage = 2'd1;
+    if (symbol_index < stage1_symbol) tag_in.stage = 2'd0;
+    else if (symbol_index < stage2_symbol) tag_in.stage = 2'd1;
     else tag_in.stage = 2'd2;
-    tag_in.quad_close = symbol_index == COUNT_W'(host_loops_cfg.stage_symbols[0]);
+    tag_in.quad_close = symbol_index == stage1_symbol;
+    tag_in.modulation = burst_q[engine_mf_pop_slot].modulation;
   end
 
   always_ff @(posedge clk) begin
@@ -150,6 +166,7 @@ module jh_loops_engine
       .valid_q       (valid_q),
       .tag_q         (tag_q),
       .host_loops_cfg(host_loops_cfg),
+      .slot_gains    (slot_gains),
       .error_s7      (detect_update_error_s7),
       .theta_s0      (update_interp_theta_s0),
       .tau_s0        (update_interp_tau_s0),

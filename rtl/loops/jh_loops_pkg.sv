@@ -61,7 +61,16 @@ package jh_loops_pkg;
     logic pad;  // zero symbol after the feed has ended
     logic [1:0] stage;
     logic quad_close;  // first symbol after stage 0
+    jh_mod_e modulation;
   } engine_tag_t;
+
+  // A burst's loop settings, fixed at arming
+  typedef struct packed {
+    jh_mod_e modulation;
+    logic [ENGINE_COUNT_W-1:0] stage1_symbol;  // first data symbol of stage 1
+    logic [ENGINE_COUNT_W-1:0] stage2_symbol;
+    jh_loop_gains_t gains;  // stage 0 shifts
+  } engine_burst_t;
 
   typedef struct packed {
     logic signed [ENGINE_Y_W-1:0] im;
@@ -74,9 +83,9 @@ package jh_loops_pkg;
   } engine_s_t;
 
   typedef struct packed {
-    logic signed [ENGINE_ERR_W-1:0] costas;  // phase error, twice the detector output
+    logic signed [ENGINE_ERR_W-1:0] costas;  // carrier error, twice the detector output
     logic signed [ENGINE_ERR_W-1:0] quad;  // quadricorrelator error of stage 0 and its close
-    logic signed [ENGINE_ERR_W-1:0] amplitude;  // target less the symbol's magnitude sum
+    logic signed [ENGINE_ERR_W-1:0] amplitude;  // gain error
     logic signed [ENGINE_EN_W-1:0] gardner;  // normalized Gardner error
   } engine_error_t;
 

@@ -19,6 +19,7 @@ module jh_loops_update
     input engine_tag_t   [ENGINE_STAGES-1:0] tag_q,
     input jh_cfg_loops_t                     host_loops_cfg,
     // verilator lint_on UNUSEDSIGNAL
+    input jh_loop_gains_t [SLOTS_PER_PIPE-1:0] slot_gains,  // stage 0 shifts, fixed at arming
 
     input engine_error_t error_s7,
 
@@ -115,21 +116,29 @@ module jh_loops_update
   assign gexp_s4 = gexp_d[4];
   assign gexp_s5 = gexp_d[5];
 
-  // STAGE 8: LOOP TERMS
-  function automatic logic [4:0] stage_shift(logic [2:0][4:0] shifts, logic [1:0] stage);
-    case (stage)
-      2'd0: return shifts[0];
-      2'd1: return shifts[1];
-      default: return shifts[2];
-    endcase
+  // STAGE 7: SHIFTS OF THE SYMBOL'S STAGE
+  // Stage s adds s to the proportional shifts and the timing integral shift, and 2 s to the
+  // carrier integral shift. The shifts are formed a stage ahead of the shifters they drive.
+  function automatic logic [4:0] stage_shift(logic [4:0] base, logic [1:0] stage, logic twice);
+    logic [6:0] sum;
+    sum = 7'(base) + (twice ? 7'({stage, 1'b0}) : 7'(stage));
+    return (sum > 7'd31) ? 5'd31 : sum[4:0];
   endfunction
 
-  logic [4:0] carrier_kp;
-  logic [4:0] carrier_ki;
+  jh_loop_gains_t gains_s6;
+  logic [4:0] carrier_kp_s7;
+  logic [4:0] carrier_ki_s7;
 
-  assign carrier_kp = stage_shift(host_loops_cfg.carrier_kp_shift, tag_q[7].stage);
-  assign carrier_ki = stage_shift(host_loops_cfg.carrier_ki_shift, tag_q[7].stage);
+  assign gains_s6 = slot_gains[tag_q[6].slot];
 
+  always_ff @(posedge clk) begin
+    if (valid_q[6]) begin
+      carrier_kp_s7 <= stage_shift(gains_s6.carrier_kp, tag_q[6].stage, 1'b0);
+      carrier_ki_s7 <= stage_shift(gains_s6.carrier_ki, tag_q[6].stage, 1'b1);
+    end
+  end
+
+  // STAGE 8: LOOP TERMS
   logic signed [31:0] prop_s8;
   logic signed [31:0] integ_s8;
   logic signed [31:0] quad_s8;
@@ -163,8 +172,8 @@ module jh_loops_update
   logic [4:0] timing_kp;
   logic [4:0] timing_ki;
 
-  assign timing_kp = stage_shift(host_loops_cfg.timing_kp_shift, tag_q[6].stage);
-  assign timing_ki = stage_shift(host_loops_cfg.timing_ki_shift, tag_q[6].stage);
+  assign timing_kp = stage_shift(gains_s6.timing_kp, tag_q[6].stage, 1'b0);
+  assign timing_ki = stage_shift(gains_s6.timing_ki, tag_q[6].stage, 1'b0);
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
@@ -189,8 +198,8 @@ module jh_loops_update
     if (valid_q[7]) begin
       terr_prop_s8 <= terr_t'((round_t'(terr_prev_s7) + timing_kp_half_s7) >>> timing_kp_s7);
       terr_integ_s8 <= terr_t'((round_t'(terr_prev_s7) + timing_ki_half_s7) >>> timing_ki_s7);
-      prop_s8 <= apply_s7 ? 32'(((48'(error_s7.costas)) <<< 16) >>> carrier_kp) : 32'sd0;
-      integ_s8 <= apply_s7 ? 32'(((48'(error_s7.costas)) <<< 15) >>> carrier_ki) : 32'sd0;
+      prop_s8 <= apply_s7 ? 32'(((48'(error_s7.costas)) <<< 16) >>> carrier_kp_s7) : 32'sd0;
+      integ_s8 <= apply_s7 ? 32'(((48'(error_s7.costas)) <<< 15) >>> carrier_ki_s7) : 32'sd0;
       quad_s8 <= apply_s7 ? 32'(((48'(error_s7.quad)) <<< 15) >>> host_loops_cfg.quad_shift) : 32'sd0;
       gain_step_s8 <= (GM_W + 2)'(((32'(error_s7.amplitude)) <<< 2) >>> host_loops_cfg.gain_shift);
       for (int k = 0; k < GAIN_PARTS; k++) begin
