@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Wideband QPSK bursts at 125/48 samples per symbol with acquisition results for the loops."""
+"""Wideband bursts at 125/48 samples per symbol with acquisition results for the loops."""
 import argparse
 import math
 
@@ -32,36 +32,59 @@ CASES = {
     "stage_edges": dict(contexts=[(1, 3), (4, 6)], rounds=9, length=256, seed=23),
     # noiseless bursts over the full offset with exact acquisition results, for the symbol floor
     "floor": dict(contexts=[(7, s) for s in range(8)], rounds=1, length=800, seed=45),
-    # 20 dB bursts with a timing error from acquisition, timing gains that differ by stage
+    # 20 dB bursts with a timing error from acquisition, one length a round
     "timing_edges": dict(contexts=[(2, 5), (6, 0)], rounds=6, length=256, seed=31),
+    # every modulation at every rate, at plus and minus 10 percent offset
+    "modulations": dict(contexts=[(p, s) for p in range(8) for s in range(3)], rounds=1, length=400, seed=61),
+    # 16QAM bursts on the contexts of QPSK bursts 30 dB stronger
+    "strong_before": dict(contexts=[(1, 1), (3, 4), (5, 7), (7, 0)], rounds=2, length=500, seed=83),
+    # every length class and modulation, gains rows that differ, the table rewritten in flight
+    "classes": dict(contexts=[(p, s) for p in range(6) for s in (0, 5, 6)], rounds=1, length=0, seed=19),
 }
 
+MODULATIONS = 3
+BITS_PER_SYMBOL = [2, 3, 4]
+LENGTH_CLASSES = range(7, 13)
+# lengths a round of the stage and timing edge cases, every class and several remainders of
+# 3 Nd / 16
+EDGE_LENGTHS = [128, 235, 300, 517, 1029, 2113, 151, 4096, 259]
+
+
+def switch_symbols(length):
+    """First data symbols of stages 1 and 2."""
+    data_symbols = length - PREAMBLE_LEN
+    return 3 * data_symbols // 16, 3 * data_symbols // 4
+
+
+def point(modulation, label):
+    """Constellation point of a label, b0 in bit 0, at unit mean energy."""
+    b = [(label >> k) & 1 for k in range(4)]
+    if modulation == 0:
+        re, im = 1 / math.sqrt(2), 1 / math.sqrt(2)
+    elif modulation == 1:
+        major, minor = math.cos(math.pi / 8), math.sin(math.pi / 8)
+        re, im = (minor, major) if b[2] else (major, minor)
+    else:
+        re = (3 if b[2] else 1) / math.sqrt(10)
+        im = (3 if b[3] else 1) / math.sqrt(10)
+    return complex(re * (1 - 2 * b[0]), im * (1 - 2 * b[1]))
+
 # GAIN STAGE EDGES
-# In each round one stage carries a carrier proportional gain of one (shift 0) and the others
-# none (shift 31), with the same timing gains everywhere and the gain loop and quadricorrelator
-# off. The phase error then holds still until the update of the first symbol of the gained
-# stage, which the next symbol shows.
+# A stage 0 carrier proportional shift of 1 and no integral gain (shift 31, which stays 31 in
+# every stage), with the gain loop and quadricorrelator off. Each burst's carrier phase steps by
+# STAGE_JUMP on one side of each stage edge, on the last symbol of the stage before it in even
+# bursts and on the first symbol of the stage after it in odd ones. The part of the step that
+# the update of that symbol takes out tells its stage.
 STAGE_PHASE_ERROR = np.pi / 6
+STAGE_JUMP = np.pi / 6
 STAGE_TIMING = (0x0D << 16) | (0x13 << 24)
-STAGE_ON = STAGE_TIMING | (0x1F << 8)
-STAGE_OFF = STAGE_ON | 0x1F
+STAGE_GAINS = STAGE_TIMING | (0x1F << 8) | 0x01
 STAGE_MISC = 0x1F << 16
-# first symbols of stages 1 and 2, and the stage that carries the gain
-STAGE_ROUNDS = [
-    (20, 90, 1),
-    (20, 90, 2),
-    (0, 50, 1),
-    (0, 0, 2),
-    (0, 0, 1),
-    (60, 60, 1),
-    (60, 60, 2),
-    (40, 120, 0),
-    (30, 4095, 2),
-]
 
 
-def stage_of(symbol, first_one, first_two):
-    """Gain stage of data symbol n under LOOP_STAGE_SYMBOLS."""
+def stage_of(symbol, length):
+    """Gain stage of data symbol n."""
+    first_one, first_two = switch_symbols(length)
     if symbol >= first_two:
         return 2
     if symbol >= first_one:
@@ -69,50 +92,43 @@ def stage_of(symbol, first_one, first_two):
     return 0
 
 
-def stage_rounds(length):
-    """Register words of each round and the first data symbol whose phase error the gained stage
-    moves, -1 for none."""
-    data_symbols = length - PREAMBLE_LEN
-    rows = []
-    for first_one, first_two, gained in STAGE_ROUNDS:
-        words = [STAGE_ON if s == gained else STAGE_OFF for s in range(3)]
-        gained_symbols = [n for n in range(data_symbols) if stage_of(n, first_one, first_two) == gained]
-        moved = gained_symbols[0] + 1 if gained_symbols and gained_symbols[0] + 1 < data_symbols else -1
-        symbols = (first_two << 16) | first_one
-        rows.append(f"{symbols:x} {words[0]:x} {words[1]:x} {words[2]:x} {STAGE_MISC:x} {moved}")
-    return rows
+def stage_rounds(lengths):
+    """Gains row of each round, used for every row of the table, and LOOP_MISC."""
+    return [f"{STAGE_GAINS:x} {STAGE_MISC:x}" for _ in lengths]
+
+
+def jumps_of(number, length):
+    """Data symbols whose carrier phase first steps, one each side of the two edges."""
+    late = number % 2
+    return [edge - 1 + late for edge in switch_symbols(length)]
 
 
 # TIMING STAGE EDGES
-# Every stage has timing shifts of its own, three steps apart, and the carrier loop, gain loop and
-# quadricorrelator run at their reset settings. Acquisition leaves a tenth of a symbol of timing
-# error so that the Gardner error stays large enough to tell the stages' terms apart.
+# Timing shifts of stage 0 from the row, one step apart between stages, and the carrier loop,
+# gain loop and quadricorrelator at their reset settings. Acquisition leaves a tenth of a symbol
+# of timing error so that the Gardner error stays large enough to tell the stages' terms apart.
 TIMING_OFFSET_ERROR = 0.2  # output samples
-TIMING_WORDS = [
-    (0x0E << 24) | (0x06 << 16) | (0x09 << 8) | 0x04,
-    (0x11 << 24) | (0x09 << 16) | (0x0B << 8) | 0x05,
-    (0x14 << 24) | (0x0C << 16) | (0x0D << 8) | 0x06,
-]
+TIMING_GAINS = (0x0E << 24) | (0x06 << 16) | (0x09 << 8) | 0x04
 TIMING_MISC = 0x0006_0106
-# first symbols of stages 1 and 2
-TIMING_ROUNDS = [
-    (20, 90),
-    (45, 131),
-    (60, 60),
-    (0, 70),
-    (33, 4095),
-    (100, 101),
-]
 
 
-def timing_rounds():
-    """Register words of each round, in the stage edge file's format with no phase move."""
-    rows = []
-    for first_one, first_two in TIMING_ROUNDS:
-        symbols = (first_two << 16) | first_one
-        words = " ".join(f"{w:x}" for w in TIMING_WORDS)
-        rows.append(f"{symbols:x} {words} {TIMING_MISC:x} -1")
-    return rows
+def timing_rounds(lengths):
+    return [f"{TIMING_GAINS:x} {TIMING_MISC:x}" for _ in lengths]
+
+
+def integral_rounds(lengths):
+    """Rows of the carrier term case, set by its own generator."""
+    raise NotImplementedError("the carrier term rows come from gen_integral.py")
+
+
+# GAINS BY ROW
+# Every row of the classes case differs in all four shifts, each loop kept damped.
+def class_row(row):
+    carrier_kp = 3 + row % 3
+    carrier_ki = 2 * carrier_kp + 2 + (row // 3) % 2
+    timing_kp = 6 + row % 4
+    timing_ki = timing_kp + 9 + (row // 6)
+    return (timing_ki << 24) | (timing_kp << 16) | (carrier_ki << 8) | carrier_kp
 
 
 def rrc_pulse(t):
@@ -157,6 +173,21 @@ def draw(case, number, count, rng):
         esn0 = 20.0
         freq = rng.uniform(-0.02, 0.02)
         cls = 1
+    elif case == "modulations":
+        pull_in = False
+        esn0 = 20.0
+        freq = 0.1 * (1 if number % 2 == 0 else -1)
+        cls = 5
+    elif case == "strong_before":
+        pull_in = False
+        esn0 = 20.0 if first_round else 25.0
+        freq = rng.uniform(-0.1, 0.1)
+        cls = 6 if first_round else 7
+    elif case == "classes":
+        pull_in = False
+        esn0 = 20.0
+        freq = rng.uniform(-0.02, 0.02)
+        cls = 8
     elif case in ("stage_edges", "floor"):
         pull_in = False
         esn0 = math.inf
@@ -170,6 +201,24 @@ def draw(case, number, count, rng):
     return pull_in, esn0, freq, cls
 
 
+def burst_setup(case, number, count, length, rng):
+    """Length, modulation, rate and amplitude factor of a burst."""
+    modulation, rate, scale = 0, RATE, 1.0
+    if case in ("stage_edges", "timing_edges", "stage_integral"):
+        length = EDGE_LENGTHS[number // count]
+    elif case == "modulations":
+        modulation, rate = (number // 2) % MODULATIONS, number // (2 * MODULATIONS)
+    elif case == "strong_before":
+        # the first round 30 dB above the second, both at one level
+        modulation = 0 if number < count else 2
+        scale = 10 ** (30 / 20) if number < count else 1.0
+    elif case == "classes":
+        modulation = number // len(LENGTH_CLASSES)
+        cls = LENGTH_CLASSES[number % len(LENGTH_CLASSES)]
+        length = min(4096, int(rng.integers(1 << cls, 2 << cls)))
+    return length, modulation, rate, scale
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--case", default="mixed", choices=sorted(CASES))
@@ -177,27 +226,33 @@ def main():
     args = parser.parse_args()
     setup = CASES[args.case]
     rng = np.random.default_rng(setup["seed"])
-    length = setup["length"]
     contexts = setup["contexts"] * setup["rounds"]
     count = len(setup["contexts"])
     signs = np.array([-1.0 if (PREAMBLE >> k) & 1 else 1.0 for k in range(PREAMBLE_LEN)])
-    outputs = 2 * length - (2 * PREAMBLE_LEN - 12)
-    lines = [f"{len(contexts):x} {length:x} {count:x}"]
+    lines = [f"{len(contexts):x} {count:x}"]
+    lengths = []
     shared_start = int(rng.integers(200, 400))
     shared_offset = rng.uniform(-1.0, 1.0)
     shared_open = int(rng.integers(0, 16))
     for number, (pipe, slot) in enumerate(contexts):
+        length, modulation, rate, scale = burst_setup(args.case, number, count, setup["length"], rng)
+        if number % count == 0:
+            lengths.append(length)
+        outputs = 2 * length - (2 * PREAMBLE_LEN - 12)
         pull_in, esn0_db, freq, cls = draw(args.case, number, count, rng)
         phase = rng.uniform(-np.pi, np.pi)
         drift = rng.uniform(-2e-5, 2e-5)
         amp = AMP * 10 ** (rng.uniform(-2, 2) / 20)
+        if args.case == "strong_before":
+            amp = AMP * scale
         # true position of preamble symbol 0 in output samples, anywhere within half a symbol
         # open tick mod 16, which places select's RRC grid on the wideband samples
         if args.case == "peak":
             start, offset, open_low = shared_start, shared_offset, shared_open
         else:
             start, offset, open_low = int(rng.integers(200, 400)), rng.uniform(-1.0, 1.0), int(rng.integers(0, 16))
-        phi = 48 * open_low + 24  # 1/768 wideband sample, at 16 Msym/s
+        # 1/768 wideband sample, (48 open + 792) / D below 16 Msym/s, as the loops take it
+        phi = 48 * open_low + 24 if rate == 3 else (48 * open_low + 792) >> (3 - rate)
 
         # acquisition estimates with errors about three times their rms
         est_phase = phase + rng.uniform(-0.15, 0.15)
@@ -233,8 +288,11 @@ def main():
         feed = last_pos // SAMPLE_UNITS + WINDOW_LEAD + FLUSH - first + 1
         m = first + np.arange(feed)
 
-        data_bits = rng.integers(0, 4, length - PREAMBLE_LEN)
-        data = ((1 - 2 * (data_bits & 1)) + 1j * (1 - 2 * (data_bits >> 1))) / math.sqrt(2)
+        labels = rng.integers(0, 1 << BITS_PER_SYMBOL[modulation], length - PREAMBLE_LEN)
+        data = np.array([point(modulation, int(label)) for label in labels])
+        jumps = jumps_of(number, length) if args.case == "stage_edges" else []
+        for k, jump in enumerate(jumps):
+            data[jump:] *= np.exp(1j * STAGE_JUMP * (1 if k % 2 == 0 else -1))
         symbols = np.concatenate([signs * (1 + 1j) / math.sqrt(2), data])
         ref = (start + offset) * 125 / 96 + phi / 768  # preamble symbol 0 in wideband samples
         t = (m - ref) / SPS / (1 + drift)  # symbols since preamble symbol 0
@@ -255,26 +313,35 @@ def main():
         mant = min(4095, round(gain / 2**exponent * 2048))
         acq_phase = round(est_phase / (2 * np.pi) * 65536) % 65536
         acq_freq = round(est_freq / 2 * 2**32)
-        d = 8 >> RATE
+        d = 8 >> rate
         report = round(freq / 2 * 2**32 * 6 / (125 * d))
         report_tol = round(0.0005 / 2 * 2**32 * 6 / (125 * d))  # 0.05 percent of the symbol rate
         ctx = pipe * 8 + slot
+        jump_fields = (jumps + [length, length])[:2]  # the length for none
         head = [ctx, start, tau & 0x1FF, acq_phase, acq_freq & 0xFFFFFFFF, mant, exponent & 0x3F]
         head += [report & 0xFFFFFFFF, report_tol, cls, first, feed, open_low]
+        head += [length, modulation, rate] + jump_fields
         lines.append(" ".join(f"{v:x}" for v in head))
         re = np.clip(np.round(x.real), -(1 << 17), (1 << 17) - 1).astype(int)
         im = np.clip(np.round(x.imag), -(1 << 17), (1 << 17) - 1).astype(int)
         lines.append(" ".join(f"{(a & 0x3FFFF):x} {(b & 0x3FFFF):x}" for a, b in zip(re, im)))
-        lines.append(" ".join(f"{b:x}" for b in data_bits))
+        lines.append(" ".join(f"{b:x}" for b in labels))
     with open(f"{args.outdir}/bursts.txt", "w") as handle:
         handle.write("\n".join(lines) + "\n")
     if args.case == "stage_edges":
         with open(f"{args.outdir}/stages.txt", "w") as handle:
-            handle.write("\n".join(stage_rounds(length)) + "\n")
+            handle.write("\n".join(stage_rounds(lengths)) + "\n")
     if args.case == "timing_edges":
         with open(f"{args.outdir}/stages.txt", "w") as handle:
-            handle.write("\n".join(timing_rounds()) + "\n")
-    print(f"{args.case}: {len(contexts)} bursts of {length} symbols")
+            handle.write("\n".join(timing_rounds(lengths)) + "\n")
+    if args.case == "stage_integral":
+        with open(f"{args.outdir}/stages.txt", "w") as handle:
+            handle.write("\n".join(integral_rounds(lengths)) + "\n")
+    if args.case == "classes":
+        rows = [class_row(r) for r in range(MODULATIONS * len(LENGTH_CLASSES))]
+        with open(f"{args.outdir}/stages.txt", "w") as handle:
+            handle.write(" ".join(f"{w:x}" for w in rows) + f" {TIMING_MISC:x}\n")
+    print(f"{args.case}: {len(contexts)} bursts of {sorted(set(lengths))} symbols")
 
 
 if __name__ == "__main__":

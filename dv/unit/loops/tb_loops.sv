@@ -5,10 +5,10 @@ module tb_loops;
   localparam int MAX_BURSTS = 32;
   localparam int RESET_AFTER = 4000;  // cycles into the second round
   localparam int QUIET = 200;  // cycles checked for silence after the reset
-  localparam int MAX_SAMPLES = 4096;  // wideband samples of one burst
+  localparam int MAX_SAMPLES = 11000;  // wideband samples of one burst
   localparam int MAX_SYMBOLS = 4096;
   localparam int BACKLOG = 40;  // wideband samples waiting when a context starts
-  localparam int WIDE_PERIOD = 8;  // cycles per wideband sample at 16 Msym/s
+  localparam int WIDE_PERIOD = 8;  // cycles per wideband sample at 16 Msym/s, doubling per rate below
   localparam int SETTLE = 150;  // symbols before SER and MER are counted
   localparam real MER_MIN_HIGH = 18.5;  // dB, bursts at Es/N0 20 dB
   localparam real MER_MIN_LOW = 9.0;  // dB, bursts at Es/N0 10 dB
@@ -16,7 +16,8 @@ module tb_loops;
   localparam real MER_MIN_PULL = 22.0;  // dB, Es/N0 30 dB after large initial errors
   localparam real MER_MIN_OFFSET = 19.5;  // dB, pooled, Es/N0 20 dB at up to 10 percent offset
   localparam real MER_MIN_FLOOR = 45.0;  // dB, noiseless bursts, the symbol floor
-  localparam int WATCHDOG = 60000;
+  localparam real MER_MIN_AFTER_STRONG = 23.0;  // dB, 16QAM at Es/N0 25 dB
+  localparam int WATCHDOG = 60000;  // cycles, and 25 per wideband sample of the longest feed
   // feeds that end early, by burst and wideband samples missing from the end
   localparam int NUM_SHORT = 2;
   localparam int SHORT_BURST[NUM_SHORT] = '{3, 14};
@@ -27,10 +28,12 @@ module tb_loops;
   localparam longint STEP_UNITS = 128000;
   localparam longint TAU_UNITS = 1000;
   localparam int WINDOW_LEAD = 16;
-  // loop settings, the reset values of the loop registers
-  localparam logic [31:0] LOOP_STAGE_RESET[3] = '{32'h1107_0904, 32'h1208_0B05, 32'h1309_0D06};
-  localparam logic [31:0] LOOP_STAGE_SYMBOLS_RESET = 32'h0080_0020;
+  // loop settings, the reset value of LOOP_MISC and the placeholder row of every modulation and
+  // length class
+  localparam int GAIN_ROWS = LOOP_GAIN_MODS * LOOP_CLASSES;
+  localparam logic [31:0] LOOP_GAINS_ROW = 32'h1107_0904;
   localparam logic [31:0] LOOP_MISC_RESET = 32'h0006_0106;
+  localparam real UNIT_RAIL = 512.0;  // SYM_ONE
   localparam int MAX_ROUNDS = 16;
   localparam real STAGE_ERROR = 30.0;  // degrees of phase error from acquisition, +stage_edges
   localparam real STAGE_ERROR_TOL = 6.0;
@@ -80,16 +83,20 @@ module tb_loops;
 
   // BURSTS
   // acq_fields: ctx, start, tau, phase, freq, mantissa, exponent, report, tolerance, class,
-  // first wideband index, feed length, open tick mod 16
-  localparam int FIELDS = 13;
+  // first wideband index, feed length, open tick mod 16, burst length, modulation, rate, and two
+  // data symbols on which the carrier phase steps (the length for none)
+  localparam int FIELDS = 18;
   int num_bursts;
   int per_round;
-  int length;
+  int burst_length[MAX_BURSTS];
+  int burst_mod[MAX_BURSTS];
+  int burst_rate[MAX_BURSTS];
+  int wide_period[MAX_BURSTS];
   int burst_ctx[MAX_BURSTS];
   int acq_fields[MAX_BURSTS][FIELDS];
   logic [17:0] sample_re[MAX_BURSTS][MAX_SAMPLES];
   logic [17:0] sample_im[MAX_BURSTS][MAX_SAMPLES];
-  logic [1:0] data_bits[MAX_BURSTS][MAX_SYMBOLS];
+  logic [3:0] data_bits[MAX_BURSTS][MAX_SYMBOLS];  // labels, b0 in bit 0
   int burst_of_ctx[NUM_CTX];
 
   task automatic read_bursts(string path);
@@ -98,30 +105,36 @@ module tb_loops;
     int value;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    n = $fscanf(fd, "%h %h %h", num_bursts, length, per_round);
-    if (n != 3 || num_bursts > MAX_BURSTS || length > MAX_SYMBOLS) $fatal(1, "bad header");
+    n = $fscanf(fd, "%h %h", num_bursts, per_round);
+    if (n != 2 || num_bursts > MAX_BURSTS) $fatal(1, "bad header");
     for (int b = 0; b < num_bursts; b++) begin
       for (int f = 0; f < FIELDS; f++) begin
         n = $fscanf(fd, "%h", acq_fields[b][f]);
         if (n != 1) $fatal(1, "short burst header %0d", b);
       end
       burst_ctx[b] = acq_fields[b][0];
+      burst_length[b] = acq_fields[b][13];
+      burst_mod[b] = acq_fields[b][14];
+      burst_rate[b] = acq_fields[b][15];
+      wide_period[b] = WIDE_PERIOD << (3 - burst_rate[b]);
+      if (burst_length[b] > MAX_SYMBOLS || burst_mod[b] > 2 || burst_rate[b] > 3)
+        $fatal(1, "burst %0d: bad length, modulation or rate", b);
       if (acq_fields[b][11] > MAX_SAMPLES) $fatal(1, "burst %0d: feed too long", b);
       for (int i = 0; i < acq_fields[b][11]; i++) begin
         n = $fscanf(fd, "%h %h", sample_re[b][i], sample_im[b][i]);
         if (n != 2) $fatal(1, "short samples %0d", b);
       end
-      for (int i = 0; i < length - PREAMBLE_LEN; i++) begin
+      for (int i = 0; i < burst_length[b] - PREAMBLE_LEN; i++) begin
         n = $fscanf(fd, "%h", value);
         if (n != 1) $fatal(1, "short data %0d", b);
-        data_bits[b][i] = 2'(value);
+        data_bits[b][i] = 4'(value);
       end
     end
     $fclose(fd);
   endtask
 
   // HOLD BUFFER MODEL
-  // Wideband samples arrive at one per WIDE_PERIOD cycles after a backlog, as at 16 Msym/s.
+  // Wideband samples arrive at the burst's rate after a backlog, one per 8 cycles at 16 Msym/s.
   longint cycle = 0;
   longint start_cycle[MAX_BURSTS];
   int popped[MAX_BURSTS];
@@ -169,7 +182,7 @@ module tb_loops;
           pend_next[p].data.re = sample_re[b][popped[b]];
           pend_next[p].data.im = sample_im[b][popped[b]];
           if (popped[b] == stop_pops[b] - 1) begin
-            final_arrival[b] = start_cycle[b] + longint'((popped[b] - BACKLOG) * WIDE_PERIOD);
+            final_arrival[b] = start_cycle[b] + longint'((popped[b] - BACKLOG) * wide_period[b]);
             if (final_arrival[b] < start_cycle[b]) final_arrival[b] = start_cycle[b];
           end
           popped[b]++;
@@ -186,9 +199,9 @@ module tb_loops;
       // arrivals and backlog
       for (int b = 0; b < num_bursts; b++) begin
         if (started[b] && cycle >= start_cycle[b]) begin
-          automatic int arrived = BACKLOG + int'((cycle - start_cycle[b]) / WIDE_PERIOD);
+          automatic int arrived = BACKLOG + int'((cycle - start_cycle[b]) / wide_period[b]);
           available[b] = (arrived > feed[b]) ? feed[b] : arrived;
-          if (popped[b] > 0 && popped[b] < stop_pops[b] &&
+          if (burst_rate[b] == 3 && popped[b] > 0 && popped[b] < stop_pops[b] &&
               available[b] - popped[b] - BACKLOG > max_growth)
             max_growth = available[b] - popped[b] - BACKLOG;
         end
@@ -202,15 +215,17 @@ module tb_loops;
   int entries[MAX_BURSTS];
   bit marker[MAX_BURSTS];
 
-  // Select's RRC grid against the wideband samples at 16 Msym/s, in filter position units
+  // Select's RRC grid against the wideband samples, in filter position units, with the rounding
+  // of the loops below 16 Msym/s
   function automatic longint grid_offset(int b);
-    return longint'(48 * acq_fields[b][12] + 24) * (SAMPLE_UNITS / 768);
+    if (burst_rate[b] == 3) return longint'(48 * acq_fields[b][12] + 24) * (SAMPLE_UNITS / 768);
+    return longint'((48 * acq_fields[b][12] + 792) >> (3 - burst_rate[b])) * (SAMPLE_UNITS / 768);
   endfunction
 
   function automatic void count_entries(int b);
     longint tau = longint'(sext(acq_fields[b][2], TAU_W));
     longint final_index = longint'(acq_fields[b][10] + feed[b] - 1);
-    int total = 2 * length - (2 * PREAMBLE_LEN - 12);
+    int total = 2 * burst_length[b] - (2 * PREAMBLE_LEN - 12);
     entries[b] = 0;
     marker[b] = 1'b1;
     for (int k = 0; k < total; k++) begin
@@ -244,6 +259,8 @@ module tb_loops;
   real signal_power[MAX_BURSTS];
   real error_power[MAX_BURSTS];
   real class_signal[2] = '{0.0, 0.0};  // classes 3 and 4, pooled
+  real mod_signal[3] = '{0.0, 0.0, 0.0};  // class 5 by modulation, pooled
+  real mod_error[3] = '{0.0, 0.0, 0.0};
   real class_error[2] = '{0.0, 0.0};
 
   function automatic int sext(int value, int width);
@@ -266,16 +283,16 @@ module tb_loops;
           automatic real ideal_im;
           automatic real got_re = real'(sext(int'(sym.data.re), SYM_W));
           automatic real got_im = real'(sext(int'(sym.data.im), SYM_W));
-          automatic logic [1:0] decided;
+          automatic logic [3:0] decided;
           if (sym.ctx[5:3] != 3'(p)) begin
             $error("symbol of ctx %0d on pipe %0d", sym.ctx, p);
             errors++;
           end
-          if (sym.first != (n == 0) || sym.last != (n == length - PREAMBLE_LEN - 1)) begin
+          if (sym.first != (n == 0) || sym.last != (n == burst_length[b] - PREAMBLE_LEN - 1)) begin
             $error("ctx %0d symbol %0d: first %0d last %0d", sym.ctx, n, sym.first, sym.last);
             errors++;
           end
-          if (n >= length - PREAMBLE_LEN) begin
+          if (n >= burst_length[b] - PREAMBLE_LEN) begin
             $error("ctx %0d: symbol past the burst", sym.ctx);
             errors++;
           end else if (FIRST_DATA_SAMPLE + 2 * n == entries[b] && marker[b]) begin
@@ -289,9 +306,9 @@ module tb_loops;
             end
             padded[b]++;
           end else begin
-            ideal_re = data_bits[b][n][0] ? -362.039 : 362.039;
-            ideal_im = data_bits[b][n][1] ? -362.039 : 362.039;
-            decided  = {got_im < 0.0, got_re < 0.0};
+            ideal_re = ideal_rail(burst_mod[b], data_bits[b][n], 1'b0);
+            ideal_im = ideal_rail(burst_mod[b], data_bits[b][n], 1'b1);
+            decided  = decide(burst_mod[b], got_re, got_im);
             got_phase[b][n] = $atan2(got_im * ideal_re - got_re * ideal_im,
                                      got_re * ideal_re + got_im * ideal_im) * 180.0 / 3.14159265358979;
             if (n >= SETTLE) begin
@@ -324,35 +341,101 @@ module tb_loops;
     end
   end
 
-  // LOOP REGISTERS
-  // Register words as the host writes them, unpacked by the specification's fields
-  task automatic set_loop_registers(logic [31:0] stage_words[3], logic [31:0] symbols_word,
-                                    logic [31:0] misc_word);
-    for (int s = 0; s < 3; s++) begin
-      host_loops_cfg.carrier_kp_shift[s] = stage_words[s][4:0];
-      host_loops_cfg.carrier_ki_shift[s] = stage_words[s][12:8];
-      host_loops_cfg.timing_kp_shift[s]  = stage_words[s][20:16];
-      host_loops_cfg.timing_ki_shift[s]  = stage_words[s][28:24];
+  // CONSTELLATIONS
+  // Rails of a label's point at SYM_ONE, and the nearest point's label, as the specification's
+  // Modulations section gives them
+  function automatic real ideal_rail(int modulation, logic [3:0] label, bit quadrature);
+    automatic real major = UNIT_RAIL * $cos(3.14159265358979 / 8.0);
+    automatic real minor = UNIT_RAIL * $sin(3.14159265358979 / 8.0);
+    automatic real inner = UNIT_RAIL / $sqrt(10.0);
+    automatic real size;
+    case (modulation)
+      1: size = (label[2] ^ quadrature) ? minor : major;
+      2: size = label[quadrature ? 3 : 2] ? 3.0 * inner : inner;
+      default: size = UNIT_RAIL / $sqrt(2.0);
+    endcase
+    return label[quadrature] ? -size : size;
+  endfunction
+
+  function automatic logic [3:0] decide(int modulation, real re, real im);
+    automatic real boundary = 2.0 * UNIT_RAIL / $sqrt(10.0);
+    automatic real mag_re = (re < 0.0) ? -re : re;
+    automatic real mag_im = (im < 0.0) ? -im : im;
+    automatic logic [3:0] label = {2'b00, im < 0.0, re < 0.0};
+    if (modulation == 1) label[2] = mag_im > mag_re;
+    if (modulation == 2) begin
+      label[2] = mag_re > boundary;
+      label[3] = mag_im > boundary;
     end
-    host_loops_cfg.stage_symbols[0] = symbols_word[11:0];
-    host_loops_cfg.stage_symbols[1] = symbols_word[27:16];
+    return label;
+  endfunction
+
+  // LOOP REGISTERS
+  // LOOP_GAINS rows and LOOP_MISC as the host writes them, unpacked by the specification's fields
+  logic [31:0] current_rows[GAIN_ROWS];
+
+  task automatic set_loop_registers(logic [31:0] rows[GAIN_ROWS], logic [31:0] misc_word);
+    for (int r = 0; r < GAIN_ROWS; r++) begin
+      current_rows[r] = rows[r];
+      host_loops_cfg.gains[r/LOOP_CLASSES][r%LOOP_CLASSES].carrier_kp = rows[r][4:0];
+      host_loops_cfg.gains[r/LOOP_CLASSES][r%LOOP_CLASSES].carrier_ki = rows[r][12:8];
+      host_loops_cfg.gains[r/LOOP_CLASSES][r%LOOP_CLASSES].timing_kp  = rows[r][20:16];
+      host_loops_cfg.gains[r/LOOP_CLASSES][r%LOOP_CLASSES].timing_ki  = rows[r][28:24];
+    end
     host_loops_cfg.quad_shift = misc_word[4:0];
     host_loops_cfg.quad_enable = misc_word[8];
     host_loops_cfg.gain_shift = misc_word[20:16];
   endtask
 
+  task automatic set_all_rows(logic [31:0] row, logic [31:0] misc_word);
+    logic [31:0] rows[GAIN_ROWS];
+    for (int r = 0; r < GAIN_ROWS; r++) rows[r] = row;
+    set_loop_registers(rows, misc_word);
+  endtask
+
+  // STAGE RULE
+  // Data symbol n is in stage 0 below floor(3 Nd / 16), in stage 2 from floor(3 Nd / 4), and in
+  // stage 1 between, Nd being the data symbols of the burst. Stage s adds s to the proportional
+  // and timing integral shifts and 2 s to the carrier integral shift, up to 31.
+  logic [31:0] armed_row[MAX_BURSTS];  // gains row of each burst as it was armed
+
+  function automatic int switch_symbol(int b, int stage);
+    automatic int data_symbols = burst_length[b] - PREAMBLE_LEN;
+    return (stage == 1) ? (3 * data_symbols) / 16 : (3 * data_symbols) / 4;
+  endfunction
+
+  function automatic int stage_of_symbol(int b, int n);
+    if (n >= switch_symbol(b, 2)) return 2;
+    if (n >= switch_symbol(b, 1)) return 1;
+    return 0;
+  endfunction
+
+  // field 0 carrier kp, 1 carrier ki, 2 timing kp, 3 timing ki
+  function automatic int stage_shift(int b, int stage, int field);
+    automatic int base = int'((armed_row[b] >> (8 * field)) & 32'h1F);
+    automatic int shift = base + ((field == 1) ? 2 * stage : stage);
+    return (shift > 31) ? 31 : shift;
+  endfunction
+
+  function automatic int row_of(int b);
+    automatic int cls = 7;
+    while (cls < 12 && burst_length[b] >= (2 << cls)) cls++;
+    return burst_mod[b] * LOOP_CLASSES + cls - 7;
+  endfunction
+
   // GAIN STAGE EDGES
-  // With +stage_edges each round takes one line of stages.txt: LOOP_STAGE_SYMBOLS, LOOP_STAGE0
-  // to 2, LOOP_MISC, and the first data symbol whose phase error moves, -1 for none. Only one
-  // stage has a carrier gain, so the phase error from acquisition holds until that stage's first
-  // update.
+  // With +stage_edges each round takes one line of stages.txt, the gains row of every
+  // modulation and class and LOOP_MISC. Only the carrier proportional gain is on, so the phase
+  // error from acquisition first moves on symbol 1, and the part of a carrier phase step on
+  // symbol m that the update of m takes out, (phi(m) - phi(m + 1)) / sin(phi(m)), is
+  // 1.11 / 2^kp for the shift kp of m's stage. The steps lie on both sides of both stage edges.
   bit stage_edges;
   int stage_rounds;
-  logic [31:0] stage_symbols_word[MAX_ROUNDS];
-  logic [31:0] stage_word[MAX_ROUNDS][3];
+  logic [31:0] stage_row[MAX_ROUNDS];
   logic [31:0] stage_misc_word[MAX_ROUNDS];
-  int stage_moved[MAX_ROUNDS];
   real got_phase[MAX_BURSTS][MAX_SYMBOLS];  // degrees against the transmitted symbol
+  localparam real PROP_SLOPE = 1.1107;  // pi sqrt(2) / 4, phase taken out per unit sine at shift 0
+  localparam real STAGE_STEP_BAND = 1.4142;  // halfway to the neighbouring stages, by ratio
 
   task automatic read_stages(string path);
     int fd;
@@ -361,11 +444,8 @@ module tb_loops;
     if (fd == 0) $fatal(1, "cannot open %s", path);
     stage_rounds = 0;
     while (!$feof(fd) && stage_rounds < MAX_ROUNDS) begin
-      n = $fscanf(fd, "%h %h %h %h %h %d", stage_symbols_word[stage_rounds],
-                  stage_word[stage_rounds][0], stage_word[stage_rounds][1],
-                  stage_word[stage_rounds][2], stage_misc_word[stage_rounds],
-                  stage_moved[stage_rounds]);
-      if (n == 6) stage_rounds++;
+      n = $fscanf(fd, "%h %h", stage_row[stage_rounds], stage_misc_word[stage_rounds]);
+      if (n == 2) stage_rounds++;
       else if (n > 0) $fatal(1, "bad line %0d in %s", stage_rounds, path);
     end
     $fclose(fd);
@@ -391,23 +471,43 @@ module tb_loops;
       if (step > STAGE_STEP_MIN || step < -STAGE_STEP_MIN) moved = n;
       else if (magnitude(step) > still) still = magnitude(step);
     end
-    $display("ctx %0d round %0d: phase error %0.1f at symbol 0, steps up to %0.1f, first moved by %0.1f on symbol %0d, expected %0d",
-             burst_ctx[b], round, got_phase[b][0], still, (moved > 0) ? step : 0.0, moved,
-             stage_moved[round]);
+    $display("ctx %0d round %0d: phase error %0.1f at symbol 0, first moved by %0.1f on symbol %0d",
+             burst_ctx[b], round, got_phase[b][0], (moved > 0) ? step : 0.0, moved);
     if (magnitude(got_phase[b][0]) < STAGE_ERROR - STAGE_ERROR_TOL ||
         magnitude(got_phase[b][0]) > STAGE_ERROR + STAGE_ERROR_TOL) begin
       $error("ctx %0d round %0d: phase error %0.1f degrees at symbol 0", burst_ctx[b], round,
              got_phase[b][0]);
       errors++;
     end
-    if (moved != stage_moved[round]) begin
-      $error("ctx %0d round %0d: phase error first moved on symbol %0d, expected %0d",
-             burst_ctx[b], round, moved, stage_moved[round]);
-      errors++;
-    end else if (moved > 0 && magnitude(got_phase[b][moved]) >= magnitude(got_phase[b][moved-1])) begin
-      $error("ctx %0d round %0d: symbol %0d moved the phase error away from zero", burst_ctx[b],
+    if (moved != 1) begin
+      $error("ctx %0d round %0d: phase error first moved on symbol %0d, expected 1", burst_ctx[b],
              round, moved);
       errors++;
+    end
+    for (int j = 0; j < 2; j++) begin
+      automatic int m = acq_fields[b][16+j];
+      automatic int stage;
+      automatic real expected;
+      automatic real taken;
+      if (m + 1 >= real_symbols) begin
+        $error("ctx %0d round %0d: phase step %0d on symbol %0d past the symbols", burst_ctx[b],
+               round, j, m);
+        errors++;
+        continue;
+      end
+      stage = stage_of_symbol(b, m);
+      expected = PROP_SLOPE / real'(1 << stage_shift(b, stage, 0));
+      taken = wrap_degrees(got_phase[b][m] - got_phase[b][m+1]) /
+          ($sin(got_phase[b][m] * 3.14159265358979 / 180.0) * 180.0 / 3.14159265358979);
+      $display("ctx %0d round %0d: step on symbol %0d (stage %0d), phase %0.2f then %0.2f, taken %0.3f, stage %0d gives %0.3f",
+               burst_ctx[b], round, m, stage, got_phase[b][m], got_phase[b][m+1], taken, stage,
+               expected);
+      if (magnitude(got_phase[b][m]) < STAGE_ERROR - STAGE_ERROR_TOL ||
+          taken > expected * STAGE_STEP_BAND || taken < expected / STAGE_STEP_BAND) begin
+        $error("ctx %0d round %0d: symbol %0d took %0.3f of a %0.1f degree step, stage %0d gives %0.3f",
+               burst_ctx[b], round, m, taken, got_phase[b][m], stage, expected);
+        errors++;
+      end
     end
   endtask
 
@@ -478,14 +578,8 @@ module tb_loops;
   longint timing_tau[NUM_CTX];
   longint timing_drift[NUM_CTX];
 
-  function automatic int stage_of_symbol(int round, int n);
-    if (n >= int'(stage_symbols_word[round][27:16])) return 2;
-    if (n >= int'(stage_symbols_word[round][11:0])) return 1;
-    return 0;
-  endfunction
-
-  function automatic int timing_shift(int round, int stage, bit integral);
-    return integral ? int'(stage_word[round][stage][28:24]) : int'(stage_word[round][stage][20:16]);
+  function automatic int timing_shift(int b, int stage, bit integral);
+    return stage_shift(b, stage, integral ? 3 : 2);
   endfunction
 
   // A term is taken as the error shifted right by the given amount when it lies within half a
@@ -505,9 +599,9 @@ module tb_loops;
         if (probe_term_valid[p] && probe_term_update[p] && started[b] && burst_ctx[b] == ctx) begin
           automatic int round = b / per_round;
           automatic int n = (int'(probe_term_index[p]) - FIRST_DATA_SAMPLE) / 2;
-          automatic int stage = stage_of_symbol(round, n);
-          automatic int kp = timing_shift(round, stage, 1'b0);
-          automatic int ki = timing_shift(round, stage, 1'b1);
+          automatic int stage = stage_of_symbol(b, n);
+          automatic int kp = timing_shift(b, stage, 1'b0);
+          automatic int ki = timing_shift(b, stage, 1'b1);
           automatic longint error = probe_term_error[p];
           automatic int sides = 0;
           if (int'(probe_term_kp[p]) != kp || int'(probe_term_ki[p]) != ki) begin
@@ -523,10 +617,10 @@ module tb_loops;
           end
           // the stage across an edge on either side of this symbol
           for (int side = -1; side <= 1; side += 2) begin
-            automatic int other = stage_of_symbol(round, n + side);
-            if (n + side >= 0 && n + side < length - PREAMBLE_LEN && other != stage) begin
-              if (term_fits(probe_term_prop[p], error, timing_shift(round, other, 1'b0)) ||
-                  term_fits(probe_term_integ[p], error, timing_shift(round, other, 1'b1))) begin
+            automatic int other = stage_of_symbol(b, n + side);
+            if (n + side >= 0 && n + side < burst_length[b] - PREAMBLE_LEN && other != stage) begin
+              if (term_fits(probe_term_prop[p], error, timing_shift(b, other, 1'b0)) ||
+                  term_fits(probe_term_integ[p], error, timing_shift(b, other, 1'b1))) begin
                 $error("ctx %0d symbol %0d: Gardner error %0d does not tell stage %0d from stage %0d",
                        ctx, n, error, stage, other);
                 errors++;
@@ -565,11 +659,170 @@ module tb_loops;
     end
   end
 
+  // GAINS BY CLASS
+  // With +classes stages.txt holds the 18 LOOP_GAINS rows and LOOP_MISC on one line. Each
+  // burst is checked against the row it was armed with, and the table is rewritten once every
+  // burst is armed.
+  bit classes;
+  bit modulation_limit;  // +modulations, MER of every modulation at every rate
+  bit strong_before;  // +strong_before, 16QAM after a burst 30 dB stronger
+  logic [31:0] class_rows[GAIN_ROWS];
+
+  task automatic read_class_rows(string path);
+    int fd;
+    int n;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    for (int r = 0; r < GAIN_ROWS; r++) begin
+      n = $fscanf(fd, "%h", class_rows[r]);
+      if (n != 1) $fatal(1, "short row %0d in %s", r, path);
+    end
+    n = $fscanf(fd, "%h", stage_misc_word[0]);
+    if (n != 1) $fatal(1, "no LOOP_MISC in %s", path);
+    stage_rounds = 1;
+    $fclose(fd);
+  endtask
+
+  // CARRIER TERMS
+  // With +carrier_terms or +classes every update's carrier shifts must be those of its symbol's
+  // stage under the row the burst was armed with, its proportional and integral terms must be
+  // the carrier error shifted by them exactly, and the quadricorrelator must close on the first
+  // symbol of stage 1 alone. Where the carrier error is not zero, the terms on both sides of a
+  // stage edge must also differ from what the other side's shifts would give.
+  bit carrier_terms;
+  logic [NUM_PIPES-1:0] probe_carrier_valid;
+  logic [NUM_PIPES-1:0][SLOT_W-1:0] probe_carrier_slot;
+  logic [NUM_PIPES-1:0][LEN_W:0] probe_carrier_index;
+  logic [NUM_PIPES-1:0] probe_carrier_update;
+  logic [NUM_PIPES-1:0][1:0] probe_carrier_stage;
+  logic [NUM_PIPES-1:0] probe_carrier_close;
+  longint probe_carrier_error[NUM_PIPES];
+  logic [NUM_PIPES-1:0][4:0] probe_carrier_kp;
+  logic [NUM_PIPES-1:0][4:0] probe_carrier_ki;
+  longint probe_carrier_prop[NUM_PIPES];
+  longint probe_carrier_integ[NUM_PIPES];
+  int carrier_checked[MAX_BURSTS];
+  int carrier_resolved[MAX_BURSTS];  // edge sides told apart
+  int carrier_blind[MAX_BURSTS];  // edge sides with a zero carrier error, which nothing tells apart
+  int first_in_stage[MAX_BURSTS][3];  // first data symbol updated in each stage, -1 for none
+  int closes[MAX_BURSTS];
+  int close_symbol[MAX_BURSTS];
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_carrier_probe
+    logic [4:0] kp_held;
+    logic [4:0] ki_held;
+
+    always @(posedge clk) begin
+      if (u_dut.g_pipe[p].u_engine.valid_q[7]) begin
+        kp_held <= u_dut.g_pipe[p].u_engine.u_update.carrier_kp_s7;
+        ki_held <= u_dut.g_pipe[p].u_engine.u_update.carrier_ki_s7;
+      end
+    end
+
+    always_comb begin
+      probe_carrier_valid[p] = u_dut.g_pipe[p].u_engine.valid_q[8];
+      probe_carrier_slot[p] = u_dut.g_pipe[p].u_engine.tag_q[8].slot;
+      probe_carrier_index[p] = u_dut.g_pipe[p].u_engine.tag_q[8].index;
+      probe_carrier_update[p] = u_dut.g_pipe[p].u_engine.tag_q[8].update &&
+          !u_dut.g_pipe[p].u_engine.tag_q[8].pad;
+      probe_carrier_stage[p] = u_dut.g_pipe[p].u_engine.tag_q[8].stage;
+      probe_carrier_close[p] = u_dut.g_pipe[p].u_engine.tag_q[8].quad_close;
+      probe_carrier_error[p] = longint'(u_dut.g_pipe[p].u_engine.u_detect.costas_s8);
+      probe_carrier_kp[p] = kp_held;
+      probe_carrier_ki[p] = ki_held;
+      probe_carrier_prop[p] = longint'(u_dut.g_pipe[p].u_engine.u_update.prop_s8);
+      probe_carrier_integ[p] = longint'(u_dut.g_pipe[p].u_engine.u_update.integ_s8);
+    end
+  end
+
+  function automatic longint carrier_term(longint error, int shift, int scale);
+    return (error <<< scale) >>> shift;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && !quiet && carrier_terms) begin
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        automatic int ctx = p * SLOTS_PER_PIPE + int'(probe_carrier_slot[p]);
+        automatic int b = burst_of_ctx[ctx];
+        if (probe_carrier_valid[p] && probe_carrier_update[p] && started[b] && burst_ctx[b] == ctx) begin
+          automatic int n = (int'(probe_carrier_index[p]) - FIRST_DATA_SAMPLE) / 2;
+          automatic int stage = stage_of_symbol(b, n);
+          automatic int kp = stage_shift(b, stage, 0);
+          automatic int ki = stage_shift(b, stage, 1);
+          automatic longint error = probe_carrier_error[p];
+          if (int'(probe_carrier_stage[p]) != stage) begin
+            $error("ctx %0d symbol %0d: stage %0d, the rule gives %0d", ctx, n,
+                   probe_carrier_stage[p], stage);
+            errors++;
+          end
+          if (first_in_stage[b][probe_carrier_stage[p]] < 0)
+            first_in_stage[b][probe_carrier_stage[p]] = n;
+          if (probe_carrier_close[p]) begin
+            closes[b]++;
+            close_symbol[b] = n;
+          end
+          if (int'(probe_carrier_kp[p]) != kp || int'(probe_carrier_ki[p]) != ki) begin
+            $error("ctx %0d symbol %0d: carrier shifts %0d and %0d, stage %0d has %0d and %0d",
+                   ctx, n, probe_carrier_kp[p], probe_carrier_ki[p], stage, kp, ki);
+            errors++;
+          end
+          if (probe_carrier_prop[p] != carrier_term(error, kp, 16) ||
+              probe_carrier_integ[p] != carrier_term(error, ki, 15)) begin
+            $error("ctx %0d symbol %0d: carrier terms %0d and %0d from error %0d, stage %0d shifts %0d and %0d",
+                   ctx, n, probe_carrier_prop[p], probe_carrier_integ[p], error, stage, kp, ki);
+            errors++;
+          end
+          for (int side = -1; side <= 1; side += 2) begin
+            automatic int other = stage_of_symbol(b, n + side);
+            if (n + side >= 0 && n + side < burst_length[b] - PREAMBLE_LEN && other != stage) begin
+              if (error == 0) begin
+                carrier_blind[b]++;
+              end else if (probe_carrier_prop[p] == carrier_term(error, stage_shift(b, other, 0), 16) ||
+                           probe_carrier_integ[p] == carrier_term(error, stage_shift(b, other, 1), 15)) begin
+                $error("ctx %0d symbol %0d: carrier error %0d does not tell stage %0d from stage %0d",
+                       ctx, n, error, stage, other);
+                errors++;
+              end else begin
+                carrier_resolved[b]++;
+              end
+            end
+          end
+          carrier_checked[b]++;
+        end
+      end
+    end
+  end
+
+  task automatic check_carrier_terms(int b, int real_symbols);
+    automatic int edges = 0;
+    for (int n = 1; n < burst_length[b] - PREAMBLE_LEN; n++) begin
+      if (stage_of_symbol(b, n) != stage_of_symbol(b, n - 1)) edges++;
+    end
+    $display("ctx %0d: length %0d modulation %0d row %0d (%08h), stages from symbols 0, %0d, %0d seen, %0d and %0d by the rule, quadricorrelator closed %0d times on symbol %0d, %0d updates checked, %0d of %0d edge sides told apart, %0d with a zero error",
+             burst_ctx[b], burst_length[b], burst_mod[b], row_of(b), armed_row[b],
+             first_in_stage[b][1], first_in_stage[b][2], switch_symbol(b, 1), switch_symbol(b, 2),
+             closes[b], close_symbol[b], carrier_checked[b], carrier_resolved[b], 2 * edges,
+             carrier_blind[b]);
+    if (carrier_checked[b] != real_symbols || carrier_resolved[b] + carrier_blind[b] != 2 * edges ||
+        first_in_stage[b][0] != 0 || first_in_stage[b][1] != switch_symbol(b, 1) ||
+        first_in_stage[b][2] != switch_symbol(b, 2)) begin
+      $error("ctx %0d: %0d updates checked of %0d, %0d edge sides of %0d, stages from %0d and %0d",
+             burst_ctx[b], carrier_checked[b], real_symbols, carrier_resolved[b] + carrier_blind[b],
+             2 * edges, first_in_stage[b][1], first_in_stage[b][2]);
+      errors++;
+    end
+    if (closes[b] != 1 || close_symbol[b] != switch_symbol(b, 1)) begin
+      $error("ctx %0d: quadricorrelator closed %0d times, last on symbol %0d, expected once on %0d",
+             burst_ctx[b], closes[b], close_symbol[b], switch_symbol(b, 1));
+      errors++;
+    end
+  endtask
+
   task automatic check_timing_edges(int b, int real_symbols);
     automatic int round = b / per_round;
     automatic int edges = 0;
-    for (int n = 1; n < length - PREAMBLE_LEN; n++) begin
-      if (stage_of_symbol(round, n) != stage_of_symbol(round, n - 1)) edges++;
+    for (int n = 1; n < burst_length[b] - PREAMBLE_LEN; n++) begin
+      if (stage_of_symbol(b, n) != stage_of_symbol(b, n - 1)) edges++;
     end
     $display("ctx %0d round %0d: timing terms checked on %0d symbols, state on %0d, %0d stage edges, %0d sides resolved",
              burst_ctx[b], round, timing_checked[b], timing_followed[b], edges, timing_resolved[b]);
@@ -603,15 +856,23 @@ module tb_loops;
       timing_resolved[b] = 0;
       timing_followed[b] = 0;
       timing_pending[burst_ctx[b]] = 1'b0;
+      carrier_checked[b] = 0;
+      carrier_resolved[b] = 0;
+      carrier_blind[b] = 0;
+      first_in_stage[b] = '{-1, -1, -1};
+      closes[b] = 0;
+      close_symbol[b] = -1;
     end
     for (int b = first; b < first + per_round; b++) begin
       @(posedge clk);
       #0.1;
       plan_all_arm_valid = 1'b1;
       plan_all_arm.ctx = CTX_W'(burst_ctx[b]);
-      plan_all_arm.entry.length = LEN_W'(length);
-      plan_all_arm.entry.rate = RATE_16M;
+      plan_all_arm.entry.length = LEN_W'(burst_length[b]);
+      plan_all_arm.entry.rate = jh_rate_e'(burst_rate[b]);
+      plan_all_arm.entry.modulation = jh_mod_e'(burst_mod[b]);
       plan_all_arm.open_tick = TICK_W'(acq_fields[b][12]);
+      armed_row[b] = current_rows[row_of(b)];
     end
     @(posedge clk);
     #0.1 plan_all_arm_valid = 1'b0;
@@ -638,7 +899,17 @@ module tb_loops;
   // A round runs until every burst has reported, or is cut by a reset after the given cycles.
   task automatic run_round(int round, int reset_after);
     int first = round * per_round;
+    int watchdog = WATCHDOG;
+    for (int b = first; b < first + per_round; b++) begin
+      if (WATCHDOG + 25 * feed[b] * wide_period[b] / WIDE_PERIOD > watchdog)
+        watchdog = WATCHDOG + 25 * feed[b] * wide_period[b] / WIDE_PERIOD;
+    end
     start_round(round);
+    if (classes) begin
+      // a table write after arming, which the bursts in flight must not take
+      for (int r = 0; r < GAIN_ROWS; r++) class_rows[r] = class_rows[(r+1)%GAIN_ROWS] ^ 32'h0303_0303;
+      set_loop_registers(class_rows, stage_misc_word[0]);
+    end
     fork
       begin
         automatic bit done = 1'b0;
@@ -652,7 +923,7 @@ module tb_loops;
         end
       end
       begin
-        repeat (WATCHDOG) @(posedge clk);
+        repeat (watchdog) @(posedge clk);
         $error("watchdog: round %0d did not finish", round);
         errors++;
       end
@@ -683,7 +954,7 @@ module tb_loops;
       for (int p = 0; p < NUM_PIPES; p++) begin
         if (loops_demap_valid[p] && loops_demap_symbol[p].last) begin
           automatic int b = burst_of_ctx[loops_demap_symbol[p].ctx];
-          if (entries[b] == 2 * length - (2 * PREAMBLE_LEN - 12) &&
+          if (entries[b] == 2 * burst_length[b] - (2 * PREAMBLE_LEN - 12) &&
               cycle - final_arrival[b] > worst_latency)
             worst_latency = cycle - final_arrival[b];
         end
@@ -737,9 +1008,15 @@ module tb_loops;
     offset_limit = $test$plusargs("offset_limit");
     stage_edges = $test$plusargs("stage_edges");
     timing_edges = $test$plusargs("timing_edges");
+    classes = $test$plusargs("classes");
+    carrier_terms = $test$plusargs("carrier_terms") || classes;
+    modulation_limit = $test$plusargs("modulations");
+    strong_before = $test$plusargs("strong_before");
     for (int i = 0; i < NUM_CTX; i++) burst_of_ctx[i] = 0;
     read_bursts({outdir, "/bursts.txt"});
-    if (stage_edges || timing_edges) begin
+    if (classes) begin
+      read_class_rows({outdir, "/stages.txt"});
+    end else if (stage_edges || timing_edges || carrier_terms) begin
       read_stages({outdir, "/stages.txt"});
       if (stage_rounds != num_bursts / per_round) $fatal(1, "%0d stage lines for %0d rounds",
                                                          stage_rounds, num_bursts / per_round);
@@ -787,7 +1064,8 @@ module tb_loops;
     plan_all_release_valid = 1'b0;
     plan_all_release_ctx = '0;
     host_loops_cfg = '0;
-    set_loop_registers(LOOP_STAGE_RESET, LOOP_STAGE_SYMBOLS_RESET, LOOP_MISC_RESET);
+    set_all_rows(LOOP_GAINS_ROW, LOOP_MISC_RESET);
+    if (classes) set_loop_registers(class_rows, stage_misc_word[0]);
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1'b1;
@@ -795,8 +1073,8 @@ module tb_loops;
     // rounds on the same contexts, each released before the next
     for (int round = 0; round < num_bursts / per_round; round++) begin
       if (round > 0) release_round(round - 1);
-      if (stage_edges || timing_edges) begin
-        set_loop_registers(stage_word[round], stage_symbols_word[round], stage_misc_word[round]);
+      if ((stage_edges || timing_edges || carrier_terms) && !classes) begin
+        set_all_rows(stage_row[round], stage_misc_word[round]);
       end
       if (round == 1 && reset_round) run_round(1, RESET_AFTER);
       run_round(round, 0);
@@ -814,13 +1092,14 @@ module tb_loops;
       automatic real ser;
       automatic int cls = acq_fields[b][9];
       automatic bit high = cls != 0;
-      for (int n = 0; n < length - PREAMBLE_LEN; n++) begin
+      for (int n = 0; n < burst_length[b] - PREAMBLE_LEN; n++) begin
         if (FIRST_DATA_SAMPLE + 2 * n < entries[b]) real_symbols++;
         else if (FIRST_DATA_SAMPLE + 2 * n > entries[b] || !marker[b]) owed_pads++;
       end
       counted = real_symbols - SETTLE;
       if (stage_edges) check_stage_edge(b, real_symbols);
       if (timing_edges) check_timing_edges(b, real_symbols);
+      if (carrier_terms) check_carrier_terms(b, real_symbols);
       ser = real'(symbol_errors[b]) / real'(counted);
       $display("ctx %0d: %0d symbols, %0d zero padded, SER %f, MER %0.2f dB", burst_ctx[b],
                symbols[b], padded[b], ser, mer);
@@ -831,7 +1110,7 @@ module tb_loops;
         $error("ctx %0d: %0d padded symbols, expected %0d", burst_ctx[b], padded[b], owed_pads);
         errors++;
       end
-      if (symbols[b] != length - PREAMBLE_LEN || lasts[b] != 1 || reports[b] != 1) begin
+      if (symbols[b] != burst_length[b] - PREAMBLE_LEN || lasts[b] != 1 || reports[b] != 1) begin
         $error("ctx %0d: %0d symbols, %0d last, %0d reports", burst_ctx[b], symbols[b], lasts[b],
                reports[b]);
         errors++;
@@ -853,7 +1132,21 @@ module tb_loops;
                MER_MIN_FLOOR);
         errors++;
       end
-      if (cls >= 3) begin
+      if (modulation_limit && mer < MER_MIN_HIGH) begin
+        $error("ctx %0d: modulation %0d rate %0d MER %0.2f dB at Es/N0 20 dB, below %0.1f dB",
+               burst_ctx[b], burst_mod[b], burst_rate[b], mer, MER_MIN_HIGH);
+        errors++;
+      end
+      if (strong_before && cls == 7 && mer < MER_MIN_AFTER_STRONG) begin
+        $error("ctx %0d: 16QAM MER %0.2f dB at Es/N0 25 dB after a burst 30 dB stronger, below %0.1f dB",
+               burst_ctx[b], mer, MER_MIN_AFTER_STRONG);
+        errors++;
+      end
+      if (cls == 5) begin
+        mod_signal[burst_mod[b]] += signal_power[b];
+        mod_error[burst_mod[b]] += error_power[b];
+      end
+      if (cls >= 3 && cls <= 4) begin
         class_signal[cls-3] += signal_power[b];
         class_error[cls-3] += error_power[b];
       end
@@ -867,6 +1160,18 @@ module tb_loops;
                  pooled);
         if (class_signal[c] == 0.0 || pooled < MER_MIN_OFFSET) begin
           $error("pooled MER %0.2f dB at Es/N0 20 dB, below %0.1f dB", pooled, MER_MIN_OFFSET);
+          errors++;
+        end
+      end
+    end
+    // Every modulation at every rate, pooled as the offset limit is
+    if (modulation_limit) begin
+      for (int m = 0; m < 3; m++) begin
+        automatic real pooled = 10.0 * $log10(mod_signal[m] / (mod_error[m] + 1.0e-9));
+        $display("modulation %0d at 10%% offset, every rate: pooled MER %0.2f dB", m, pooled);
+        if (mod_signal[m] == 0.0 || pooled < MER_MIN_OFFSET) begin
+          $error("modulation %0d: pooled MER %0.2f dB at Es/N0 20 dB, below %0.1f dB", m, pooled,
+                 MER_MIN_OFFSET);
           errors++;
         end
       end
