@@ -19,6 +19,7 @@ module jh_loops_detect
 
     input engine_y_t                  sample,     // stage 2
     input engine_y_t                  sample_s3,
+    input engine_s_t                  norm_next,  // stage 6, before its register
     input engine_s_t                  norm_s6,
     input logic signed [UF_EXP_W-1:0] gexp_s5,
 
@@ -135,11 +136,12 @@ module jh_loops_detect
     end
   end
 
-  // STAGE 7: SLICER
+  // STAGE 6: SLICER
   // The normalized symbol y = u + j v has unit mean energy at 4,096. The slicer names the
   // nearest point a of the burst's modulation by the magnitudes of the components of sqrt(2) a,
   // in units of 1/1024, and the signs of u and v give their signs. A zero component counts
-  // as positive.
+  // as positive. The slicer and the constant multiples work on the normalized sample as it
+  // enters its register, so stage 7 only selects, adds and saturates.
   localparam int POINT_FRAC = 10;
   localparam int POINT_W = 11;
   localparam logic [POINT_W-1:0] POINT_8PSK_MAJOR = 11'd1338;  // sqrt(2) cos(pi/8)
@@ -163,56 +165,56 @@ module jh_loops_detect
   typedef struct packed {
     point_e re;
     point_e im;
-    logic signed [ERR_W-1:0] target;
   } decision_t;
 
-  logic signed [S_W-1:0] s_re_s6;
-  logic signed [S_W-1:0] s_im_s6;
+  logic signed [S_W-1:0] s_re_next;
+  logic signed [S_W-1:0] s_im_next;
   logic [S_W-1:0] mag_re;
   logic [S_W-1:0] mag_im;
   logic steep;  // |v| > |u|
   logic outer_re;
   logic outer_im;
   decision_t decision;
+  decision_t decision_s6;
+  logic signed [ERR_W-1:0] target;
 
-  assign s_re_s6 = norm_s6.re;
-  assign s_im_s6 = norm_s6.im;
-  assign mag_re = unsigned'(s_re_s6[S_W-1] ? -s_re_s6 : s_re_s6);
-  assign mag_im = unsigned'(s_im_s6[S_W-1] ? -s_im_s6 : s_im_s6);
+  assign s_re_next = norm_next.re;
+  assign s_im_next = norm_next.im;
+  assign mag_re = unsigned'(s_re_next[S_W-1] ? -s_re_next : s_re_next);
+  assign mag_im = unsigned'(s_im_next[S_W-1] ? -s_im_next : s_im_next);
   assign steep = mag_im > mag_re;
-  assign outer_re = s_re_s6 > QAM_EDGE || s_re_s6 < -QAM_EDGE;
-  assign outer_im = s_im_s6 > QAM_EDGE || s_im_s6 < -QAM_EDGE;
+  assign outer_re = s_re_next > QAM_EDGE || s_re_next < -QAM_EDGE;
+  assign outer_im = s_im_next > QAM_EDGE || s_im_next < -QAM_EDGE;
 
   always_comb begin
-    case (tag_q[6].modulation)
+    case (tag_q[5].modulation)
       MOD_8PSK: begin
         decision.re = steep ? POINT_IS_MINOR : POINT_IS_MAJOR;
         decision.im = steep ? POINT_IS_MAJOR : POINT_IS_MINOR;
-        decision.target = TARGET_UNIT;
+        target = TARGET_UNIT;
       end
       MOD_16QAM: begin
         decision.re = outer_re ? POINT_IS_OUTER : POINT_IS_INNER;
         decision.im = outer_im ? POINT_IS_OUTER : POINT_IS_INNER;
-        decision.target = (outer_re && outer_im) ? TARGET_16QAM_OUTER :
+        target = (outer_re && outer_im) ? TARGET_16QAM_OUTER :
             (outer_re || outer_im) ? TARGET_UNIT : TARGET_16QAM_INNER;
       end
       default: begin
         decision.re = POINT_IS_QPSK;
         decision.im = POINT_IS_QPSK;
-        decision.target = TARGET_UNIT;
+        target = TARGET_UNIT;
       end
     endcase
   end
 
-  // STAGE 7: CONSTANT MULTIPLES
-  // Every multiple of both components is formed alongside the slicer's compares, and the
-  // decision only selects among them.
+  // STAGE 6: CONSTANT MULTIPLES
+  // Every multiple of both components is formed alongside the slicer's compares, and stage 7
+  // selects among them by the decision.
   localparam int PROD_W = S_W + POINT_W;
 
   typedef logic signed [PROD_W-1:0] prod_t;
 
   typedef struct packed {
-    prod_t unit;
     prod_t major;
     prod_t minor;
     prod_t inner;
@@ -221,7 +223,6 @@ module jh_loops_detect
 
   function automatic multiples_t multiples_of(logic signed [S_W-1:0] value);
     multiples_t m;
-    m.unit  = prod_t'(value) <<< POINT_FRAC;
     m.major = prod_t'(value) * prod_t'(POINT_8PSK_MAJOR);
     m.minor = prod_t'(value) * prod_t'(POINT_8PSK_MINOR);
     m.inner = prod_t'(value) * prod_t'(POINT_16QAM_INNER);
@@ -229,43 +230,61 @@ module jh_loops_detect
     return m;
   endfunction
 
-  function automatic prod_t pick(multiples_t m, point_e point);
+  multiples_t re_multiples_s6;
+  multiples_t im_multiples_s6;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      decision_s6 <= decision;
+      re_multiples_s6 <= multiples_of(s_re_next);
+      im_multiples_s6 <= multiples_of(s_im_next);
+    end
+  end
+
+  // STAGE 6: CONSTANTS OF THE SUMS
+  // With A = sqrt(2) a, the carrier error sqrt(2) Im(y a*) is v A_re - u A_im and the gain error
+  // sqrt(2) (|a|^2 - Re(y a*)) is the target less u A_re + v A_im. A component of A takes the
+  // sign of its own rail. Each sum is formed at the point scale with its negations as inverted
+  // operands, so the carries of the negations, the rounding half and the gain target make one
+  // constant, known in stage 6. Both errors round half up, which is exact for QPSK.
+  localparam int SUM_W = PROD_W + 2;
+  localparam int ERROR_W = SUM_W - POINT_FRAC + 1;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  localparam sum_t POINT_HALF = sum_t'(1) <<< (POINT_FRAC - 1);
+
+  logic negative_re;
+  logic negative_im;
+  sum_t carrier_constant_s6;
+  sum_t gain_constant_s6;
+
+  assign negative_re = s_re_next[S_W-1];
+  assign negative_im = s_im_next[S_W-1];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      carrier_constant_s6 <= POINT_HALF + sum_t'(negative_re) + sum_t'(!negative_im);
+      gain_constant_s6 <= (sum_t'(target) <<< POINT_FRAC) + POINT_HALF +
+          sum_t'(!negative_re) + sum_t'(!negative_im);
+    end
+  end
+
+  // STAGE 7: CARRIER, GAIN AND GARDNER NORMALIZATION
+  function automatic prod_t pick(multiples_t m, logic signed [S_W-1:0] value, point_e point);
     case (point)
       POINT_IS_MAJOR: return m.major;
       POINT_IS_MINOR: return m.minor;
       POINT_IS_INNER: return m.inner;
       POINT_IS_OUTER: return m.outer;
-      default: return m.unit;
+      default: return prod_t'(value) <<< POINT_FRAC;
     endcase
   endfunction
 
-  multiples_t re_multiples;
-  multiples_t im_multiples;
-
-  assign re_multiples = multiples_of(s_re_s6);
-  assign im_multiples = multiples_of(s_im_s6);
-
-  // STAGE 7: CARRIER, GAIN AND GARDNER NORMALIZATION
-  // With A = sqrt(2) a, the carrier error sqrt(2) Im(y a*) is v A_re - u A_im and the gain error
-  // sqrt(2) (|a|^2 - Re(y a*)) is the target less u A_re + v A_im. A component of A carries the
-  // sign of its own rail, so u A_re is |u| times the magnitude. Both sums round half up at the
-  // point scale, which is exact for QPSK.
-  localparam int SUM_W = PROD_W + 2;
-
-  typedef logic signed [SUM_W-1:0] sum_t;
-
-  localparam sum_t POINT_HALF = sum_t'(1) <<< (POINT_FRAC - 1);
-  localparam int ERROR_W = SUM_W - POINT_FRAC + 1;
-
-  prod_t im_by_re;  // v times the magnitude of A_re
-  prod_t re_by_im;  // u times the magnitude of A_im
-  prod_t re_by_re;
-  prod_t im_by_im;
-  sum_t carrier_sum;
-  sum_t gain_sum;
-  logic signed [ERROR_W-1:0] carrier;
-  logic signed [ERROR_W-1:0] gain;
-  logic signed [EN_W-1:0] gard_norm;
+  // an operand, inverted where the sum takes its negative
+  function automatic sum_t operand(prod_t value, logic invert);
+    return invert ? ~sum_t'(value) : sum_t'(value);
+  endfunction
 
   function automatic logic signed [EN_W-1:0] shift_saturate(logic signed [2*Y_W+2:0] value,
                                                             logic right, logic [6:0] right_amount,
@@ -278,18 +297,35 @@ module jh_loops_detect
     return EN_W'(wide);
   endfunction
 
-  assign im_by_re = pick(im_multiples, decision.re);
-  assign re_by_im = pick(re_multiples, decision.im);
-  assign re_by_re = pick(re_multiples, decision.re);
-  assign im_by_im = pick(im_multiples, decision.im);
+  logic signed [S_W-1:0] s_re_s6;
+  logic signed [S_W-1:0] s_im_s6;
+  logic sign_re_s6;
+  logic sign_im_s6;
+  prod_t im_by_re;  // v times the magnitude of A_re
+  prod_t re_by_im;  // u times the magnitude of A_im
+  prod_t re_by_re;
+  prod_t im_by_im;
+  sum_t carrier_sum;
+  sum_t gain_sum;
+  logic signed [ERROR_W-1:0] carrier;
+  logic signed [ERROR_W-1:0] gain;
+  logic signed [EN_W-1:0] gard_norm;
+
+  assign s_re_s6 = norm_s6.re;
+  assign s_im_s6 = norm_s6.im;
+  assign sign_re_s6 = s_re_s6[S_W-1];
+  assign sign_im_s6 = s_im_s6[S_W-1];
+  assign im_by_re = pick(im_multiples_s6, s_im_s6, decision_s6.re);
+  assign re_by_im = pick(re_multiples_s6, s_re_s6, decision_s6.im);
+  assign re_by_re = pick(re_multiples_s6, s_re_s6, decision_s6.re);
+  assign im_by_im = pick(im_multiples_s6, s_im_s6, decision_s6.im);
 
   always_comb begin
-    carrier_sum = (s_re_s6[S_W-1] ? -sum_t'(im_by_re) : sum_t'(im_by_re)) -
-        (s_im_s6[S_W-1] ? -sum_t'(re_by_im) : sum_t'(re_by_im)) + POINT_HALF;
-    gain_sum = (s_re_s6[S_W-1] ? -sum_t'(re_by_re) : sum_t'(re_by_re)) +
-        (s_im_s6[S_W-1] ? -sum_t'(im_by_im) : sum_t'(im_by_im)) + POINT_HALF;
+    carrier_sum = operand(im_by_re, sign_re_s6) + operand(re_by_im, !sign_im_s6) +
+        carrier_constant_s6;
+    gain_sum = operand(re_by_re, !sign_re_s6) + operand(im_by_im, !sign_im_s6) + gain_constant_s6;
     carrier = ERROR_W'(carrier_sum >>> POINT_FRAC);
-    gain = ERROR_W'(decision.target) - ERROR_W'(gain_sum >>> POINT_FRAC);
+    gain = ERROR_W'(gain_sum >>> POINT_FRAC);
   end
 
   assign gard_norm = shift_saturate(

@@ -179,6 +179,7 @@ module jh_loops_engine
   // INTERPOLATOR AND ROTATOR
   engine_y_t interp_detect_sample;
   engine_y_t interp_detect_sample_s3;
+  engine_s_t interp_detect_norm_next;
   engine_s_t interp_detect_norm_s6;
 
   jh_loops_interp u_interp (
@@ -196,6 +197,7 @@ module jh_loops_engine
       .gexp_s4    (update_interp_gexp_s4),
       .sample     (interp_detect_sample),
       .sample_s3  (interp_detect_sample_s3),
+      .norm_next  (interp_detect_norm_next),
       .norm_s6    (interp_detect_norm_s6)
   );
 
@@ -211,6 +213,7 @@ module jh_loops_engine
       .quad_enable(host_loops_cfg.quad_enable),
       .sample     (interp_detect_sample),
       .sample_s3  (interp_detect_sample_s3),
+      .norm_next  (interp_detect_norm_next),
       .norm_s6    (interp_detect_norm_s6),
       .gexp_s5    (update_detect_gexp_s5),
       .error_s7   (detect_update_error_s7)

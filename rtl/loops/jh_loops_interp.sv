@@ -27,6 +27,7 @@ module jh_loops_interp
 
     output engine_y_t sample,     // interpolated sample in stage 2, before its register
     output engine_y_t sample_s3,
+    output engine_s_t norm_next,  // normalized sample in stage 6, before its register
     output engine_s_t norm_s6     // derotated sample scaled by the gain
 );
   localparam int unsigned SLOTS = SLOTS_PER_PIPE;
@@ -294,10 +295,13 @@ module jh_loops_interp
   assign z_re_shift = z_re_s5 >>> norm_shift_re_s5;
   assign z_im_shift = z_im_s5 >>> norm_shift_im_s5;
 
+  assign norm_next.re = saturate_s(z_re_shift);
+  assign norm_next.im = saturate_s(z_im_shift);
+
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
-      s_re_s6 <= saturate_s(z_re_shift);
-      s_im_s6 <= saturate_s(z_im_shift);
+      s_re_s6 <= norm_next.re;
+      s_im_s6 <= norm_next.im;
     end
   end
 
