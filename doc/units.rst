@@ -414,25 +414,120 @@ The filter pipeline, counted from the pop:
 The engine starts a context with its carrier NCO, carrier integrator and
 fine interpolator at zero, since the filter has removed acquisition's
 phase, frequency and fractional timing, and with the digital gain from
-acq's ``gain``. Gardner with basepoint slips, the carrier loop stages and
-the quadricorrelator run as before.
+acq's ``gain``. Gardner runs with basepoint slips. The fine interpolator
+has 8 taps and 256 phases, fitted over the band of the raised cosine, and
+the carrier NCO 2,048 phase steps.
+
+Each context takes three things from its arm command, one cycle after it:
+the modulation, the two switch symbols ``floor(3 Nd / 16)`` and
+``floor(3 Nd / 4)`` with ``Nd = length - 64``, formed as ``(Nd + 2 Nd) >> 4``
+and ``(Nd + 2 Nd) >> 2``, and the stage 0 shifts of the ``LOOP_GAINS`` row
+of its modulation and length class ``jh_pkg::length_class(length)``. The
+row is read from ``host_loops_cfg`` in the arm cycle, so a later write to
+the table leaves the bursts already armed as they were. Data symbol ``n``
+is in stage 0 while ``n`` is below the first switch symbol, in stage 2 from
+the second, and in stage 1 between. Stage ``s`` shifts by the row's carrier
+proportional shift plus ``s``, carrier integral shift plus ``2 s``, timing
+proportional shift plus ``s`` and timing integral shift plus ``s``, each
+held at 31 once the sum passes it. The quadricorrelator runs in stage 0,
+and the update of the first symbol of stage 1 takes its last term back
+out. The quadricorrelator and gain loop settings of ``LOOP_MISC`` are read
+at every update, so a write to them acts from the next one.
 
 Every modulation shares one pair of decision-directed detectors. With the
-normalized symbol ``y`` at unit mean energy and ``a`` the nearest point of
-the burst's modulation (Interface specification, Modulations), the carrier
-error is ``sqrt(2) Im(y a*)`` and the gain error is
+normalized symbol ``y = u + j v`` at unit mean energy and ``a`` the nearest
+point of the burst's modulation (Interface specification, Modulations), the
+carrier error is ``sqrt(2) Im(y a*)`` and the gain error is
 ``sqrt(2) (|a|^2 - Re(y a*))``. For QPSK these are exactly the modified
 Costas output ``sgn(u) v - sgn(v) u`` and the old magnitude-sum error
-``sqrt(2) - abs(u) - abs(v)``, so QPSK keeps its scaling, and the other
-two modulations get the same slope at lock, ``sqrt(2)`` per radian and per
-unit of gain, averaged over their points. The slicer compares the
+``sqrt(2) - abs(u) - abs(v)``, so QPSK keeps its scaling bit for bit, and
+the other two modulations get the same slope at lock, ``sqrt(2)`` per radian
+and per unit of gain, averaged over their points. The slicer compares the
 normalized symbol with constant thresholds, because the digital gain has
-already placed it at unit mean energy: the component signs for QPSK, the
-signs and ``abs(v) > abs(u)`` for 8PSK, and the signs and ``abs(u)`` or
-``abs(v)`` against ``2 / sqrt(10)`` for 16QAM. The fine interpolator has 8 taps and
-256 phases, fitted over the band of the raised cosine, and the carrier NCO
-2,048 phase steps. A context sees at most one sample per
-``LOOP_ISSUE_CYCLES`` cycles.
+already placed it at unit mean energy. It decides the magnitudes of the
+components of ``A = sqrt(2) a``, whose signs are those of ``u`` and ``v``
+(a zero component counts as positive):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 30 28
+
+   * - Modulation
+     - Slicer
+     - ``abs(A_re)``, ``abs(A_im)`` in 1/1024
+     - Gain target ``sqrt(2) |a|^2`` in 1/4,096
+   * - QPSK
+     - signs
+     - 1,024 and 1,024
+     - 5,793
+   * - 8PSK
+     - signs, ``abs(v) > abs(u)``
+     - 1,338 and 554 (``sqrt(2)`` times ``cos(pi / 8)`` and
+       ``sin(pi / 8)``), swapped where ``abs(v) > abs(u)``
+     - 5,793
+   * - 16QAM
+     - signs, ``abs(u)`` and ``abs(v)`` each above 2,590 (``2 / sqrt(10)``
+       in 1/4,096) for the outer level
+     - 458 (``sqrt(2 / 10)``) for the inner level and 1,374 for the outer,
+       each component on its own
+     - 1,159 with both components inner, 5,793 with one outer, 10,427
+       with both
+
+The normalized samples carry three fraction bits, so unit amplitude is
+4,096. The carrier error ``v A_re - u A_im`` and the gain error, the target
+less ``u A_re + v A_im``, are summed at the constants' scale of 1/1024 and
+rounded half up to the samples' scale, which is exact for QPSK. The carrier
+error is doubled and held to plus and minus 32,767 as before, and the gain
+error is held to plus and minus 131,071. Only the table above and the two
+sums would change for soft decisions.
+
+An update takes ``LOOP_ISSUE_CYCLES`` (10) cycles from the issue, in which
+the context's state is read, to the cycle in which its new state is
+written, so the context's next sample reads it with no bypass:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Step
+   * - 0
+     - issue, context state read, the sample's stage and the
+       quadricorrelator's close found from its data symbol against the
+       context's switch symbols
+   * - 1
+     - interpolator coefficients and window, carrier sine and cosine,
+       squared gain
+   * - 2
+     - tap products, gain times the carrier phasor
+   * - 3
+     - interpolated sample
+   * - 4
+     - derotation partial products, Gardner difference
+   * - 5
+     - derotated sample, Gardner partial products
+   * - 6
+     - normalized sample ``y`` (shifted by the gain exponent and
+       saturated), and from it the slicer's decision, the multiples of
+       ``u`` and ``v`` by the four constants of the table and the
+       constants of the two error sums (rounding half, negation carries,
+       gain target); Gardner sum
+   * - 7
+     - carrier and gain errors, each one sum of two multiples selected by
+       the decision and saturated; Gardner error normalized; shifts of the
+       sample's stage from the context's row; the symbol rounded to
+       ``SYM_W`` bits, leaving a cycle later
+   * - 8
+     - loop terms: carrier proportional and integral, quadricorrelator,
+       gain step, timing terms of the previous symbol's Gardner error,
+       Gardner error times the squared gain in parts
+   * - 9
+     - carrier phase and frequency, timing, drift and gain written
+   * - 10
+     - Gardner error written, read in cycle 7 of the context's next
+       on-time sample, which issues at least 20 cycles after this one
+
+A context sees at most one sample per ``LOOP_ISSUE_CYCLES`` cycles.
 
 Symbols leave on ``loops_demap_symbol[p]`` scaled so that unit symbol
 power is ``SYM_ONE``, flagged ``first`` and ``last``, one burst's
