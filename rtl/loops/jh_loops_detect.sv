@@ -20,7 +20,6 @@ module jh_loops_detect
     input engine_y_t                  sample,     // stage 2
     input engine_y_t                  sample_s3,
     input engine_s_t                  norm_next,  // stage 6, before its register
-    input engine_s_t                  norm_s6,
     input logic signed [UF_EXP_W-1:0] gexp_s5,
 
     output engine_error_t error_s7
@@ -141,13 +140,9 @@ module jh_loops_detect
   // nearest point a of the burst's modulation by the magnitudes of the components of sqrt(2) a,
   // in units of 1/1024, and the signs of u and v give their signs. A zero component counts
   // as positive. The slicer and the constant multiples work on the normalized sample as it
-  // enters its register, so stage 7 only selects, adds and saturates.
+  // enters its register, so stage 7 only adds and saturates.
   localparam int POINT_FRAC = 10;
-  localparam int POINT_W = 11;
-  localparam logic [POINT_W-1:0] POINT_8PSK_MAJOR = 11'd1338;  // sqrt(2) cos(pi/8)
-  localparam logic [POINT_W-1:0] POINT_8PSK_MINOR = 11'd554;  // sqrt(2) sin(pi/8)
-  localparam logic [POINT_W-1:0] POINT_16QAM_INNER = 11'd458;  // sqrt(2/10)
-  localparam logic [POINT_W-1:0] POINT_16QAM_OUTER = 11'd1374;  // 3 sqrt(2/10)
+  localparam int POINT_W = 11;  // 1,374 at most
   localparam logic signed [S_W-1:0] QAM_EDGE = 18'sd2590;  // 2/sqrt(10), outer above it
   // sqrt(2) |a|^2 with three fraction bits
   localparam logic signed [ERR_W-1:0] TARGET_UNIT = 18'sd5793;
@@ -155,11 +150,11 @@ module jh_loops_detect
   localparam logic signed [ERR_W-1:0] TARGET_16QAM_OUTER = 18'sd10427;
 
   typedef enum logic [2:0] {
-    POINT_IS_QPSK,
-    POINT_IS_MAJOR,
-    POINT_IS_MINOR,
-    POINT_IS_INNER,
-    POINT_IS_OUTER
+    POINT_IS_QPSK,   // 1
+    POINT_IS_MAJOR,  // sqrt(2) cos(pi/8)
+    POINT_IS_MINOR,  // sqrt(2) sin(pi/8)
+    POINT_IS_INNER,  // sqrt(2/10)
+    POINT_IS_OUTER   // 3 sqrt(2/10)
   } point_e;
 
   typedef struct packed {
@@ -175,7 +170,6 @@ module jh_loops_detect
   logic outer_re;
   logic outer_im;
   decision_t decision;
-  decision_t decision_s6;
   logic signed [ERR_W-1:0] target;
 
   assign s_re_next = norm_next.re;
@@ -207,46 +201,14 @@ module jh_loops_detect
     endcase
   end
 
-  // STAGE 6: CONSTANT MULTIPLES
-  // Every multiple of both components is formed alongside the slicer's compares, and stage 7
-  // selects among them by the decision.
-  localparam int PROD_W = S_W + POINT_W;
-
-  typedef logic signed [PROD_W-1:0] prod_t;
-
-  typedef struct packed {
-    prod_t major;
-    prod_t minor;
-    prod_t inner;
-    prod_t outer;
-  } multiples_t;
-
-  function automatic multiples_t multiples_of(logic signed [S_W-1:0] value);
-    multiples_t m;
-    m.major = prod_t'(value) * prod_t'(POINT_8PSK_MAJOR);
-    m.minor = prod_t'(value) * prod_t'(POINT_8PSK_MINOR);
-    m.inner = prod_t'(value) * prod_t'(POINT_16QAM_INNER);
-    m.outer = prod_t'(value) * prod_t'(POINT_16QAM_OUTER);
-    return m;
-  endfunction
-
-  multiples_t re_multiples_s6;
-  multiples_t im_multiples_s6;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      decision_s6 <= decision;
-      re_multiples_s6 <= multiples_of(s_re_next);
-      im_multiples_s6 <= multiples_of(s_im_next);
-    end
-  end
-
-  // STAGE 6: CONSTANTS OF THE SUMS
+  // STAGE 6: CARRY-SAVE MULTIPLES
   // With A = sqrt(2) a, the carrier error sqrt(2) Im(y a*) is v A_re - u A_im and the gain error
   // sqrt(2) (|a|^2 - Re(y a*)) is the target less u A_re + v A_im. A component of A takes the
-  // sign of its own rail. Each sum is formed at the point scale with its negations as inverted
-  // operands, so the carries of the negations, the rounding half and the gain target make one
-  // constant, known in stage 6. Both errors round half up, which is exact for QPSK.
+  // sign of its own rail. Each product of a component by a constant of the table is a sum of
+  // signed powers of two, kept in carry-save form, so stage 6 carries no carry chain behind the
+  // normalization. The decision selects the pairs and inverts those the sum takes negative. The
+  // ones of the inverted terms, the rounding half and the gain target make one constant.
+  localparam int PROD_W = S_W + POINT_W;
   localparam int SUM_W = PROD_W + 2;
   localparam int ERROR_W = SUM_W - POINT_FRAC + 1;
 
@@ -254,38 +216,108 @@ module jh_loops_detect
 
   localparam sum_t POINT_HALF = sum_t'(1) <<< (POINT_FRAC - 1);
 
-  logic negative_re;
-  logic negative_im;
-  sum_t carrier_constant_s6;
-  sum_t gain_constant_s6;
+  typedef struct packed {
+    sum_t sum;
+    sum_t carry;
+  } pair_t;
 
-  assign negative_re = s_re_next[S_W-1];
-  assign negative_im = s_im_next[S_W-1];
+  function automatic pair_t compress(sum_t a, sum_t b, sum_t c);
+    pair_t p;
+    p.sum   = a ^ b ^ c;
+    p.carry = ((a & b) | (a & c) | (b & c)) <<< 1;
+    return p;
+  endfunction
 
-  always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      carrier_constant_s6 <= POINT_HALF + sum_t'(negative_re) + sum_t'(!negative_im);
-      gain_constant_s6 <= (sum_t'(target) <<< POINT_FRAC) + POINT_HALF +
-          sum_t'(!negative_re) + sum_t'(!negative_im);
-    end
-  end
+  // A pair sums to its multiple less the count of its negative terms, each taken as the
+  // inverted term. All four pairs of a component are formed alongside the slicer's compares,
+  // which then only select among them.
+  typedef struct packed {
+    pair_t major;  // 1,338 = 1,024 + 256 + 64 - 8 + 2
+    pair_t minor;  // 554 = 512 + 32 + 8 + 2
+    pair_t inner;  // 458 = 512 - 64 + 8 + 2
+    pair_t outer;  // 1,374 = 1,024 + 256 + 64 + 32 - 2
+    pair_t unit;
+  } multiples_t;
 
-  // STAGE 7: CARRIER, GAIN AND GARDNER NORMALIZATION
-  function automatic prod_t pick(multiples_t m, logic signed [S_W-1:0] value, point_e point);
+  function automatic multiples_t multiples_of(sum_t x);
+    multiples_t m;
+    pair_t p;
+    p = compress(x <<< 10, x <<< 8, x <<< 6);
+    p = compress(p.sum, p.carry, ~(x <<< 3));
+    m.major = compress(p.sum, p.carry, x <<< 1);
+    p = compress(x <<< 9, x <<< 5, x <<< 3);
+    m.minor = compress(p.sum, p.carry, x <<< 1);
+    p = compress(x <<< 9, ~(x <<< 6), x <<< 3);
+    m.inner = compress(p.sum, p.carry, x <<< 1);
+    p = compress(x <<< 10, x <<< 8, x <<< 6);
+    p = compress(p.sum, p.carry, x <<< 5);
+    m.outer = compress(p.sum, p.carry, ~(x <<< 1));
+    m.unit.sum = x <<< POINT_FRAC;
+    m.unit.carry = '0;
+    return m;
+  endfunction
+
+  function automatic pair_t pick(multiples_t m, point_e point);
     case (point)
       POINT_IS_MAJOR: return m.major;
       POINT_IS_MINOR: return m.minor;
       POINT_IS_INNER: return m.inner;
       POINT_IS_OUTER: return m.outer;
-      default: return prod_t'(value) <<< POINT_FRAC;
+      default: return m.unit;
     endcase
   endfunction
 
-  // an operand, inverted where the sum takes its negative
-  function automatic sum_t operand(prod_t value, logic invert);
-    return invert ? ~sum_t'(value) : sum_t'(value);
+  function automatic sum_t negative_terms(point_e point);
+    return (point == POINT_IS_MAJOR || point == POINT_IS_INNER || point == POINT_IS_OUTER) ?
+        sum_t'(1) : sum_t'(0);
   endfunction
 
+  // the pair of a product, inverted where the sum takes its negative, and the constant it owes
+  function automatic pair_t operand(pair_t p, logic invert);
+    return invert ? '{sum: ~p.sum, carry: ~p.carry} : p;
+  endfunction
+
+  function automatic sum_t owed(point_e point, logic invert);
+    return invert ? sum_t'(2) - negative_terms(point) : negative_terms(point);
+  endfunction
+
+  logic negative_re;
+  logic negative_im;
+  multiples_t re_multiples;
+  multiples_t im_multiples;
+  pair_t [1:0] carrier_pairs;
+  pair_t [1:0] gain_pairs;
+  pair_t [1:0] carrier_operands_s6;
+  pair_t [1:0] gain_operands_s6;
+  sum_t carrier_constant_s6;
+  sum_t gain_constant_s6;
+
+  assign negative_re = s_re_next[S_W-1];
+  assign negative_im = s_im_next[S_W-1];
+  assign re_multiples = multiples_of(sum_t'(s_re_next));
+  assign im_multiples = multiples_of(sum_t'(s_im_next));
+
+  // v |A_re| and u |A_im| for the carrier, u |A_re| and v |A_im| for the gain
+  always_comb begin
+    carrier_pairs[0] = operand(pick(im_multiples, decision.re), negative_re);
+    carrier_pairs[1] = operand(pick(re_multiples, decision.im), !negative_im);
+    gain_pairs[0] = operand(pick(re_multiples, decision.re), !negative_re);
+    gain_pairs[1] = operand(pick(im_multiples, decision.im), !negative_im);
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      carrier_operands_s6 <= carrier_pairs;
+      gain_operands_s6 <= gain_pairs;
+      carrier_constant_s6 <= POINT_HALF + owed(decision.re, negative_re) +
+          owed(decision.im, !negative_im);
+      gain_constant_s6 <= (sum_t'(target) <<< POINT_FRAC) + POINT_HALF +
+          owed(decision.re, !negative_re) + owed(decision.im, !negative_im);
+    end
+  end
+
+  // STAGE 7: CARRIER, GAIN AND GARDNER NORMALIZATION
+  // Both errors round half up from the constants' scale, which is exact for QPSK.
   function automatic logic signed [EN_W-1:0] shift_saturate(logic signed [2*Y_W+2:0] value,
                                                             logic right, logic [6:0] right_amount,
                                                             logic [6:0] left_amount);
@@ -297,33 +329,17 @@ module jh_loops_detect
     return EN_W'(wide);
   endfunction
 
-  logic signed [S_W-1:0] s_re_s6;
-  logic signed [S_W-1:0] s_im_s6;
-  logic sign_re_s6;
-  logic sign_im_s6;
-  prod_t im_by_re;  // v times the magnitude of A_re
-  prod_t re_by_im;  // u times the magnitude of A_im
-  prod_t re_by_re;
-  prod_t im_by_im;
   sum_t carrier_sum;
   sum_t gain_sum;
   logic signed [ERROR_W-1:0] carrier;
   logic signed [ERROR_W-1:0] gain;
   logic signed [EN_W-1:0] gard_norm;
 
-  assign s_re_s6 = norm_s6.re;
-  assign s_im_s6 = norm_s6.im;
-  assign sign_re_s6 = s_re_s6[S_W-1];
-  assign sign_im_s6 = s_im_s6[S_W-1];
-  assign im_by_re = pick(im_multiples_s6, s_im_s6, decision_s6.re);
-  assign re_by_im = pick(re_multiples_s6, s_re_s6, decision_s6.im);
-  assign re_by_re = pick(re_multiples_s6, s_re_s6, decision_s6.re);
-  assign im_by_im = pick(im_multiples_s6, s_im_s6, decision_s6.im);
-
   always_comb begin
-    carrier_sum = operand(im_by_re, sign_re_s6) + operand(re_by_im, !sign_im_s6) +
-        carrier_constant_s6;
-    gain_sum = operand(re_by_re, !sign_re_s6) + operand(im_by_im, !sign_im_s6) + gain_constant_s6;
+    carrier_sum = carrier_operands_s6[0].sum + carrier_operands_s6[0].carry +
+        carrier_operands_s6[1].sum + carrier_operands_s6[1].carry + carrier_constant_s6;
+    gain_sum = gain_operands_s6[0].sum + gain_operands_s6[0].carry + gain_operands_s6[1].sum +
+        gain_operands_s6[1].carry + gain_constant_s6;
     carrier = ERROR_W'(carrier_sum >>> POINT_FRAC);
     gain = ERROR_W'(gain_sum >>> POINT_FRAC);
   end

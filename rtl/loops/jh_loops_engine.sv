@@ -214,7 +214,6 @@ module jh_loops_engine
       .sample     (interp_detect_sample),
       .sample_s3  (interp_detect_sample_s3),
       .norm_next  (interp_detect_norm_next),
-      .norm_s6    (interp_detect_norm_s6),
       .gexp_s5    (update_detect_gexp_s5),
       .error_s7   (detect_update_error_s7)
   );

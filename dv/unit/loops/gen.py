@@ -209,9 +209,10 @@ def burst_setup(case, number, count, length, rng):
     elif case == "modulations":
         modulation, rate = (number // 2) % MODULATIONS, number // (2 * MODULATIONS)
     elif case == "strong_before":
-        # the first round 30 dB above the second, both at one level
+        # the first round 12 dB above the usual level, inside the matched filter's range, and the
+        # second 30 dB below the first
         modulation = 0 if number < count else 2
-        scale = 10 ** (30 / 20) if number < count else 1.0
+        scale = 4.0 if number < count else 4.0 / 10 ** (30 / 20)
     elif case == "classes":
         modulation = number // len(LENGTH_CLASSES)
         cls = LENGTH_CLASSES[number % len(LENGTH_CLASSES)]

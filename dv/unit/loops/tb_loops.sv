@@ -1137,6 +1137,11 @@ module tb_loops;
                burst_ctx[b], burst_mod[b], burst_rate[b], mer, MER_MIN_HIGH);
         errors++;
       end
+      if (strong_before && cls == 6 && mer < MER_MIN_HIGH) begin
+        $error("ctx %0d: MER %0.2f dB at Es/N0 20 dB, below %0.1f dB", burst_ctx[b], mer,
+               MER_MIN_HIGH);
+        errors++;
+      end
       if (strong_before && cls == 7 && mer < MER_MIN_AFTER_STRONG) begin
         $error("ctx %0d: 16QAM MER %0.2f dB at Es/N0 25 dB after a burst 30 dB stronger, below %0.1f dB",
                burst_ctx[b], mer, MER_MIN_AFTER_STRONG);
