@@ -509,13 +509,14 @@ written, so the context's next sample reads it with no bypass:
    * - 6
      - normalized sample ``y`` (shifted by the gain exponent and
        saturated), and from it the slicer's decision, the multiples of
-       ``u`` and ``v`` by the four constants of the table and the
-       constants of the two error sums (rounding half, negation carries,
-       gain target); Gardner sum
+       ``u`` and ``v`` by the four constants of the table in carry-save
+       form, the pairs the decision selects (inverted where the sum takes
+       them negative), and the constant of each error sum (rounding half,
+       the ones of the inverted terms, gain target); Gardner sum
    * - 7
-     - carrier and gain errors, each one sum of two multiples selected by
-       the decision and saturated; Gardner error normalized; shifts of the
-       sample's stage from the context's row; the symbol rounded to
+     - carrier and gain errors, each the one carry chain of its two pairs
+       and constant, then saturated; Gardner error normalized; shifts of
+       the sample's stage from the context's row; the symbol rounded to
        ``SYM_W`` bits, leaving a cycle later
    * - 8
      - loop terms: carrier proportional and integral, quadricorrelator,
