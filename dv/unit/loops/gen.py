@@ -28,7 +28,8 @@ CASES = {
     "offset": dict(contexts=[(2, s) for s in range(8)] + [(6, 1), (6, 4)], rounds=2, length=800, seed=91),
     # eight contexts of one pipe with equal timing, all emitting in the same frames
     "peak": dict(contexts=[(3, s) for s in range(8)], rounds=1, length=1000, seed=5),
-    # noiseless bursts with a fixed phase error, one gain setting per round
+    # noiseless bursts with a fixed phase error and phase steps at the stage edges, one length a
+    # round
     "stage_edges": dict(contexts=[(1, 3), (4, 6)], rounds=9, length=256, seed=23),
     # noiseless bursts over the full offset with exact acquisition results, for the symbol floor
     "floor": dict(contexts=[(7, s) for s in range(8)], rounds=1, length=800, seed=45),
@@ -38,6 +39,8 @@ CASES = {
     "modulations": dict(contexts=[(p, s) for p in range(8) for s in range(3)], rounds=1, length=400, seed=61),
     # 16QAM bursts on the contexts of QPSK bursts 30 dB stronger
     "strong_before": dict(contexts=[(1, 1), (3, 4), (5, 7), (7, 0)], rounds=2, length=500, seed=83),
+    # 20 dB bursts of the stage edge lengths, every update's carrier terms checked
+    "stage_integral": dict(contexts=[(1, 3), (4, 6)], rounds=9, length=256, seed=29),
     # every length class and modulation, gains rows that differ, the table rewritten in flight
     "classes": dict(contexts=[(p, s) for p in range(6) for s in (0, 5, 6)], rounds=1, length=0, seed=19),
 }
@@ -68,6 +71,7 @@ def point(modulation, label):
         re = (3 if b[2] else 1) / math.sqrt(10)
         im = (3 if b[3] else 1) / math.sqrt(10)
     return complex(re * (1 - 2 * b[0]), im * (1 - 2 * b[1]))
+
 
 # GAIN STAGE EDGES
 # A stage 0 carrier proportional shift of 1 and no integral gain (shift 31, which stays 31 in
@@ -116,9 +120,16 @@ def timing_rounds(lengths):
     return [f"{TIMING_GAINS:x} {TIMING_MISC:x}" for _ in lengths]
 
 
+# CARRIER TERMS
+# Stage 0 carrier shifts of 2 and 5, so stages 1 and 2 take 3 and 7, then 4 and 9. The integral
+# term, two steps apart between stages, is told apart from its neighbours' by any carrier error
+# that is not zero.
+INTEGRAL_GAINS = STAGE_TIMING | (0x05 << 8) | 0x02
+INTEGRAL_MISC = 0x0006_0106
+
+
 def integral_rounds(lengths):
-    """Rows of the carrier term case, set by its own generator."""
-    raise NotImplementedError("the carrier term rows come from gen_integral.py")
+    return [f"{INTEGRAL_GAINS:x} {INTEGRAL_MISC:x}" for _ in lengths]
 
 
 # GAINS BY ROW
