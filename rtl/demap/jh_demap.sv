@@ -25,15 +25,17 @@ module jh_demap
 
   localparam int RECIP_W = 16;
   localparam int RECIP_INDEX_W = 7;
+  localparam int MODULATIONS = 3;
 
   // LLR SCALE FROM THE NOISE ESTIMATE
-  // The scale is 4 sqrt(2) / noise, kept as a table mantissa and the
-  // noise exponent; a noise mantissa without its leading one is taken as
-  // zero noise and saturates every LLR.
-  logic [RECIP_W-1:0] recip_value;
+  // The scale of each modulation over the noise is kept as a table mantissa
+  // and the noise exponent, and the lane takes the column of its context's
+  // modulation. A noise mantissa without its leading one is taken as zero
+  // noise and saturates every LLR.
+  logic [MODULATIONS-1:0][RECIP_W-1:0] recip_value;
   logic scale_valid_q;
   logic [CTX_W-1:0] scale_ctx_q;
-  logic [RECIP_W-1:0] scale_mant_q;
+  logic [MODULATIONS-1:0][RECIP_W-1:0] scale_mant_q;
   logic signed [UF_EXP_W-1:0] scale_exp_q;
   logic scale_saturate_q;
 
@@ -62,6 +64,7 @@ module jh_demap
   // CONTEXT ARMING
   logic arm_valid_q;
   logic [CTX_W-1:0] arm_ctx_q;
+  jh_mod_e arm_modulation_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,6 +77,7 @@ module jh_demap
   always_ff @(posedge clk) begin
     if (plan_all_arm_valid) begin
       arm_ctx_q <= plan_all_arm.ctx;
+      arm_modulation_q <= plan_all_arm.entry.modulation;
     end
   end
 
@@ -88,6 +92,7 @@ module jh_demap
         .loops_demap_symbol(loops_demap_symbol[2*lane+:2]),
         .arm_valid         (arm_valid_q),
         .arm_ctx           (arm_ctx_q),
+        .arm_modulation    (arm_modulation_q),
         .scale_valid       (scale_valid_q),
         .scale_ctx         (scale_ctx_q),
         .scale_mant        (scale_mant_q),

@@ -2,28 +2,32 @@
 module jh_demap_esn0
   import jh_pkg::*;
 #(
-    parameter int POWER_SUM_W = 36,
-    parameter int PROJ_SUM_W  = 25,
-    parameter int QUAD_SUM_W  = 26,
-    parameter int COUNT_W     = 13
+    parameter int POWER_SUM_W  = 37,
+    parameter int WEIGHT_SUM_W = 43,
+    parameter int REAL_SUM_W   = 39,
+    parameter int IMAG_SUM_W   = 39
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                          end_valid,
-    input logic        [      CTX_W-1:0] end_ctx,
-    input logic        [POWER_SUM_W-1:0] end_power_sum,
-    input logic        [ PROJ_SUM_W-1:0] end_proj_sum,
-    input logic signed [ QUAD_SUM_W-1:0] end_quad_sum,
-    input logic        [    COUNT_W-1:0] end_count,
+    input logic                           end_valid,
+    input logic        [       CTX_W-1:0] end_ctx,
+    input logic        [ POWER_SUM_W-1:0] end_power_sum,
+    input logic        [WEIGHT_SUM_W-1:0] end_weight_sum,
+    input logic        [  REAL_SUM_W-1:0] end_real_sum,
+    input logic signed [  IMAG_SUM_W-1:0] end_imag_sum,
 
     output logic          demap_report_valid,
     output jh_demap_end_t demap_report_end
 );
 
-  // Es/N0 is S / D with S = proj^2 + quad^2 and D = 2 N P - S, which a gain or phase error of
-  // the symbols leaves unchanged.
-  localparam int SUM_W = 2 * QUAD_SUM_W;
+  // Es/N0 is S / D with S = |sum y D*|^2 and D = sum |D|^2 sum |y|^2 - S, which a gain or phase
+  // error of the symbols leaves unchanged. Both terms are exact 78-bit integers, and D is never
+  // negative.
+  localparam int SUM_W = 78;
+  localparam int HALF_W = SUM_W / 2;
+  localparam int PART_W = 13;  // each square and the power product in three partial products
+  localparam int PARTS_W = 3 * PART_W;
   localparam int FRAC_W = 10;
   localparam int INDEX_W = 8;
   localparam int SUM_POS_W = $clog2(SUM_W);
@@ -36,7 +40,7 @@ module jh_demap_esn0
   localparam logic signed [PROD_W-1:0] DB_HALF = 1 <<< (DB_SHIFT - 1);
 
   // VALID AND CONTEXT
-  localparam int STAGES = 8;
+  localparam int STAGES = 7;
 
   logic [STAGES-1:0] valid_q;
   logic [STAGES-1:0][CTX_W-1:0] ctx_q;
@@ -56,109 +60,109 @@ module jh_demap_esn0
 
   logic ei_valid_q;
   logic ep_valid_q;
-  logic ea_valid_q;
   logic eb_valid_q;
   logic ec_valid_q;
   logic el_valid_q;
   logic eg_valid_q;
   logic ed_valid_q;
 
-  assign {ed_valid_q, eg_valid_q, el_valid_q, ec_valid_q, eb_valid_q, ea_valid_q, ep_valid_q,
-          ei_valid_q} = valid_q;
+  assign {ed_valid_q, eg_valid_q, el_valid_q, ec_valid_q, eb_valid_q, ep_valid_q, ei_valid_q} =
+      valid_q;
 
   // STAGE 1: SUMS IN
   // The sums arrive with the last symbol's accumulation still in front of them, so they are
   // registered before the multipliers.
   logic [POWER_SUM_W-1:0] ei_power_sum_q;
-  logic [PROJ_SUM_W-1:0] ei_proj_sum_q;
-  logic signed [QUAD_SUM_W-1:0] ei_quad_sum_q;
-  logic [COUNT_W-1:0] ei_count_q;
+  logic [WEIGHT_SUM_W-1:0] ei_weight_sum_q;
+  logic [REAL_SUM_W-1:0] ei_real_sum_q;
+  logic signed [IMAG_SUM_W-1:0] ei_imag_sum_q;
 
   always_ff @(posedge clk) begin
     if (end_valid) begin
-      ei_power_sum_q <= end_power_sum;
-      ei_proj_sum_q  <= end_proj_sum;
-      ei_quad_sum_q  <= end_quad_sum;
-      ei_count_q     <= end_count;
+      ei_power_sum_q  <= end_power_sum;
+      ei_weight_sum_q <= end_weight_sum;
+      ei_real_sum_q   <= end_real_sum;
+      ei_imag_sum_q   <= end_imag_sum;
     end
   end
 
   // STAGE 2: PARTIAL PRODUCTS
-  // Each square is split on its second operand into a high and a low part, and the power sum
-  // into three parts, so that no stage holds a whole wide multiplier.
-  localparam int PROJ_LO_W = PROJ_SUM_W / 2;
-  localparam int QUAD_LO_W = QUAD_SUM_W / 2;
-  localparam int POWER_PART_W = (POWER_SUM_W + 2) / 3;
+  // Each square and the power product is split on its second operand into three parts of
+  // PART_W bits, so that no stage holds a whole wide multiplier. The top part of the signed
+  // imaginary sum is signed, the others are not, and every partial product is kept in two's
+  // complement at the full width with its shift applied.
+  logic [PARTS_W-1:0] real_parts;
+  logic [PARTS_W-1:0] imag_parts;
+  logic [PARTS_W-1:0] power_parts;
+  logic [2:0][REAL_SUM_W+PART_W-1:0] real_prod;
+  logic [2:0][WEIGHT_SUM_W+PART_W-1:0] power_prod;
+  logic signed [IMAG_SUM_W+PART_W:0] imag_prod[3];
+  logic [2:0][SUM_W-1:0] ep_real_q;
+  logic [2:0][SUM_W-1:0] ep_imag_q;
+  logic [2:0][SUM_W-1:0] ep_power_q;
 
-  logic [SUM_W-1:0] ep_proj_hi_q;
-  logic [SUM_W-1:0] ep_proj_lo_q;
-  logic signed [SUM_W-1:0] ep_quad_hi_q;
-  logic signed [SUM_W-1:0] ep_quad_lo_q;
-  logic [SUM_W-1:0] ep_power_hi_q;
-  logic [SUM_W-1:0] ep_power_mid_q;
-  logic [SUM_W-1:0] ep_power_lo_q;
+  assign real_parts  = PARTS_W'(ei_real_sum_q);
+  assign imag_parts  = unsigned'(PARTS_W'(ei_imag_sum_q));
+  assign power_parts = PARTS_W'(ei_power_sum_q);
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      real_prod[k]  = ei_real_sum_q * real_parts[PART_W*k+:PART_W];
+      power_prod[k] = ei_weight_sum_q * power_parts[PART_W*k+:PART_W];
+    end
+    imag_prod[0] = ei_imag_sum_q * signed'({1'b0, imag_parts[PART_W-1:0]});
+    imag_prod[1] = ei_imag_sum_q * signed'({1'b0, imag_parts[2*PART_W-1:PART_W]});
+    imag_prod[2] = ei_imag_sum_q * signed'(imag_parts[PARTS_W-1:2*PART_W]);
+  end
 
   always_ff @(posedge clk) begin
     if (ei_valid_q) begin
-      ep_proj_hi_q   <= SUM_W'(ei_proj_sum_q) * SUM_W'(ei_proj_sum_q[PROJ_SUM_W-1:PROJ_LO_W]);
-      ep_proj_lo_q   <= SUM_W'(ei_proj_sum_q) * SUM_W'(ei_proj_sum_q[PROJ_LO_W-1:0]);
-      ep_quad_hi_q   <= SUM_W'(ei_quad_sum_q) * SUM_W'($signed(ei_quad_sum_q[QUAD_SUM_W-1:QUAD_LO_W]));
-      ep_quad_lo_q   <= SUM_W'(ei_quad_sum_q) * SUM_W'($signed({1'b0, ei_quad_sum_q[QUAD_LO_W-1:0]}));
-      ep_power_hi_q  <= SUM_W'(ei_count_q) * SUM_W'(ei_power_sum_q[POWER_SUM_W-1:2*POWER_PART_W]);
-      ep_power_mid_q <= SUM_W'(ei_count_q) * SUM_W'(ei_power_sum_q[2*POWER_PART_W-1:POWER_PART_W]);
-      ep_power_lo_q  <= SUM_W'(ei_count_q) * SUM_W'(ei_power_sum_q[POWER_PART_W-1:0]);
+      for (int k = 0; k < 3; k++) begin
+        ep_real_q[k]  <= SUM_W'(real_prod[k]) << (PART_W * k);
+        ep_power_q[k] <= SUM_W'(power_prod[k]) << (PART_W * k);
+        ep_imag_q[k]  <= unsigned'(SUM_W'(imag_prod[k])) << (PART_W * k);
+      end
     end
   end
 
-  // STAGE 3: SQUARES AND PRODUCT
-  logic [SUM_W-1:0] ea_proj_sq_q;
-  logic [SUM_W-1:0] ea_quad_sq_q;
-  logic [SUM_W-2:0] ea_count_power_q;  // twice the product still fits the terms
+  // STAGE 3: HALVES OF THE SIGNAL AND NOISE TERMS
+  // The terms are sums of the partial products, too long for one carry chain in a cycle, so the
+  // low and high halves are added apart, and the carries of the low halves (a borrow for the
+  // noise) join the high halves in the next stage.
+  logic [HALF_W+2:0] eb_signal_lo_q;
+  logic signed [HALF_W+3:0] eb_noise_lo_q;
+  logic [HALF_W-1:0] eb_signal_hi_q;
+  logic [HALF_W-1:0] eb_power_hi_q;
 
   always_ff @(posedge clk) begin
     if (ep_valid_q) begin
-      ea_proj_sq_q     <= (ep_proj_hi_q << PROJ_LO_W) + ep_proj_lo_q;
-      ea_quad_sq_q     <= unsigned'((ep_quad_hi_q <<< QUAD_LO_W) + ep_quad_lo_q);
-      ea_count_power_q <= (SUM_W - 1)'((ep_power_hi_q << (2 * POWER_PART_W))
-          + (ep_power_mid_q << POWER_PART_W) + ep_power_lo_q);
+      eb_signal_lo_q <= (HALF_W + 3)'(ep_real_q[0][HALF_W-1:0])
+          + (HALF_W + 3)'(ep_real_q[1][HALF_W-1:0]) + (HALF_W + 3)'(ep_real_q[2][HALF_W-1:0])
+          + (HALF_W + 3)'(ep_imag_q[0][HALF_W-1:0]) + (HALF_W + 3)'(ep_imag_q[1][HALF_W-1:0])
+          + (HALF_W + 3)'(ep_imag_q[2][HALF_W-1:0]);
+      eb_noise_lo_q <= signed'((HALF_W + 4)'(ep_power_q[0][HALF_W-1:0])
+          + (HALF_W + 4)'(ep_power_q[1][HALF_W-1:0]) + (HALF_W + 4)'(ep_power_q[2][HALF_W-1:0])
+          - (HALF_W + 4)'(ep_real_q[0][HALF_W-1:0]) - (HALF_W + 4)'(ep_real_q[1][HALF_W-1:0])
+          - (HALF_W + 4)'(ep_real_q[2][HALF_W-1:0]) - (HALF_W + 4)'(ep_imag_q[0][HALF_W-1:0])
+          - (HALF_W + 4)'(ep_imag_q[1][HALF_W-1:0]) - (HALF_W + 4)'(ep_imag_q[2][HALF_W-1:0]));
+      eb_signal_hi_q <= ep_real_q[0][SUM_W-1:HALF_W] + ep_real_q[1][SUM_W-1:HALF_W]
+          + ep_real_q[2][SUM_W-1:HALF_W] + ep_imag_q[0][SUM_W-1:HALF_W]
+          + ep_imag_q[1][SUM_W-1:HALF_W] + ep_imag_q[2][SUM_W-1:HALF_W];
+      eb_power_hi_q <= ep_power_q[0][SUM_W-1:HALF_W] + ep_power_q[1][SUM_W-1:HALF_W]
+          + ep_power_q[2][SUM_W-1:HALF_W];
     end
   end
 
-  // STAGE 4: LOW HALVES OF THE SIGNAL AND NOISE TERMS
-  // Both terms are 52-bit sums, too long for one carry chain in a cycle, so the low halves are
-  // added first and their carries (a borrow of up to two for the noise) join the high halves in
-  // the next stage.
-  localparam int HALF_W = SUM_W / 2;
-
-  logic [HALF_W:0] eb_signal_lo_q;
-  logic signed [HALF_W+1:0] eb_noise_lo_q;
-  logic [HALF_W-1:0] eb_proj_hi_q;
-  logic [HALF_W-1:0] eb_quad_hi_q;
-  logic [HALF_W-1:0] eb_twice_power_hi_q;
-
-  always_ff @(posedge clk) begin
-    if (ea_valid_q) begin
-      eb_signal_lo_q <= (HALF_W + 1)'(ea_proj_sq_q[HALF_W-1:0])
-          + (HALF_W + 1)'(ea_quad_sq_q[HALF_W-1:0]);
-      eb_noise_lo_q <= signed'((HALF_W + 2)'({ea_count_power_q[HALF_W-2:0], 1'b0}))
-          - signed'((HALF_W + 2)'(ea_proj_sq_q[HALF_W-1:0]))
-          - signed'((HALF_W + 2)'(ea_quad_sq_q[HALF_W-1:0]));
-      eb_proj_hi_q <= ea_proj_sq_q[SUM_W-1:HALF_W];
-      eb_quad_hi_q <= ea_quad_sq_q[SUM_W-1:HALF_W];
-      eb_twice_power_hi_q <= ea_count_power_q[SUM_W-2:HALF_W-1];
-    end
-  end
-
-  // STAGE 5: SIGNAL AND NOISE TERMS
+  // STAGE 4: SIGNAL AND NOISE TERMS
   logic [SUM_W-1:0] ec_signal_q;
   logic [SUM_W-1:0] ec_noise_q;
 
   always_ff @(posedge clk) begin
     if (eb_valid_q) begin
-      ec_signal_q <= {eb_proj_hi_q + eb_quad_hi_q + HALF_W'(eb_signal_lo_q[HALF_W]),
+      ec_signal_q <= {eb_signal_hi_q + HALF_W'(eb_signal_lo_q[HALF_W+2:HALF_W]),
                       eb_signal_lo_q[HALF_W-1:0]};
-      ec_noise_q <= {eb_twice_power_hi_q - eb_proj_hi_q - eb_quad_hi_q
-                         + unsigned'(HALF_W'(signed'(eb_noise_lo_q[HALF_W+1:HALF_W]))),
+      ec_noise_q <= {eb_power_hi_q - eb_signal_hi_q
+                         + unsigned'(HALF_W'(signed'(eb_noise_lo_q[HALF_W+3:HALF_W]))),
                      eb_noise_lo_q[HALF_W-1:0]};
     end
   end
@@ -170,7 +174,7 @@ module jh_demap_esn0
     end
   endfunction
 
-  // STAGE 6: LEADING ONES
+  // STAGE 5: LEADING ONES
   logic [SUM_W-1:0] el_noise_q;
   logic [SUM_W-1:0] el_signal_q;
   logic [SUM_POS_W-1:0] el_noise_pos_q;
@@ -185,7 +189,7 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 7: NORMALIZE, LOOK UP AND RATIO IN LOG2
+  // STAGE 6: NORMALIZE, LOOK UP AND RATIO IN LOG2
   logic signed [DIFF_W-1:0] eg_diff_q;
   logic [LOG_W-1:0] noise_log;
   logic [LOG_W-1:0] signal_log;
@@ -220,7 +224,7 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 8: DECIBELS
+  // STAGE 7: DECIBELS
   logic signed [PROD_W-1:0] ed_prod_q;
 
   always_ff @(posedge clk) begin
@@ -229,7 +233,7 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 9: ROUND
+  // STAGE 8: ROUND
   // Only the low bits of the rounded value can be set.
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [PROD_W-1:0] rounded;

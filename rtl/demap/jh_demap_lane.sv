@@ -12,9 +12,10 @@ module jh_demap_lane
 
     input logic                       arm_valid,
     input logic        [   CTX_W-1:0] arm_ctx,
+    input jh_mod_e                    arm_modulation,
     input logic                       scale_valid,
     input logic        [   CTX_W-1:0] scale_ctx,
-    input logic        [        15:0] scale_mant,
+    input logic        [   2:0][15:0] scale_mant,      // by modulation code
     input logic signed [UF_EXP_W-1:0] scale_exp,
     input logic                       scale_saturate,
 
@@ -30,19 +31,40 @@ module jh_demap_lane
   localparam int QUEUE_DEPTH = 16;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int SCALE_W = 16;
-  localparam int PROD_W = SYM_W + SCALE_W + 1;
   localparam int SHIFT_W = 7;
-  localparam int SHIFT_BASE = 22;  // 2^13 table scale and 2^9 of SYM_ONE
+  localparam int MAG_W = SYM_W;  // |re| and |im|, up to 2048
+  localparam logic [LLR_W-1:0] LLR_POS = LLR_W'(LLR_MAX);
+
+  // LLR arguments
+  // Each LLR is an unsigned argument times the context's scale, with the sign kept apart. The
+  // shift bases hold the table's power of two, the 2^9 of SYM_ONE and the argument's own
+  // fraction bits.
+  localparam int ARG_W = 19;
+  localparam int PROD_W = ARG_W + SCALE_W;
+  localparam int SHIFT_BASE_QPSK = 22;
+  localparam int SHIFT_BASE_8PSK = 30;
+  localparam int SHIFT_BASE_16QAM = 29;
+  localparam int PSK_COS = 169;  // 8PSK point in integers, 169 + 70j at pi/8 within 1.1e-5 rad
+  localparam int PSK_SIN = 70;
+  localparam int QAM_EDGE = 20724;  // 2 d SYM_ONE with six fraction bits, d = 1 / sqrt(10)
+
+  // Es/N0 decision terms
+  // The decisions are integer points: QPSK +-1 +-1j, 16QAM a + cj with a and c from +-1 and +-3,
+  // and 8PSK the sign and order changes of 33461 + 13860j, whose angle is pi/8 within 2.7e-10
+  // rad. The ratio does not depend on the points' scale.
+  localparam int ES_PSK_COS = 33461;
+  localparam int ES_PSK_SIN = 13860;
+  localparam longint ES_PSK_WEIGHT = longint'(ES_PSK_COS) * ES_PSK_COS
+      + longint'(ES_PSK_SIN) * ES_PSK_SIN;
+  localparam int WEIGHT_W = 31;  // |D|^2
+  localparam int REAL_W = 27;  // Re(y D*), never negative
+  localparam int IMAG_W = 27;  // Im(y D*) before its sign, signed
   localparam int SQUARE_W = 2 * SYM_W;
   localparam int POWER_W = SQUARE_W + 1;
-  localparam int PROJ_W = SYM_W + 1;  // |re| + |im|
-  localparam int QUAD_W = SYM_W + 2;  // signed quadrature part against the decision
   localparam int POWER_SUM_W = POWER_W + LEN_W - 1;
-  localparam int PROJ_SUM_W = PROJ_W + LEN_W - 1;
-  localparam int QUAD_SUM_W = QUAD_W + LEN_W - 1;
-  localparam int COUNT_W = LEN_W;
-  localparam logic [LLR_W-1:0] LLR_POS = LLR_W'(LLR_MAX);
-  localparam logic [LLR_W-1:0] LLR_NEG = LLR_W'(-LLR_MAX);
+  localparam int WEIGHT_SUM_W = WEIGHT_W + LEN_W - 1;
+  localparam int REAL_SUM_W = REAL_W + LEN_W - 1;
+  localparam int IMAG_SUM_W = IMAG_W + LEN_W - 1;
 
   // SYMBOL QUEUE
   // Both pipes of the lane may deliver in one cycle, and one symbol leaves
@@ -81,33 +103,67 @@ module jh_demap_lane
     end
   end
 
-  // PER-CONTEXT SCALE
+  // PER-CONTEXT MODULATION AND SCALE
+  // The modulation is taken at arming, and the scale column of that
+  // modulation when acquisition's noise arrives later in the burst.
+  jh_mod_e [LANE_CTX-1:0] modulation_q;
   logic [LANE_CTX-1:0][SCALE_W-1:0] scale_mant_q;
   logic [LANE_CTX-1:0][UF_EXP_W-1:0] scale_exp_q;
   logic [LANE_CTX-1:0] scale_saturate_q;
+  logic arm_write;
   logic scale_write;
+  logic [LANE_CTX_W-1:0] scale_slot;
+  jh_mod_e scale_modulation;
 
+  assign arm_write = arm_valid && (arm_ctx[CTX_W-1:LANE_CTX_W] == LANE_ID);
   assign scale_write = scale_valid && (scale_ctx[CTX_W-1:LANE_CTX_W] == LANE_ID);
+  assign scale_slot = scale_ctx[LANE_CTX_W-1:0];
+  // An arm of the same context in the same cycle is taken ahead of the stored code.
+  assign scale_modulation = arm_write && arm_ctx[LANE_CTX_W-1:0] == scale_slot ? arm_modulation
+      : modulation_q[scale_slot];
 
-  always_ff @(posedge clk) begin
-    if (scale_write) begin
-      scale_mant_q[scale_ctx[LANE_CTX_W-1:0]]     <= scale_mant;
-      scale_exp_q[scale_ctx[LANE_CTX_W-1:0]]      <= unsigned'(scale_exp);
-      scale_saturate_q[scale_ctx[LANE_CTX_W-1:0]] <= scale_saturate;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      modulation_q <= {LANE_CTX{MOD_QPSK}};
+    end else if (arm_write) begin
+      modulation_q[arm_ctx[LANE_CTX_W-1:0]] <= arm_modulation;
     end
   end
 
-  // STAGE 1: SYMBOL AND ITS SCALE
+  always_ff @(posedge clk) begin
+    if (scale_write) begin
+      scale_mant_q[scale_slot] <= scale_modulation == MOD_8PSK ? scale_mant[MOD_8PSK]
+          : scale_modulation == MOD_16QAM ? scale_mant[MOD_16QAM] : scale_mant[MOD_QPSK];
+      scale_exp_q[scale_slot] <= unsigned'(scale_exp);
+      scale_saturate_q[scale_slot] <= scale_saturate;
+    end
+  end
+
+  // STAGE 1: SYMBOL, MAGNITUDES AND SCALE
   logic s1_valid_q;
   jh_symbol_t s1_symbol_q;
+  jh_mod_e s1_modulation_q;
+  logic [MAG_W-1:0] s1_mag_re_q;
+  logic [MAG_W-1:0] s1_mag_im_q;
   logic [SCALE_W-1:0] s1_mant_q;
   logic signed [SHIFT_W-1:0] s1_shift_q;
   logic s1_saturate_q;
   jh_symbol_t head;
   logic [LANE_CTX_W-1:0] head_slot;
+  jh_mod_e head_modulation;
+  logic signed [SHIFT_W-1:0] head_shift_base;
 
   assign head = queue_mem[queue_rd_q];
   assign head_slot = head.ctx[LANE_CTX_W-1:0];
+  assign head_modulation = modulation_q[head_slot];
+
+  always_comb begin
+    case (head_modulation)
+      MOD_8PSK: head_shift_base = SHIFT_W'(SHIFT_BASE_8PSK);
+      MOD_16QAM: head_shift_base = SHIFT_W'(SHIFT_BASE_16QAM);
+      default: head_shift_base = SHIFT_W'(SHIFT_BASE_QPSK);
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,35 +175,107 @@ module jh_demap_lane
 
   always_ff @(posedge clk) begin
     if (queue_pop) begin
-      s1_symbol_q   <= head;
-      s1_mant_q     <= scale_mant_q[head_slot];
-      s1_shift_q    <= SHIFT_W'(SHIFT_BASE) + SHIFT_W'(signed'(scale_exp_q[head_slot]));
+      s1_symbol_q <= head;
+      s1_modulation_q <= head_modulation;
+      s1_mag_re_q <= unsigned'(head.data.re < 0 ? -head.data.re : head.data.re);
+      s1_mag_im_q <= unsigned'(head.data.im < 0 ? -head.data.im : head.data.im);
+      s1_mant_q <= scale_mant_q[head_slot];
+      s1_shift_q <= head_shift_base + SHIFT_W'(signed'(scale_exp_q[head_slot]));
       s1_saturate_q <= scale_saturate_q[head_slot];
     end
   end
 
-  // STAGE 2: PRODUCTS
+  // STAGE 2: LLR ARGUMENTS AND DECISION TERMS
+  // 8PSK: the max-log difference of b0 is 2 s |u| while |u| <= |v| and
+  // (c + s) |u| - (c - s) |v| beyond, b1 the same in v, and b2 is
+  // (c - s) (|u| - |v|), with c + js the point at pi/8. 16QAM: b0 is u while
+  // |u| <= 2d and 2 u - 2d sgn(u) beyond, b2 is 2d - |u|. A zero rail decides
+  // positive.
   logic s2_valid_q;
-  jh_symbol_t s2_symbol_q;
-  logic signed [PROD_W-1:0] s2_prod_re_q;
-  logic signed [PROD_W-1:0] s2_prod_im_q;
+  logic [CTX_W-1:0] s2_ctx_q;
+  logic s2_first_q;
+  logic s2_last_q;
+  logic [2:0] s2_count_q;
+  logic [MAX_BITS_PER_SYM-1:0][ARG_W-1:0] s2_arg_q;
+  logic [MAX_BITS_PER_SYM-1:0] s2_negative_q;
+  logic [SCALE_W-1:0] s2_mant_q;
   logic signed [SHIFT_W-1:0] s2_shift_q;
   logic s2_saturate_q;
+  logic [WEIGHT_W-1:0] s2_weight_q;
+  logic [REAL_W-1:0] s2_real_q;
+  logic signed [IMAG_W-1:0] s2_imag_q;
+  logic s2_imag_flip_q;  // one rail negative: the quadrature term changes sign
   logic [SQUARE_W-1:0] s2_square_re_q;
   logic [SQUARE_W-1:0] s2_square_im_q;
-  logic [PROJ_W-1:0] s2_proj_q;
-  logic signed [QUAD_W-1:0] s2_quad_q;
-  logic signed [QUAD_W-1:0] wide_re;
-  logic signed [QUAD_W-1:0] wide_im;
-  logic signed [QUAD_W-1:0] abs_re;
-  logic signed [QUAD_W-1:0] abs_im;
 
-  // The symbol times the conjugate of its hard decision is (proj + j quad) / sqrt(2). A zero
-  // rail decides positive.
-  assign wide_re = QUAD_W'(s1_symbol_q.data.re);
-  assign wide_im = QUAD_W'(s1_symbol_q.data.im);
-  assign abs_re  = wide_re < 0 ? -wide_re : wide_re;
-  assign abs_im  = wide_im < 0 ? -wide_im : wide_im;
+  logic [MAX_BITS_PER_SYM-1:0][ARG_W-1:0] arg;
+  logic [MAX_BITS_PER_SYM-1:0] negative;
+  logic [2:0] count;
+  logic [WEIGHT_W-1:0] weight;
+  logic [REAL_W-1:0] real_term;
+  logic signed [IMAG_W-1:0] imag_term;
+  logic [ARG_W-1:0] mag_re;
+  logic [ARG_W-1:0] mag_im;
+  logic re_not_above_im;
+  logic im_not_above_re;
+  logic re_outer;
+  logic im_outer;
+  logic [ARG_W-1:0] mag_large;
+  logic [ARG_W-1:0] mag_small;
+
+  assign mag_re = ARG_W'(s1_mag_re_q);
+  assign mag_im = ARG_W'(s1_mag_im_q);
+  assign re_not_above_im = s1_mag_re_q <= s1_mag_im_q;
+  assign im_not_above_re = s1_mag_im_q <= s1_mag_re_q;
+  assign re_outer = (mag_re << 6) > ARG_W'(QAM_EDGE);
+  assign im_outer = (mag_im << 6) > ARG_W'(QAM_EDGE);
+  assign mag_large = im_not_above_re ? mag_re : mag_im;
+  assign mag_small = im_not_above_re ? mag_im : mag_re;
+
+  always_comb begin
+    arg = '0;
+    negative = '0;
+    negative[0] = s1_symbol_q.data.re < 0;
+    negative[1] = s1_symbol_q.data.im < 0;
+    case (s1_modulation_q)
+      MOD_8PSK: begin
+        count = 3'd3;
+        arg[0] = re_not_above_im ? ARG_W'(2 * PSK_SIN) * mag_re
+            : ARG_W'(PSK_COS + PSK_SIN) * mag_re - ARG_W'(PSK_COS - PSK_SIN) * mag_im;
+        arg[1] = im_not_above_re ? ARG_W'(2 * PSK_SIN) * mag_im
+            : ARG_W'(PSK_COS + PSK_SIN) * mag_im - ARG_W'(PSK_COS - PSK_SIN) * mag_re;
+        arg[2] = ARG_W'(PSK_COS - PSK_SIN) * (im_not_above_re ? mag_re - mag_im : mag_im - mag_re);
+        negative[2] = !im_not_above_re;
+        weight = WEIGHT_W'(ES_PSK_WEIGHT);
+        real_term = REAL_W'(ES_PSK_COS) * REAL_W'(mag_large) + REAL_W'(ES_PSK_SIN) * REAL_W'(mag_small);
+        imag_term = im_not_above_re
+            ? signed'(IMAG_W'(ES_PSK_COS) * IMAG_W'(mag_im) - IMAG_W'(ES_PSK_SIN) * IMAG_W'(mag_re))
+            : signed'(IMAG_W'(ES_PSK_SIN) * IMAG_W'(mag_im) - IMAG_W'(ES_PSK_COS) * IMAG_W'(mag_re));
+      end
+      MOD_16QAM: begin
+        count = 3'd4;
+        arg[0] = re_outer ? (mag_re << 7) - ARG_W'(QAM_EDGE) : mag_re << 6;
+        arg[1] = im_outer ? (mag_im << 7) - ARG_W'(QAM_EDGE) : mag_im << 6;
+        arg[2] = re_outer ? (mag_re << 6) - ARG_W'(QAM_EDGE) : ARG_W'(QAM_EDGE) - (mag_re << 6);
+        arg[3] = im_outer ? (mag_im << 6) - ARG_W'(QAM_EDGE) : ARG_W'(QAM_EDGE) - (mag_im << 6);
+        negative[2] = re_outer;
+        negative[3] = im_outer;
+        weight = (re_outer ? WEIGHT_W'(9) : WEIGHT_W'(1)) + (im_outer ? WEIGHT_W'(9) : WEIGHT_W'(1));
+        real_term = (re_outer ? REAL_W'(3) : REAL_W'(1)) * REAL_W'(mag_re)
+            + (im_outer ? REAL_W'(3) : REAL_W'(1)) * REAL_W'(mag_im);
+        imag_term = signed'((re_outer ? IMAG_W'(3) : IMAG_W'(1)) * IMAG_W'(mag_im)
+            - (im_outer ? IMAG_W'(3) : IMAG_W'(1)) * IMAG_W'(mag_re));
+      end
+      default: begin
+        count = 3'd2;
+        arg[0] = mag_re;
+        arg[1] = mag_im;
+        weight = WEIGHT_W'(2);
+        real_term = REAL_W'(mag_re) + REAL_W'(mag_im);
+        imag_term = signed'(IMAG_W'(mag_im) - IMAG_W'(mag_re));
+      end
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,35 +287,48 @@ module jh_demap_lane
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
-      s2_symbol_q   <= s1_symbol_q;
-      s2_prod_re_q  <= PROD_W'(s1_symbol_q.data.re) * PROD_W'(signed'({1'b0, s1_mant_q}));
-      s2_prod_im_q  <= PROD_W'(s1_symbol_q.data.im) * PROD_W'(signed'({1'b0, s1_mant_q}));
-      s2_shift_q    <= s1_shift_q;
+      s2_ctx_q <= s1_symbol_q.ctx;
+      s2_first_q <= s1_symbol_q.first;
+      s2_last_q <= s1_symbol_q.last;
+      s2_count_q <= count;
+      s2_arg_q <= arg;
+      s2_negative_q <= negative;
+      s2_mant_q <= s1_mant_q;
+      s2_shift_q <= s1_shift_q;
       s2_saturate_q <= s1_saturate_q;
-      s2_square_re_q <= unsigned'(SQUARE_W'(s1_symbol_q.data.re) * SQUARE_W'(s1_symbol_q.data.re));
-      s2_square_im_q <= unsigned'(SQUARE_W'(s1_symbol_q.data.im) * SQUARE_W'(s1_symbol_q.data.im));
-      s2_proj_q <= PROJ_W'(unsigned'(abs_re + abs_im));
-      s2_quad_q <= (wide_re < 0 ? -wide_im : wide_im) - (wide_im < 0 ? -wide_re : wide_re);
+      s2_weight_q <= weight;
+      s2_real_q <= real_term;
+      s2_imag_q <= imag_term;
+      s2_imag_flip_q <= (s1_symbol_q.data.re < 0) != (s1_symbol_q.data.im < 0);
+      s2_square_re_q <= SQUARE_W'(s1_mag_re_q) * SQUARE_W'(s1_mag_re_q);
+      s2_square_im_q <= SQUARE_W'(s1_mag_im_q) * SQUARE_W'(s1_mag_im_q);
     end
   end
 
-  // STAGE 3: ROUNDING
+  // STAGE 3: PRODUCTS
   logic s3_valid_q;
-  jh_symbol_t s3_symbol_q;
-  logic signed [PROD_W:0] s3_round_re_q;
-  logic signed [PROD_W:0] s3_round_im_q;
-  logic [4:0] s3_shift_q;
+  logic [CTX_W-1:0] s3_ctx_q;
+  logic s3_first_q;
+  logic s3_last_q;
+  logic [2:0] s3_count_q;
+  logic [MAX_BITS_PER_SYM-1:0][PROD_W-1:0] s3_prod_q;
+  logic [MAX_BITS_PER_SYM-1:0] s3_negative_q;
+  logic [MAX_BITS_PER_SYM-1:0] s3_arg_zero_q;
+  logic [PROD_W:0] s3_half_q;  // half a step at the shift
+  logic [SHIFT_W-2:0] s3_shift_q;
   logic s3_saturate_q;  // shift of zero or less: any nonzero product saturates
   logic s3_zero_q;  // shift past the product: the LLR rounds to zero
+  logic [WEIGHT_W-1:0] s3_weight_q;
+  logic [REAL_W-1:0] s3_real_q;
+  logic signed [IMAG_W-1:0] s3_imag_q;
+  logic s3_imag_flip_q;
   logic [POWER_W-1:0] s3_power_q;
-  logic [PROJ_W-1:0] s3_proj_q;
-  logic signed [QUAD_W-1:0] s3_quad_q;
-  logic [PROD_W:0] round_half;
+  logic [PROD_W:0] half;
 
   always_comb begin
-    round_half = '0;
+    half = '0;
     if (s2_shift_q > 0 && s2_shift_q <= SHIFT_W'(PROD_W)) begin
-      round_half[5'(unsigned'(s2_shift_q-1))] = 1'b1;
+      half[6'(unsigned'(s2_shift_q-1))] = 1'b1;
     end
   end
 
@@ -201,124 +342,168 @@ module jh_demap_lane
 
   always_ff @(posedge clk) begin
     if (s2_valid_q) begin
-      s3_symbol_q   <= s2_symbol_q;
-      s3_round_re_q <= (PROD_W + 1)'(s2_prod_re_q) + signed'(round_half);
-      s3_round_im_q <= (PROD_W + 1)'(s2_prod_im_q) + signed'(round_half);
-      s3_shift_q    <= 5'(unsigned'(s2_shift_q));
-      s3_saturate_q <= s2_saturate_q || s2_shift_q <= 0;
-      s3_zero_q     <= !s2_saturate_q && s2_shift_q > SHIFT_W'(PROD_W);
-      s3_power_q    <= POWER_W'(s2_square_re_q) + POWER_W'(s2_square_im_q);
-      s3_proj_q     <= s2_proj_q;
-      s3_quad_q     <= s2_quad_q;
-    end
-  end
-
-  // STAGE 4: SHIFT, SATURATION AND ERROR ENERGY
-  function automatic logic [LLR_W-1:0] llr_of(logic signed [PROD_W:0] rounded, logic [4:0] shift,
-                                              logic saturate, logic zero, logic sign_negative,
-                                              logic value_zero);
-    logic signed [PROD_W:0] shifted;
-    shifted = rounded >>> shift;
-    if (value_zero || zero) begin
-      return '0;
-    end else if (saturate) begin
-      return sign_negative ? LLR_NEG : LLR_POS;
-    end else if (shifted > (PROD_W + 1)'(LLR_MAX)) begin
-      return LLR_POS;
-    end else if (shifted < -(PROD_W + 1)'(LLR_MAX)) begin
-      return LLR_NEG;
-    end
-    return unsigned'(shifted[LLR_W-1:0]);
-  endfunction
-
-  logic [LANE_CTX-1:0][POWER_SUM_W-1:0] power_sum_q;
-  logic [LANE_CTX-1:0][PROJ_SUM_W-1:0] proj_sum_q;
-  logic [LANE_CTX-1:0][QUAD_SUM_W-1:0] quad_sum_q;
-  logic [LANE_CTX-1:0][COUNT_W-1:0] count_q;
-  logic [LANE_CTX_W-1:0] s3_slot;
-  logic [POWER_SUM_W-1:0] power_sum_next;
-  logic [PROJ_SUM_W-1:0] proj_sum_next;
-  logic signed [QUAD_SUM_W-1:0] quad_sum_next;
-  logic [COUNT_W-1:0] count_next;
-
-  assign s3_slot = s3_symbol_q.ctx[LANE_CTX_W-1:0];
-  assign power_sum_next = power_sum_q[s3_slot] + POWER_SUM_W'(s3_power_q);
-  assign proj_sum_next = proj_sum_q[s3_slot] + PROJ_SUM_W'(s3_proj_q);
-  assign quad_sum_next = signed'(quad_sum_q[s3_slot]) + QUAD_SUM_W'(s3_quad_q);
-  assign count_next = count_q[s3_slot] + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      power_sum_q <= '0;
-      proj_sum_q  <= '0;
-      quad_sum_q  <= '0;
-      count_q     <= '0;
-    end else begin
-      for (int slot = 0; slot < LANE_CTX; slot++) begin
-        if (arm_valid && arm_ctx == {LANE_ID, LANE_CTX_W'(unsigned'(slot))}) begin
-          power_sum_q[slot] <= '0;
-          proj_sum_q[slot]  <= '0;
-          quad_sum_q[slot]  <= '0;
-          count_q[slot]     <= '0;
-        end else if (s3_valid_q && s3_slot == LANE_CTX_W'(unsigned'(slot))) begin
-          power_sum_q[slot] <= power_sum_next;
-          proj_sum_q[slot]  <= proj_sum_next;
-          quad_sum_q[slot]  <= unsigned'(quad_sum_next);
-          count_q[slot]     <= count_next;
-        end
+      s3_ctx_q    <= s2_ctx_q;
+      s3_first_q  <= s2_first_q;
+      s3_last_q   <= s2_last_q;
+      s3_count_q  <= s2_count_q;
+      for (int i = 0; i < MAX_BITS_PER_SYM; i++) begin
+        s3_prod_q[i] <= PROD_W'(s2_arg_q[i]) * PROD_W'(s2_mant_q);
+        s3_arg_zero_q[i] <= s2_arg_q[i] == '0;
       end
+      s3_negative_q  <= s2_negative_q;
+      s3_half_q      <= half;
+      s3_shift_q     <= (SHIFT_W - 1)'(unsigned'(s2_shift_q));
+      s3_saturate_q  <= s2_saturate_q || s2_shift_q <= 0;
+      s3_zero_q      <= !s2_saturate_q && s2_shift_q > SHIFT_W'(PROD_W);
+      s3_weight_q    <= s2_weight_q;
+      s3_real_q      <= s2_real_q;
+      s3_imag_q      <= s2_imag_q;
+      s3_imag_flip_q <= s2_imag_flip_q;
+      s3_power_q     <= POWER_W'(s2_square_re_q) + POWER_W'(s2_square_im_q);
     end
   end
 
+  // STAGE 4: ROUNDING
+  // A negative value rounds half up as minus the magnitude rounded with
+  // one less than half a step, so both signs round as the signed value would.
+  logic s4_valid_q;
+  logic [CTX_W-1:0] s4_ctx_q;
+  logic s4_first_q;
+  logic s4_last_q;
+  logic [2:0] s4_count_q;
+  logic [MAX_BITS_PER_SYM-1:0][PROD_W:0] s4_round_q;
+  logic [MAX_BITS_PER_SYM-1:0] s4_negative_q;
+  logic [MAX_BITS_PER_SYM-1:0] s4_arg_zero_q;
+  logic [SHIFT_W-2:0] s4_shift_q;
+  logic s4_saturate_q;
+  logic s4_zero_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      demap_out_valid <= 1'b0;
+      s4_valid_q <= 1'b0;
     end else begin
-      demap_out_valid <= s3_valid_q;
+      s4_valid_q <= s3_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s3_valid_q) begin
-      demap_out_llr.ctx <= s3_symbol_q.ctx;
-      demap_out_llr.first <= s3_symbol_q.first;
-      demap_out_llr.last <= s3_symbol_q.last;
-      demap_out_llr.count <= 3'd2;
-      demap_out_llr.llr[0] <= llr_of(
-          s3_round_re_q,
-          s3_shift_q,
-          s3_saturate_q,
-          s3_zero_q,
-          s3_symbol_q.data.re < 0,
-          s3_symbol_q.data.re == 0
-      );
-      demap_out_llr.llr[1] <= llr_of(
-          s3_round_im_q,
-          s3_shift_q,
-          s3_saturate_q,
-          s3_zero_q,
-          s3_symbol_q.data.im < 0,
-          s3_symbol_q.data.im == 0
-      );
-      demap_out_llr.llr[3:2] <= '0;
+      s4_ctx_q    <= s3_ctx_q;
+      s4_first_q  <= s3_first_q;
+      s4_last_q   <= s3_last_q;
+      s4_count_q  <= s3_count_q;
+      for (int i = 0; i < MAX_BITS_PER_SYM; i++) begin
+        s4_round_q[i] <= (PROD_W + 1)'(s3_prod_q[i]) + s3_half_q
+            - (PROD_W + 1)'(s3_negative_q[i] && s3_half_q != '0);
+      end
+      s4_negative_q <= s3_negative_q;
+      s4_arg_zero_q <= s3_arg_zero_q;
+      s4_shift_q    <= s3_shift_q;
+      s4_saturate_q <= s3_saturate_q;
+      s4_zero_q     <= s3_zero_q;
+    end
+  end
+
+  // STAGE 5: SHIFT, SATURATION AND SIGN
+  function automatic logic [LLR_W-1:0] llr_of(logic [PROD_W:0] rounded, logic [SHIFT_W-2:0] shift,
+                                              logic saturate, logic zero, logic sign_negative,
+                                              logic arg_zero);
+    logic [PROD_W:0] shifted;
+    logic [LLR_W-1:0] magnitude;
+    shifted = rounded >> shift;
+    if (arg_zero || zero) begin
+      return '0;
+    end else if (saturate || shifted > (PROD_W + 1)'(LLR_MAX)) begin
+      magnitude = LLR_POS;
+    end else begin
+      magnitude = shifted[LLR_W-1:0];
+    end
+    return sign_negative ? -magnitude : magnitude;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demap_out_valid <= 1'b0;
+    end else begin
+      demap_out_valid <= s4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4_valid_q) begin
+      demap_out_llr.ctx   <= s4_ctx_q;
+      demap_out_llr.first <= s4_first_q;
+      demap_out_llr.last  <= s4_last_q;
+      demap_out_llr.count <= s4_count_q;
+      for (int i = 0; i < MAX_BITS_PER_SYM; i++) begin
+        demap_out_llr.llr[i] <= llr_of(
+            s4_round_q[i],
+            s4_shift_q,
+            s4_saturate_q,
+            s4_zero_q,
+            s4_negative_q[i],
+            s4_arg_zero_q[i]
+        );
+      end
+    end
+  end
+
+  // DECISION SUMS
+  logic [LANE_CTX-1:0][POWER_SUM_W-1:0] power_sum_q;
+  logic [LANE_CTX-1:0][WEIGHT_SUM_W-1:0] weight_sum_q;
+  logic [LANE_CTX-1:0][REAL_SUM_W-1:0] real_sum_q;
+  logic [LANE_CTX-1:0][IMAG_SUM_W-1:0] imag_sum_q;
+  logic [LANE_CTX_W-1:0] s3_slot;
+  logic [POWER_SUM_W-1:0] power_sum_next;
+  logic [WEIGHT_SUM_W-1:0] weight_sum_next;
+  logic [REAL_SUM_W-1:0] real_sum_next;
+  logic signed [IMAG_SUM_W-1:0] imag_sum_next;
+
+  assign s3_slot = s3_ctx_q[LANE_CTX_W-1:0];
+  assign power_sum_next = power_sum_q[s3_slot] + POWER_SUM_W'(s3_power_q);
+  assign weight_sum_next = weight_sum_q[s3_slot] + WEIGHT_SUM_W'(s3_weight_q);
+  assign real_sum_next = real_sum_q[s3_slot] + REAL_SUM_W'(s3_real_q);
+  assign imag_sum_next = s3_imag_flip_q ? signed'(imag_sum_q[s3_slot]) - IMAG_SUM_W'(s3_imag_q)
+      : signed'(imag_sum_q[s3_slot]) + IMAG_SUM_W'(s3_imag_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_sum_q  <= '0;
+      weight_sum_q <= '0;
+      real_sum_q   <= '0;
+      imag_sum_q   <= '0;
+    end else begin
+      for (int slot = 0; slot < LANE_CTX; slot++) begin
+        if (arm_write && arm_ctx[LANE_CTX_W-1:0] == LANE_CTX_W'(unsigned'(slot))) begin
+          power_sum_q[slot]  <= '0;
+          weight_sum_q[slot] <= '0;
+          real_sum_q[slot]   <= '0;
+          imag_sum_q[slot]   <= '0;
+        end else if (s3_valid_q && s3_slot == LANE_CTX_W'(unsigned'(slot))) begin
+          power_sum_q[slot]  <= power_sum_next;
+          weight_sum_q[slot] <= weight_sum_next;
+          real_sum_q[slot]   <= real_sum_next;
+          imag_sum_q[slot]   <= unsigned'(imag_sum_next);
+        end
+      end
     end
   end
 
   // ES/N0 AT THE LAST SYMBOL
   jh_demap_esn0 #(
-      .POWER_SUM_W(POWER_SUM_W),
-      .PROJ_SUM_W (PROJ_SUM_W),
-      .QUAD_SUM_W (QUAD_SUM_W),
-      .COUNT_W    (COUNT_W)
+      .POWER_SUM_W (POWER_SUM_W),
+      .WEIGHT_SUM_W(WEIGHT_SUM_W),
+      .REAL_SUM_W  (REAL_SUM_W),
+      .IMAG_SUM_W  (IMAG_SUM_W)
   ) u_esn0 (
       .clk               (clk),
       .rst_n             (rst_n),
-      .end_valid         (s3_valid_q && s3_symbol_q.last),
-      .end_ctx           (s3_symbol_q.ctx),
+      .end_valid         (s3_valid_q && s3_last_q),
+      .end_ctx           (s3_ctx_q),
       .end_power_sum     (power_sum_next),
-      .end_proj_sum      (proj_sum_next),
-      .end_quad_sum      (quad_sum_next),
-      .end_count         (count_next),
+      .end_weight_sum    (weight_sum_next),
+      .end_real_sum      (real_sum_next),
+      .end_imag_sum      (imag_sum_next),
       .demap_report_valid(demap_report_valid),
       .demap_report_end  (demap_report_end)
   );

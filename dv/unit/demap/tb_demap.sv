@@ -34,26 +34,37 @@ module tb_demap;
   );
 
   // EXPECTED VALUES
+  // Each LLR group and Es/N0 reading carries the rounding rule's value, which must match
+  // exactly, and the exact value of the specification's forms, which must be met within one
+  // step.
   typedef struct {
     int ctx;
     int first;
     int last;
-    int llr0;
-    int llr1;
+    int modulation;
+    int count;
+    int rule[4];
+    int exact[4];
   } llr_t;
   typedef struct {
     int ctx;
-    int esn0;
+    int modulation;
+    int rule;
+    bit has_exact;
+    real exact;
   } esn0_t;
-  llr_t  exp_llr [NUM_LANES][$];
+  llr_t exp_llr[NUM_LANES][$];
   esn0_t exp_esn0[NUM_LANES][$];
-  int errors = 0, llr_checked = 0, llr_exact = 0, esn0_checked = 0, esn0_exact = 0;
-  int llr_off_by_one = 0;
+  int errors = 0, groups_checked = 0, esn0_checked = 0, esn0_rule_only = 0;
+  int llr_checked[3] = '{0, 0, 0};
+  int llr_exact[3] = '{0, 0, 0};
+  real esn0_worst[3] = '{0.0, 0.0, 0.0};
   bit ignore_outputs = 0;  // outputs of a burst cut by the reset
   int resets = 0;
 
   initial begin
     int fd, n, lane;
+    string exact_text;
     llr_t  l;
     esn0_t e;
     fd = $fopen("llr.txt", "r");
@@ -61,8 +72,11 @@ module tb_demap;
     while (!$feof(
         fd
     )) begin
-      n = $fscanf(fd, "%d %d %d %d %d %d\n", lane, l.ctx, l.first, l.last, l.llr0, l.llr1);
-      if (n == 6) exp_llr[lane].push_back(l);
+      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", lane, l.ctx, l.first,
+                  l.last, l.modulation, l.count, l.rule[0], l.rule[1], l.rule[2], l.rule[3],
+                  l.exact[0], l.exact[1], l.exact[2], l.exact[3]);
+      if (n == 14) exp_llr[lane].push_back(l);
+      else if (n > 0) $fatal(1, "bad line in llr.txt");
     end
     $fclose(fd);
     fd = $fopen("esn0.txt", "r");
@@ -70,8 +84,12 @@ module tb_demap;
     while (!$feof(
         fd
     )) begin
-      n = $fscanf(fd, "%d %d %d\n", lane, e.ctx, e.esn0);
-      if (n == 3) exp_esn0[lane].push_back(e);
+      n = $fscanf(fd, "%d %d %d %d %s\n", lane, e.ctx, e.modulation, e.rule, exact_text);
+      if (n == 5) begin
+        e.has_exact = exact_text != "none";
+        e.exact = e.has_exact ? exact_text.atoreal() : 0.0;
+        exp_esn0[lane].push_back(e);
+      end else if (n > 0) $fatal(1, "bad line in esn0.txt");
     end
     $fclose(fd);
   end
@@ -80,37 +98,47 @@ module tb_demap;
     return int'(signed'(value));
   endfunction
 
+  function automatic real distance(real a, real b);
+    return a > b ? a - b : b - a;
+  endfunction
+
   // OUTPUT CHECKS
   always @(posedge clk) begin
     if (rst_n) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (out_valid[lane] && !ignore_outputs) begin
           llr_t want;
-          int got0, got1;
+          int got[4];
           if (exp_llr[lane].size() == 0) begin
             errors++;
             $error("lane %0d: unexpected LLR group", lane);
           end else begin
             want = exp_llr[lane].pop_front();
-            got0 = sext(out_llr[lane].llr[0]);
-            got1 = sext(out_llr[lane].llr[1]);
-            llr_checked++;
+            groups_checked++;
             if (int'(out_llr[lane].ctx) != want.ctx || int'(out_llr[lane].first) != want.first
-                || int'(out_llr[lane].last) != want.last || out_llr[lane].count != 3'd2
-                || out_llr[lane].llr[2] != '0 || out_llr[lane].llr[3] != '0) begin
+                || int'(out_llr[lane].last) != want.last || int'(out_llr[lane].count) != want.count)
+                begin
               errors++;
-              $error("lane %0d: group ctx %0d first %0d last %0d, expected ctx %0d %0d %0d", lane,
-                     out_llr[lane].ctx, out_llr[lane].first, out_llr[lane].last, want.ctx,
-                     want.first, want.last);
+              $error("lane %0d: group ctx %0d first %0d last %0d count %0d, expected %0d %0d %0d %0d",
+                     lane, out_llr[lane].ctx, out_llr[lane].first, out_llr[lane].last,
+                     out_llr[lane].count, want.ctx, want.first, want.last, want.count);
             end
-            if (got0 == want.llr0 && got1 == want.llr1) llr_exact++;
-            else if (got0 - want.llr0 <= 1 && want.llr0 - got0 <= 1 && got1 - want.llr1 <= 1
-                     && want.llr1 - got1 <= 1)
-              llr_off_by_one++;
-            else begin
-              errors++;
-              $error("lane %0d ctx %0d: LLRs %0d %0d, expected %0d %0d", lane, want.ctx, got0,
-                     got1, want.llr0, want.llr1);
+            for (int i = 0; i < 4; i++) begin
+              got[i] = sext(out_llr[lane].llr[i]);
+              if (got[i] != want.rule[i]) begin
+                errors++;
+                $error("lane %0d ctx %0d modulation %0d: LLR %0d is %0d, the rule gives %0d", lane,
+                       want.ctx, want.modulation, i, got[i], want.rule[i]);
+              end
+              if (got[i] - want.exact[i] > 1 || want.exact[i] - got[i] > 1) begin
+                errors++;
+                $error("lane %0d ctx %0d modulation %0d: LLR %0d is %0d, exactly %0d", lane,
+                       want.ctx, want.modulation, i, got[i], want.exact[i]);
+              end
+              if (i < want.count) begin
+                llr_checked[want.modulation]++;
+                if (got[i] == want.exact[i]) llr_exact[want.modulation]++;
+              end
             end
           end
         end
@@ -128,10 +156,22 @@ module tb_demap;
               errors++;
               $error("lane %0d: Es/N0 for ctx %0d, expected ctx %0d", lane, end_esn0[lane].ctx,
                      want.ctx);
-            end else if (got == want.esn0) esn0_exact++;
-            else if (got - want.esn0 > 1 || want.esn0 - got > 1) begin
+            end
+            if (got != want.rule) begin
               errors++;
-              $error("lane %0d ctx %0d: Es/N0 %0d, expected %0d", lane, want.ctx, got, want.esn0);
+              $error("lane %0d ctx %0d modulation %0d: Es/N0 %0d, the rule gives %0d", lane,
+                     want.ctx, want.modulation, got, want.rule);
+            end
+            if (!want.has_exact) begin
+              esn0_rule_only++;
+            end else begin
+              if (distance(real'(got), want.exact) > esn0_worst[want.modulation])
+                esn0_worst[want.modulation] = distance(real'(got), want.exact);
+              if (got - $floor(want.exact + 0.5) > 1 || $floor(want.exact + 0.5) - got > 1) begin
+                errors++;
+                $error("lane %0d ctx %0d modulation %0d: Es/N0 %0d, exactly %0.3f", lane,
+                       want.ctx, want.modulation, got, want.exact);
+              end
             end
           end
         end
@@ -141,7 +181,7 @@ module tb_demap;
 
   // STIMULUS
   initial begin
-    int fd, n, pipe, ctx, first, last, re, im, mant, exponent;
+    int fd, n, pipe, ctx, first, last, re, im, mant, exponent, modulation;
     string kind;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -155,10 +195,10 @@ module tb_demap;
       if (n != 1) break;
       case (kind)
         "A": begin
-          n = $fscanf(fd, "%d", ctx);
+          n = $fscanf(fd, "%d %d", ctx, modulation);
           arm_valid = 1'b1;
           arm.ctx = CTX_W'(ctx);
-          arm.entry.modulation = MOD_QPSK;
+          arm.entry.modulation = jh_mod_e'(modulation);
         end
         "Q": begin
           n = $fscanf(fd, "%d %d %d", ctx, mant, exponent);
@@ -212,19 +252,27 @@ module tb_demap;
                exp_esn0[lane].size());
       end
     end
-    $display("%0d groups, %0d exact, %0d within one step; %0d Es/N0, %0d exact", llr_checked,
-             llr_exact, llr_off_by_one, esn0_checked, esn0_exact);
+    for (int m = 0; m < 3; m++) begin
+      $display("modulation %0d: %0d LLRs, %0d equal to the exact value; Es/N0 at most %0.3f steps from the exact value",
+               m, llr_checked[m], llr_exact[m], esn0_worst[m]);
+      if (llr_checked[m] < 20000) begin
+        errors++;
+        $error("modulation %0d: too few LLRs checked", m);
+      end
+      if (llr_exact[m] * 100 < llr_checked[m] * 95) begin
+        errors++;
+        $error("modulation %0d: fewer than 95%% of the LLRs equal to the exact value", m);
+      end
+    end
+    $display("%0d groups, %0d Es/N0 readings (%0d with a noise term of zero)", groups_checked,
+             esn0_checked, esn0_rule_only);
     if (resets != 1) begin
       errors++;
       $error("reset phase not run");
     end
-    if (llr_checked < 10000 || esn0_checked < 100) begin
+    if (esn0_checked < 150) begin
       errors++;
-      $error("too few results checked");
-    end
-    if (llr_exact * 100 < llr_checked * 95) begin
-      errors++;
-      $error("fewer than 95%% of the LLR groups exact");
+      $error("too few Es/N0 readings checked");
     end
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
