@@ -461,24 +461,156 @@ same figure bounds the time from ``last`` to the last symbol.
 Demapper
 --------
 
-One demapper per lane takes both pipes' symbols and emits one LLR group
-per symbol on ``demap_out_llr[lane]``, in symbol order per context, with
-``first`` and ``last`` from the symbol. The LLR scale comes from the
-context's ``noise``. ``demap_report_end[lane]`` gives Es/N0 in 1/16 dB
-after the last symbol.
+One demapper per lane takes both pipes' symbols into a queue and emits one
+LLR group per symbol on ``demap_out_llr[lane]``, in symbol order per
+context, with ``first`` and ``last`` from the symbol. ``count`` is the
+bits per symbol ``m`` of the context's modulation (2, 3 or 4), ``llr[0]``
+to ``llr[m-1]`` carry ``b0`` to ``b(m-1)`` and the rest are zero. Each
+context keeps the modulation of its arm command and the scale of that
+modulation from acquisition's ``noise``. ``demap_report_end[lane]`` gives
+Es/N0 in 1/16 dB after the last symbol.
 
-For Es/N0 each context keeps four sums over its burst: the count, the power
-``sum |y|^2``, and the real and imaginary parts of ``sum z`` with
-``z = sqrt(2) y d*``, whose rails are ``|re| + |im|`` and the signed
-quadrature part. At the last symbol the signal term ``|sum z|^2`` and the
-noise term ``2 N sum |y|^2 - |sum z|^2`` are formed exactly in 52 bits, so
-the noise term never goes negative and nothing cancels in rounding. Each
-term is then normalized to its leading one and looked up in a 256-entry
-log2 table of 10 fraction bits, and the difference is scaled to 1/16 dB.
-The reading lies within one step of ``160 log10`` of the exact ratio over
-the whole range the sums can hold, up to 144 dB, and a noise term of zero
-reads as one. The demapper test checks this from noise alone up to
-noiseless and full-scale bursts of 4,032 symbols (``make test-demap``).
+A symbol that enters in cycle ``c`` with the queue empty leaves as an LLR
+group in cycle ``c + 6``, and the Es/N0 of a burst leaves in cycle
+``c + 13`` after its last symbol. These figures count against the tail row
+of the drain time.
+
+LLRs
+^^^^
+
+We write a symbol's rails as integers ``re`` and ``im`` (``SYM_ONE`` =
+512) with ``u = abs(re)`` and ``v = abs(im)``. Each LLR is an unsigned
+integer argument ``A`` with a sign, and the argument times the scale gives
+twice the LLR, that is the LLR in steps of 0.5. The arguments are the
+max-log forms of the Interface specification (Modulations) with constant
+coordinates in integers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 46 24
+
+   * - Modulation
+     - LLR
+     - ``A``
+     - Negative where
+   * - QPSK
+     - ``b0``, ``b1``
+     - ``u``, ``v``
+     - ``re < 0``, ``im < 0``
+   * - 8PSK
+     - ``b0``
+     - ``140 u`` where ``u <= v``, else ``239 u - 99 v``
+     - ``re < 0``
+   * -
+     - ``b1``
+     - ``140 v`` where ``v <= u``, else ``239 v - 99 u``
+     - ``im < 0``
+   * -
+     - ``b2``
+     - ``99 abs(u - v)``
+     - ``v > u``
+   * - 16QAM
+     - ``b0``, ``b1``
+     - ``64 u`` where ``64 u <= E``, else ``128 u - E``; the same in ``v``
+     - ``re < 0``, ``im < 0``
+   * -
+     - ``b2``, ``b3``
+     - ``abs(E - 64 u)``, ``abs(E - 64 v)``
+     - ``64 u > E``, ``64 v > E``
+
+For 8PSK, with ``c + js`` the point at ``pi / 8``, the max-log form of
+``b0`` reduces to ``2 s u`` while ``u <= v`` and ``(c + s) u - (c - s) v``
+beyond, and that of ``b2`` to ``(c - s) (u - v)``. ``169 + 70j`` stands
+for ``c + js`` (within 1.1e-5 rad), so ``140 = 2 x 70``, ``239 = 169 + 70`` and
+``99 = 169 - 70``, and the arguments are in units of
+``sqrt(33461) / 512``. For 16QAM, ``E = 20,724`` is ``2 d x 512`` with six
+fraction bits (``d = 1 / sqrt(10)``), and the arguments are in units of
+1/64 of a rail step. Since ``E / 64`` lies between 323 and 324, the outer
+forms apply from ``u = 324`` on.
+
+The scale comes from a 128-entry table indexed by the seven mantissa bits
+below the leading one of ``noise`` (bits 10:4), taken at the centre of its
+bucket, and from the noise exponent ``e``:
+
+``R = round(K x 2048 / (2048 + 16 i + 8))`` and ``s = B + e``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Modulation
+     - ``K``
+     - ``B``
+   * - QPSK
+     - ``2^13 x 4 sqrt(2)``
+     - 22
+   * - 8PSK
+     - ``2^21 x 4 / sqrt(33461)``
+     - 30
+   * - 16QAM
+     - ``2^14 x 8 / sqrt(10)``
+     - 29
+
+The LLR is the signed value ``A R / 2^s`` rounded half up and saturated
+at plus and minus 31. In the hardware its magnitude is
+``min(31, floor((A R + 2^(s-1) - n) / 2^s))`` with ``n`` one for a
+negative LLR and zero otherwise, and the sign is applied last. An argument
+of zero gives zero. A ``noise`` mantissa without its leading one (bit 11)
+is taken as zero noise, and then, as for ``s <= 0``, every nonzero
+argument gives plus or minus 31. ``R`` is at most ``2^16 - 1`` and ``A``
+under ``2^19``, so the product is exact. The table's bucket puts the scale
+within 0.4% of the exact one, and the integer coordinates add under
+3e-5 of an argument, or up to 0.3 of the 16QAM argument's unit near the
+edge, so an LLR is within one step of the exact value and most often
+equal to it (99.7% of the LLRs in ``make test-demap``).
+
+Es/N0
+^^^^^
+
+The decision ``D`` of each symbol is an integer form of its nearest point,
+with a zero rail deciding positive:
+
+* QPSK: ``D = sgn(re) + j sgn(im)``, ``abs(D)^2 = 2``;
+* 16QAM: ``D = a + j c`` with ``abs(a) = 3`` where ``64 u > E`` and 1
+  otherwise, ``a`` of the sign of ``re``, ``c`` the same in ``im``, so
+  ``abs(D)^2`` is 2, 10 or 18;
+* 8PSK: ``D = sgn(re) X + j sgn(im) Y`` with ``(X, Y) = (33461, 13860)``
+  where ``u >= v`` and ``(13860, 33461)`` otherwise, so a symbol with
+  ``u = v`` decides ``b2 = 0``. ``abs(D)^2 = 1,311,738,121``.
+
+``X + jY`` lies within 2.7e-10 rad of ``pi / 8``. The ratio does not
+depend on the scale of the points, so these forms give the specification's
+ratio exactly for QPSK and 16QAM.
+
+Each context keeps four sums over its burst: ``W = sum abs(D)^2``,
+``P = sum abs(y)^2`` and the real and imaginary parts of ``C = sum y D*``.
+At the last symbol the signal term ``S = abs(C)^2`` and the noise term
+``N = W P - S`` are formed exactly in 78 bits, so ``N`` never goes
+negative and nothing cancels in rounding. Each term ``x`` is read as
+``L(x) = 1024 p + T(i)``, where ``p`` is the position of its leading one
+(zero for ``x`` of 0 or 1), ``i`` the eight bits below the leading one
+(``floor(256 x / 2^p) mod 256``) and
+``T(i) = round(1024 log2(1 + (i + 0.5) / 256))``. The reading is
+
+``floor(((L(S) - L(N)) x 3083 + 2^15) / 2^16)``
+
+with ``3083 / 64`` standing for ``160 log10(2)``. A term of zero thus reads
+as one.
+
+The table and the scale keep the reading before its rounding within
+0.32 steps plus 1.5e-4 of the reading of ``160 log10`` of the exact ratio,
+so the reading lies within one step of it up to about 75 dB and within one
+step of the exact ratio rounded to a step up to 144 dB, the whole range
+the sums can hold. The 8PSK points change the noise term by a fraction of
+at most 5.4e-10 over the symbols' RMS error relative to their amplitude.
+Integer rails come no closer to the 8PSK angles than 3.1e-7 rad, so the
+fraction stays under 0.2% (0.12 steps), and below 100 dB it is negligible.
+The demapper
+test runs every modulation from noise alone up to noiseless and
+full-scale bursts of 4,032 symbols and checks every reading against the
+rule above exactly and against the exact ratio rounded to a step within
+one step (``make test-demap``). Its readings lie within 0.67 steps of the
+unrounded ratio.
 
 Soft-bit buffer
 ---------------

@@ -33,31 +33,45 @@ module jh_demap
   // modulation. A noise mantissa without its leading one is taken as zero
   // noise and saturates every LLR.
   logic [MODULATIONS-1:0][RECIP_W-1:0] recip_value;
+  logic noise_valid_q;
+  logic [CTX_W-1:0] noise_ctx_q;
+  jh_ufloat_t noise_q;
   logic scale_valid_q;
   logic [CTX_W-1:0] scale_ctx_q;
   logic [MODULATIONS-1:0][RECIP_W-1:0] scale_mant_q;
   logic signed [UF_EXP_W-1:0] scale_exp_q;
   logic scale_saturate_q;
 
-  jh_demap_recip_rom u_recip_rom (
-      .index(acq_all_result.noise.mant[UF_MANT_W-2-:RECIP_INDEX_W]),
-      .value(recip_value)
-  );
-
+  // The noise estimate is registered ahead of the table, because the
+  // broadcast arrives late in the cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      noise_valid_q <= 1'b0;
       scale_valid_q <= 1'b0;
     end else begin
-      scale_valid_q <= acq_all_valid;
+      noise_valid_q <= acq_all_valid;
+      scale_valid_q <= noise_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (acq_all_valid) begin
-      scale_ctx_q      <= acq_all_result.ctx;
+      noise_ctx_q <= acq_all_result.ctx;
+      noise_q     <= acq_all_result.noise;
+    end
+  end
+
+  jh_demap_recip_rom u_recip_rom (
+      .index(noise_q.mant[UF_MANT_W-2-:RECIP_INDEX_W]),
+      .value(recip_value)
+  );
+
+  always_ff @(posedge clk) begin
+    if (noise_valid_q) begin
+      scale_ctx_q      <= noise_ctx_q;
       scale_mant_q     <= recip_value;
-      scale_exp_q      <= acq_all_result.noise.exponent;
-      scale_saturate_q <= !acq_all_result.noise.mant[UF_MANT_W-1];
+      scale_exp_q      <= noise_q.exponent;
+      scale_saturate_q <= !noise_q.mant[UF_MANT_W-1];
     end
   end
 

@@ -25,9 +25,6 @@ module jh_demap_esn0
   // error of the symbols leaves unchanged. Both terms are exact 78-bit integers, and D is never
   // negative.
   localparam int SUM_W = 78;
-  localparam int HALF_W = SUM_W / 2;
-  localparam int PART_W = 13;  // each square and the power product in three partial products
-  localparam int PARTS_W = 3 * PART_W;
   localparam int FRAC_W = 10;
   localparam int INDEX_W = 8;
   localparam int SUM_POS_W = $clog2(SUM_W);
@@ -40,7 +37,7 @@ module jh_demap_esn0
   localparam logic signed [PROD_W-1:0] DB_HALF = 1 <<< (DB_SHIFT - 1);
 
   // VALID AND CONTEXT
-  localparam int STAGES = 7;
+  localparam int STAGES = 9;
 
   logic [STAGES-1:0] valid_q;
   logic [STAGES-1:0][CTX_W-1:0] ctx_q;
@@ -60,14 +57,16 @@ module jh_demap_esn0
 
   logic ei_valid_q;
   logic ep_valid_q;
-  logic eb_valid_q;
+  logic es_valid_q;
+  logic et_valid_q;
   logic ec_valid_q;
   logic el_valid_q;
+  logic en_valid_q;
   logic eg_valid_q;
   logic ed_valid_q;
 
-  assign {ed_valid_q, eg_valid_q, el_valid_q, ec_valid_q, eb_valid_q, ep_valid_q, ei_valid_q} =
-      valid_q;
+  assign {ed_valid_q, eg_valid_q, en_valid_q, el_valid_q, ec_valid_q, et_valid_q, es_valid_q,
+          ep_valid_q, ei_valid_q} = valid_q;
 
   // STAGE 1: SUMS IN
   // The sums arrive with the last symbol's accumulation still in front of them, so they are
@@ -87,83 +86,130 @@ module jh_demap_esn0
   end
 
   // STAGE 2: PARTIAL PRODUCTS
-  // Each square and the power product is split on its second operand into three parts of
-  // PART_W bits, so that no stage holds a whole wide multiplier. The top part of the signed
-  // imaginary sum is signed, the others are not, and every partial product is kept in two's
-  // complement at the full width with its shift applied.
+  // Each square and the power product is split on both operands into three parts, of
+  // FIRST_W bits on the first and PART_W bits on the second, so that no multiplier is wider
+  // than 15 by 13 bits. The top parts of the signed imaginary sum are signed.
+  localparam int FIRST_W = 15;
+  localparam int PART_W = 13;
+  localparam int FIRSTS_W = 3 * FIRST_W;
+  localparam int PARTS_W = 3 * PART_W;
+  localparam int PP_W = FIRST_W + PART_W + 2;  // every partial product, signed
+
+  logic [FIRSTS_W-1:0] real_firsts;
+  logic [FIRSTS_W-1:0] imag_firsts;
+  logic [FIRSTS_W-1:0] weight_firsts;
   logic [PARTS_W-1:0] real_parts;
   logic [PARTS_W-1:0] imag_parts;
   logic [PARTS_W-1:0] power_parts;
-  logic [2:0][REAL_SUM_W+PART_W-1:0] real_prod;
-  logic [2:0][WEIGHT_SUM_W+PART_W-1:0] power_prod;
-  logic signed [IMAG_SUM_W+PART_W:0] imag_prod[3];
-  logic [2:0][SUM_W-1:0] ep_real_q;
-  logic [2:0][SUM_W-1:0] ep_imag_q;
-  logic [2:0][SUM_W-1:0] ep_power_q;
+  logic signed [PP_W-1:0] imag_prod[3][3];
+  logic [2:0][2:0][PP_W-1:0] ep_real_q;
+  logic [2:0][2:0][PP_W-1:0] ep_imag_q;
+  logic [2:0][2:0][PP_W-1:0] ep_power_q;
 
-  assign real_parts  = PARTS_W'(ei_real_sum_q);
-  assign imag_parts  = unsigned'(PARTS_W'(ei_imag_sum_q));
+  assign real_firsts = FIRSTS_W'(ei_real_sum_q);
+  assign imag_firsts = unsigned'(FIRSTS_W'(ei_imag_sum_q));
+  assign weight_firsts = FIRSTS_W'(ei_weight_sum_q);
+  assign real_parts = PARTS_W'(ei_real_sum_q);
+  assign imag_parts = unsigned'(PARTS_W'(ei_imag_sum_q));
   assign power_parts = PARTS_W'(ei_power_sum_q);
 
-  always_comb begin
-    for (int k = 0; k < 3; k++) begin
-      real_prod[k]  = ei_real_sum_q * real_parts[PART_W*k+:PART_W];
-      power_prod[k] = ei_weight_sum_q * power_parts[PART_W*k+:PART_W];
-    end
-    imag_prod[0] = ei_imag_sum_q * signed'({1'b0, imag_parts[PART_W-1:0]});
-    imag_prod[1] = ei_imag_sum_q * signed'({1'b0, imag_parts[2*PART_W-1:PART_W]});
-    imag_prod[2] = ei_imag_sum_q * signed'(imag_parts[PARTS_W-1:2*PART_W]);
-  end
+  function automatic logic signed [PP_W-1:0] signed_first(logic [FIRSTS_W-1:0] value, int h);
+    return h == 2 ? PP_W'(signed'(value[FIRSTS_W-1:2*FIRST_W]))
+        : PP_W'(signed'({1'b0, value[FIRST_W*h+:FIRST_W]}));
+  endfunction
 
-  always_ff @(posedge clk) begin
-    if (ei_valid_q) begin
+  function automatic logic signed [PP_W-1:0] signed_part(logic [PARTS_W-1:0] value, int k);
+    return k == 2 ? PP_W'(signed'(value[PARTS_W-1:2*PART_W]))
+        : PP_W'(signed'({1'b0, value[PART_W*k+:PART_W]}));
+  endfunction
+
+  always_comb begin
+    for (int h = 0; h < 3; h++) begin
       for (int k = 0; k < 3; k++) begin
-        ep_real_q[k]  <= SUM_W'(real_prod[k]) << (PART_W * k);
-        ep_power_q[k] <= SUM_W'(power_prod[k]) << (PART_W * k);
-        ep_imag_q[k]  <= unsigned'(SUM_W'(imag_prod[k])) << (PART_W * k);
+        imag_prod[h][k] = signed_first(imag_firsts, h) * signed_part(imag_parts, k);
       end
     end
   end
 
-  // STAGE 3: HALVES OF THE SIGNAL AND NOISE TERMS
-  // The terms are sums of the partial products, too long for one carry chain in a cycle, so the
-  // low and high halves are added apart, and the carries of the low halves (a borrow for the
-  // noise) join the high halves in the next stage.
-  logic [HALF_W+2:0] eb_signal_lo_q;
-  logic signed [HALF_W+3:0] eb_noise_lo_q;
-  logic [HALF_W-1:0] eb_signal_hi_q;
-  logic [HALF_W-1:0] eb_power_hi_q;
-
   always_ff @(posedge clk) begin
-    if (ep_valid_q) begin
-      eb_signal_lo_q <= (HALF_W + 3)'(ep_real_q[0][HALF_W-1:0])
-          + (HALF_W + 3)'(ep_real_q[1][HALF_W-1:0]) + (HALF_W + 3)'(ep_real_q[2][HALF_W-1:0])
-          + (HALF_W + 3)'(ep_imag_q[0][HALF_W-1:0]) + (HALF_W + 3)'(ep_imag_q[1][HALF_W-1:0])
-          + (HALF_W + 3)'(ep_imag_q[2][HALF_W-1:0]);
-      eb_noise_lo_q <= signed'((HALF_W + 4)'(ep_power_q[0][HALF_W-1:0])
-          + (HALF_W + 4)'(ep_power_q[1][HALF_W-1:0]) + (HALF_W + 4)'(ep_power_q[2][HALF_W-1:0])
-          - (HALF_W + 4)'(ep_real_q[0][HALF_W-1:0]) - (HALF_W + 4)'(ep_real_q[1][HALF_W-1:0])
-          - (HALF_W + 4)'(ep_real_q[2][HALF_W-1:0]) - (HALF_W + 4)'(ep_imag_q[0][HALF_W-1:0])
-          - (HALF_W + 4)'(ep_imag_q[1][HALF_W-1:0]) - (HALF_W + 4)'(ep_imag_q[2][HALF_W-1:0]));
-      eb_signal_hi_q <= ep_real_q[0][SUM_W-1:HALF_W] + ep_real_q[1][SUM_W-1:HALF_W]
-          + ep_real_q[2][SUM_W-1:HALF_W] + ep_imag_q[0][SUM_W-1:HALF_W]
-          + ep_imag_q[1][SUM_W-1:HALF_W] + ep_imag_q[2][SUM_W-1:HALF_W];
-      eb_power_hi_q <= ep_power_q[0][SUM_W-1:HALF_W] + ep_power_q[1][SUM_W-1:HALF_W]
-          + ep_power_q[2][SUM_W-1:HALF_W];
+    if (ei_valid_q) begin
+      for (int h = 0; h < 3; h++) begin
+        for (int k = 0; k < 3; k++) begin
+          ep_real_q[h][k] <= PP_W'(real_firsts[FIRST_W*h+:FIRST_W])
+              * PP_W'(real_parts[PART_W*k+:PART_W]);
+          ep_power_q[h][k] <= PP_W'(weight_firsts[FIRST_W*h+:FIRST_W])
+              * PP_W'(power_parts[PART_W*k+:PART_W]);
+          ep_imag_q[h][k] <= unsigned'(imag_prod[h][k]);
+        end
+      end
     end
   end
 
-  // STAGE 4: SIGNAL AND NOISE TERMS
+  // STAGE 3: HALVES OF EACH PRODUCT
+  // The terms are sums of the partial products, too long for one carry chain in a cycle, so the
+  // low and high halves of each product are added apart. The carries of the low halves join the
+  // high halves two stages on.
+  localparam int HALF_W = SUM_W / 2;
+
+  logic [2:0][2:0][2:0][SUM_W-1:0] placed;  // real, imaginary, power
+  logic [2:0][HALF_W+3:0] es_low_q;
+  logic [2:0][HALF_W-1:0] es_high_q;
+  logic [2:0][HALF_W+3:0] low_sum;
+  logic [2:0][HALF_W-1:0] high_sum;
+
+  always_comb begin
+    for (int h = 0; h < 3; h++) begin
+      for (int k = 0; k < 3; k++) begin
+        placed[0][h][k] = SUM_W'(ep_real_q[h][k]) << (FIRST_W * h + PART_W * k);
+        placed[1][h][k] = unsigned'(SUM_W'(signed'(ep_imag_q[h][k]))) << (FIRST_W * h + PART_W * k);
+        placed[2][h][k] = SUM_W'(ep_power_q[h][k]) << (FIRST_W * h + PART_W * k);
+      end
+    end
+    for (int t = 0; t < 3; t++) begin
+      low_sum[t]  = '0;
+      high_sum[t] = '0;
+      for (int h = 0; h < 3; h++) begin
+        for (int k = 0; k < 3; k++) begin
+          low_sum[t]  = low_sum[t] + (HALF_W + 4)'(placed[t][h][k][HALF_W-1:0]);
+          high_sum[t] = high_sum[t] + placed[t][h][k][SUM_W-1:HALF_W];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ep_valid_q) begin
+      es_low_q  <= low_sum;
+      es_high_q <= high_sum;
+    end
+  end
+
+  // STAGE 4: HALVES OF THE SIGNAL AND NOISE TERMS
+  logic [HALF_W+4:0] et_signal_lo_q;
+  logic signed [HALF_W+5:0] et_noise_lo_q;
+  logic [HALF_W-1:0] et_signal_hi_q;
+  logic [HALF_W-1:0] et_noise_hi_q;
+
+  always_ff @(posedge clk) begin
+    if (es_valid_q) begin
+      et_signal_lo_q <= (HALF_W + 5)'(es_low_q[0]) + (HALF_W + 5)'(es_low_q[1]);
+      et_noise_lo_q <= signed'((HALF_W + 6)'(es_low_q[2]) - (HALF_W + 6)'(es_low_q[0])
+          - (HALF_W + 6)'(es_low_q[1]));
+      et_signal_hi_q <= es_high_q[0] + es_high_q[1];
+      et_noise_hi_q <= es_high_q[2] - es_high_q[0] - es_high_q[1];
+    end
+  end
+
+  // STAGE 5: SIGNAL AND NOISE TERMS
   logic [SUM_W-1:0] ec_signal_q;
   logic [SUM_W-1:0] ec_noise_q;
 
   always_ff @(posedge clk) begin
-    if (eb_valid_q) begin
-      ec_signal_q <= {eb_signal_hi_q + HALF_W'(eb_signal_lo_q[HALF_W+2:HALF_W]),
-                      eb_signal_lo_q[HALF_W-1:0]};
-      ec_noise_q <= {eb_power_hi_q - eb_signal_hi_q
-                         + unsigned'(HALF_W'(signed'(eb_noise_lo_q[HALF_W+3:HALF_W]))),
-                     eb_noise_lo_q[HALF_W-1:0]};
+    if (et_valid_q) begin
+      ec_signal_q <= {et_signal_hi_q + HALF_W'(et_signal_lo_q[HALF_W+4:HALF_W]),
+                      et_signal_lo_q[HALF_W-1:0]};
+      ec_noise_q <= {et_noise_hi_q + unsigned'(HALF_W'(signed'(et_noise_lo_q[HALF_W+5:HALF_W]))),
+                     et_noise_lo_q[HALF_W-1:0]};
     end
   end
 
@@ -174,7 +220,7 @@ module jh_demap_esn0
     end
   endfunction
 
-  // STAGE 5: LEADING ONES
+  // STAGE 6: LEADING ONES
   logic [SUM_W-1:0] el_noise_q;
   logic [SUM_W-1:0] el_signal_q;
   logic [SUM_POS_W-1:0] el_noise_pos_q;
@@ -189,42 +235,57 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 6: NORMALIZE, LOOK UP AND RATIO IN LOG2
-  logic signed [DIFF_W-1:0] eg_diff_q;
-  logic [LOG_W-1:0] noise_log;
-  logic [LOG_W-1:0] signal_log;
+  // STAGE 7: NORMALIZE
+  // The leading one lands on the top bit, and the bits below it index the table.
+  logic [INDEX_W-1:0] en_noise_index_q;
+  logic [INDEX_W-1:0] en_signal_index_q;
+  logic [SUM_POS_W-1:0] en_noise_pos_q;
+  logic [SUM_POS_W-1:0] en_signal_pos_q;
   // Only the bits under the leading one index the table.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SUM_W+INDEX_W-1:0] noise_norm;
   logic [SUM_W+INDEX_W-1:0] signal_norm;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [FRAC_W-1:0] noise_frac;
-  logic [FRAC_W-1:0] signal_frac;
 
-  // The leading one lands on the top bit, and the bits below it index the table.
   assign noise_norm  = {el_noise_q, INDEX_W'(0)} << (SUM_W - 1 - int'(el_noise_pos_q));
   assign signal_norm = {el_signal_q, INDEX_W'(0)} << (SUM_W - 1 - int'(el_signal_pos_q));
 
+  always_ff @(posedge clk) begin
+    if (el_valid_q) begin
+      en_noise_index_q  <= noise_norm[SUM_W+INDEX_W-2-:INDEX_W];
+      en_signal_index_q <= signal_norm[SUM_W+INDEX_W-2-:INDEX_W];
+      en_noise_pos_q    <= el_noise_pos_q;
+      en_signal_pos_q   <= el_signal_pos_q;
+    end
+  end
+
+  // STAGE 8: LOOK UP AND RATIO IN LOG2
+  logic signed [DIFF_W-1:0] eg_diff_q;
+  logic [LOG_W-1:0] noise_log;
+  logic [LOG_W-1:0] signal_log;
+  logic [FRAC_W-1:0] noise_frac;
+  logic [FRAC_W-1:0] signal_frac;
+
   jh_demap_log_rom u_noise_log (
-      .index(noise_norm[SUM_W+INDEX_W-2-:INDEX_W]),
+      .index(en_noise_index_q),
       .value(noise_frac)
   );
 
   jh_demap_log_rom u_signal_log (
-      .index(signal_norm[SUM_W+INDEX_W-2-:INDEX_W]),
+      .index(en_signal_index_q),
       .value(signal_frac)
   );
 
-  assign noise_log  = {1'b0, el_noise_pos_q, noise_frac};
-  assign signal_log = {1'b0, el_signal_pos_q, signal_frac};
+  assign noise_log  = {1'b0, en_noise_pos_q, noise_frac};
+  assign signal_log = {1'b0, en_signal_pos_q, signal_frac};
 
   always_ff @(posedge clk) begin
-    if (el_valid_q) begin
+    if (en_valid_q) begin
       eg_diff_q <= signed'(DIFF_W'(signal_log) - DIFF_W'(noise_log));
     end
   end
 
-  // STAGE 7: DECIBELS
+  // STAGE 9: DECIBELS
   logic signed [PROD_W-1:0] ed_prod_q;
 
   always_ff @(posedge clk) begin
@@ -233,7 +294,7 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 8: ROUND
+  // STAGE 10: ROUND
   // Only the low bits of the rounded value can be set.
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [PROD_W-1:0] rounded;

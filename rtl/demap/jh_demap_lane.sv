@@ -57,8 +57,8 @@ module jh_demap_lane
   localparam longint ES_PSK_WEIGHT = longint'(ES_PSK_COS) * ES_PSK_COS
       + longint'(ES_PSK_SIN) * ES_PSK_SIN;
   localparam int WEIGHT_W = 31;  // |D|^2
-  localparam int REAL_W = 27;  // Re(y D*), never negative
-  localparam int IMAG_W = 27;  // Im(y D*) before its sign, signed
+  localparam int REAL_W = 27;  // Re(y D*) and each rail's share of it, never negative
+  localparam int IMAG_W = 27;  // Im(y D*) before the quadrant's sign, signed
   localparam int SQUARE_W = 2 * SYM_W;
   localparam int POWER_W = SQUARE_W + 1;
   localparam int POWER_SUM_W = POWER_W + LEN_W - 1;
@@ -118,9 +118,7 @@ module jh_demap_lane
   assign arm_write = arm_valid && (arm_ctx[CTX_W-1:LANE_CTX_W] == LANE_ID);
   assign scale_write = scale_valid && (scale_ctx[CTX_W-1:LANE_CTX_W] == LANE_ID);
   assign scale_slot = scale_ctx[LANE_CTX_W-1:0];
-  // An arm of the same context in the same cycle is taken ahead of the stored code.
-  assign scale_modulation = arm_write && arm_ctx[LANE_CTX_W-1:0] == scale_slot ? arm_modulation
-      : modulation_q[scale_slot];
+  assign scale_modulation = modulation_q[scale_slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,7 +188,8 @@ module jh_demap_lane
   // (c + s) |u| - (c - s) |v| beyond, b1 the same in v, and b2 is
   // (c - s) (|u| - |v|), with c + js the point at pi/8. 16QAM: b0 is u while
   // |u| <= 2d and 2 u - 2d sgn(u) beyond, b2 is 2d - |u|. A zero rail decides
-  // positive.
+  // positive. The decision terms leave as one product of each rail, which the
+  // next stage adds.
   logic s2_valid_q;
   logic [CTX_W-1:0] s2_ctx_q;
   logic s2_first_q;
@@ -202,8 +201,8 @@ module jh_demap_lane
   logic signed [SHIFT_W-1:0] s2_shift_q;
   logic s2_saturate_q;
   logic [WEIGHT_W-1:0] s2_weight_q;
-  logic [REAL_W-1:0] s2_real_q;
-  logic signed [IMAG_W-1:0] s2_imag_q;
+  logic [1:0][REAL_W-1:0] s2_real_q;  // the in-phase and quadrature rails' shares
+  logic [1:0][REAL_W-1:0] s2_imag_q;
   logic s2_imag_flip_q;  // one rail negative: the quadrature term changes sign
   logic [SQUARE_W-1:0] s2_square_re_q;
   logic [SQUARE_W-1:0] s2_square_im_q;
@@ -212,16 +211,18 @@ module jh_demap_lane
   logic [MAX_BITS_PER_SYM-1:0] negative;
   logic [2:0] count;
   logic [WEIGHT_W-1:0] weight;
-  logic [REAL_W-1:0] real_term;
-  logic signed [IMAG_W-1:0] imag_term;
+  logic [1:0][REAL_W-1:0] real_term;
+  logic [1:0][REAL_W-1:0] imag_term;
   logic [ARG_W-1:0] mag_re;
   logic [ARG_W-1:0] mag_im;
   logic re_not_above_im;
   logic im_not_above_re;
   logic re_outer;
   logic im_outer;
-  logic [ARG_W-1:0] mag_large;
-  logic [ARG_W-1:0] mag_small;
+  logic [REAL_W-1:0] psk_cos_re;
+  logic [REAL_W-1:0] psk_sin_re;
+  logic [REAL_W-1:0] psk_cos_im;
+  logic [REAL_W-1:0] psk_sin_im;
 
   assign mag_re = ARG_W'(s1_mag_re_q);
   assign mag_im = ARG_W'(s1_mag_im_q);
@@ -229,8 +230,10 @@ module jh_demap_lane
   assign im_not_above_re = s1_mag_im_q <= s1_mag_re_q;
   assign re_outer = (mag_re << 6) > ARG_W'(QAM_EDGE);
   assign im_outer = (mag_im << 6) > ARG_W'(QAM_EDGE);
-  assign mag_large = im_not_above_re ? mag_re : mag_im;
-  assign mag_small = im_not_above_re ? mag_im : mag_re;
+  assign psk_cos_re = REAL_W'(ES_PSK_COS) * REAL_W'(s1_mag_re_q);
+  assign psk_sin_re = REAL_W'(ES_PSK_SIN) * REAL_W'(s1_mag_re_q);
+  assign psk_cos_im = REAL_W'(ES_PSK_COS) * REAL_W'(s1_mag_im_q);
+  assign psk_sin_im = REAL_W'(ES_PSK_SIN) * REAL_W'(s1_mag_im_q);
 
   always_comb begin
     arg = '0;
@@ -247,10 +250,8 @@ module jh_demap_lane
         arg[2] = ARG_W'(PSK_COS - PSK_SIN) * (im_not_above_re ? mag_re - mag_im : mag_im - mag_re);
         negative[2] = !im_not_above_re;
         weight = WEIGHT_W'(ES_PSK_WEIGHT);
-        real_term = REAL_W'(ES_PSK_COS) * REAL_W'(mag_large) + REAL_W'(ES_PSK_SIN) * REAL_W'(mag_small);
-        imag_term = im_not_above_re
-            ? signed'(IMAG_W'(ES_PSK_COS) * IMAG_W'(mag_im) - IMAG_W'(ES_PSK_SIN) * IMAG_W'(mag_re))
-            : signed'(IMAG_W'(ES_PSK_SIN) * IMAG_W'(mag_im) - IMAG_W'(ES_PSK_COS) * IMAG_W'(mag_re));
+        real_term = im_not_above_re ? {psk_sin_im, psk_cos_re} : {psk_cos_im, psk_sin_re};
+        imag_term = im_not_above_re ? {psk_cos_im, psk_sin_re} : {psk_sin_im, psk_cos_re};
       end
       MOD_16QAM: begin
         count = 3'd4;
@@ -261,18 +262,18 @@ module jh_demap_lane
         negative[2] = re_outer;
         negative[3] = im_outer;
         weight = (re_outer ? WEIGHT_W'(9) : WEIGHT_W'(1)) + (im_outer ? WEIGHT_W'(9) : WEIGHT_W'(1));
-        real_term = (re_outer ? REAL_W'(3) : REAL_W'(1)) * REAL_W'(mag_re)
-            + (im_outer ? REAL_W'(3) : REAL_W'(1)) * REAL_W'(mag_im);
-        imag_term = signed'((re_outer ? IMAG_W'(3) : IMAG_W'(1)) * IMAG_W'(mag_im)
-            - (im_outer ? IMAG_W'(3) : IMAG_W'(1)) * IMAG_W'(mag_re));
+        real_term[0] = (re_outer ? REAL_W'(3) : REAL_W'(1)) * REAL_W'(s1_mag_re_q);
+        real_term[1] = (im_outer ? REAL_W'(3) : REAL_W'(1)) * REAL_W'(s1_mag_im_q);
+        imag_term[0] = (im_outer ? REAL_W'(3) : REAL_W'(1)) * REAL_W'(s1_mag_re_q);
+        imag_term[1] = (re_outer ? REAL_W'(3) : REAL_W'(1)) * REAL_W'(s1_mag_im_q);
       end
       default: begin
         count = 3'd2;
         arg[0] = mag_re;
         arg[1] = mag_im;
         weight = WEIGHT_W'(2);
-        real_term = REAL_W'(mag_re) + REAL_W'(mag_im);
-        imag_term = signed'(IMAG_W'(mag_im) - IMAG_W'(mag_re));
+        real_term = {REAL_W'(s1_mag_im_q), REAL_W'(s1_mag_re_q)};
+        imag_term = {REAL_W'(s1_mag_im_q), REAL_W'(s1_mag_re_q)};
       end
     endcase
   end
@@ -306,24 +307,30 @@ module jh_demap_lane
   end
 
   // STAGE 3: PRODUCTS
+  // Each argument is multiplied by the scale in two halves of ARG_LOW_W and
+  // ARG_W - ARG_LOW_W bits.
+  localparam int ARG_LOW_W = 10;
+
   logic s3_valid_q;
   logic [CTX_W-1:0] s3_ctx_q;
   logic s3_first_q;
   logic s3_last_q;
   logic [2:0] s3_count_q;
-  logic [MAX_BITS_PER_SYM-1:0][PROD_W-1:0] s3_prod_q;
+  logic [MAX_BITS_PER_SYM-1:0][ARG_LOW_W+SCALE_W-1:0] s3_prod_lo_q;
+  logic [MAX_BITS_PER_SYM-1:0][ARG_W-ARG_LOW_W+SCALE_W-1:0] s3_prod_hi_q;
   logic [MAX_BITS_PER_SYM-1:0] s3_negative_q;
   logic [MAX_BITS_PER_SYM-1:0] s3_arg_zero_q;
-  logic [PROD_W:0] s3_half_q;  // half a step at the shift
+  logic [PROD_W-1:0] s3_half_q;  // half a step at the shift
+  logic [PROD_W-1:0] s3_below_q;  // the bits under half a step
   logic [SHIFT_W-2:0] s3_shift_q;
   logic s3_saturate_q;  // shift of zero or less: any nonzero product saturates
   logic s3_zero_q;  // shift past the product: the LLR rounds to zero
   logic [WEIGHT_W-1:0] s3_weight_q;
-  logic [REAL_W-1:0] s3_real_q;
-  logic signed [IMAG_W-1:0] s3_imag_q;
+  logic [REAL_W-1:0] s3_real_q;  // Re(y D*)
+  logic signed [IMAG_W-1:0] s3_imag_q;  // Im(y D*) in the first quadrant
   logic s3_imag_flip_q;
   logic [POWER_W-1:0] s3_power_q;
-  logic [PROD_W:0] half;
+  logic [PROD_W-1:0] half;
 
   always_comb begin
     half = '0;
@@ -342,38 +349,42 @@ module jh_demap_lane
 
   always_ff @(posedge clk) begin
     if (s2_valid_q) begin
-      s3_ctx_q    <= s2_ctx_q;
-      s3_first_q  <= s2_first_q;
-      s3_last_q   <= s2_last_q;
-      s3_count_q  <= s2_count_q;
+      s3_ctx_q   <= s2_ctx_q;
+      s3_first_q <= s2_first_q;
+      s3_last_q  <= s2_last_q;
+      s3_count_q <= s2_count_q;
       for (int i = 0; i < MAX_BITS_PER_SYM; i++) begin
-        s3_prod_q[i] <= PROD_W'(s2_arg_q[i]) * PROD_W'(s2_mant_q);
+        s3_prod_lo_q[i] <= (ARG_LOW_W + SCALE_W)'(s2_arg_q[i][ARG_LOW_W-1:0])
+            * (ARG_LOW_W + SCALE_W)'(s2_mant_q);
+        s3_prod_hi_q[i] <= (ARG_W - ARG_LOW_W + SCALE_W)'(s2_arg_q[i][ARG_W-1:ARG_LOW_W])
+            * (ARG_W - ARG_LOW_W + SCALE_W)'(s2_mant_q);
         s3_arg_zero_q[i] <= s2_arg_q[i] == '0;
       end
       s3_negative_q  <= s2_negative_q;
       s3_half_q      <= half;
+      s3_below_q     <= half - 1'b1;
       s3_shift_q     <= (SHIFT_W - 1)'(unsigned'(s2_shift_q));
       s3_saturate_q  <= s2_saturate_q || s2_shift_q <= 0;
       s3_zero_q      <= !s2_saturate_q && s2_shift_q > SHIFT_W'(PROD_W);
       s3_weight_q    <= s2_weight_q;
-      s3_real_q      <= s2_real_q;
-      s3_imag_q      <= s2_imag_q;
+      s3_real_q      <= s2_real_q[0] + s2_real_q[1];
+      s3_imag_q      <= signed'(s2_imag_q[1] - s2_imag_q[0]);
       s3_imag_flip_q <= s2_imag_flip_q;
       s3_power_q     <= POWER_W'(s2_square_re_q) + POWER_W'(s2_square_im_q);
     end
   end
 
-  // STAGE 4: ROUNDING
-  // A negative value rounds half up as minus the magnitude rounded with
-  // one less than half a step, so both signs round as the signed value would.
+  // STAGE 4: PRODUCTS JOINED
   logic s4_valid_q;
   logic [CTX_W-1:0] s4_ctx_q;
   logic s4_first_q;
   logic s4_last_q;
   logic [2:0] s4_count_q;
-  logic [MAX_BITS_PER_SYM-1:0][PROD_W:0] s4_round_q;
+  logic [MAX_BITS_PER_SYM-1:0][PROD_W-1:0] s4_prod_q;
   logic [MAX_BITS_PER_SYM-1:0] s4_negative_q;
   logic [MAX_BITS_PER_SYM-1:0] s4_arg_zero_q;
+  logic [PROD_W-1:0] s4_half_q;
+  logic [PROD_W-1:0] s4_below_q;
   logic [SHIFT_W-2:0] s4_shift_q;
   logic s4_saturate_q;
   logic s4_zero_q;
@@ -388,35 +399,42 @@ module jh_demap_lane
 
   always_ff @(posedge clk) begin
     if (s3_valid_q) begin
-      s4_ctx_q    <= s3_ctx_q;
-      s4_first_q  <= s3_first_q;
-      s4_last_q   <= s3_last_q;
-      s4_count_q  <= s3_count_q;
+      s4_ctx_q   <= s3_ctx_q;
+      s4_first_q <= s3_first_q;
+      s4_last_q  <= s3_last_q;
+      s4_count_q <= s3_count_q;
       for (int i = 0; i < MAX_BITS_PER_SYM; i++) begin
-        s4_round_q[i] <= (PROD_W + 1)'(s3_prod_q[i]) + s3_half_q
-            - (PROD_W + 1)'(s3_negative_q[i] && s3_half_q != '0);
+        s4_prod_q[i] <= (PROD_W'(s3_prod_hi_q[i]) << ARG_LOW_W) + PROD_W'(s3_prod_lo_q[i]);
       end
       s4_negative_q <= s3_negative_q;
       s4_arg_zero_q <= s3_arg_zero_q;
+      s4_half_q     <= s3_half_q;
+      s4_below_q    <= s3_below_q;
       s4_shift_q    <= s3_shift_q;
       s4_saturate_q <= s3_saturate_q;
       s4_zero_q     <= s3_zero_q;
     end
   end
 
-  // STAGE 5: SHIFT, SATURATION AND SIGN
-  function automatic logic [LLR_W-1:0] llr_of(logic [PROD_W:0] rounded, logic [SHIFT_W-2:0] shift,
+  // STAGE 5: ROUNDING, SATURATION AND SIGN
+  // The product rounds up where its bit under the shift is set, and a
+  // negative value only where some bit below that is set too, so both signs
+  // round half up as the signed value would.
+  function automatic logic [LLR_W-1:0] llr_of(logic [PROD_W-1:0] product, logic [PROD_W-1:0] half_step,
+                                              logic [PROD_W-1:0] below, logic [SHIFT_W-2:0] shift,
                                               logic saturate, logic zero, logic sign_negative,
                                               logic arg_zero);
-    logic [PROD_W:0] shifted;
+    logic [PROD_W-1:0] shifted;
+    logic round_up;
     logic [LLR_W-1:0] magnitude;
-    shifted = rounded >> shift;
+    shifted  = product >> shift;
+    round_up = (product & half_step) != '0 && (!sign_negative || (product & below) != '0);
     if (arg_zero || zero) begin
       return '0;
-    end else if (saturate || shifted > (PROD_W + 1)'(LLR_MAX)) begin
+    end else if (saturate || shifted >= PROD_W'(LLR_MAX) + PROD_W'(!round_up)) begin
       magnitude = LLR_POS;
     end else begin
-      magnitude = shifted[LLR_W-1:0];
+      magnitude = shifted[LLR_W-1:0] + LLR_W'(round_up);
     end
     return sign_negative ? -magnitude : magnitude;
   endfunction
@@ -437,7 +455,9 @@ module jh_demap_lane
       demap_out_llr.count <= s4_count_q;
       for (int i = 0; i < MAX_BITS_PER_SYM; i++) begin
         demap_out_llr.llr[i] <= llr_of(
-            s4_round_q[i],
+            s4_prod_q[i],
+            s4_half_q,
+            s4_below_q,
             s4_shift_q,
             s4_saturate_q,
             s4_zero_q,

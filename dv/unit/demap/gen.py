@@ -397,6 +397,7 @@ def main():
     stim.append(f"A {lane_ctx} {PSK8}")
     stim.append(f"Q {lane_ctx} {mant} {exponent & 63}")
     stim.append("C")
+    stim.append("C")  # the scale is in place for symbols from the second cycle after the noise
     for k, (re, im) in enumerate(last_burst["symbols"]):
         last = int(k == len(last_burst["symbols"]) - 1)
         stim.append(f"S {lane_ctx >> 3} {lane_ctx} {int(k == 0)} {last} {re} {im}")
