@@ -27,8 +27,7 @@ module jh_demap_checker
 
   // The plan never arms the reserved code, which the lane would take as QPSK.
   a_arm_modulation :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      arm_valid |-> arm_modulation != MOD_RSVD);
+  assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> arm_modulation != MOD_RSVD);
 
   a_llr_count :
   assert property (@(posedge clk) disable iff (!rst_n)

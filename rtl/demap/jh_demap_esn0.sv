@@ -206,10 +206,13 @@ module jh_demap_esn0
 
   always_ff @(posedge clk) begin
     if (et_valid_q) begin
-      ec_signal_q <= {et_signal_hi_q + HALF_W'(et_signal_lo_q[HALF_W+4:HALF_W]),
-                      et_signal_lo_q[HALF_W-1:0]};
-      ec_noise_q <= {et_noise_hi_q + unsigned'(HALF_W'(signed'(et_noise_lo_q[HALF_W+5:HALF_W]))),
-                     et_noise_lo_q[HALF_W-1:0]};
+      ec_signal_q <= {
+        et_signal_hi_q + HALF_W'(et_signal_lo_q[HALF_W+4:HALF_W]), et_signal_lo_q[HALF_W-1:0]
+      };
+      ec_noise_q <= {
+        et_noise_hi_q + unsigned'(HALF_W'(signed'(et_noise_lo_q[HALF_W+5:HALF_W]))),
+        et_noise_lo_q[HALF_W-1:0]
+      };
     end
   end
 

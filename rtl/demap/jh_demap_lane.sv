@@ -10,14 +10,14 @@ module jh_demap_lane
     input logic       [1:0] loops_demap_valid,
     input jh_symbol_t [1:0] loops_demap_symbol,
 
-    input logic                       arm_valid,
-    input logic        [   CTX_W-1:0] arm_ctx,
-    input jh_mod_e                    arm_modulation,
-    input logic                       scale_valid,
-    input logic        [   CTX_W-1:0] scale_ctx,
-    input logic        [   2:0][15:0] scale_mant,      // by modulation code
-    input logic signed [UF_EXP_W-1:0] scale_exp,
-    input logic                       scale_saturate,
+    input logic                             arm_valid,
+    input logic        [   CTX_W-1:0]       arm_ctx,
+    input jh_mod_e                          arm_modulation,
+    input logic                             scale_valid,
+    input logic        [   CTX_W-1:0]       scale_ctx,
+    input logic        [         2:0][15:0] scale_mant,      // by modulation code
+    input logic signed [UF_EXP_W-1:0]       scale_exp,
+    input logic                             scale_saturate,
 
     output logic          demap_out_valid,
     output jh_llr_group_t demap_out_llr,
@@ -157,9 +157,9 @@ module jh_demap_lane
 
   always_comb begin
     case (head_modulation)
-      MOD_8PSK: head_shift_base = SHIFT_W'(SHIFT_BASE_8PSK);
+      MOD_8PSK:  head_shift_base = SHIFT_W'(SHIFT_BASE_8PSK);
       MOD_16QAM: head_shift_base = SHIFT_W'(SHIFT_BASE_16QAM);
-      default: head_shift_base = SHIFT_W'(SHIFT_BASE_QPSK);
+      default:   head_shift_base = SHIFT_W'(SHIFT_BASE_QPSK);
     endcase
   end
 
@@ -420,10 +420,9 @@ module jh_demap_lane
   // The product rounds up where its bit under the shift is set, and a
   // negative value only where some bit below that is set too, so both signs
   // round half up as the signed value would.
-  function automatic logic [LLR_W-1:0] llr_of(logic [PROD_W-1:0] product, logic [PROD_W-1:0] half_step,
-                                              logic [PROD_W-1:0] below, logic [SHIFT_W-2:0] shift,
-                                              logic saturate, logic zero, logic sign_negative,
-                                              logic arg_zero);
+  function automatic logic [LLR_W-1:0] llr_of(
+      logic [PROD_W-1:0] product, logic [PROD_W-1:0] half_step, logic [PROD_W-1:0] below,
+      logic [SHIFT_W-2:0] shift, logic saturate, logic zero, logic sign_negative, logic arg_zero);
     logic [PROD_W-1:0] shifted;
     logic round_up;
     logic [LLR_W-1:0] magnitude;

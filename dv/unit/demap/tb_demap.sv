@@ -47,13 +47,13 @@ module tb_demap;
     int exact[4];
   } llr_t;
   typedef struct {
-    int ctx;
-    int modulation;
-    int rule;
-    bit has_exact;
+    int  ctx;
+    int  modulation;
+    int  rule;
+    bit  has_exact;
     real exact;
   } esn0_t;
-  llr_t exp_llr[NUM_LANES][$];
+  llr_t  exp_llr [NUM_LANES][$];
   esn0_t exp_esn0[NUM_LANES][$];
   int errors = 0, groups_checked = 0, esn0_checked = 0, esn0_rule_only = 0;
   int llr_checked[3] = '{0, 0, 0};
@@ -72,9 +72,24 @@ module tb_demap;
     while (!$feof(
         fd
     )) begin
-      n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", lane, l.ctx, l.first,
-                  l.last, l.modulation, l.count, l.rule[0], l.rule[1], l.rule[2], l.rule[3],
-                  l.exact[0], l.exact[1], l.exact[2], l.exact[3]);
+      n = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          lane,
+          l.ctx,
+          l.first,
+          l.last,
+          l.modulation,
+          l.count,
+          l.rule[0],
+          l.rule[1],
+          l.rule[2],
+          l.rule[3],
+          l.exact[0],
+          l.exact[1],
+          l.exact[2],
+          l.exact[3]
+      );
       if (n == 14) exp_llr[lane].push_back(l);
       else if (n > 0) $fatal(1, "bad line in llr.txt");
     end
@@ -108,7 +123,7 @@ module tb_demap;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (out_valid[lane] && !ignore_outputs) begin
           llr_t want;
-          int got[4];
+          int   got  [4];
           if (exp_llr[lane].size() == 0) begin
             errors++;
             $error("lane %0d: unexpected LLR group", lane);
@@ -119,9 +134,10 @@ module tb_demap;
                 || int'(out_llr[lane].last) != want.last || int'(out_llr[lane].count) != want.count)
                 begin
               errors++;
-              $error("lane %0d: group ctx %0d first %0d last %0d count %0d, expected %0d %0d %0d %0d",
-                     lane, out_llr[lane].ctx, out_llr[lane].first, out_llr[lane].last,
-                     out_llr[lane].count, want.ctx, want.first, want.last, want.count);
+              $error(
+                  "lane %0d: group ctx %0d first %0d last %0d count %0d, expected %0d %0d %0d %0d",
+                  lane, out_llr[lane].ctx, out_llr[lane].first, out_llr[lane].last,
+                  out_llr[lane].count, want.ctx, want.first, want.last, want.count);
             end
             for (int i = 0; i < 4; i++) begin
               got[i] = sext(out_llr[lane].llr[i]);
@@ -169,8 +185,8 @@ module tb_demap;
                 esn0_worst[want.modulation] = distance(real'(got), want.exact);
               if (got - $floor(want.exact + 0.5) > 1 || $floor(want.exact + 0.5) - got > 1) begin
                 errors++;
-                $error("lane %0d ctx %0d modulation %0d: Es/N0 %0d, exactly %0.3f", lane,
-                       want.ctx, want.modulation, got, want.exact);
+                $error("lane %0d ctx %0d modulation %0d: Es/N0 %0d, exactly %0.3f", lane, want.ctx,
+                       want.modulation, got, want.exact);
               end
             end
           end
@@ -253,8 +269,9 @@ module tb_demap;
       end
     end
     for (int m = 0; m < 3; m++) begin
-      $display("modulation %0d: %0d LLRs, %0d equal to the exact value; Es/N0 at most %0.3f steps from the exact value",
-               m, llr_checked[m], llr_exact[m], esn0_worst[m]);
+      $display(
+          "modulation %0d: %0d LLRs, %0d equal to the exact value; Es/N0 at most %0.3f steps from the exact value",
+          m, llr_checked[m], llr_exact[m], esn0_worst[m]);
       if (llr_checked[m] < 20000) begin
         errors++;
         $error("modulation %0d: too few LLRs checked", m);
