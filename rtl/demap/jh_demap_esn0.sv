@@ -21,9 +21,9 @@ module jh_demap_esn0
     output jh_demap_end_t demap_report_end
 );
 
-  // Es/N0 is S / D with S = |sum y D*|^2 and D = sum |D|^2 sum |y|^2 - S, which a gain or phase
-  // error of the symbols leaves unchanged. Both terms are exact 78-bit integers, and D is never
-  // negative.
+  // Es/N0 is S / N with S = |sum y D*|^2 and N = sum |D|^2 sum |y|^2 - S, D being the integer
+  // point of each decision, which a gain or phase error of the symbols leaves unchanged. Both
+  // terms are exact 78-bit integers, and N is never negative.
   localparam int SUM_W = 78;
   localparam int FRAC_W = 10;
   localparam int INDEX_W = 8;
