@@ -37,7 +37,7 @@ module jh_demap_esn0
   localparam logic signed [PROD_W-1:0] DB_HALF = 1 <<< (DB_SHIFT - 1);
 
   // VALID AND CONTEXT
-  localparam int STAGES = 9;
+  localparam int STAGES = 10;
 
   logic [STAGES-1:0] valid_q;
   logic [STAGES-1:0][CTX_W-1:0] ctx_q;
@@ -59,14 +59,15 @@ module jh_demap_esn0
   logic ep_valid_q;
   logic es_valid_q;
   logic et_valid_q;
+  logic eu_valid_q;
   logic ec_valid_q;
   logic el_valid_q;
   logic en_valid_q;
   logic eg_valid_q;
   logic ed_valid_q;
 
-  assign {ed_valid_q, eg_valid_q, en_valid_q, el_valid_q, ec_valid_q, et_valid_q, es_valid_q,
-          ep_valid_q, ei_valid_q} = valid_q;
+  assign {ed_valid_q, eg_valid_q, en_valid_q, el_valid_q, ec_valid_q, eu_valid_q, et_valid_q,
+          es_valid_q, ep_valid_q, ei_valid_q} = valid_q;
 
   // STAGE 1: SUMS IN
   // The sums arrive with the last symbol's accumulation still in front of them, so they are
@@ -86,32 +87,35 @@ module jh_demap_esn0
   end
 
   // STAGE 2: PARTIAL PRODUCTS
-  // Each square and the power product is split on both operands into three parts, of
-  // FIRST_W bits on the first and PART_W bits on the second, so that no multiplier is wider
-  // than 15 by 13 bits. The top parts of the signed imaginary sum are signed.
+  // Each square is split on both operands into three parts, of FIRST_W bits on the first and
+  // PART_W bits on the second, and the power product into four parts of WEIGHT_PART_W bits of
+  // the weight by three of PART_W bits of the power, so that no multiplier is wider than 15 by
+  // 13 bits. The top parts of the signed imaginary sum are signed.
   localparam int FIRST_W = 15;
   localparam int PART_W = 13;
+  localparam int WEIGHT_PART_W = 11;
   localparam int FIRSTS_W = 3 * FIRST_W;
   localparam int PARTS_W = 3 * PART_W;
+  localparam int WEIGHT_PARTS_W = 4 * WEIGHT_PART_W;
   localparam int PP_W = FIRST_W + PART_W + 2;  // every partial product, signed
 
   logic [FIRSTS_W-1:0] real_firsts;
   logic [FIRSTS_W-1:0] imag_firsts;
-  logic [FIRSTS_W-1:0] weight_firsts;
+  logic [WEIGHT_PARTS_W-1:0] weight_parts;
   logic [PARTS_W-1:0] real_parts;
   logic [PARTS_W-1:0] imag_parts;
   logic [PARTS_W-1:0] power_parts;
   logic signed [PP_W-1:0] imag_prod[3][3];
   logic [2:0][2:0][PP_W-1:0] ep_real_q;
   logic [2:0][2:0][PP_W-1:0] ep_imag_q;
-  logic [2:0][2:0][PP_W-1:0] ep_power_q;
+  logic [3:0][2:0][PP_W-1:0] ep_power_q;
 
-  assign real_firsts = FIRSTS_W'(ei_real_sum_q);
-  assign imag_firsts = unsigned'(FIRSTS_W'(ei_imag_sum_q));
-  assign weight_firsts = FIRSTS_W'(ei_weight_sum_q);
-  assign real_parts = PARTS_W'(ei_real_sum_q);
-  assign imag_parts = unsigned'(PARTS_W'(ei_imag_sum_q));
-  assign power_parts = PARTS_W'(ei_power_sum_q);
+  assign real_firsts  = FIRSTS_W'(ei_real_sum_q);
+  assign imag_firsts  = unsigned'(FIRSTS_W'(ei_imag_sum_q));
+  assign weight_parts = WEIGHT_PARTS_W'(ei_weight_sum_q);
+  assign real_parts   = PARTS_W'(ei_real_sum_q);
+  assign imag_parts   = unsigned'(PARTS_W'(ei_imag_sum_q));
+  assign power_parts  = PARTS_W'(ei_power_sum_q);
 
   function automatic logic signed [PP_W-1:0] signed_first(logic [FIRSTS_W-1:0] value, int h);
     return h == 2 ? PP_W'(signed'(value[FIRSTS_W-1:2*FIRST_W]))
@@ -137,9 +141,13 @@ module jh_demap_esn0
         for (int k = 0; k < 3; k++) begin
           ep_real_q[h][k] <= PP_W'(real_firsts[FIRST_W*h+:FIRST_W])
               * PP_W'(real_parts[PART_W*k+:PART_W]);
-          ep_power_q[h][k] <= PP_W'(weight_firsts[FIRST_W*h+:FIRST_W])
-              * PP_W'(power_parts[PART_W*k+:PART_W]);
           ep_imag_q[h][k] <= unsigned'(imag_prod[h][k]);
+        end
+      end
+      for (int h = 0; h < 4; h++) begin
+        for (int k = 0; k < 3; k++) begin
+          ep_power_q[h][k] <= PP_W'(weight_parts[WEIGHT_PART_W*h+:WEIGHT_PART_W])
+              * PP_W'(power_parts[PART_W*k+:PART_W]);
         end
       end
     end
@@ -148,27 +156,32 @@ module jh_demap_esn0
   // STAGE 3: HALVES OF EACH PRODUCT
   // The terms are sums of the partial products, too long for one carry chain in a cycle, so the
   // low and high halves of each product are added apart. The carries of the low halves join the
-  // high halves two stages on.
+  // high halves later.
   localparam int HALF_W = SUM_W / 2;
 
-  logic [2:0][2:0][2:0][SUM_W-1:0] placed;  // real, imaginary, power
+  logic [2:0][3:0][2:0][SUM_W-1:0] placed;  // real, imaginary, power
   logic [2:0][HALF_W+3:0] es_low_q;
   logic [2:0][HALF_W-1:0] es_high_q;
   logic [2:0][HALF_W+3:0] low_sum;
   logic [2:0][HALF_W-1:0] high_sum;
 
   always_comb begin
+    placed = '0;
     for (int h = 0; h < 3; h++) begin
       for (int k = 0; k < 3; k++) begin
         placed[0][h][k] = SUM_W'(ep_real_q[h][k]) << (FIRST_W * h + PART_W * k);
         placed[1][h][k] = unsigned'(SUM_W'(signed'(ep_imag_q[h][k]))) << (FIRST_W * h + PART_W * k);
-        placed[2][h][k] = SUM_W'(ep_power_q[h][k]) << (FIRST_W * h + PART_W * k);
+      end
+    end
+    for (int h = 0; h < 4; h++) begin
+      for (int k = 0; k < 3; k++) begin
+        placed[2][h][k] = SUM_W'(ep_power_q[h][k]) << (WEIGHT_PART_W * h + PART_W * k);
       end
     end
     for (int t = 0; t < 3; t++) begin
       low_sum[t]  = '0;
       high_sum[t] = '0;
-      for (int h = 0; h < 3; h++) begin
+      for (int h = 0; h < 4; h++) begin
         for (int k = 0; k < 3; k++) begin
           low_sum[t]  = low_sum[t] + (HALF_W + 4)'(placed[t][h][k][HALF_W-1:0]);
           high_sum[t] = high_sum[t] + placed[t][h][k][SUM_W-1:HALF_W];
@@ -184,34 +197,46 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 4: HALVES OF THE SIGNAL AND NOISE TERMS
+  // STAGE 4: HALVES OF THE SIGNAL TERM
   logic [HALF_W+4:0] et_signal_lo_q;
-  logic signed [HALF_W+5:0] et_noise_lo_q;
   logic [HALF_W-1:0] et_signal_hi_q;
-  logic [HALF_W-1:0] et_noise_hi_q;
+  logic [HALF_W+3:0] et_power_lo_q;
+  logic [HALF_W-1:0] et_power_hi_q;
 
   always_ff @(posedge clk) begin
     if (es_valid_q) begin
       et_signal_lo_q <= (HALF_W + 5)'(es_low_q[0]) + (HALF_W + 5)'(es_low_q[1]);
-      et_noise_lo_q <= signed'((HALF_W + 6)'(es_low_q[2]) - (HALF_W + 6)'(es_low_q[0])
-          - (HALF_W + 6)'(es_low_q[1]));
       et_signal_hi_q <= es_high_q[0] + es_high_q[1];
-      et_noise_hi_q <= es_high_q[2] - es_high_q[0] - es_high_q[1];
+      et_power_lo_q  <= es_low_q[2];
+      et_power_hi_q  <= es_high_q[2];
     end
   end
 
-  // STAGE 5: SIGNAL AND NOISE TERMS
+  // STAGE 5: SIGNAL TERM AND HALVES OF THE NOISE TERM
+  logic [SUM_W-1:0] eu_signal_q;
+  logic signed [HALF_W+5:0] eu_noise_lo_q;
+  logic [HALF_W-1:0] eu_noise_hi_q;
+
+  always_ff @(posedge clk) begin
+    if (et_valid_q) begin
+      eu_signal_q <= {
+        et_signal_hi_q + HALF_W'(et_signal_lo_q[HALF_W+4:HALF_W]), et_signal_lo_q[HALF_W-1:0]
+      };
+      eu_noise_lo_q <= signed'((HALF_W + 6)'(et_power_lo_q) - (HALF_W + 6)'(et_signal_lo_q));
+      eu_noise_hi_q <= et_power_hi_q - et_signal_hi_q;
+    end
+  end
+
+  // STAGE 6: NOISE TERM
   logic [SUM_W-1:0] ec_signal_q;
   logic [SUM_W-1:0] ec_noise_q;
 
   always_ff @(posedge clk) begin
-    if (et_valid_q) begin
-      ec_signal_q <= {
-        et_signal_hi_q + HALF_W'(et_signal_lo_q[HALF_W+4:HALF_W]), et_signal_lo_q[HALF_W-1:0]
-      };
+    if (eu_valid_q) begin
+      ec_signal_q <= eu_signal_q;
       ec_noise_q <= {
-        et_noise_hi_q + unsigned'(HALF_W'(signed'(et_noise_lo_q[HALF_W+5:HALF_W]))),
-        et_noise_lo_q[HALF_W-1:0]
+        eu_noise_hi_q + unsigned'(HALF_W'(signed'(eu_noise_lo_q[HALF_W+5:HALF_W]))),
+        eu_noise_lo_q[HALF_W-1:0]
       };
     end
   end
@@ -223,7 +248,7 @@ module jh_demap_esn0
     end
   endfunction
 
-  // STAGE 6: LEADING ONES
+  // STAGE 7: LEADING ONES
   logic [SUM_W-1:0] el_noise_q;
   logic [SUM_W-1:0] el_signal_q;
   logic [SUM_POS_W-1:0] el_noise_pos_q;
@@ -238,7 +263,7 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 7: NORMALIZE
+  // STAGE 8: NORMALIZE
   // The leading one lands on the top bit, and the bits below it index the table.
   logic [INDEX_W-1:0] en_noise_index_q;
   logic [INDEX_W-1:0] en_signal_index_q;
@@ -262,7 +287,7 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 8: LOOK UP AND RATIO IN LOG2
+  // STAGE 9: LOOK UP AND RATIO IN LOG2
   logic signed [DIFF_W-1:0] eg_diff_q;
   logic [LOG_W-1:0] noise_log;
   logic [LOG_W-1:0] signal_log;
@@ -288,7 +313,7 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 9: DECIBELS
+  // STAGE 10: DECIBELS
   logic signed [PROD_W-1:0] ed_prod_q;
 
   always_ff @(posedge clk) begin
@@ -297,7 +322,7 @@ module jh_demap_esn0
     end
   end
 
-  // STAGE 10: ROUND
+  // STAGE 11: ROUND
   // Only the low bits of the rounded value can be set.
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [PROD_W-1:0] rounded;

@@ -204,6 +204,7 @@ module jh_demap_lane
   logic [1:0][REAL_W-1:0] s2_real_q;  // the in-phase and quadrature rails' shares
   logic [1:0][REAL_W-1:0] s2_imag_q;
   logic s2_imag_flip_q;  // one rail negative: the quadrature term changes sign
+  logic [LANE_CTX-1:0] s2_slot_hot;
   logic [SQUARE_W-1:0] s2_square_re_q;
   logic [SQUARE_W-1:0] s2_square_im_q;
 
@@ -306,6 +307,11 @@ module jh_demap_lane
     end
   end
 
+  always_comb begin
+    s2_slot_hot = '0;
+    s2_slot_hot[s2_ctx_q[LANE_CTX_W-1:0]] = 1'b1;
+  end
+
   // STAGE 3: PRODUCTS
   // Each argument is multiplied by the scale in two halves of ARG_LOW_W and
   // ARG_W - ARG_LOW_W bits.
@@ -327,8 +333,8 @@ module jh_demap_lane
   logic s3_zero_q;  // shift past the product: the LLR rounds to zero
   logic [WEIGHT_W-1:0] s3_weight_q;
   logic [REAL_W-1:0] s3_real_q;  // Re(y D*)
-  logic signed [IMAG_W-1:0] s3_imag_q;  // Im(y D*) in the first quadrant
-  logic s3_imag_flip_q;
+  logic signed [IMAG_W-1:0] s3_imag_q;  // Im(y D*)
+  logic [LANE_CTX-1:0] s3_slot_hot_q;  // the symbol's slot, one-hot for the sums
   logic [POWER_W-1:0] s3_power_q;
   logic [PROD_W-1:0] half;
 
@@ -360,17 +366,18 @@ module jh_demap_lane
             * (ARG_W - ARG_LOW_W + SCALE_W)'(s2_mant_q);
         s3_arg_zero_q[i] <= s2_arg_q[i] == '0;
       end
-      s3_negative_q  <= s2_negative_q;
-      s3_half_q      <= half;
-      s3_below_q     <= half - 1'b1;
-      s3_shift_q     <= (SHIFT_W - 1)'(unsigned'(s2_shift_q));
-      s3_saturate_q  <= s2_saturate_q || s2_shift_q <= 0;
-      s3_zero_q      <= !s2_saturate_q && s2_shift_q > SHIFT_W'(PROD_W);
-      s3_weight_q    <= s2_weight_q;
-      s3_real_q      <= s2_real_q[0] + s2_real_q[1];
-      s3_imag_q      <= signed'(s2_imag_q[1] - s2_imag_q[0]);
-      s3_imag_flip_q <= s2_imag_flip_q;
-      s3_power_q     <= POWER_W'(s2_square_re_q) + POWER_W'(s2_square_im_q);
+      s3_negative_q <= s2_negative_q;
+      s3_half_q <= half;
+      s3_below_q <= half - 1'b1;
+      s3_shift_q <= (SHIFT_W - 1)'(unsigned'(s2_shift_q));
+      s3_saturate_q <= s2_saturate_q || s2_shift_q <= 0;
+      s3_zero_q <= !s2_saturate_q && s2_shift_q > SHIFT_W'(PROD_W);
+      s3_weight_q <= s2_weight_q;
+      s3_real_q <= s2_real_q[0] + s2_real_q[1];
+      s3_imag_q      <= s2_imag_flip_q ? signed'(s2_imag_q[0] - s2_imag_q[1])
+          : signed'(s2_imag_q[1] - s2_imag_q[0]);
+      s3_slot_hot_q <= s2_slot_hot;
+      s3_power_q <= POWER_W'(s2_square_re_q) + POWER_W'(s2_square_im_q);
     end
   end
 
@@ -472,18 +479,37 @@ module jh_demap_lane
   logic [LANE_CTX-1:0][WEIGHT_SUM_W-1:0] weight_sum_q;
   logic [LANE_CTX-1:0][REAL_SUM_W-1:0] real_sum_q;
   logic [LANE_CTX-1:0][IMAG_SUM_W-1:0] imag_sum_q;
-  logic [LANE_CTX_W-1:0] s3_slot;
+  logic [POWER_SUM_W-1:0] s3_power_sum_q;
+  logic [WEIGHT_SUM_W-1:0] s3_weight_sum_q;
+  logic [REAL_SUM_W-1:0] s3_real_sum_q;
+  logic [IMAG_SUM_W-1:0] s3_imag_sum_q;
   logic [POWER_SUM_W-1:0] power_sum_next;
   logic [WEIGHT_SUM_W-1:0] weight_sum_next;
   logic [REAL_SUM_W-1:0] real_sum_next;
   logic signed [IMAG_SUM_W-1:0] imag_sum_next;
 
-  assign s3_slot = s3_ctx_q[LANE_CTX_W-1:0];
-  assign power_sum_next = power_sum_q[s3_slot] + POWER_SUM_W'(s3_power_q);
-  assign weight_sum_next = weight_sum_q[s3_slot] + WEIGHT_SUM_W'(s3_weight_q);
-  assign real_sum_next = real_sum_q[s3_slot] + REAL_SUM_W'(s3_real_q);
-  assign imag_sum_next = s3_imag_flip_q ? signed'(imag_sum_q[s3_slot]) - IMAG_SUM_W'(s3_imag_q)
-      : signed'(imag_sum_q[s3_slot]) + IMAG_SUM_W'(s3_imag_q);
+  // The sums of the symbol's context are read a stage ahead of their update,
+  // and taken from the update instead where the symbol ahead belongs to the
+  // same context.
+  logic sum_bypass;
+  logic [LANE_CTX_W-1:0] s2_slot;
+
+  assign s2_slot = s2_ctx_q[LANE_CTX_W-1:0];
+  assign sum_bypass = s3_valid_q && s3_ctx_q[LANE_CTX_W-1:0] == s2_slot;
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_power_sum_q  <= sum_bypass ? power_sum_next : power_sum_q[s2_slot];
+      s3_weight_sum_q <= sum_bypass ? weight_sum_next : weight_sum_q[s2_slot];
+      s3_real_sum_q   <= sum_bypass ? real_sum_next : real_sum_q[s2_slot];
+      s3_imag_sum_q   <= sum_bypass ? unsigned'(imag_sum_next) : imag_sum_q[s2_slot];
+    end
+  end
+
+  assign power_sum_next  = s3_power_sum_q + POWER_SUM_W'(s3_power_q);
+  assign weight_sum_next = s3_weight_sum_q + WEIGHT_SUM_W'(s3_weight_q);
+  assign real_sum_next   = s3_real_sum_q + REAL_SUM_W'(s3_real_q);
+  assign imag_sum_next   = signed'(s3_imag_sum_q) + IMAG_SUM_W'(s3_imag_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,7 +524,7 @@ module jh_demap_lane
           weight_sum_q[slot] <= '0;
           real_sum_q[slot]   <= '0;
           imag_sum_q[slot]   <= '0;
-        end else if (s3_valid_q && s3_slot == LANE_CTX_W'(unsigned'(slot))) begin
+        end else if (s3_valid_q && s3_slot_hot_q[slot]) begin
           power_sum_q[slot]  <= power_sum_next;
           weight_sum_q[slot] <= weight_sum_next;
           real_sum_q[slot]   <= real_sum_next;
