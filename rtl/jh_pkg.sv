@@ -159,6 +159,7 @@ package jh_pkg;
       MOD_QPSK: return 3'd2;
       MOD_8PSK: return 3'd3;
       MOD_16QAM: return 3'd4;
+      MOD_RSVD: return 3'd0;
       default: return 3'd0;
     endcase
   endfunction
@@ -166,7 +167,7 @@ package jh_pkg;
   // Length class of a legal length, floor(log2(length)) - 7
   function automatic logic [LOOP_CLASS_W-1:0] length_class(logic [LEN_W-1:0] length);
     for (int b = LEN_W - 1; b >= LOOP_CLASS_MIN; b--) begin
-      if (length[b]) return LOOP_CLASS_W'(b - LOOP_CLASS_MIN);
+      if (length[b]) return LOOP_CLASS_W'(unsigned'(b - LOOP_CLASS_MIN));
     end
     return '0;
   endfunction
@@ -447,6 +448,8 @@ package jh_pkg;
       '{32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904}
   };
 
+  // The reserved bits of a LOOP_GAINS word carry nothing.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic jh_loop_gains_t loop_gains_of_word(logic [31:0] word);
     return '{
         timing_ki: word[28:24],
@@ -455,6 +458,7 @@ package jh_pkg;
         carrier_kp: word[4:0]
     };
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic jh_cfg_loops_t cfg_loops_reset();
     jh_cfg_loops_t cfg;
