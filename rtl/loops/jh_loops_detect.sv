@@ -164,8 +164,8 @@ module jh_loops_detect
 
   logic signed [S_W-1:0] s_re_next;
   logic signed [S_W-1:0] s_im_next;
-  logic [S_W-1:0] mag_re;
-  logic [S_W-1:0] mag_im;
+  logic signed [S_W:0] im_less_re;
+  logic signed [S_W:0] im_plus_re;
   logic steep;  // |v| > |u|
   logic outer_re;
   logic outer_im;
@@ -174,9 +174,18 @@ module jh_loops_detect
 
   assign s_re_next = norm_next.re;
   assign s_im_next = norm_next.im;
-  assign mag_re = unsigned'(s_re_next[S_W-1] ? -s_re_next : s_re_next);
-  assign mag_im = unsigned'(s_im_next[S_W-1] ? -s_im_next : s_im_next);
-  assign steep = mag_im > mag_re;
+  assign im_less_re = (S_W + 1)'(s_im_next) - (S_W + 1)'(s_re_next);
+  assign im_plus_re = (S_W + 1)'(s_im_next) + (S_W + 1)'(s_re_next);
+
+  // |v| > |u| from one carry chain in each quadrant rather than two
+  always_comb begin
+    case ({s_im_next[S_W-1], s_re_next[S_W-1]})
+      2'b00: steep = im_less_re > 0;
+      2'b01: steep = im_plus_re > 0;
+      2'b10: steep = im_plus_re < 0;
+      default: steep = im_less_re < 0;
+    endcase
+  end
   assign outer_re = s_re_next > QAM_EDGE || s_re_next < -QAM_EDGE;
   assign outer_im = s_im_next > QAM_EDGE || s_im_next < -QAM_EDGE;
 
@@ -206,8 +215,10 @@ module jh_loops_detect
   // sqrt(2) (|a|^2 - Re(y a*)) is the target less u A_re + v A_im. A component of A takes the
   // sign of its own rail. Each product of a component by a constant of the table is a sum of
   // signed powers of two, kept in carry-save form, so stage 6 carries no carry chain behind the
-  // normalization. The decision selects the pairs and inverts those the sum takes negative. The
-  // ones of the inverted terms, the rounding half and the gain target make one constant.
+  // normalization. Every multiple is registered, and stage 7 selects by the registered decision,
+  // because the decision drives several hundred selects and its fan-out would otherwise follow
+  // the slicer's compares in the same stage. The ones of the terms that are inverted, the
+  // rounding half and the gain target make one constant per sum.
   localparam int PROD_W = S_W + POINT_W;
   localparam int SUM_W = PROD_W + 2;
   localparam int ERROR_W = SUM_W - POINT_FRAC + 1;
@@ -229,8 +240,7 @@ module jh_loops_detect
   endfunction
 
   // A pair sums to its multiple less the count of its negative terms, each taken as the
-  // inverted term. All four pairs of a component are formed alongside the slicer's compares,
-  // which then only select among them.
+  // inverted term.
   typedef struct packed {
     pair_t major;  // 1,338 = 1,024 + 256 + 64 - 8 + 2
     pair_t minor;  // 554 = 512 + 32 + 8 + 2
@@ -285,10 +295,11 @@ module jh_loops_detect
   logic negative_im;
   multiples_t re_multiples;
   multiples_t im_multiples;
-  pair_t [1:0] carrier_pairs;
-  pair_t [1:0] gain_pairs;
-  pair_t [1:0] carrier_operands_s6;
-  pair_t [1:0] gain_operands_s6;
+  multiples_t re_multiples_s6;
+  multiples_t im_multiples_s6;
+  decision_t decision_s6;
+  logic negative_re_s6;
+  logic negative_im_s6;
   sum_t carrier_constant_s6;
   sum_t gain_constant_s6;
 
@@ -297,18 +308,13 @@ module jh_loops_detect
   assign re_multiples = multiples_of(sum_t'(s_re_next));
   assign im_multiples = multiples_of(sum_t'(s_im_next));
 
-  // v |A_re| and u |A_im| for the carrier, u |A_re| and v |A_im| for the gain
-  always_comb begin
-    carrier_pairs[0] = operand(pick(im_multiples, decision.re), negative_re);
-    carrier_pairs[1] = operand(pick(re_multiples, decision.im), !negative_im);
-    gain_pairs[0] = operand(pick(re_multiples, decision.re), !negative_re);
-    gain_pairs[1] = operand(pick(im_multiples, decision.im), !negative_im);
-  end
-
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
-      carrier_operands_s6 <= carrier_pairs;
-      gain_operands_s6 <= gain_pairs;
+      re_multiples_s6 <= re_multiples;
+      im_multiples_s6 <= im_multiples;
+      decision_s6 <= decision;
+      negative_re_s6 <= negative_re;
+      negative_im_s6 <= negative_im;
       carrier_constant_s6 <= POINT_HALF + owed(decision.re, negative_re) +
           owed(decision.im, !negative_im);
       gain_constant_s6 <= (sum_t'(target) <<< POINT_FRAC) + POINT_HALF +
@@ -335,11 +341,19 @@ module jh_loops_detect
   logic signed [ERROR_W-1:0] gain;
   logic signed [EN_W-1:0] gard_norm;
 
+  pair_t [1:0] carrier_pairs;
+  pair_t [1:0] gain_pairs;
+
+  // v |A_re| and u |A_im| for the carrier, u |A_re| and v |A_im| for the gain
   always_comb begin
-    carrier_sum = carrier_operands_s6[0].sum + carrier_operands_s6[0].carry +
-        carrier_operands_s6[1].sum + carrier_operands_s6[1].carry + carrier_constant_s6;
-    gain_sum = gain_operands_s6[0].sum + gain_operands_s6[0].carry + gain_operands_s6[1].sum +
-        gain_operands_s6[1].carry + gain_constant_s6;
+    carrier_pairs[0] = operand(pick(im_multiples_s6, decision_s6.re), negative_re_s6);
+    carrier_pairs[1] = operand(pick(re_multiples_s6, decision_s6.im), !negative_im_s6);
+    gain_pairs[0] = operand(pick(re_multiples_s6, decision_s6.re), !negative_re_s6);
+    gain_pairs[1] = operand(pick(im_multiples_s6, decision_s6.im), !negative_im_s6);
+    carrier_sum = carrier_pairs[0].sum + carrier_pairs[0].carry + carrier_pairs[1].sum +
+        carrier_pairs[1].carry + carrier_constant_s6;
+    gain_sum = gain_pairs[0].sum + gain_pairs[0].carry + gain_pairs[1].sum + gain_pairs[1].carry +
+        gain_constant_s6;
     carrier = ERROR_W'(carrier_sum >>> POINT_FRAC);
     gain = ERROR_W'(gain_sum >>> POINT_FRAC);
   end
