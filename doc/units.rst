@@ -510,14 +510,15 @@ written, so the context's next sample reads it with no bypass:
      - normalized sample ``y`` (shifted by the gain exponent and
        saturated), and from it the slicer's decision, the multiples of
        ``u`` and ``v`` by the four constants of the table in carry-save
-       form, the pairs the decision selects (inverted where the sum takes
-       them negative), and the constant of each error sum (rounding half,
-       the ones of the inverted terms, gain target); Gardner sum
+       form, and the constant of each error sum (rounding half, the ones
+       of the terms taken negative, gain target); Gardner sum
    * - 7
-     - carrier and gain errors, each the one carry chain of its two pairs
-       and constant, then saturated; Gardner error normalized; shifts of
-       the sample's stage from the context's row; the symbol rounded to
-       ``SYM_W`` bits, leaving a cycle later
+     - carrier and gain errors: the decision selects two carry-save
+       multiples for each, inverted where the sum takes them negative, and
+       one carry chain adds them to the constant before the saturation;
+       Gardner error normalized; shifts of the sample's stage from the
+       context's row; the symbol rounded to ``SYM_W`` bits, leaving a
+       cycle later
    * - 8
      - loop terms: carrier proportional and integral, quadricorrelator,
        gain step, timing terms of the previous symbol's Gardner error,
