@@ -68,6 +68,8 @@ module jh_loops
     $error("the switch points are built as 3 Nd >> 4 and 3 Nd >> 2");
   end
 
+  localparam logic [LEN_W-1:0] PREAMBLE_SYMBOLS = LEN_W'(PREAMBLE_LEN);
+
   logic arm_engine_valid_q;
   logic [CTX_W-1:0] arm_engine_ctx_q;
   logic [LEN_W-1:0] arm_engine_length_q;
@@ -79,18 +81,18 @@ module jh_loops
   logic [LOOP_CLASS_W-1:0] arm_class;
 
   always_comb begin
-    data_symbols = plan_all_arm.entry.length - LEN_W'(PREAMBLE_LEN);
-    data_symbols_x3 = {data_symbols, 1'b0} + (LEN_W + 2)'(data_symbols);
+    data_symbols = plan_all_arm.entry.length - PREAMBLE_SYMBOLS;
+    data_symbols_x3 = (LEN_W + 2)'({data_symbols, 1'b0}) + (LEN_W + 2)'(data_symbols);
     arm_class = length_class(plan_all_arm.entry.length);
     arm_burst.modulation = plan_all_arm.entry.modulation;
     arm_burst.stage1_symbol = ENGINE_COUNT_W'(data_symbols_x3 >> 4);
     arm_burst.stage2_symbol = ENGINE_COUNT_W'(data_symbols_x3 >> 2);
     // code 3 is never armed
-    case (plan_all_arm.entry.modulation)
-      MOD_8PSK: arm_burst.gains = host_loops_cfg.gains[1][arm_class];
-      MOD_16QAM: arm_burst.gains = host_loops_cfg.gains[2][arm_class];
-      default: arm_burst.gains = host_loops_cfg.gains[0][arm_class];
-    endcase
+    if (plan_all_arm.entry.modulation == MOD_8PSK)
+      arm_burst.gains = host_loops_cfg.gains[1][arm_class];
+    else if (plan_all_arm.entry.modulation == MOD_16QAM)
+      arm_burst.gains = host_loops_cfg.gains[2][arm_class];
+    else arm_burst.gains = host_loops_cfg.gains[0][arm_class];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

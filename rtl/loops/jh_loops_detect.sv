@@ -166,48 +166,48 @@ module jh_loops_detect
   logic signed [S_W-1:0] s_im_next;
   logic signed [S_W:0] im_less_re;
   logic signed [S_W:0] im_plus_re;
+  logic [1:0] quadrant;  // signs of v and u
   logic steep;  // |v| > |u|
   logic outer_re;
   logic outer_im;
   decision_t decision;
   logic signed [ERR_W-1:0] target;
 
-  assign s_re_next = norm_next.re;
-  assign s_im_next = norm_next.im;
+  assign s_re_next  = norm_next.re;
+  assign s_im_next  = norm_next.im;
   assign im_less_re = (S_W + 1)'(s_im_next) - (S_W + 1)'(s_re_next);
   assign im_plus_re = (S_W + 1)'(s_im_next) + (S_W + 1)'(s_re_next);
 
   // |v| > |u| from one carry chain in each quadrant rather than two
+  assign quadrant   = {s_im_next[S_W-1], s_re_next[S_W-1]};
+
   always_comb begin
-    case ({s_im_next[S_W-1], s_re_next[S_W-1]})
-      2'b00: steep = im_less_re > 0;
-      2'b01: steep = im_plus_re > 0;
-      2'b10: steep = im_plus_re < 0;
+    case (quadrant)
+      2'b00:   steep = im_less_re > 0;
+      2'b01:   steep = im_plus_re > 0;
+      2'b10:   steep = im_plus_re < 0;
       default: steep = im_less_re < 0;
     endcase
   end
+
   assign outer_re = s_re_next > QAM_EDGE || s_re_next < -QAM_EDGE;
   assign outer_im = s_im_next > QAM_EDGE || s_im_next < -QAM_EDGE;
 
   always_comb begin
-    case (tag_q[5].modulation)
-      MOD_8PSK: begin
-        decision.re = steep ? POINT_IS_MINOR : POINT_IS_MAJOR;
-        decision.im = steep ? POINT_IS_MAJOR : POINT_IS_MINOR;
-        target = TARGET_UNIT;
-      end
-      MOD_16QAM: begin
-        decision.re = outer_re ? POINT_IS_OUTER : POINT_IS_INNER;
-        decision.im = outer_im ? POINT_IS_OUTER : POINT_IS_INNER;
-        target = (outer_re && outer_im) ? TARGET_16QAM_OUTER :
-            (outer_re || outer_im) ? TARGET_UNIT : TARGET_16QAM_INNER;
-      end
-      default: begin
-        decision.re = POINT_IS_QPSK;
-        decision.im = POINT_IS_QPSK;
-        target = TARGET_UNIT;
-      end
-    endcase
+    if (tag_q[5].modulation == MOD_8PSK) begin
+      decision.re = steep ? POINT_IS_MINOR : POINT_IS_MAJOR;
+      decision.im = steep ? POINT_IS_MAJOR : POINT_IS_MINOR;
+      target = TARGET_UNIT;
+    end else if (tag_q[5].modulation == MOD_16QAM) begin
+      decision.re = outer_re ? POINT_IS_OUTER : POINT_IS_INNER;
+      decision.im = outer_im ? POINT_IS_OUTER : POINT_IS_INNER;
+      target = (outer_re && outer_im) ? TARGET_16QAM_OUTER :
+          (outer_re || outer_im) ? TARGET_UNIT : TARGET_16QAM_INNER;
+    end else begin
+      decision.re = POINT_IS_QPSK;
+      decision.im = POINT_IS_QPSK;
+      target = TARGET_UNIT;
+    end
   end
 
   // STAGE 6: CARRY-SAVE MULTIPLES
@@ -273,6 +273,7 @@ module jh_loops_detect
       POINT_IS_MINOR: return m.minor;
       POINT_IS_INNER: return m.inner;
       POINT_IS_OUTER: return m.outer;
+      POINT_IS_QPSK: return m.unit;
       default: return m.unit;
     endcase
   endfunction
@@ -303,8 +304,8 @@ module jh_loops_detect
   sum_t carrier_constant_s6;
   sum_t gain_constant_s6;
 
-  assign negative_re = s_re_next[S_W-1];
-  assign negative_im = s_im_next[S_W-1];
+  assign negative_re  = s_re_next[S_W-1];
+  assign negative_im  = s_im_next[S_W-1];
   assign re_multiples = multiples_of(sum_t'(s_re_next));
   assign im_multiples = multiples_of(sum_t'(s_im_next));
 
@@ -315,10 +316,16 @@ module jh_loops_detect
       decision_s6 <= decision;
       negative_re_s6 <= negative_re;
       negative_im_s6 <= negative_im;
-      carrier_constant_s6 <= POINT_HALF + owed(decision.re, negative_re) +
-          owed(decision.im, !negative_im);
-      gain_constant_s6 <= (sum_t'(target) <<< POINT_FRAC) + POINT_HALF +
-          owed(decision.re, !negative_re) + owed(decision.im, !negative_im);
+      carrier_constant_s6 <= POINT_HALF + owed(
+          decision.re, negative_re
+      ) + owed(
+          decision.im, !negative_im
+      );
+      gain_constant_s6 <= (sum_t'(target) <<< POINT_FRAC) + POINT_HALF + owed(
+          decision.re, !negative_re
+      ) + owed(
+          decision.im, !negative_im
+      );
     end
   end
 

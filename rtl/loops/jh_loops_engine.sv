@@ -24,11 +24,11 @@ module jh_loops_engine
     output logic              engine_mf_pop_valid,
     output logic [SLOT_W-1:0] engine_mf_pop_slot,
 
-    input logic                  plan_loops_arm_valid,   // arm for a context of this pipe
-    input logic     [SLOT_W-1:0] plan_loops_arm_slot,
-    input logic     [ LEN_W-1:0] plan_loops_arm_length,
-    input jh_rate_e              plan_loops_arm_rate,
-    input engine_burst_t         plan_loops_arm_burst,
+    input logic                       plan_loops_arm_valid,   // arm for a context of this pipe
+    input logic          [SLOT_W-1:0] plan_loops_arm_slot,
+    input logic          [ LEN_W-1:0] plan_loops_arm_length,
+    input jh_rate_e                   plan_loops_arm_rate,
+    input engine_burst_t              plan_loops_arm_burst,
 
     input logic              plan_loops_release_valid,
     input logic [SLOT_W-1:0] plan_loops_release_slot,

@@ -15,11 +15,11 @@ module jh_loops_update
     // each part of the engine reads the stages it works in, and the stage boundaries are
     // decided in the engine
     // verilator lint_off UNUSEDSIGNAL
-    input logic          [ENGINE_STAGES-1:0] valid_q,
-    input engine_tag_t   [ENGINE_STAGES-1:0] tag_q,
-    input jh_cfg_loops_t                     host_loops_cfg,
+    input logic           [ ENGINE_STAGES-1:0] valid_q,
+    input engine_tag_t    [ ENGINE_STAGES-1:0] tag_q,
+    input jh_cfg_loops_t                       host_loops_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input jh_loop_gains_t [SLOTS_PER_PIPE-1:0] slot_gains,  // stage 0 shifts, fixed at arming
+    input jh_loop_gains_t [SLOTS_PER_PIPE-1:0] slot_gains,      // stage 0 shifts, fixed at arming
 
     input engine_error_t error_s7,
 
