@@ -162,33 +162,45 @@ module jh_loops_detect
     point_e im;
   } decision_t;
 
+  // Magnitudes are taken in ones' complement, so a negative component counts one step of
+  // 1/4,096 smaller, and compared as a tree of greater and equal pairs. Both keep carry chains
+  // out of the stage, which follows the normalization's shift.
+  localparam int MAG_W = S_W - 1;
+  localparam int TREE_W = 32;
+
+  function automatic logic greater(logic [MAG_W-1:0] a, logic [MAG_W-1:0] b);
+    logic [TREE_W-1:0] above;
+    logic [TREE_W-1:0] equal;
+    above = '0;
+    equal = '1;
+    for (int i = 0; i < MAG_W; i++) begin
+      above[i] = a[i] & ~b[i];
+      equal[i] = ~(a[i] ^ b[i]);
+    end
+    for (int span = 1; span < TREE_W; span = 2 * span) begin
+      for (int i = 0; i + span < TREE_W; i = i + 2 * span) begin
+        above[i] = above[i+span] | (equal[i+span] & above[i]);
+        equal[i] = equal[i+span] & equal[i];
+      end
+    end
+    return above[0];
+  endfunction
+
   logic signed [S_W-1:0] s_re_next;
   logic signed [S_W-1:0] s_im_next;
-  logic signed [S_W:0] im_less_re;
-  logic signed [S_W:0] im_plus_re;
-  logic [1:0] quadrant;  // signs of v and u
+  logic [MAG_W-1:0] mag_re;
+  logic [MAG_W-1:0] mag_im;
   logic steep;  // |v| > |u|
   logic outer_re;
   logic outer_im;
   decision_t decision;
   logic signed [ERR_W-1:0] target;
 
-  assign s_re_next  = norm_next.re;
-  assign s_im_next  = norm_next.im;
-  assign im_less_re = (S_W + 1)'(s_im_next) - (S_W + 1)'(s_re_next);
-  assign im_plus_re = (S_W + 1)'(s_im_next) + (S_W + 1)'(s_re_next);
-
-  // |v| > |u| from one carry chain in each quadrant rather than two
-  assign quadrant   = {s_im_next[S_W-1], s_re_next[S_W-1]};
-
-  always_comb begin
-    case (quadrant)
-      2'b00:   steep = im_less_re > 0;
-      2'b01:   steep = im_plus_re > 0;
-      2'b10:   steep = im_plus_re < 0;
-      default: steep = im_less_re < 0;
-    endcase
-  end
+  assign s_re_next = norm_next.re;
+  assign s_im_next = norm_next.im;
+  assign mag_re = s_re_next[MAG_W-1:0] ^ {MAG_W{s_re_next[S_W-1]}};
+  assign mag_im = s_im_next[MAG_W-1:0] ^ {MAG_W{s_im_next[S_W-1]}};
+  assign steep = greater(mag_im, mag_re);
 
   assign outer_re = s_re_next > QAM_EDGE || s_re_next < -QAM_EDGE;
   assign outer_im = s_im_next > QAM_EDGE || s_im_next < -QAM_EDGE;
@@ -217,15 +229,18 @@ module jh_loops_detect
   // signed powers of two, kept in carry-save form, so stage 6 carries no carry chain behind the
   // normalization. Every multiple is registered, and stage 7 selects by the registered decision,
   // because the decision drives several hundred selects and its fan-out would otherwise follow
-  // the slicer's compares in the same stage. The ones of the terms that are inverted, the
-  // rounding half and the gain target make one constant per sum.
+  // the slicer's compares in the same stage. Stage 7 drops the ten fraction bits of each vector
+  // before the sum, which is exact for the QPSK multiple. A constant per sum takes in the gain
+  // target, two for every inverted QPSK pair and one for every other pair, the mean of what its
+  // two vectors drop.
   localparam int PROD_W = S_W + POINT_W;
   localparam int SUM_W = PROD_W + 2;
-  localparam int ERROR_W = SUM_W - POINT_FRAC + 1;
+  // The vectors of a pair may each pass the signed range that their sum keeps, so the scaled sum
+  // is taken modulo 2^21, which holds every error.
+  localparam int ERROR_W = SUM_W - POINT_FRAC;
 
   typedef logic signed [SUM_W-1:0] sum_t;
-
-  localparam sum_t POINT_HALF = sum_t'(1) <<< (POINT_FRAC - 1);
+  typedef logic signed [ERROR_W-1:0] error_t;
 
   typedef struct packed {
     sum_t sum;
@@ -278,18 +293,14 @@ module jh_loops_detect
     endcase
   endfunction
 
-  function automatic sum_t negative_terms(point_e point);
-    return (point == POINT_IS_MAJOR || point == POINT_IS_INNER || point == POINT_IS_OUTER) ?
-        sum_t'(1) : sum_t'(0);
-  endfunction
-
   // the pair of a product, inverted where the sum takes its negative, and the constant it owes
   function automatic pair_t operand(pair_t p, logic invert);
     return invert ? '{sum: ~p.sum, carry: ~p.carry} : p;
   endfunction
 
-  function automatic sum_t owed(point_e point, logic invert);
-    return invert ? sum_t'(2) - negative_terms(point) : negative_terms(point);
+  function automatic error_t owed(point_e point, logic invert);
+    if (point == POINT_IS_QPSK) return invert ? error_t'(2) : error_t'(0);
+    return error_t'(1);
   endfunction
 
   logic negative_re;
@@ -301,8 +312,8 @@ module jh_loops_detect
   decision_t decision_s6;
   logic negative_re_s6;
   logic negative_im_s6;
-  sum_t carrier_constant_s6;
-  sum_t gain_constant_s6;
+  error_t carrier_constant_s6;
+  error_t gain_constant_s6;
 
   assign negative_re  = s_re_next[S_W-1];
   assign negative_im  = s_im_next[S_W-1];
@@ -316,12 +327,8 @@ module jh_loops_detect
       decision_s6 <= decision;
       negative_re_s6 <= negative_re;
       negative_im_s6 <= negative_im;
-      carrier_constant_s6 <= POINT_HALF + owed(
-          decision.re, negative_re
-      ) + owed(
-          decision.im, !negative_im
-      );
-      gain_constant_s6 <= (sum_t'(target) <<< POINT_FRAC) + POINT_HALF + owed(
+      carrier_constant_s6 <= owed(decision.re, negative_re) + owed(decision.im, !negative_im);
+      gain_constant_s6 <= error_t'(target) + owed(
           decision.re, !negative_re
       ) + owed(
           decision.im, !negative_im
@@ -330,7 +337,6 @@ module jh_loops_detect
   end
 
   // STAGE 7: CARRIER, GAIN AND GARDNER NORMALIZATION
-  // Both errors round half up from the constants' scale, which is exact for QPSK.
   function automatic logic signed [EN_W-1:0] shift_saturate(logic signed [2*Y_W+2:0] value,
                                                             logic right, logic [6:0] right_amount,
                                                             logic [6:0] left_amount);
@@ -342,14 +348,16 @@ module jh_loops_detect
     return EN_W'(wide);
   endfunction
 
-  sum_t carrier_sum;
-  sum_t gain_sum;
-  logic signed [ERROR_W-1:0] carrier;
-  logic signed [ERROR_W-1:0] gain;
+  error_t carrier;
+  error_t gain;
   logic signed [EN_W-1:0] gard_norm;
 
   pair_t [1:0] carrier_pairs;
   pair_t [1:0] gain_pairs;
+
+  function automatic error_t scaled(pair_t p);
+    return error_t'(p.sum >>> POINT_FRAC) + error_t'(p.carry >>> POINT_FRAC);
+  endfunction
 
   // v |A_re| and u |A_im| for the carrier, u |A_re| and v |A_im| for the gain
   always_comb begin
@@ -357,12 +365,8 @@ module jh_loops_detect
     carrier_pairs[1] = operand(pick(re_multiples_s6, decision_s6.im), !negative_im_s6);
     gain_pairs[0] = operand(pick(re_multiples_s6, decision_s6.re), !negative_re_s6);
     gain_pairs[1] = operand(pick(im_multiples_s6, decision_s6.im), !negative_im_s6);
-    carrier_sum = carrier_pairs[0].sum + carrier_pairs[0].carry + carrier_pairs[1].sum +
-        carrier_pairs[1].carry + carrier_constant_s6;
-    gain_sum = gain_pairs[0].sum + gain_pairs[0].carry + gain_pairs[1].sum + gain_pairs[1].carry +
-        gain_constant_s6;
-    carrier = ERROR_W'(carrier_sum >>> POINT_FRAC);
-    gain = ERROR_W'(gain_sum >>> POINT_FRAC);
+    carrier = scaled(carrier_pairs[0]) + scaled(carrier_pairs[1]) + carrier_constant_s6;
+    gain = scaled(gain_pairs[0]) + scaled(gain_pairs[1]) + gain_constant_s6;
   end
 
   assign gard_norm = shift_saturate(
