@@ -461,7 +461,8 @@ components of ``A = sqrt(2) a``, whose signs are those of ``u`` and ``v``
      - 1,024 and 1,024
      - 5,793
    * - 8PSK
-     - signs, ``abs(v) > abs(u)``
+     - signs, ``abs(v) > abs(u)`` with each negative component taken one
+       step of 1/4,096 smaller (ones' complement)
      - 1,338 and 554 (``sqrt(2)`` times ``cos(pi / 8)`` and
        ``sin(pi / 8)``), swapped where ``abs(v) > abs(u)``
      - 5,793
@@ -475,11 +476,14 @@ components of ``A = sqrt(2) a``, whose signs are those of ``u`` and ``v``
 
 The normalized samples carry three fraction bits, so unit amplitude is
 4,096. The carrier error ``v A_re - u A_im`` and the gain error, the target
-less ``u A_re + v A_im``, are summed at the constants' scale of 1/1024 and
-rounded half up to the samples' scale, which is exact for QPSK. The carrier
-error is doubled and held to plus and minus 32,767 as before, and the gain
-error is held to plus and minus 131,071. Only the table above and the two
-sums would change for soft decisions.
+less ``u A_re + v A_im``, are formed from products kept in carry-save form at
+the constants' scale of 1/1024. Each of their vectors is truncated to the
+samples' scale before the sum, and a constant of one per product puts back
+the mean of what is dropped. For QPSK this is exact. For 8PSK and 16QAM the
+errors lie within two steps of 1/4,096 of the exact products' value, with no
+mean offset. The carrier error is doubled and held to plus and minus 32,767
+as before, and the gain error is held to plus and minus 131,071. Only the
+table above and the two sums would change for soft decisions.
 
 An update takes ``LOOP_ISSUE_CYCLES`` (10) cycles from the issue, in which
 the context's state is read, to the cycle in which its new state is
@@ -510,12 +514,13 @@ written, so the context's next sample reads it with no bypass:
      - normalized sample ``y`` (shifted by the gain exponent and
        saturated), and from it the slicer's decision, the multiples of
        ``u`` and ``v`` by the four constants of the table in carry-save
-       form, and the constant of each error sum (rounding half, the ones
-       of the terms taken negative, gain target); Gardner sum
+       form, and the constant of each error sum (the gain target and the
+       ones owed by truncation and negation); Gardner sum
    * - 7
      - carrier and gain errors: the decision selects two carry-save
        multiples for each, inverted where the sum takes them negative, and
-       one carry chain adds them to the constant before the saturation;
+       one carry chain adds their truncated vectors to the constant before
+       the saturation;
        Gardner error normalized; shifts of the sample's stage from the
        context's row; the symbol rounded to ``SYM_W`` bits, leaving a
        cycle later
