@@ -478,8 +478,9 @@ The normalized samples carry three fraction bits, so unit amplitude is
 4,096. The carrier error ``v A_re - u A_im`` and the gain error, the target
 less ``u A_re + v A_im``, are formed from products kept in carry-save form at
 the constants' scale of 1/1024. Each of their vectors is truncated to the
-samples' scale before the sum, and a constant of one per product puts back
-the mean of what is dropped. For QPSK this is exact. For 8PSK and 16QAM the
+samples' scale before the sum. A constant puts back the two owed by each
+inverted QPSK product and, for 8PSK and 16QAM, one per product for the mean
+of what is dropped. For QPSK this is exact. For 8PSK and 16QAM the
 errors lie within two steps of 1/4,096 of the exact products' value, with no
 mean offset. The carrier error is doubled and held to plus and minus 32,767
 as before, and the gain error is held to plus and minus 131,071. Only the
