@@ -981,7 +981,8 @@ module tb_loops;
   // SEQUENCE
   // +reset_round cuts the second round with a reset and runs it again, +short ends two feeds
   // early, +common_start starts every feed of a round in one cycle, +offset_limit applies the
-  // offset MER limit to classes 3 and 4.
+  // offset MER limit to classes 3 and 4, +modulations the per-burst and pooled limits to every
+  // modulation of class 5, and +strong_before the limits of classes 6 and 7.
   bit reset_round;
   bit short_feeds;
   bit offset_limit;
