@@ -473,9 +473,9 @@ Es/N0 in 1/16 dB after the last symbol.
 A symbol that enters in cycle ``c`` with the queue empty leaves as an LLR
 group in cycle ``c + 6``, and the Es/N0 of a burst leaves in cycle
 ``c + 15`` after its last symbol. These figures count against the tail row
-of the drain time. The modulation is in place for the context's noise from
-the cycle after the arm, and the scale for its symbols from the second
-cycle after ``acq_all_valid``, both long before the loops deliver.
+of the drain time. A context's ``acq_all_valid`` may come in the cycle of
+its arm or later, and its symbols from the second cycle after
+``acq_all_valid`` on, which the loops' own latency leaves far behind.
 
 LLRs
 ^^^^
