@@ -436,7 +436,7 @@ module jh_demap_lane
     shifted  = product >> shift;
     round_up = (product & half_step) != '0 && (!sign_negative || (product & below) != '0);
     if (arg_zero || zero) begin
-      return '0;
+      magnitude = '0;
     end else if (saturate || shifted >= PROD_W'(LLR_MAX) + PROD_W'(!round_up)) begin
       magnitude = LLR_POS;
     end else begin
