@@ -113,8 +113,8 @@ module jh_demap_esn0
   assign real_firsts  = FIRSTS_W'(ei_real_sum_q);
   assign imag_firsts  = unsigned'(FIRSTS_W'(ei_imag_sum_q));
   assign weight_parts = WEIGHT_PARTS_W'(ei_weight_sum_q);
-  assign real_parts   = PARTS_W'(ei_real_sum_q);
-  assign imag_parts   = unsigned'(PARTS_W'(ei_imag_sum_q));
+  assign real_parts   = ei_real_sum_q;
+  assign imag_parts   = unsigned'(ei_imag_sum_q);
   assign power_parts  = PARTS_W'(ei_power_sum_q);
 
   function automatic logic signed [PP_W-1:0] signed_first(logic [FIRSTS_W-1:0] value, int h);

@@ -46,19 +46,26 @@ module jh_demap_lane
   localparam int SHIFT_BASE_16QAM = 29;
   localparam int PSK_COS = 169;  // 8PSK point in integers, 169 + 70j at pi/8 within 1.1e-5 rad
   localparam int PSK_SIN = 70;
-  localparam int QAM_EDGE = 20724;  // 2 d SYM_ONE with six fraction bits, d = 1 / sqrt(10)
+  localparam logic [ARG_W-1:0] PSK_INNER = ARG_W'(2 * PSK_SIN);
+  localparam logic [ARG_W-1:0] PSK_SUM = ARG_W'(PSK_COS + PSK_SIN);
+  localparam logic [ARG_W-1:0] PSK_DIFF = ARG_W'(PSK_COS - PSK_SIN);
+  localparam logic [ARG_W-1:0] QAM_EDGE = 20724;  // 2 d SYM_ONE with six fraction bits
 
   // Es/N0 decision terms
   // The decisions are integer points: QPSK +-1 +-1j, 16QAM a + cj with a and c from +-1 and +-3,
   // and 8PSK the sign and order changes of 33461 + 13860j, whose angle is pi/8 within 2.7e-10
   // rad. The ratio does not depend on the points' scale.
-  localparam int ES_PSK_COS = 33461;
-  localparam int ES_PSK_SIN = 13860;
-  localparam longint ES_PSK_WEIGHT = longint'(ES_PSK_COS) * ES_PSK_COS
-      + longint'(ES_PSK_SIN) * ES_PSK_SIN;
   localparam int WEIGHT_W = 31;  // |D|^2
   localparam int REAL_W = 27;  // Re(y D*) and each rail's share of it, never negative
-  localparam int IMAG_W = 27;  // Im(y D*) before the quadrant's sign, signed
+  localparam int IMAG_W = 27;  // Im(y D*), signed
+  localparam logic [REAL_W-1:0] ES_PSK_COS = 33461;
+  localparam logic [REAL_W-1:0] ES_PSK_SIN = 13860;
+  localparam logic [WEIGHT_W-1:0] ES_PSK_WEIGHT = 1_311_738_121;  // 33461^2 + 13860^2
+  localparam logic [REAL_W-1:0] ES_QAM_OUTER = 3;
+  localparam logic [REAL_W-1:0] ES_QAM_INNER = 1;
+  localparam logic [WEIGHT_W-1:0] ES_QAM_OUTER_WEIGHT = 9;
+  localparam logic [WEIGHT_W-1:0] ES_QAM_INNER_WEIGHT = 1;
+  localparam logic [WEIGHT_W-1:0] ES_QPSK_WEIGHT = 2;
   localparam int SQUARE_W = 2 * SYM_W;
   localparam int POWER_W = SQUARE_W + 1;
   localparam int POWER_SUM_W = POWER_W + LEN_W - 1;
@@ -122,7 +129,9 @@ module jh_demap_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      modulation_q <= {LANE_CTX{MOD_QPSK}};
+      for (int slot = 0; slot < LANE_CTX; slot++) begin
+        modulation_q[slot] <= MOD_QPSK;
+      end
     end else if (arm_write) begin
       modulation_q[arm_ctx[LANE_CTX_W-1:0]] <= arm_modulation;
     end
@@ -155,13 +164,8 @@ module jh_demap_lane
   assign head_slot = head.ctx[LANE_CTX_W-1:0];
   assign head_modulation = modulation_q[head_slot];
 
-  always_comb begin
-    case (head_modulation)
-      MOD_8PSK:  head_shift_base = SHIFT_W'(SHIFT_BASE_8PSK);
-      MOD_16QAM: head_shift_base = SHIFT_W'(SHIFT_BASE_16QAM);
-      default:   head_shift_base = SHIFT_W'(SHIFT_BASE_QPSK);
-    endcase
-  end
+  assign head_shift_base = head_modulation == MOD_8PSK ? SHIFT_W'(SHIFT_BASE_8PSK)
+      : head_modulation == MOD_16QAM ? SHIFT_W'(SHIFT_BASE_16QAM) : SHIFT_W'(SHIFT_BASE_QPSK);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,54 +233,53 @@ module jh_demap_lane
   assign mag_im = ARG_W'(s1_mag_im_q);
   assign re_not_above_im = s1_mag_re_q <= s1_mag_im_q;
   assign im_not_above_re = s1_mag_im_q <= s1_mag_re_q;
-  assign re_outer = (mag_re << 6) > ARG_W'(QAM_EDGE);
-  assign im_outer = (mag_im << 6) > ARG_W'(QAM_EDGE);
-  assign psk_cos_re = REAL_W'(ES_PSK_COS) * REAL_W'(s1_mag_re_q);
-  assign psk_sin_re = REAL_W'(ES_PSK_SIN) * REAL_W'(s1_mag_re_q);
-  assign psk_cos_im = REAL_W'(ES_PSK_COS) * REAL_W'(s1_mag_im_q);
-  assign psk_sin_im = REAL_W'(ES_PSK_SIN) * REAL_W'(s1_mag_im_q);
+  assign re_outer = (mag_re << 6) > QAM_EDGE;
+  assign im_outer = (mag_im << 6) > QAM_EDGE;
+  assign psk_cos_re = ES_PSK_COS * REAL_W'(s1_mag_re_q);
+  assign psk_sin_re = ES_PSK_SIN * REAL_W'(s1_mag_re_q);
+  assign psk_cos_im = ES_PSK_COS * REAL_W'(s1_mag_im_q);
+  assign psk_sin_im = ES_PSK_SIN * REAL_W'(s1_mag_im_q);
 
   always_comb begin
     arg = '0;
     negative = '0;
     negative[0] = s1_symbol_q.data.re < 0;
     negative[1] = s1_symbol_q.data.im < 0;
-    case (s1_modulation_q)
-      MOD_8PSK: begin
-        count = 3'd3;
-        arg[0] = re_not_above_im ? ARG_W'(2 * PSK_SIN) * mag_re
-            : ARG_W'(PSK_COS + PSK_SIN) * mag_re - ARG_W'(PSK_COS - PSK_SIN) * mag_im;
-        arg[1] = im_not_above_re ? ARG_W'(2 * PSK_SIN) * mag_im
-            : ARG_W'(PSK_COS + PSK_SIN) * mag_im - ARG_W'(PSK_COS - PSK_SIN) * mag_re;
-        arg[2] = ARG_W'(PSK_COS - PSK_SIN) * (im_not_above_re ? mag_re - mag_im : mag_im - mag_re);
-        negative[2] = !im_not_above_re;
-        weight = WEIGHT_W'(ES_PSK_WEIGHT);
-        real_term = im_not_above_re ? {psk_sin_im, psk_cos_re} : {psk_cos_im, psk_sin_re};
-        imag_term = im_not_above_re ? {psk_cos_im, psk_sin_re} : {psk_sin_im, psk_cos_re};
-      end
-      MOD_16QAM: begin
-        count = 3'd4;
-        arg[0] = re_outer ? (mag_re << 7) - ARG_W'(QAM_EDGE) : mag_re << 6;
-        arg[1] = im_outer ? (mag_im << 7) - ARG_W'(QAM_EDGE) : mag_im << 6;
-        arg[2] = re_outer ? (mag_re << 6) - ARG_W'(QAM_EDGE) : ARG_W'(QAM_EDGE) - (mag_re << 6);
-        arg[3] = im_outer ? (mag_im << 6) - ARG_W'(QAM_EDGE) : ARG_W'(QAM_EDGE) - (mag_im << 6);
-        negative[2] = re_outer;
-        negative[3] = im_outer;
-        weight = (re_outer ? WEIGHT_W'(9) : WEIGHT_W'(1)) + (im_outer ? WEIGHT_W'(9) : WEIGHT_W'(1));
-        real_term[0] = (re_outer ? REAL_W'(3) : REAL_W'(1)) * REAL_W'(s1_mag_re_q);
-        real_term[1] = (im_outer ? REAL_W'(3) : REAL_W'(1)) * REAL_W'(s1_mag_im_q);
-        imag_term[0] = (im_outer ? REAL_W'(3) : REAL_W'(1)) * REAL_W'(s1_mag_re_q);
-        imag_term[1] = (re_outer ? REAL_W'(3) : REAL_W'(1)) * REAL_W'(s1_mag_im_q);
-      end
-      default: begin
-        count = 3'd2;
-        arg[0] = mag_re;
-        arg[1] = mag_im;
-        weight = WEIGHT_W'(2);
-        real_term = {REAL_W'(s1_mag_im_q), REAL_W'(s1_mag_re_q)};
-        imag_term = {REAL_W'(s1_mag_im_q), REAL_W'(s1_mag_re_q)};
-      end
-    endcase
+    if (s1_modulation_q == MOD_8PSK) begin
+      count = 3'd3;
+      arg[0] = re_not_above_im ? PSK_INNER * mag_re : PSK_SUM * mag_re - PSK_DIFF * mag_im;
+      arg[1] = im_not_above_re ? PSK_INNER * mag_im : PSK_SUM * mag_im - PSK_DIFF * mag_re;
+      arg[2] = PSK_DIFF * (im_not_above_re ? mag_re - mag_im : mag_im - mag_re);
+      negative[2] = !im_not_above_re;
+      weight = ES_PSK_WEIGHT;
+      real_term[0] = im_not_above_re ? psk_cos_re : psk_sin_re;
+      real_term[1] = im_not_above_re ? psk_sin_im : psk_cos_im;
+      imag_term[0] = im_not_above_re ? psk_sin_re : psk_cos_re;
+      imag_term[1] = im_not_above_re ? psk_cos_im : psk_sin_im;
+    end else if (s1_modulation_q == MOD_16QAM) begin
+      count = 3'd4;
+      arg[0] = re_outer ? (mag_re << 7) - QAM_EDGE : mag_re << 6;
+      arg[1] = im_outer ? (mag_im << 7) - QAM_EDGE : mag_im << 6;
+      arg[2] = re_outer ? (mag_re << 6) - QAM_EDGE : QAM_EDGE - (mag_re << 6);
+      arg[3] = im_outer ? (mag_im << 6) - QAM_EDGE : QAM_EDGE - (mag_im << 6);
+      negative[2] = re_outer;
+      negative[3] = im_outer;
+      weight = (re_outer ? ES_QAM_OUTER_WEIGHT : ES_QAM_INNER_WEIGHT)
+            + (im_outer ? ES_QAM_OUTER_WEIGHT : ES_QAM_INNER_WEIGHT);
+      real_term[0] = (re_outer ? ES_QAM_OUTER : ES_QAM_INNER) * REAL_W'(s1_mag_re_q);
+      real_term[1] = (im_outer ? ES_QAM_OUTER : ES_QAM_INNER) * REAL_W'(s1_mag_im_q);
+      imag_term[0] = (im_outer ? ES_QAM_OUTER : ES_QAM_INNER) * REAL_W'(s1_mag_re_q);
+      imag_term[1] = (re_outer ? ES_QAM_OUTER : ES_QAM_INNER) * REAL_W'(s1_mag_im_q);
+    end else begin
+      count = 3'd2;
+      arg[0] = mag_re;
+      arg[1] = mag_im;
+      weight = ES_QPSK_WEIGHT;
+      real_term[0] = REAL_W'(s1_mag_re_q);
+      real_term[1] = REAL_W'(s1_mag_im_q);
+      imag_term[0] = REAL_W'(s1_mag_re_q);
+      imag_term[1] = REAL_W'(s1_mag_im_q);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -437,7 +440,7 @@ module jh_demap_lane
     round_up = (product & half_step) != '0 && (!sign_negative || (product & below) != '0);
     if (arg_zero || zero) begin
       magnitude = '0;
-    end else if (saturate || shifted >= PROD_W'(LLR_MAX) + PROD_W'(!round_up)) begin
+    end else if (saturate || shifted >= PROD_W'(LLR_POS) + PROD_W'(!round_up)) begin
       magnitude = LLR_POS;
     end else begin
       magnitude = shifted[LLR_W-1:0] + LLR_W'(round_up);
