@@ -471,9 +471,9 @@ modulation from acquisition's ``noise``. ``demap_report_end[lane]`` gives
 Es/N0 in 1/16 dB after the last symbol.
 
 A symbol that enters in cycle ``c`` with the queue empty leaves as an LLR
-group in cycle ``c + 6``, and the Es/N0 of a burst leaves in cycle
-``c + 15`` after its last symbol. These figures count against the tail row
-of the drain time. A context's ``acq_all_valid`` may come in the cycle of
+group in cycle ``c + 6``, and where it is the last of its burst, the Es/N0
+leaves in cycle ``c + 15``. These figures count against the tail row of
+the drain time. A context's ``acq_all_valid`` may come in the cycle of
 its arm or later, and its symbols from the second cycle after
 ``acq_all_valid`` on, which the loops' own latency leaves far behind.
 
