@@ -1,4 +1,4 @@
-// Gardner, Costas, quadricorrelator and amplitude detectors of one loop engine.
+// Gardner, decision-directed carrier and gain, and quadricorrelator detectors of one loop engine.
 module jh_loops_detect
   import jh_pkg::*;
   import jh_loops_pkg::*;
@@ -19,7 +19,7 @@ module jh_loops_detect
 
     input engine_y_t                  sample,     // stage 2
     input engine_y_t                  sample_s3,
-    input engine_s_t                  norm_s6,
+    input engine_s_t                  norm_next,  // stage 6, before its register
     input logic signed [UF_EXP_W-1:0] gexp_s5,
 
     output engine_error_t error_s7
@@ -29,7 +29,6 @@ module jh_loops_detect
   localparam int S_W = ENGINE_S_W;
   localparam int EN_W = ENGINE_EN_W;
   localparam int ERR_W = ENGINE_ERR_W;
-  localparam logic signed [ERR_W-1:0] AMP_TARGET = 5793;  // SYM_ONE sqrt(2) with three fraction bits
 
   typedef logic signed [Y_W-1:0] y_t;
   typedef logic signed [ERR_W-1:0] err_t;
@@ -136,13 +135,189 @@ module jh_loops_detect
     end
   end
 
-  // STAGE 7: COSTAS, AMPLITUDE, GARDNER NORMALIZATION
-  logic signed [S_W-1:0] s_re_s6;
-  logic signed [S_W-1:0] s_im_s6;
-  logic signed [S_W:0] costas;
-  logic [S_W:0] amp_sum;
-  logic signed [EN_W-1:0] gard_norm;
+  // STAGE 6: SLICER
+  // The normalized symbol y = u + j v has unit mean energy at 4,096. The slicer names the
+  // nearest point a of the burst's modulation by the magnitudes of the components of sqrt(2) a,
+  // in units of 1/1024, and the signs of u and v give their signs. A zero component counts
+  // as positive. The slicer and the constant multiples work on the normalized sample as it
+  // enters its register, so stage 7 only adds and saturates.
+  localparam int POINT_FRAC = 10;
+  localparam int POINT_W = 11;  // 1,374 at most
+  localparam logic signed [S_W-1:0] QAM_EDGE = 18'sd2590;  // 2/sqrt(10), outer above it
+  // sqrt(2) |a|^2 with three fraction bits
+  localparam logic signed [ERR_W-1:0] TARGET_UNIT = 18'sd5793;
+  localparam logic signed [ERR_W-1:0] TARGET_16QAM_INNER = 18'sd1159;
+  localparam logic signed [ERR_W-1:0] TARGET_16QAM_OUTER = 18'sd10427;
 
+  typedef enum logic [2:0] {
+    POINT_IS_QPSK,   // 1
+    POINT_IS_MAJOR,  // sqrt(2) cos(pi/8)
+    POINT_IS_MINOR,  // sqrt(2) sin(pi/8)
+    POINT_IS_INNER,  // sqrt(2/10)
+    POINT_IS_OUTER   // 3 sqrt(2/10)
+  } point_e;
+
+  typedef struct packed {
+    point_e re;
+    point_e im;
+  } decision_t;
+
+  logic signed [S_W-1:0] s_re_next;
+  logic signed [S_W-1:0] s_im_next;
+  logic [S_W-1:0] mag_re;
+  logic [S_W-1:0] mag_im;
+  logic steep;  // |v| > |u|
+  logic outer_re;
+  logic outer_im;
+  decision_t decision;
+  logic signed [ERR_W-1:0] target;
+
+  assign s_re_next = norm_next.re;
+  assign s_im_next = norm_next.im;
+  assign mag_re = unsigned'(s_re_next[S_W-1] ? -s_re_next : s_re_next);
+  assign mag_im = unsigned'(s_im_next[S_W-1] ? -s_im_next : s_im_next);
+  assign steep = mag_im > mag_re;
+  assign outer_re = s_re_next > QAM_EDGE || s_re_next < -QAM_EDGE;
+  assign outer_im = s_im_next > QAM_EDGE || s_im_next < -QAM_EDGE;
+
+  always_comb begin
+    case (tag_q[5].modulation)
+      MOD_8PSK: begin
+        decision.re = steep ? POINT_IS_MINOR : POINT_IS_MAJOR;
+        decision.im = steep ? POINT_IS_MAJOR : POINT_IS_MINOR;
+        target = TARGET_UNIT;
+      end
+      MOD_16QAM: begin
+        decision.re = outer_re ? POINT_IS_OUTER : POINT_IS_INNER;
+        decision.im = outer_im ? POINT_IS_OUTER : POINT_IS_INNER;
+        target = (outer_re && outer_im) ? TARGET_16QAM_OUTER :
+            (outer_re || outer_im) ? TARGET_UNIT : TARGET_16QAM_INNER;
+      end
+      default: begin
+        decision.re = POINT_IS_QPSK;
+        decision.im = POINT_IS_QPSK;
+        target = TARGET_UNIT;
+      end
+    endcase
+  end
+
+  // STAGE 6: CARRY-SAVE MULTIPLES
+  // With A = sqrt(2) a, the carrier error sqrt(2) Im(y a*) is v A_re - u A_im and the gain error
+  // sqrt(2) (|a|^2 - Re(y a*)) is the target less u A_re + v A_im. A component of A takes the
+  // sign of its own rail. Each product of a component by a constant of the table is a sum of
+  // signed powers of two, kept in carry-save form, so stage 6 carries no carry chain behind the
+  // normalization. The decision selects the pairs and inverts those the sum takes negative. The
+  // ones of the inverted terms, the rounding half and the gain target make one constant.
+  localparam int PROD_W = S_W + POINT_W;
+  localparam int SUM_W = PROD_W + 2;
+  localparam int ERROR_W = SUM_W - POINT_FRAC + 1;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  localparam sum_t POINT_HALF = sum_t'(1) <<< (POINT_FRAC - 1);
+
+  typedef struct packed {
+    sum_t sum;
+    sum_t carry;
+  } pair_t;
+
+  function automatic pair_t compress(sum_t a, sum_t b, sum_t c);
+    pair_t p;
+    p.sum   = a ^ b ^ c;
+    p.carry = ((a & b) | (a & c) | (b & c)) <<< 1;
+    return p;
+  endfunction
+
+  // A pair sums to its multiple less the count of its negative terms, each taken as the
+  // inverted term. All four pairs of a component are formed alongside the slicer's compares,
+  // which then only select among them.
+  typedef struct packed {
+    pair_t major;  // 1,338 = 1,024 + 256 + 64 - 8 + 2
+    pair_t minor;  // 554 = 512 + 32 + 8 + 2
+    pair_t inner;  // 458 = 512 - 64 + 8 + 2
+    pair_t outer;  // 1,374 = 1,024 + 256 + 64 + 32 - 2
+    pair_t unit;
+  } multiples_t;
+
+  function automatic multiples_t multiples_of(sum_t x);
+    multiples_t m;
+    pair_t p;
+    p = compress(x <<< 10, x <<< 8, x <<< 6);
+    p = compress(p.sum, p.carry, ~(x <<< 3));
+    m.major = compress(p.sum, p.carry, x <<< 1);
+    p = compress(x <<< 9, x <<< 5, x <<< 3);
+    m.minor = compress(p.sum, p.carry, x <<< 1);
+    p = compress(x <<< 9, ~(x <<< 6), x <<< 3);
+    m.inner = compress(p.sum, p.carry, x <<< 1);
+    p = compress(x <<< 10, x <<< 8, x <<< 6);
+    p = compress(p.sum, p.carry, x <<< 5);
+    m.outer = compress(p.sum, p.carry, ~(x <<< 1));
+    m.unit.sum = x <<< POINT_FRAC;
+    m.unit.carry = '0;
+    return m;
+  endfunction
+
+  function automatic pair_t pick(multiples_t m, point_e point);
+    case (point)
+      POINT_IS_MAJOR: return m.major;
+      POINT_IS_MINOR: return m.minor;
+      POINT_IS_INNER: return m.inner;
+      POINT_IS_OUTER: return m.outer;
+      default: return m.unit;
+    endcase
+  endfunction
+
+  function automatic sum_t negative_terms(point_e point);
+    return (point == POINT_IS_MAJOR || point == POINT_IS_INNER || point == POINT_IS_OUTER) ?
+        sum_t'(1) : sum_t'(0);
+  endfunction
+
+  // the pair of a product, inverted where the sum takes its negative, and the constant it owes
+  function automatic pair_t operand(pair_t p, logic invert);
+    return invert ? '{sum: ~p.sum, carry: ~p.carry} : p;
+  endfunction
+
+  function automatic sum_t owed(point_e point, logic invert);
+    return invert ? sum_t'(2) - negative_terms(point) : negative_terms(point);
+  endfunction
+
+  logic negative_re;
+  logic negative_im;
+  multiples_t re_multiples;
+  multiples_t im_multiples;
+  pair_t [1:0] carrier_pairs;
+  pair_t [1:0] gain_pairs;
+  pair_t [1:0] carrier_operands_s6;
+  pair_t [1:0] gain_operands_s6;
+  sum_t carrier_constant_s6;
+  sum_t gain_constant_s6;
+
+  assign negative_re = s_re_next[S_W-1];
+  assign negative_im = s_im_next[S_W-1];
+  assign re_multiples = multiples_of(sum_t'(s_re_next));
+  assign im_multiples = multiples_of(sum_t'(s_im_next));
+
+  // v |A_re| and u |A_im| for the carrier, u |A_re| and v |A_im| for the gain
+  always_comb begin
+    carrier_pairs[0] = operand(pick(im_multiples, decision.re), negative_re);
+    carrier_pairs[1] = operand(pick(re_multiples, decision.im), !negative_im);
+    gain_pairs[0] = operand(pick(re_multiples, decision.re), !negative_re);
+    gain_pairs[1] = operand(pick(im_multiples, decision.im), !negative_im);
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      carrier_operands_s6 <= carrier_pairs;
+      gain_operands_s6 <= gain_pairs;
+      carrier_constant_s6 <= POINT_HALF + owed(decision.re, negative_re) +
+          owed(decision.im, !negative_im);
+      gain_constant_s6 <= (sum_t'(target) <<< POINT_FRAC) + POINT_HALF +
+          owed(decision.re, !negative_re) + owed(decision.im, !negative_im);
+    end
+  end
+
+  // STAGE 7: CARRIER, GAIN AND GARDNER NORMALIZATION
+  // Both errors round half up from the constants' scale, which is exact for QPSK.
   function automatic logic signed [EN_W-1:0] shift_saturate(logic signed [2*Y_W+2:0] value,
                                                             logic right, logic [6:0] right_amount,
                                                             logic [6:0] left_amount);
@@ -154,12 +329,21 @@ module jh_loops_detect
     return EN_W'(wide);
   endfunction
 
-  assign s_re_s6 = norm_s6.re;
-  assign s_im_s6 = norm_s6.im;
-  assign costas = (s_re_s6[S_W-1] ? -(S_W + 1)'(s_im_s6) : (S_W + 1)'(s_im_s6)) -
-      (s_im_s6[S_W-1] ? -(S_W + 1)'(s_re_s6) : (S_W + 1)'(s_re_s6));
-  assign amp_sum = (S_W + 1)'(unsigned'(s_re_s6[S_W-1] ? -s_re_s6 : s_re_s6)) +
-      (S_W + 1)'(unsigned'(s_im_s6[S_W-1] ? -s_im_s6 : s_im_s6));
+  sum_t carrier_sum;
+  sum_t gain_sum;
+  logic signed [ERROR_W-1:0] carrier;
+  logic signed [ERROR_W-1:0] gain;
+  logic signed [EN_W-1:0] gard_norm;
+
+  always_comb begin
+    carrier_sum = carrier_operands_s6[0].sum + carrier_operands_s6[0].carry +
+        carrier_operands_s6[1].sum + carrier_operands_s6[1].carry + carrier_constant_s6;
+    gain_sum = gain_operands_s6[0].sum + gain_operands_s6[0].carry + gain_operands_s6[1].sum +
+        gain_operands_s6[1].carry + gain_constant_s6;
+    carrier = ERROR_W'(carrier_sum >>> POINT_FRAC);
+    gain = ERROR_W'(gain_sum >>> POINT_FRAC);
+  end
+
   assign gard_norm = shift_saturate(
       gard_sum_s6, gard_right_s6, gard_right_shift_s6, gard_left_shift_s6
   );
@@ -168,12 +352,16 @@ module jh_loops_detect
   logic signed [ERR_W-1:0] amp_err_s7;
   logic signed [ EN_W-1:0] gard_s7;
 
+  localparam logic signed [ERROR_W-1:0] CARRIER_MAX = ERROR_W'(16383);
+  localparam logic signed [ERROR_W-1:0] GAIN_MAX = ERROR_W'((1 << (ERR_W - 1)) - 1);
+
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
       // error in phase units is about twice the detector output at this scale
-      costas_s7 <= (costas > (S_W + 1)'(16383)) ? ERR_W'(32767) :
-          (costas < -(S_W + 1)'(16383)) ? -ERR_W'(32767) : ERR_W'(costas <<< 1);
-      amp_err_s7 <= AMP_TARGET - err_t'(signed'({1'b0, amp_sum}));
+      costas_s7 <= (carrier > CARRIER_MAX) ? ERR_W'(32767) :
+          (carrier < -CARRIER_MAX) ? -ERR_W'(32767) : ERR_W'(carrier <<< 1);
+      amp_err_s7 <= (gain > GAIN_MAX) ? ERR_W'(GAIN_MAX) :
+          (gain < -GAIN_MAX) ? -ERR_W'(GAIN_MAX) : ERR_W'(gain);
       gard_s7 <= gard_norm;
     end
   end
