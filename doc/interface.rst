@@ -496,11 +496,14 @@ With ``S = sum(y d*) / sum(|d|^2)`` it is
 ``|S|^2 mean(|d|^2) / mean(|y - S d|^2)``, which is
 ``|sum(y d*)|^2 / (sum(|d|^2) sum(|y|^2) - |sum(y d*)|^2)``, so a gain or
 phase error common to the burst does not lower it. The field is ``10 log10`` of this ratio in steps of
-1/16 dB, within one step of the ratio worked out exactly from the symbols
-that leave the loops (12-bit rails, ``SYM_ONE`` = 512 at unit power). The
-arithmetic sets no ceiling of its own: a burst of 4,032 data symbols at
-unit power with no error at all reads 129 dB, so a reading is limited by
-the error that the symbols carry. The field therefore estimates the Es/N0
+1/16 dB, within one step of that ratio worked out exactly from the symbols
+that leave the loops (12-bit rails, ``SYM_ONE`` = 512 at unit power) and
+rounded to a step. The 8PSK decisions are taken at the angle
+``atan(13860 / 33461)``, within 3e-10 rad of ``pi / 8``. The arithmetic sets
+no ceiling of its own: a burst of 4,032 QPSK data symbols at unit power with
+no error at all reads 129 dB (16QAM about 136 dB, and 8PSK symbols on the
+12-bit grid always carry some error), so a reading is limited by the error
+that the symbols carry. The field therefore estimates the Es/N0
 of the symbols as the loops deliver them, which is the channel's Es/N0 with
 the loops' own symbol error added as noise. A burst whose Es/N0 lies well
 below the loops' error floor (Signal levels and measurements) reads its
