@@ -13,17 +13,23 @@ CI_PROOF_JOBS ?= 4
 
 MUTANT_IDS := $(shell awk -F'\t' 'NR > 1 && $$1 !~ /^\#/ && NF >= 6 { print $$1 }' dv/mutants/table.tsv)
 
-# Tests that took longest in the last timed run, longest first (wall times of
-# one run with two jobs on a loaded machine: throughput_long 404 s, the drops
-# cases 245 and 223 s, detection shards 78 to 190 s, accuracy 118 s). They
-# start as soon as their build is ready, ahead of the mutant rows and the
-# short tests.
-CI_LONG_TESTS := throughput_long drops_dpreset drops_backpressure \
-	$(filter detection_r%,$(TB_DETECTION_SHARDS)) $(filter detection_empty_%,$(TB_DETECTION_SHARDS)) \
-	accuracy tbg_no_context random_plan throughput throughput_half throughput_empty \
-	drain_worst_r1 all_detect_64 drain_worst_r0 drain_worst_r2 drain_worst_r3 capacity_min capacity_short
+# Tests that took longest in the last timed run, longest first (wall seconds of
+# one .ci/run on eight cores: model 826, throughput_long 485, the drops cases
+# 484 and 463, symbol_floor 288, edge_shoulder 175, detection shards 98 to 169,
+# accuracy 148, tbg_no_context 138). They start as soon as their build is
+# ready, ahead of the mutant rows and the short tests. The unit tests among
+# them (model checks the signal model on every modelled case, alone on one
+# core) start right after the testbench build, with their own builds, because
+# started last they held the pool open long after every other job had ended.
+CI_LONG_TESTS := model throughput_long drops_dpreset drops_backpressure symbol_floor edge_shoulder \
+	$(filter detection_r%,$(TB_DETECTION_SHARDS)) accuracy tbg_no_context \
+	$(filter detection_empty_%,$(TB_DETECTION_SHARDS)) hop_strong_2m frame_end edge_late_2m edge_early_2m \
+	arm_order agc_step_2m acq arm_shared_2m all_detect_64 random_plan low_snr throughput hop_strong_16m \
+	drain_worst_r0 throughput_half capacity_min throughput_empty capacity_short drain_worst_r1 \
+	drain_worst_r2 drain_worst_r3
 CI_ORDER := $(foreach t,$(CI_LONG_TESTS),$(filter $(t),$(TESTS)))
 CI_ORDER := $(CI_ORDER) $(filter-out $(CI_ORDER),$(TESTS))
+CI_LONG_UNIT_TESTS := $(filter $(UNIT_TESTS),$(foreach t,$(CI_LONG_TESTS),$(filter $(t),$(TESTS))))
 
 .PHONY: ci-pool ci-times $(addprefix mutant-,$(MUTANT_IDS))
 
@@ -34,17 +40,19 @@ $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL JOBS=1 BUILD=$(BUILD) dv/mutants/run.sh one $*
 
 # Goals are started in this order as job slots free up: the testbench build,
-# the top-level cases (longest first), the unit builds, the mutant rows and the
-# unit tests. A goal whose build is still running waits while later ones start.
+# the long unit tests, the top-level cases (longest first), the unit builds,
+# the mutant rows and the other unit tests. A goal whose build is still running
+# waits while later ones start.
 ci-pool: $(COVERAGE_OFF_VLT)
 	@rm -f $(COVERAGE_BUILD)/test/*/result $(COVERAGE_BUILD)/test/*/coverage.dat
 	@$(COVERAGE_MAKE) -k -j $(JOBS) \
 		TB_BUILD_FLAGS='--build-jobs $(CI_TB_BUILD_JOBS)' UNIT_BUILD_FLAGS='--build-jobs $(CI_UNIT_BUILD_JOBS)' \
 		tb-build \
+		$(addprefix test-,$(CI_LONG_UNIT_TESTS)) \
 		$(addprefix test-,$(filter-out $(UNIT_TESTS),$(CI_ORDER))) \
 		$(addprefix unit-build-,$(UNIT_BUILDS)) \
 		$(addprefix mutant-,$(MUTANT_IDS)) \
-		$(addprefix test-,$(filter $(UNIT_TESTS),$(CI_ORDER))) || true
+		$(addprefix test-,$(filter-out $(CI_LONG_UNIT_TESTS),$(filter $(UNIT_TESTS),$(CI_ORDER)))) || true
 
 # Wall and processor times of the last pool, longest first, and the processor
 # time of each kind of job in minutes. A processor time is the user and system
