@@ -7,6 +7,7 @@ prove: mode bmc
 prove: depth 16
 reach: mode cover
 reach: depth 16
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla

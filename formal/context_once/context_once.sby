@@ -7,6 +7,7 @@ prove: mode bmc
 prove: depth 24
 reach: mode cover
 reach: depth 24
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla

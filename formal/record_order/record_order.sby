@@ -7,6 +7,7 @@ prove: mode bmc
 prove: depth 20
 reach: mode cover
 reach: depth 20
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
