@@ -94,6 +94,21 @@ class Burst:
         return self.arrival + (self.length - 1) * symbol_ticks(self.rate)
 
 
+# PULSE SYNTHESIS
+# Three symbols span a whole number of ticks at every rate, so a tick takes the same pulse taps
+# as the tick one such cycle earlier, with the symbols moved on by three. The taps of one cycle
+# are worked out once and the whole burst is one matrix product of symbols and taps, which
+# einsum forms without the threaded BLAS that a full make pool would oversubscribe. A tick
+# whose nearest symbol is not the one the cycle predicts (a tie at half a symbol, decided by the
+# rounding of its position) is worked out on its own.
+PULSE_SHIFTS = np.arange(-PULSE_SPAN, PULSE_SPAN + 1)
+PULSE_CYCLE_SYMBOLS = 3
+
+
+def pulse_taps(position, nearest):
+    return rrc(position[:, None] - (nearest[:, None] + PULSE_SHIFTS))
+
+
 def add_burst(signal, burst):
     """Add the burst to a complex tick-rate signal whose index 0 is tick 0."""
     period = symbol_ticks(burst.rate)
@@ -105,11 +120,32 @@ def add_burst(signal, burst):
     ticks = np.arange(first, last, dtype=float)
     position = (ticks - burst.arrival) / period
     nearest = np.round(position).astype(int)
-    wave = np.zeros(len(ticks), dtype=complex)
-    for shift in range(-PULSE_SPAN, PULSE_SPAN + 1):
-        k = nearest + shift
-        valid = (k >= 0) & (k < len(symbols))
-        wave[valid] += symbols[k[valid]] * rrc(position[valid] - k[valid])
+    cycle = int(round(PULSE_CYCLE_SYMBOLS * period))
+    assert abs(PULSE_CYCLE_SYMBOLS * period - cycle) < 1e-9, "no whole tick cycle at rate %d" % burst.rate
+
+    # taps of the first cycle, one column per tick
+    cycle_position = (np.arange(first, first + cycle, dtype=float) - burst.arrival) / period
+    cycle_nearest = np.round(cycle_position).astype(int)
+    base = cycle_nearest.min() - PULSE_SPAN
+    width = cycle_nearest.max() - base + PULSE_SPAN + 1
+    taps = np.zeros((width, cycle))
+    taps[cycle_nearest[:, None] + PULSE_SHIFTS - base, np.arange(cycle)[:, None]] = pulse_taps(
+        cycle_position, cycle_nearest)
+
+    # symbols of every cycle, zero past either end of the burst
+    cycles = -(-len(ticks) // cycle)
+    padded = np.zeros(len(symbols) + 2 * width + PULSE_CYCLE_SYMBOLS * cycles, dtype=complex)
+    padded[width:width + len(symbols)] = symbols
+    index = width + base + PULSE_CYCLE_SYMBOLS * np.arange(cycles)[:, None] + np.arange(width)
+    ahead = padded[index]
+    rails = np.einsum("ck,kt->ct", np.concatenate([ahead.real, ahead.imag]), taps)
+    wave = (rails[:cycles] + 1j * rails[cycles:]).ravel()[:len(ticks)]
+
+    step = np.arange(len(ticks))
+    odd = np.flatnonzero(nearest != cycle_nearest[step % cycle] + PULSE_CYCLE_SYMBOLS * (step // cycle))
+    if len(odd):
+        neighbours = padded[width + nearest[odd, None] + PULSE_SHIFTS]
+        wave[odd] = np.sum(neighbours * pulse_taps(position[odd], nearest[odd]), axis=1)
     carrier = np.exp(1j * (2 * np.pi * burst.carrier() / F_TICK * ticks + burst.phase))
     signal[first:last] += burst.amplitude * wave * carrier
 
