@@ -17,8 +17,13 @@ TB_TIMEOUT ?= 600
 
 # Cases too large to commit are written into the build folder by the case generator.
 # A failing list names a case that the generator refuses, so the failure shows in the summary.
+# The list takes 3 s of processor time, so it is made once and passed on to every sub-make
+# (the pool, the mutant rows' copies) through the environment.
 TB_CASE_GENERATOR ?= $(PYTHON) dv/tests/generate.py
-TB_GENERATED_CASES ?= $(if $(wildcard dv/tests/generate.py),$(shell $(TB_CASE_GENERATOR) --list-generated 2>/dev/null || echo case_list_failed))
+ifeq ($(origin TB_GENERATED_CASES),undefined)
+TB_GENERATED_CASES := $(if $(wildcard dv/tests/generate.py),$(shell $(TB_CASE_GENERATOR) --list-generated 2>/dev/null || echo case_list_failed))
+endif
+export TB_GENERATED_CASES
 
 # The configuration upset of host_refresh forces the plan's operational copy of GUARD, the top
 # GUARD_W bits of jh_cfg_plan_t above the 48-bit time offset.
