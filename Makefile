@@ -9,8 +9,12 @@ SLANG ?= slang
 HUB_F := rtl/jh_hub.f
 HUB_TOP := jh_top
 
+# The simulator's slow code (constructors, initial blocks and the coverage set-up,
+# about a quarter of the top's C++) runs once per test, so it is compiled without
+# optimization, which took nearly a third off the processor time of the top's build.
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -j $(JOBS) -O2 -CFLAGS -O1
+	--x-assign unique --x-initial unique -j $(JOBS) -O2 \
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # COMPILER CACHE
