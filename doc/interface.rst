@@ -1346,25 +1346,25 @@ modulation and length class:
      - 16QAM (rows 12 to 17)
    * - 7 (128 to 255)
      - 0x11070904
-     - 0x11070904
-     - 0x11070904
+     - 0x11070A04
+     - 0x11070A04
    * - 8 (256 to 511)
-     - 0x11070904
-     - 0x11070904
-     - 0x11070904
+     - 0x12070A04
+     - 0x12070A05
+     - 0x160B0903
    * - 9 (512 to 1,023)
-     - 0x11070904
-     - 0x11070904
-     - 0x11070904
+     - 0x12090B05
+     - 0x160C0A04
+     - 0x13080A04
    * - 10 (1,024 to 2,047)
-     - 0x11070904
-     - 0x11070904
-     - 0x11070904
+     - 0x12080D06
+     - 0x11090C04
+     - 0x140C0B04
    * - 11 (2,048 to 4,095)
-     - 0x11070904
-     - 0x11070904
-     - 0x11070904
+     - 0x160B0E06
+     - 0x11080B04
+     - 0x12070A03
    * - 12 (4,096)
-     - 0x11070904
-     - 0x11070904
-     - 0x11070904
+     - 0x150C1007
+     - 0x13070C04
+     - 0x13080A03

@@ -441,11 +441,11 @@ package jh_pkg;
       search_steps: 8'd8
   };
 
-  // Reset rows of the gain table, LOOP_GAINS words as in the register table.
+  // Reset rows of the gain table, LOOP_GAINS words as in the register table. Rows of the modulation, highest first, and within each the length classes from 12 down to 7.
   localparam logic [LOOP_GAIN_MODS-1:0][LOOP_CLASSES-1:0][31:0] LOOP_GAINS_RESET = '{
-      '{32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904},
-      '{32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904},
-      '{32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904, 32'h1107_0904}
+      '{32'h1308_0A03, 32'h1207_0A03, 32'h140C_0B04, 32'h1308_0A04, 32'h160B_0903, 32'h1107_0A04},
+      '{32'h1307_0C04, 32'h1108_0B04, 32'h1109_0C04, 32'h160C_0A04, 32'h1207_0A05, 32'h1107_0A04},
+      '{32'h150C_1007, 32'h160B_0E06, 32'h1208_0D06, 32'h1209_0B05, 32'h1207_0A04, 32'h1107_0904}
   };
 
   // The reserved bits of a LOOP_GAINS word carry nothing.
