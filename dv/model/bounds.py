@@ -38,3 +38,65 @@ def esn0_estimate_db_std(esn0, data_symbols):
 def frequency_units(cycles_per_symbol, rate):
     """Cycles per symbol to the record's f_tick / 2^32 units."""
     return cycles_per_symbol * symbol_rate(rate) / F_TICK * 2.0 ** 32
+
+
+# UNKNOWN DATA
+QUADRATURE_NODES = 48
+
+
+def _noise_quadrature(noise, nodes=QUADRATURE_NODES):
+    """Complex Gaussian noise values of variance noise and their weights, by Gauss-Hermite."""
+    t, w = np.polynomial.hermite.hermgauss(nodes)
+    scale = np.sqrt(noise / 2) * np.sqrt(2)
+    values = scale * (t[:, None] + 1j * t[None, :])
+    weights = w[:, None] * w[None, :] / np.pi
+    return values.reshape(-1), weights.reshape(-1)
+
+
+def data_factors(points, esn0, nodes=QUADRATURE_NODES):
+    """Fisher information of one unknown equiprobable symbol over that of a known one.
+
+    With y = a + n at unit mean energy the marginal log-likelihood has the phase score
+    (2 / N0) Im(y m*) and, for timing, the score of the derivative-filter output weighted by
+    m, m being the posterior mean of a. The expected squares are integrated over the noise
+    with Gauss-Hermite nodes and averaged over the points. Returns the phase (and frequency)
+    factor and the timing factor.
+    """
+    noise = 1.0 / esn0
+    values, weights = _noise_quadrature(noise, nodes)
+    energy = np.mean(np.abs(points) ** 2)
+    phase = timing = 0.0
+    for a in points:
+        y = a + values
+        metric = -np.abs(y[:, None] - points[None, :]) ** 2 / noise
+        likelihood = np.exp(metric - np.max(metric, axis=1, keepdims=True))
+        mean = np.sum(likelihood * points, axis=1) / np.sum(likelihood, axis=1)
+        score = 2 / noise * np.imag(y * np.conj(mean))
+        phase += np.sum(weights * score ** 2)
+        timing += np.sum(weights * np.abs(mean) ** 2)
+    phase /= len(points) * 2 * esn0 * energy
+    timing /= len(points) * energy
+    return phase, timing
+
+
+def burst_information(esn0, length, factor, preamble=64):
+    """Per-symbol weights of the preamble (known) and the data (factor times known)."""
+    weights = np.full(length, factor)
+    weights[:preamble] = 1.0
+    return weights
+
+
+def crb_frequency_burst(esn0, length, factor, preamble=64):
+    """Frequency variance in (cycles per symbol)^2 over the preamble and the data, phase unknown."""
+    k = np.arange(length)
+    weights = burst_information(esn0, length, factor, preamble) * 2 * esn0
+    omega = 2 * np.pi * k
+    information = np.array([[np.sum(weights), np.sum(weights * omega)],
+                            [np.sum(weights * omega), np.sum(weights * omega ** 2)]])
+    return np.linalg.inv(information)[1, 1]
+
+
+def crb_timing_burst(esn0, length, factor, preamble=64, alpha=ROLLOFF):
+    """Timing variance in symbols^2 over the preamble and the data."""
+    symbols = np.sum(burst_information(esn0, length, factor, preamble))
+    return 1.0 / (8 * np.pi ** 2 * pulse_bandwidth(alpha) * symbols * esn0)

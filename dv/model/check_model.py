@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import bounds  # noqa: E402
 import channelizer  # noqa: E402
+import constellation  # noqa: E402
 import control  # noqa: E402
 import receiver  # noqa: E402
 import waveform  # noqa: E402
@@ -573,7 +574,7 @@ def check_channelizer():
     check("channelized select matches wideband select", difference < -40, difference)
 
 
-def estimator_errors(esn0_db, trials, rate, length, seed):
+def estimator_errors(esn0_db, trials, rate, length, seed, modulation=constellation.QPSK):
     """Estimates of random bursts over plus and minus half a symbol and 10% offset.
 
     Each row holds the arrival error in symbols, the open-loop and the reported frequency
@@ -587,11 +588,12 @@ def estimator_errors(esn0_db, trials, rate, length, seed):
     for _ in range(trials):
         timing = rng.uniform(-0.5, 0.5)
         freq = rng.uniform(-0.1, 0.1)
-        entry = Entry(tick=2000, rate=rate, length=length, bin=3)
-        burst = waveform.Burst(bin=3, offset=0, rate=rate, length=length,
-                               arrival=frame_start + 2000 + timing * period, amplitude=amplitude,
-                               freq_error=freq * waveform.symbol_rate(rate), phase=rng.uniform(0, 2 * np.pi),
-                               bits=rng.integers(0, 2, 2 * (length - 64)))
+        entry = Entry(tick=2000, rate=rate, length=length, bin=3, modulation=modulation)
+        bits = rng.integers(0, 2, constellation.BITS_PER_SYMBOL[modulation] * (length - 64))
+        burst = constellation.modulated_burst(modulation, bin=3, offset=0, rate=rate, length=length,
+                                              arrival=frame_start + 2000 + timing * period, amplitude=amplitude,
+                                              freq_error=freq * waveform.symbol_rate(rate),
+                                              phase=rng.uniform(0, 2 * np.pi), bits=bits)
         cycles = int(burst.end_tick() + 30 * period) // 2
         samples, _ = waveform.quantize(waveform.synthesize(cycles, [burst], noise, rng))
         result = receiver.demodulate(samples, entry, frame_start, guard)
@@ -618,15 +620,18 @@ def linear_loop_variance(esn0, length, open_loop_ratio, settings=None):
     """
     settings = settings or receiver.Settings()
     data = length - control.PREAMBLE_LEN
+    edges = receiver.stage_edges(data, settings)
+    word = settings.loop_gains[receiver.gains_row(0, length)]
+    shifts = [receiver.stage_shifts(word, index) for index in range(3)]
 
     def integrator(ramp, offset, noise_at=None):
         phase = integral = 0.0
         for n in range(data):
-            stage = receiver.stage(n, settings)
+            carrier_kp, carrier_ki = shifts[receiver.stage(n, edges)][:2]
             error = 2 * np.pi * ramp * (n + control.PREAMBLE_LEN / 2 + 0.5) + offset - phase
             error += 1.0 if n == noise_at else 0.0
-            integral += error * 2.0 ** -settings.carrier_ki[stage]
-            phase += integral + error * 2.0 ** -settings.carrier_kp[stage]
+            integral += error * 2.0 ** -carrier_ki
+            phase += integral + error * 2.0 ** -carrier_kp
         return integral / (2 * np.pi)
 
     noise = sum(integrator(0, 0, n) ** 2 for n in range(data)) / (2 * esn0)
@@ -665,6 +670,206 @@ def check_bounds():
     noise_share, linear = linear_loop_variance(ratio, BOUND_LENGTH, open_loop)
     print("reported frequency variance of the carrier loop taken as linear: %.2f times the bound, %.2f of it "
           "from the detector noise" % (linear, noise_share))
+    print_observation_ratios("QPSK", errors, ratio, BOUND_LENGTH, constellation.QPSK)
+
+
+def print_observation_ratios(name, errors, esn0, length, modulation):
+    """Arrival and reported frequency against the bounds of the whole observation."""
+    phase, timing = bounds.data_factors(constellation.POINTS[modulation], esn0)
+    arrival = np.sqrt(np.mean(errors[:, 0] ** 2) / bounds.crb_timing_burst(esn0, length, timing))
+    frequency = np.sqrt(np.mean(errors[:, 2] ** 2) / bounds.crb_frequency_burst(esn0, length, phase))
+    print("%s %d symbols over %d bursts, against the bounds of the preamble and unknown data: arrival RMS "
+          "%.3f times, reported frequency RMS %.3f times" % (name, length, len(errors), arrival, frequency))
+    return arrival, frequency
+
+
+MODULATION_BOUND_BURSTS = 80
+
+
+def check_modulation_bounds():
+    """8PSK and 16QAM bursts of 240 symbols at Es/N0 10 dB, as in the QPSK bound check.
+
+    The reported frequency is held to twice the bound of the actual observation (preamble known,
+    data unknown), the arrival to twice the preamble's bound.
+    """
+    esn0 = 10.0
+    ratio = 10 ** (esn0 / 10)
+    for modulation in (constellation.PSK8, constellation.QAM16):
+        name = constellation.NAMES[modulation]
+        errors, missed = estimator_errors(esn0, MODULATION_BOUND_BURSTS, 3, BOUND_LENGTH, 23 + modulation,
+                                          modulation)
+        check("%s no miss at Es/N0 10 dB" % name, missed == 0, missed)
+        arrival = np.sqrt(np.mean(errors[:, 0] ** 2) / bounds.crb_timing(ratio, 64))
+        check("%s arrival RMS within 2x the preamble bound" % name, arrival <= 2, arrival)
+        _, frequency = print_observation_ratios(name, errors, ratio, BOUND_LENGTH, modulation)
+        check("%s reported frequency RMS within 2x the bound of the actual observation" % name, frequency <= 2,
+              frequency)
+        print("%s arrival RMS %.3f times the preamble bound" % (name, arrival))
+
+
+# MODULATIONS
+def check_constellations():
+    """Points, labels and rails of the specification's modulations, the slicer and the LLR forms."""
+    for modulation, name in enumerate(constellation.NAMES):
+        points, labels = constellation.POINTS[modulation], constellation.LABELS[modulation]
+        check("%s unit mean energy" % name, abs(np.mean(np.abs(points) ** 2) - 1) < 1e-12)
+        check("%s labels distinct" % name, len({tuple(label) for label in labels}) == len(points))
+        signs = np.all((labels[:, 0] == (points.real < 0)) & (labels[:, 1] == (points.imag < 0)))
+        check("%s b0 and b1 are the component signs" % name, signs)
+        distance = np.abs(points[:, None] - points[None, :])
+        nearest = np.isclose(distance, np.min(distance + 9 * np.eye(len(points)), axis=1)[:, None])
+        flips = np.sum(labels[:, None, :] != labels[None, :, :], axis=2)
+        check("%s Gray labels" % name, np.all(flips[nearest & ~np.eye(len(points), dtype=bool)] == 1))
+    psk = constellation.LABELS[constellation.PSK8]
+    check("8PSK labels round the circle", ["".join(map(str, label)) for label in psk] ==
+          ["000", "001", "101", "100", "110", "111", "011", "010"])
+    steep = np.abs(constellation.POINTS[constellation.PSK8].imag) > np.abs(constellation.POINTS[constellation.PSK8].real)
+    check("8PSK b2 where the quadrature component is the larger", np.all(psk[:, 2] == steep))
+    qam, labels = constellation.POINTS[constellation.QAM16], constellation.LABELS[constellation.QAM16]
+    outer = np.isclose(np.abs(qam.real), 3 * constellation.QAM_STEP), np.isclose(np.abs(qam.imag), 3 *
+                                                                                  constellation.QAM_STEP)
+    check("16QAM b2 and b3 on the outer levels", np.all(labels[:, 2] == outer[0]) and np.all(labels[:, 3] == outer[1]))
+
+    # the generator's rails are the points times 256 sqrt(2), rounded
+    rails = {constellation.QPSK: {256}, constellation.PSK8: {334, 139}, constellation.QAM16: {114, 343}}
+    for modulation, expected in rails.items():
+        points = constellation.POINTS[modulation] * 256 * np.sqrt(2)
+        got = set(np.round(np.abs(np.concatenate([points.real, points.imag]))).astype(int))
+        check("%s generator rails" % constellation.NAMES[modulation], got == expected, got)
+
+    # slicer against the nearest point, LLRs against the written-out forms
+    rng = np.random.default_rng(41)
+    y = 1.3 * (rng.standard_normal(4000) + 1j * rng.standard_normal(4000)) / np.sqrt(2)
+    noise = 0.17
+    for modulation, name in enumerate(constellation.NAMES):
+        points = constellation.POINTS[modulation]
+        nearest = points[np.argmin(np.abs(y[:, None] - points[None, :]), axis=1)]
+        check("%s slicer gives the nearest point" % name,
+              np.max(np.abs(constellation.slice_symbols(y, modulation) - nearest)) < 1e-12)
+    u, v = y.real, y.imag
+    d = constellation.QAM_STEP
+    forms = {constellation.QPSK: np.stack([2 * np.sqrt(2) * u, 2 * np.sqrt(2) * v], axis=1) / noise}
+    sign_bit = lambda x: np.where(np.abs(x) <= 2 * d, 4 * d * x, 8 * d * (x - d * np.sign(x)))
+    forms[constellation.QAM16] = np.stack([sign_bit(u), sign_bit(v), 4 * d * (2 * d - np.abs(u)),
+                                           4 * d * (2 * d - np.abs(v))], axis=1) / noise
+    points, labels = constellation.POINTS[constellation.PSK8], constellation.LABELS[constellation.PSK8]
+    correlation = np.real(y[:, None] * np.conj(points[None, :]))
+    forms[constellation.PSK8] = np.stack([2 * (np.max(correlation[:, labels[:, b] == 0], axis=1)
+                                               - np.max(correlation[:, labels[:, b] == 1], axis=1))
+                                          for b in range(3)], axis=1) / noise
+    for modulation, form in forms.items():
+        got = constellation.max_log_llr(y, modulation, noise)
+        check("%s max-log LLRs match the written-out forms" % constellation.NAMES[modulation],
+              np.max(np.abs(got - form)) < 1e-9, np.max(np.abs(got - form)))
+    qpsk = receiver.demap(y, noise)
+    check("QPSK LLR steps as before", np.array_equal(qpsk, np.clip(np.round(
+        4 * np.sqrt(2) / noise * np.stack([u, v], axis=1).reshape(-1)), -31, 31).astype(int)))
+
+    # detectors: sqrt(2) per radian and per unit of gain at lock, averaged over the points
+    for modulation, name in enumerate(constellation.NAMES):
+        points = constellation.POINTS[modulation]
+        turned = points * np.exp(1e-4j)
+        carrier = np.mean(np.sqrt(2) * np.imag(turned * np.conj(points))) / 1e-4
+        gain = np.mean(np.sqrt(2) * (np.abs(points) ** 2 - np.real(1.0001 * points * np.conj(points)))) / -1e-4
+        check("%s detector slopes sqrt(2) at lock" % name,
+              abs(carrier - np.sqrt(2)) < 1e-6 and abs(gain - np.sqrt(2)) < 1e-6, (carrier, gain))
+
+
+def check_stepped_gains():
+    """Stage edges, stage shifts, saturation and the table row of a burst."""
+    edges = {length: receiver.stage_edges(length - 64) for length in (128, 240, 4096)}
+    check("stage edges at 3/16 and 3/4 of the data symbols",
+          edges == {128: (12, 48), 240: (33, 132), 4096: (756, 3024)}, edges)
+    word = 0x1E1D1C1B
+    stages = [receiver.stage_shifts(word, index) for index in range(3)]
+    check("stage shifts add s, 2s, s, s and saturate at 31",
+          stages == [(27, 28, 29, 30), (28, 30, 30, 31), (29, 31, 31, 31)], stages)
+    check("today's stage 1 and 2 words follow from stage 0",
+          [receiver.shifts_word(*receiver.stage_shifts(0x11070904, s)) for s in (1, 2)] == [0x12080B05, 0x13090D06])
+    rows = [receiver.gains_row(m, n) for m, n in ((0, 128), (0, 255), (0, 256), (1, 1023), (1, 1024), (2, 4095),
+                                                  (2, 4096))]
+    check("gain table rows by modulation and length class", rows == [0, 0, 1, 8, 9, 16, 17], rows)
+
+
+def check_esn0_reading():
+    """The decision-directed reading is the specification's ratio, and a common gain and phase
+    error do not lower it."""
+    rng = np.random.default_rng(43)
+    for modulation, name in enumerate(constellation.NAMES):
+        points = constellation.POINTS[modulation]
+        sent = points[rng.integers(0, len(points), 4000)]
+        noise = 0.01 * (rng.standard_normal(4000) + 1j * rng.standard_normal(4000)) / np.sqrt(2)
+        y = 0.9 * np.exp(0.05j) * sent + noise
+        d = constellation.slice_symbols(y, modulation)
+        s_hat = np.sum(y * np.conj(d)) / np.sum(np.abs(d) ** 2)
+        spec = np.abs(s_hat) ** 2 * np.mean(np.abs(d) ** 2) / np.mean(np.abs(y - s_hat * d) ** 2)
+        got = receiver.esn0_estimate(y, modulation)
+        built = 0.81 / np.mean(np.abs(noise) ** 2)
+        check("%s Es/N0 reading is the specification's ratio" % name, abs(got / spec - 1) < 1e-9, (got, spec))
+        check("%s Es/N0 reading unmoved by common gain and phase" % name,
+              abs(10 * np.log10(got / built)) < 0.1, 10 * np.log10(got / built))
+
+
+def check_modulated_bursts():
+    """Four 512-symbol bursts of each modulation at Es/N0 20 dB, 16 Msym/s, within half a symbol and
+    10% of the symbol rate: no bit error, the Es/N0 reading within 0.3 dB of the built value."""
+    rate, length, noise, esn0 = 3, 512, 60.0, 20.0
+    period = waveform.symbol_ticks(rate)
+    amplitude = waveform.amplitude_for_esn0(esn0, rate, noise)
+    for modulation, name in enumerate(constellation.NAMES):
+        rng = np.random.default_rng(47 + modulation)
+        errors, readings = 0, []
+        for timing, freq in ((-0.45, 0.1), (-0.15, -0.03), (0.15, 0.03), (0.45, -0.1)):
+            entry = Entry(tick=2000, rate=rate, length=length, bin=5, modulation=modulation)
+            bits = rng.integers(0, 2, constellation.BITS_PER_SYMBOL[modulation] * (length - 64))
+            burst = constellation.modulated_burst(modulation, bin=5, offset=0, rate=rate, length=length,
+                                                  arrival=6000 + timing * period, amplitude=amplitude,
+                                                  freq_error=freq * waveform.symbol_rate(rate),
+                                                  phase=rng.uniform(0, 2 * np.pi), bits=bits)
+            cycles = int(burst.end_tick() + 30 * period) // 2
+            samples, _ = waveform.quantize(waveform.synthesize(cycles, [burst], noise, rng))
+            result = receiver.demodulate(samples, entry, 4000, 256)
+            errors += int(np.sum((result["llr"] < 0).astype(int) != bits))
+            readings.append(result["esn0"] / 16)
+        built = waveform.esn0_db(burst, noise)
+        check("%s bursts at Es/N0 20 dB: no bit error" % name, errors == 0, errors)
+        check("%s bursts at Es/N0 20 dB: reading within 0.3 dB" % name, abs(np.mean(readings) - built) < 0.3,
+              (np.mean(readings), built))
+        print("%s at Es/N0 %.2f dB: mean reading %.2f dB, %d bit errors" % (name, built, np.mean(readings), errors))
+
+
+def check_data_bounds():
+    """The bound of the actual observation, preamble known and data unknown, at Es/N0 10 dB.
+
+    The quadrature factor is held against a Monte Carlo estimate of the expected squared score,
+    and for QPSK the bound must lie within 5% of the bound over known symbols.
+    """
+    esn0 = 10.0
+    ratio = 10 ** (esn0 / 10)
+    rng = np.random.default_rng(53)
+    for modulation, name in enumerate(constellation.NAMES):
+        points = constellation.POINTS[modulation]
+        phase, timing = bounds.data_factors(points, ratio)
+        sent = points[rng.integers(0, len(points), 100000)]
+        y = sent + np.sqrt(0.5 / ratio) * (rng.standard_normal(sent.size) + 1j * rng.standard_normal(sent.size))
+        mean = constellation.posterior_mean(y, modulation, 1 / ratio)
+        sampled = np.mean((2 * ratio * np.imag(y * np.conj(mean))) ** 2) / (2 * ratio)
+        check("%s phase factor by quadrature matches the sampled score" % name, abs(sampled / phase - 1) < 0.03,
+              (phase, sampled))
+        figures = []
+        for length in (128, 240, 512, 4096):
+            actual = bounds.crb_frequency_burst(ratio, length, phase)
+            known = bounds.crb_frequency(ratio, length)
+            figures.append("%d: %.3f" % (length, actual / known))
+            if modulation == constellation.QPSK:
+                check("QPSK %d symbols: frequency bound within 5%% of the known-symbol bound" % length,
+                      1 <= actual / known < 1.05, actual / known)
+        print("%s at Es/N0 %.0f dB: data symbol information %.3f (phase and frequency) and %.3f (timing) of a "
+              "known symbol's; frequency bound over the known-symbol bound %s" % (name, esn0, phase, timing,
+                                                                                 ", ".join(figures)))
+    phase16 = bounds.data_factors(constellation.POINTS[constellation.QAM16], ratio)[0]
+    check("16QAM bound well above the known-symbol bound at 240 symbols",
+          bounds.crb_frequency_burst(ratio, 240, phase16) > 1.5 * bounds.crb_frequency(ratio, 240))
 
 
 def read_case(folder):
@@ -747,7 +952,9 @@ def main():
     steps = [check_walk_and_due, check_rejects, check_contexts, check_drain_table, check_release_queue,
              check_search_drain, check_record_store, check_record_order, check_swap,
              check_early_strobe, check_datapath_reset, check_cycle_rendering, check_waveform, check_metric_scale,
-             check_offset_pulse, check_channelizer, check_offset_mer, check_bounds]
+             check_offset_pulse, check_channelizer, check_offset_mer, check_bounds, check_constellations,
+             check_stepped_gains, check_esn0_reading, check_modulated_bursts, check_data_bounds,
+             check_modulation_bounds]
     # Cases without signal model results are only run on the block; the detection shards and the
     # capacity and reset cases are judged by status and hard decisions there.
     modelled = [name for name in generate.CASES if generate.CASES[name]().model_results]

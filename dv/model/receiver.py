@@ -3,6 +3,7 @@ from dataclasses import dataclass
 import numpy as np
 
 import channelizer
+import constellation
 import waveform
 from waveform import F_TICK, FULL_SCALE, PREAMBLE_DEFAULT, preamble_symbols, raised_cosine, rrc, rrc_spectrum
 
@@ -14,12 +15,20 @@ CELL_OFFSETS = np.arange(-8, 8)  # cross-segment cells of one hypothesis, Rs / 1
 MATCHED_SPAN = 10  # symbols each side
 LLR_MAX = 31
 
-# The specification gives loop gains as shifts without the scale of the detector outputs.
-# The carrier shifts act on the phase error in radians. The timing shifts act on the Gardner
-# output normalized to symbols, with these extra shifts, because the register values read
-# literally let Gardner self-noise at roll-off 0.2 walk the timing by a tenth of a symbol.
-TIMING_KP_EXTRA = 3
-TIMING_KI_EXTRA = 6
+# The specification gives the loop shifts without the scale of what they act on. The model
+# reads the carrier shifts as gains on the phase error in radians, the carrier detector output
+# over its slope of sqrt(2) at lock, the timing shifts as gains on the Gardner output normalized
+# to symbols, and the gain loop's shift as a gain on the relative gain error.
+CARRIER_SLOPE = np.sqrt(2)
+GAIN_SLOPE = np.sqrt(2)
+SHIFT_MAX = 31
+LOOP_CLASS_MIN = 7
+LOOP_CLASSES = 6
+STAGE1_SIXTEENTHS = 3
+STAGE2_SIXTEENTHS = 12
+
+# LOOP_GAINS reset rows, 6 x modulation + length class - 7
+LOOP_GAINS_RESET = (0x11070904,) * 18
 
 
 @dataclass
@@ -29,11 +38,23 @@ class Settings:
     threshold_high: float = 0x2000 / 32768
     search_steps: int = 8
     gain_ref: int = 512
-    carrier_kp: tuple = (4, 5, 6)
-    carrier_ki: tuple = (9, 11, 13)
-    timing_kp: tuple = (5, 6, 7)
-    timing_ki: tuple = (11, 12, 13)
-    stage_symbols: tuple = (32, 128)
+    loop_gains: tuple = LOOP_GAINS_RESET
+    gain_shift: int = 6  # LOOP_MISC 20:16
+    stage_symbols: tuple = None  # first symbols of stages 1 and 2 in place of the length rule
+    soft_decisions: tuple = (False, False, False)  # posterior-mean decisions in the loops, by modulation
+
+
+def gains_row(modulation, length):
+    return LOOP_CLASSES * modulation + int(length).bit_length() - 1 - LOOP_CLASS_MIN
+
+
+def word_shifts(word):
+    """Carrier kp, carrier ki, timing kp and timing ki of a LOOP_GAINS word."""
+    return tuple((int(word) >> lsb) & 0x1F for lsb in (0, 8, 16, 24))
+
+
+def shifts_word(carrier_kp, carrier_ki, timing_kp, timing_ki):
+    return carrier_kp | (carrier_ki << 8) | (timing_kp << 16) | (timing_ki << 24)
 
 
 # SELECT
@@ -342,66 +363,143 @@ def gardner_slope():
 GARDNER_SLOPE = gardner_slope()
 
 
-def stage(symbol, settings):
-    if symbol >= settings.stage_symbols[1]:
+def stage_edges(data_symbols, settings=None):
+    """First data symbols of stages 1 and 2."""
+    if settings is not None and settings.stage_symbols is not None:
+        return tuple(settings.stage_symbols)
+    return (STAGE1_SIXTEENTHS * data_symbols // 16, STAGE2_SIXTEENTHS * data_symbols // 16)
+
+
+def stage(symbol, edges):
+    if symbol >= edges[1]:
         return 2
-    if symbol >= settings.stage_symbols[0]:
+    if symbol >= edges[0]:
         return 1
     return 0
 
 
-def track(grid, start_tick, period, acq, data_symbols, settings):
-    """Carrier and timing loops over the data symbols of a grid already on the acquired carrier.
+def stage_shifts(word, index):
+    """Shifts of a stage from the stage 0 word: s added to both proportional shifts and the timing
+    integral shift, 2 s to the carrier integral shift, saturating."""
+    carrier_kp, carrier_ki, timing_kp, timing_ki = word_shifts(word)
+    return tuple(min(shift, SHIFT_MAX) for shift in (carrier_kp + index, carrier_ki + 2 * index,
+                                                      timing_kp + index, timing_ki + index))
 
-    Both loops start from zero residual. Returns unit-power symbols and the carrier integrator in
+
+class GridBatch:
+    """Several grids of one spacing, read together at one tick each."""
+
+    def __init__(self, grids, repeat=1):
+        """Every grid is read by repeat neighbouring entries of the batch."""
+        self.rows = np.repeat(np.arange(len(grids)), repeat)
+        self.first = np.array([grid.first for grid in grids])[self.rows]
+        self.spacing = grids[0].spacing
+        width = max(len(grid.values) for grid in grids)
+        self.values = np.zeros((len(grids), width), dtype=complex)
+        self.limit = np.array([len(grid.values) for grid in grids])[self.rows]
+        for row, grid in enumerate(grids):
+            self.values[row, :len(grid.values)] = grid.values
+
+    def __call__(self, tick):
+        position = (tick - self.first) / self.spacing
+        base = np.floor(position).astype(np.int64)
+        inside = (base >= 1) & (base + 2 < self.limit)
+        base = np.where(inside, base, 1)
+        t = position - base
+        p0, p1, p2, p3 = (self.values[self.rows, base + shift] for shift in (-1, 0, 1, 2))
+        value = p1 + 0.5 * t * (p2 - p0 + t * (2 * p0 - 5 * p1 + 4 * p2 - p3 + t * (3 * (p1 - p2) + p3 - p0)))
+        return np.where(inside, value, 0j)
+
+
+def track_batch(grid, start_tick, period, scale, data_symbols, modulation, words, gain_shift=6, noise=None,
+                soft=False, edges=None):
+    """Carrier, timing and gain loops over the data symbols of several bursts at once.
+
+    grid is a GridBatch on the acquired carrier, start_tick, scale (one over the acquired
+    amplitude), words (stage 0 LOOP_GAINS words) and noise have one entry per burst. Every loop
+    starts from zero residual. Soft decisions take the posterior mean under the noise estimate
+    in place of the nearest point. Returns unit-power symbols and the carrier integrator in
     cycles per symbol.
     """
-    phase = 0.0
-    integrator = 0.0
-    timing = 0.0
-    timing_integrator = 0.0
-    scale = 1.0 / acq["amplitude"]
-    out = np.zeros(data_symbols, dtype=complex)
+    count = len(grid.first)
+    start_tick = np.broadcast_to(np.asarray(start_tick, dtype=float), (count,))
+    scale = np.broadcast_to(np.asarray(scale, dtype=float), (count,))
+    words = np.broadcast_to(np.asarray(words), (count,))
+    edges = edges or stage_edges(data_symbols)
+    gains = np.array([[[2.0 ** -shift for shift in stage_shifts(word, index)] for index in range(3)]
+                      for word in words])
+    gain_step = 2.0 ** -gain_shift
+    phase = np.zeros(count)
+    integrator = np.zeros(count)
+    timing = np.zeros(count)
+    timing_integrator = np.zeros(count)
+    gain = np.ones(count)
+    out = np.zeros((count, data_symbols), dtype=complex)
     previous = None
     for n in range(data_symbols):
         k = PREAMBLE_LEN + n
         tick = start_tick + (k + timing) * period
-        mid = grid(tick - 0.5 * period) * scale
-        on = grid(tick) * scale
-        rotation = np.exp(-1j * phase)
-        mid = mid * np.exp(-1j * (phase - 0.5 * integrator))
-        on = on * rotation
-        out[n] = on
-        decision = (np.sign(on.real) + 1j * np.sign(on.imag)) / np.sqrt(2)
-        error = np.imag(on * np.conj(decision))
-        index = stage(n, settings)
-        integrator += error * 2.0 ** -settings.carrier_ki[index]
-        phase += integrator + error * 2.0 ** -settings.carrier_kp[index]
+        level = scale * gain
+        mid = grid(tick - 0.5 * period) * level * np.exp(-1j * (phase - 0.5 * integrator))
+        on = grid(tick) * level * np.exp(-1j * phase)
+        out[:, n] = on
+        if soft:
+            decision = constellation.posterior_mean(on, modulation, noise)
+        else:
+            decision = constellation.slice_symbols(on, modulation)
+        product = on * np.conj(decision)
+        carrier_error = np.sqrt(2) * product.imag
+        gain_error = np.sqrt(2) * (np.abs(decision) ** 2 - product.real)
+
+        index = stage(n, edges)
+        carrier_kp, carrier_ki, timing_kp, timing_ki = (gains[:, index, field] for field in range(4))
+        error = carrier_error / CARRIER_SLOPE
+        integrator += error * carrier_ki
+        phase += integrator + error * carrier_kp
+        gain *= 1 + gain_error / GAIN_SLOPE * gain_step
         if previous is not None:
             late = np.real((previous - on) * np.conj(mid)) / GARDNER_SLOPE
-            timing_integrator -= late * 2.0 ** -(settings.timing_ki[index] + TIMING_KI_EXTRA)
-            timing += timing_integrator - late * 2.0 ** -(settings.timing_kp[index] + TIMING_KP_EXTRA)
+            timing_integrator -= late * timing_ki
+            timing += timing_integrator - late * timing_kp
         previous = on
     return out, integrator / (2 * np.pi)
 
 
-def demap(symbols, noise):
-    """Max-log QPSK LLRs in steps of 0.5, bit 0 in phase and bit 1 in quadrature."""
-    scale = 2 * np.sqrt(2) / noise
-    llr = np.empty(2 * len(symbols))
-    llr[0::2] = scale * symbols.real
-    llr[1::2] = scale * symbols.imag
+def track(grid, start_tick, period, acq, data_symbols, settings, modulation=0, length=None):
+    """The loops over one burst, with the stage 0 word of its modulation and length class."""
+    length = length or data_symbols + PREAMBLE_LEN
+    word = settings.loop_gains[gains_row(modulation, length)]
+    symbols, integrator = track_batch(GridBatch([grid]), [start_tick], period, [1.0 / acq["amplitude"]],
+                                      data_symbols, modulation, [word], settings.gain_shift,
+                                      noise=np.array([acq["noise"]]), soft=settings.soft_decisions[modulation],
+                                      edges=stage_edges(data_symbols, settings))
+    return symbols[0], float(integrator[0])
+
+
+def demap(symbols, noise, modulation=0):
+    """Max-log LLRs in steps of 0.5, saturated, b0 to b(m-1) of each symbol in turn."""
+    llr = constellation.max_log_llr(symbols, modulation, noise).reshape(-1)
     return np.clip(np.round(2 * llr), -LLR_MAX, LLR_MAX).astype(int)
 
 
-def esn0_estimate(symbols):
-    decisions = (np.sign(symbols.real) + 1j * np.sign(symbols.imag)) / np.sqrt(2)
-    signal = np.mean(symbols * np.conj(decisions))
-    noise = np.mean(np.abs(symbols - signal * decisions) ** 2)
-    return np.abs(signal) ** 2 / noise
+def esn0_estimate(symbols, modulation=0):
+    """|sum(y d*)|^2 / (sum |d|^2 sum |y|^2 - |sum(y d*)|^2) with d the hard decisions."""
+    decisions = constellation.slice_symbols(symbols, modulation)
+    correlation = np.abs(np.sum(symbols * np.conj(decisions))) ** 2
+    return correlation / (np.sum(np.abs(decisions) ** 2) * np.sum(np.abs(symbols) ** 2) - correlation)
 
 
 # ONE CONTEXT
+def loop_grid(source, entry, result):
+    """Matched-filter outputs for the loops, on the acquired carrier and phase."""
+    period = waveform.symbol_ticks(entry.rate)
+    acq = result["acq"]
+    residual = acq["freq"] * waveform.symbol_rate(entry.rate)
+    centred = source.shifted(residual, acq["carrier_phase"], result["arrival_tick"])
+    return Grid(centred, result["arrival_tick"] + (PREAMBLE_LEN - 2) * period, period,
+                entry.length - PREAMBLE_LEN + 4)
+
+
 def demodulate(samples, entry, frame_start, guard, settings=None, loops=True, path="wideband"):
     """Runs one armed plan entry; returns None for a miss or the measurements.
 
@@ -434,15 +532,17 @@ def demodulate(samples, entry, frame_start, guard, settings=None, loops=True, pa
         "acq": acq,
     }
     result["freq_error"] = acq["freq"] * waveform.symbol_rate(entry.rate) / F_TICK * 2 ** 32
-    if loops:
+    if loops == "grid":
+        result["grid"] = loop_grid(source, entry, result)
+    elif loops:
+        modulation = entry.modulation
         data_symbols = entry.length - PREAMBLE_LEN
-        residual = acq["freq"] * waveform.symbol_rate(entry.rate)
-        centred = source.shifted(residual, acq["carrier_phase"], arrival_tick)
-        grid = Grid(centred, arrival_tick + (PREAMBLE_LEN - 2) * period, period, data_symbols + 4)
-        symbols, integrator = track(grid, arrival_tick, period, acq, data_symbols, settings)
+        grid = loop_grid(source, entry, result)
+        symbols, integrator = track(grid, arrival_tick, period, acq, data_symbols, settings, modulation,
+                                    entry.length)
         result["freq_cycles"] = acq["freq"] + integrator
         result["freq_error"] = result["freq_cycles"] * waveform.symbol_rate(entry.rate) / F_TICK * 2 ** 32
-        result["llr"] = demap(symbols, acq["noise"])
-        result["esn0"] = 16 * 10 * np.log10(esn0_estimate(symbols))
+        result["llr"] = demap(symbols, acq["noise"], modulation)
+        result["esn0"] = 16 * 10 * np.log10(esn0_estimate(symbols, modulation))
         result["symbols"] = symbols
     return result
