@@ -1,6 +1,6 @@
 import numpy as np
 
-from waveform import ROLLOFF, F_TICK, symbol_rate
+from waveform import ROLLOFF, F_TICK, raised_cosine, symbol_rate
 
 
 def pulse_bandwidth(alpha=ROLLOFF):
@@ -53,30 +53,42 @@ def _noise_quadrature(noise, nodes=QUADRATURE_NODES):
     return values.reshape(-1), weights.reshape(-1)
 
 
-def data_factors(points, esn0, nodes=QUADRATURE_NODES):
-    """Fisher information of one unknown equiprobable symbol over that of a known one.
+def derivative_isi(alpha=ROLLOFF, span=4000):
+    """Sum over m != 0 of the squared slope of the raised cosine at m symbols."""
+    m = np.arange(1, span)
+    step = 1e-5
+    slope = (raised_cosine(m + step, alpha) - raised_cosine(m - step, alpha)) / (2 * step)
+    return 2 * np.sum(slope ** 2)
 
-    With y = a + n at unit mean energy the marginal log-likelihood has the phase score
-    (2 / N0) Im(y m*) and, for timing, the score of the derivative-filter output weighted by
-    m, m being the posterior mean of a. The expected squares are integrated over the noise
-    with Gauss-Hermite nodes and averaged over the points. Returns the phase (and frequency)
-    factor and the timing factor.
+
+def data_factors(points, esn0, nodes=QUADRATURE_NODES, alpha=ROLLOFF):
+    """Fisher information of one unknown equiprobable symbol over that of a known one, in a long burst.
+
+    With z = a + n at unit mean energy, the marginal log-likelihood has the phase score
+    (2 / N0) Im(z m*), m being the posterior mean of a, and the timing score
+    (2 / N0) sum over k of Re(m_k w_k*), w_k the output of the pulse's derivative filter. The
+    expected squares are integrated over the noise with Gauss-Hermite nodes and averaged over the
+    points. For timing the data symbols interact through the pulse's derivative at the other symbol
+    times, which takes (1 - E|m|^2) S / (N0 d) off the single symbol's E|m|^2, S being the
+    squared slopes of the raised cosine at the other symbol times and d its curvature at zero.
+    Returns the phase (and frequency) factor, the timing factor and the single symbol's E|m|^2.
     """
     noise = 1.0 / esn0
     values, weights = _noise_quadrature(noise, nodes)
-    energy = np.mean(np.abs(points) ** 2)
-    phase = timing = 0.0
+    phase = power = 0.0
     for a in points:
-        y = a + values
-        metric = -np.abs(y[:, None] - points[None, :]) ** 2 / noise
+        z = a + values
+        metric = -np.abs(z[:, None] - points[None, :]) ** 2 / noise
         likelihood = np.exp(metric - np.max(metric, axis=1, keepdims=True))
         mean = np.sum(likelihood * points, axis=1) / np.sum(likelihood, axis=1)
-        score = 2 / noise * np.imag(y * np.conj(mean))
+        score = 2 / noise * np.imag(z * np.conj(mean))
         phase += np.sum(weights * score ** 2)
-        timing += np.sum(weights * np.abs(mean) ** 2)
-    phase /= len(points) * 2 * esn0 * energy
-    timing /= len(points) * energy
-    return phase, timing
+        power += np.sum(weights * np.abs(mean) ** 2)
+    phase /= len(points) * 2 * esn0
+    power /= len(points)
+    curvature = 4 * np.pi ** 2 * pulse_bandwidth(alpha)
+    timing = power - (1 - power) * derivative_isi(alpha) / (noise * curvature)
+    return phase, timing, power
 
 
 def burst_information(esn0, length, factor, preamble=64):

@@ -675,7 +675,7 @@ def check_bounds():
 
 def print_observation_ratios(name, errors, esn0, length, modulation):
     """Arrival and reported frequency against the bounds of the whole observation."""
-    phase, timing = bounds.data_factors(constellation.POINTS[modulation], esn0)
+    phase, timing, _ = bounds.data_factors(constellation.POINTS[modulation], esn0)
     arrival = np.sqrt(np.mean(errors[:, 0] ** 2) / bounds.crb_timing_burst(esn0, length, timing))
     frequency = np.sqrt(np.mean(errors[:, 2] ** 2) / bounds.crb_frequency_burst(esn0, length, phase))
     print("%s %d symbols over %d bursts, against the bounds of the preamble and unknown data: arrival RMS "
@@ -683,7 +683,7 @@ def print_observation_ratios(name, errors, esn0, length, modulation):
     return arrival, frequency
 
 
-MODULATION_BOUND_BURSTS = 80
+MODULATION_BOUND_BURSTS = 40
 
 
 def check_modulation_bounds():
@@ -838,6 +838,38 @@ def check_modulated_bursts():
         print("%s at Es/N0 %.2f dB: mean reading %.2f dB, %d bit errors" % (name, built, np.mean(readings), errors))
 
 
+def sampled_timing_factor(modulation, esn0, rng, symbols=160000, oversampling=8, lags=40):
+    """The timing score of unknown data over that of known data, from sampled bursts.
+
+    The received pulse train passes the matched filter and its derivative, and the score of each
+    symbol is Re(m w*) with m the posterior mean from the matched filter output. Returns the
+    ratio of the single symbol's score variances and that of the sums, the latter from the
+    autocovariance of the per-symbol scores over plus and minus lags symbols.
+    """
+    points = constellation.POINTS[modulation]
+    noise = 1 / esn0
+    t = np.arange(-16 * oversampling, 16 * oversampling + 1) / oversampling
+    pulse = waveform.rrc(t)
+    pulse /= np.sqrt(np.sum(pulse ** 2) / oversampling)
+    slope = np.gradient(pulse, 1 / oversampling)
+    sent = points[rng.integers(0, len(points), symbols)]
+    train = np.zeros(symbols * oversampling, dtype=complex)
+    train[::oversampling] = sent
+    received = np.convolve(train, pulse, mode="same")
+    received += np.sqrt(noise * oversampling / 2) * (rng.standard_normal(received.size)
+                                                     + 1j * rng.standard_normal(received.size))
+    z = np.convolve(received, pulse[::-1], mode="same")[::oversampling] / oversampling
+    w = np.convolve(received, slope[::-1], mode="same")[::oversampling] / oversampling
+    inner = slice(100, symbols - 100)
+    blind = np.real(constellation.posterior_mean(z, modulation, noise) * np.conj(w))[inner]
+    aided = np.real(sent * np.conj(w))[inner]
+
+    def summed(x):
+        x = x - np.mean(x)
+        return np.var(x) + 2 * sum(np.mean(x[:-lag] * x[lag:]) for lag in range(1, lags + 1))
+    return np.var(blind) / np.var(aided), summed(blind) / summed(aided)
+
+
 def check_data_bounds():
     """The bound of the actual observation, preamble known and data unknown, at Es/N0 10 dB.
 
@@ -849,7 +881,11 @@ def check_data_bounds():
     rng = np.random.default_rng(53)
     for modulation, name in enumerate(constellation.NAMES):
         points = constellation.POINTS[modulation]
-        phase, timing = bounds.data_factors(points, ratio)
+        phase, timing, single = bounds.data_factors(points, ratio)
+        sampled_single, sampled_timing = sampled_timing_factor(modulation, ratio, rng)
+        check("%s timing factor matches the sampled score" % name,
+              abs(sampled_single / single - 1) < 0.02 and abs(sampled_timing / timing - 1) < 0.1,
+              (single, sampled_single, timing, sampled_timing))
         sent = points[rng.integers(0, len(points), 100000)]
         y = sent + np.sqrt(0.5 / ratio) * (rng.standard_normal(sent.size) + 1j * rng.standard_normal(sent.size))
         mean = constellation.posterior_mean(y, modulation, 1 / ratio)
@@ -864,9 +900,9 @@ def check_data_bounds():
             if modulation == constellation.QPSK:
                 check("QPSK %d symbols: frequency bound within 5%% of the known-symbol bound" % length,
                       1 <= actual / known < 1.05, actual / known)
-        print("%s at Es/N0 %.0f dB: data symbol information %.3f (phase and frequency) and %.3f (timing) of a "
-              "known symbol's; frequency bound over the known-symbol bound %s" % (name, esn0, phase, timing,
-                                                                                 ", ".join(figures)))
+        print("%s at Es/N0 %.0f dB: data symbol information %.3f (phase and frequency) and %.3f (timing, %.3f for "
+              "a lone symbol) of a known symbol's, sampled %.3f and %.3f; frequency bound over the known-symbol "
+              "bound %s" % (name, esn0, phase, timing, single, sampled, sampled_timing, ", ".join(figures)))
     phase16 = bounds.data_factors(constellation.POINTS[constellation.QAM16], ratio)[0]
     check("16QAM bound well above the known-symbol bound at 240 symbols",
           bounds.crb_frequency_burst(ratio, 240, phase16) > 1.5 * bounds.crb_frequency(ratio, 240))

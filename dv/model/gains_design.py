@@ -81,7 +81,7 @@ def design_job(job):
     started = time.time()
     bursts, missed = prepare(modulation, length, count, seed)
     esn0 = 10 ** (ESN0_DB / 10)
-    phase_factor, timing_factor = bounds.data_factors(constellation.POINTS[modulation], esn0)
+    phase_factor, timing_factor, _ = bounds.data_factors(constellation.POINTS[modulation], esn0)
     freq_bound = bounds.crb_frequency_burst(esn0, length, phase_factor)
     arrival = np.array([b["arrival_error"] for b in bursts])
     out = {"modulation": modulation, "length": length, "bursts": len(bursts), "missed": missed,
