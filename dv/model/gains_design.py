@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 
 import argparse
-import itertools
 import multiprocessing
 import os
+import pickle
 import sys
 import time
 
@@ -24,11 +24,12 @@ FRAME_START = 4000
 NOISE_RMS = 100.0
 TODAY = 0x11070904
 
-# simulated lengths, their bursts at full and quick effort, and the class they stand for
-LENGTHS = {128: (400, 120), 240: (400, 120), 512: (240, 80), 4096: (80, 30)}
-SIMULATED_CLASSES = {7: (128, 240), 9: (512,), 12: (4096,)}
+# simulated lengths, their bursts at full and quick effort, and the class each stands for
+LENGTHS = {128: (400, 120), 240: (400, 120), 256: (240, 80), 512: (240, 80), 1024: (100, 40), 2048: (60, 24),
+           4096: (80, 30)}
+CLASSES = {7: (128, 240), 8: (256,), 9: (512,), 10: (1024,), 11: (2048,), 12: (4096,)}
 CARRIER = [(kp, ki) for kp in range(1, 11) for ki in range(2 * kp - 2, 2 * kp + 5) if ki >= kp]
-TIMING = [(kp, kp + d) for kp in range(6, 15) for d in range(8, 13)]
+TIMING = [(kp, kp + d) for kp in range(6, 19) for d in range(8, 13)]
 OUTPUT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "gains_design.txt")
 
 
@@ -90,19 +91,21 @@ def design_job(job):
            "open_loop": np.sqrt(np.mean(np.array([b["acq_freq"] - b["freq"] for b in bursts]) ** 2) / freq_bound),
            "ratios": {}}
 
-    # carrier shifts at today's timing shifts, then timing shifts at the best carrier shifts
+    # carrier shifts at today's timing shifts, timing shifts at the best carrier shifts, then carrier again
     for soft in ((False, True) if modulation != constellation.QPSK else (False,)):
-        timing_kp, timing_ki = receiver.word_shifts(TODAY)[2:]
-        words = [receiver.shifts_word(kp, ki, timing_kp, timing_ki) for kp, ki in CARRIER]
-        errors = frequency_errors(bursts, length, modulation, words, soft)
-        for word, column in zip(words, errors.T):
-            out["ratios"][(word, soft)] = np.sqrt(np.mean(column ** 2) / freq_bound)
-        best = min(words, key=lambda w: out["ratios"][(w, soft)])
-        carrier_kp, carrier_ki = receiver.word_shifts(best)[:2]
-        words = [receiver.shifts_word(carrier_kp, carrier_ki, kp, ki) for kp, ki in TIMING]
-        errors = frequency_errors(bursts, length, modulation, words, soft)
-        for word, column in zip(words, errors.T):
-            out["ratios"][(word, soft)] = np.sqrt(np.mean(column ** 2) / freq_bound)
+        best = TODAY
+        for search in ("carrier", "timing", "carrier"):
+            carrier_kp, carrier_ki, timing_kp, timing_ki = receiver.word_shifts(best)
+            if search == "carrier":
+                words = [receiver.shifts_word(kp, ki, timing_kp, timing_ki) for kp, ki in CARRIER]
+            else:
+                words = [receiver.shifts_word(carrier_kp, carrier_ki, kp, ki) for kp, ki in TIMING]
+            words = [w for w in words if (w, soft) not in out["ratios"]]
+            if words:
+                errors = frequency_errors(bursts, length, modulation, words, soft)
+                for word, column in zip(words, errors.T):
+                    out["ratios"][(word, soft)] = np.sqrt(np.mean(column ** 2) / freq_bound)
+            best = min((w for (w, s) in out["ratios"] if s == soft), key=lambda w: out["ratios"][(w, soft)])
     out["seconds"] = time.time() - started
     print("%s %d: %d bursts, %.0f s" % (constellation.NAMES[modulation], length, len(bursts), out["seconds"]),
           file=sys.stderr, flush=True)
@@ -120,64 +123,78 @@ def choose(results, modulation, lengths, soft):
     return best, score[best]
 
 
-def interpolate(low_class, low_word, high_class, high_word, target):
-    """Shifts of a class between two designed classes, linear in the class and rounded."""
-    low, high = receiver.word_shifts(low_word), receiver.word_shifts(high_word)
-    fraction = (target - low_class) / (high_class - low_class)
-    return receiver.shifts_word(*[int(np.floor(a + (b - a) * fraction + 0.5)) for a, b in zip(low, high)])
+def ratio_at(results, modulation, length, word, soft):
+    """A word's ratio at a length, run there or not."""
+    value = results[(modulation, length)]["ratios"].get((word, soft))
+    return "%6.3f" % value if value is not None else "     -"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--quick", action="store_true", help="fewer bursts per length")
-    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--smoke", action="store_true", help="a handful of bursts, to try the script")
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=61)
+    parser.add_argument("--save", help="keep every word's figures in this file")
+    parser.add_argument("--load", help="choose from figures kept by --save instead of running the bursts")
     args = parser.parse_args()
-    jobs = [(modulation, length, 3 if args.smoke else LENGTHS[length][1 if args.quick else 0],
-             args.seed + 10 * modulation + k)
-            for modulation in range(3) for k, length in enumerate(LENGTHS)]
-    jobs.sort(key=lambda job: -job[1] * job[2])
-    with multiprocessing.Pool(args.jobs) as pool:
-        results = {(r["modulation"], r["length"]): r for r in pool.map(design_job, jobs, chunksize=1)}
+    if args.load:
+        results, effort = pickle.load(open(args.load, "rb"))
+    else:
+        effort = "smoke" if args.smoke else "quick" if args.quick else "full"
+        jobs = [(modulation, length, 3 if args.smoke else LENGTHS[length][1 if args.quick else 0],
+                 args.seed + 10 * modulation + k)
+                for modulation in range(3) for k, length in enumerate(LENGTHS)]
+        jobs.sort(key=lambda job: -job[1] * job[2])
+        with multiprocessing.Pool(args.jobs) as pool:
+            results = {(r["modulation"], r["length"]): r for r in pool.map(design_job, jobs, chunksize=1)}
+        if args.save:
+            pickle.dump((results, effort), open(args.save, "wb"))
 
-    # soft decisions only where the hard ones leave no margin
-    words, rows = [], []
+    # Hard decisions as specified; soft ones only where they give the margin that hard ones do not.
+    words, rows, decisions = [], [], []
     for modulation in range(3):
-        for soft in (False, True):
-            designed = {c: choose(results, modulation, lengths, soft) for c, lengths in SIMULATED_CLASSES.items()}
-            if modulation == constellation.QPSK or max(score for _, score in designed.values()) < 2.0:
-                break
-        table = {c: designed[c][0] for c in designed}
-        table[8] = interpolate(7, table[7], 9, table[9], 8)
-        table[10] = interpolate(9, table[9], 12, table[12], 10)
-        table[11] = interpolate(9, table[9], 12, table[12], 11)
-        words += [table[c] for c in range(7, 13)]
+        hard = {c: choose(results, modulation, lengths, False) for c, lengths in CLASSES.items()}
+        table, soft = hard, False
+        if modulation != constellation.QPSK and max(score for _, score in hard.values()) >= 2.0:
+            candidate = {c: choose(results, modulation, lengths, True) for c, lengths in CLASSES.items()}
+            if max(score for _, score in candidate.values()) < 2.0:
+                table, soft = candidate, True
+        decisions.append("soft" if soft else "hard")
+        words += [table[c][0] for c in range(7, 13)]
+        soft_table = {c: choose(results, modulation, lengths, True) for c, lengths in CLASSES.items()} \
+            if modulation != constellation.QPSK else None
         for length in LENGTHS:
             r = results[(modulation, length)]
-            word = table[int(length).bit_length() - 1]
-            rows.append((constellation.NAMES[modulation], length, r["bursts"], r["missed"], r["arrival_preamble"],
-                         r["arrival_burst"], r["open_loop"], r["ratios"][(word, soft)],
-                         r["ratios"].get((TODAY, soft), float("nan")), "soft" if soft else "hard", word))
+            length_class = int(length).bit_length() - 1
+            hard_word = hard[length_class][0]
+            soft_word = soft_table[length_class][0] if soft_table else None
+            rows.append("# %-5s %4d %3d %d %6.3f %6.3f %7.2f %s 0x%08X %s %s %s" % (
+                constellation.NAMES[modulation], length, r["bursts"], r["missed"], r["arrival_preamble"],
+                r["arrival_burst"], r["open_loop"], ratio_at(results, modulation, length, hard_word, False),
+                hard_word, ratio_at(results, modulation, length, soft_word, True) if soft_word else "     -",
+                "0x%08X" % soft_word if soft_word else "         -", ratio_at(results, modulation, length, TODAY,
+                                                                             False)))
 
-    lines = ["# Written by dv/model/gains_design.py%s; do not edit." % (" --quick" if args.quick else ""),
+    lines = ["# Written by dv/model/gains_design.py (%s effort); do not edit." % effort,
              "# LOOP_GAINS reset words, row 6 x modulation + length class - 7: 4:0 carrier kp, 12:8 carrier ki,",
-             "# 20:16 timing kp, 28:24 timing ki. Classes 7, 9 and 12 are chosen from the model's loops at",
-             "# Es/N0 %.0f dB, 16 Msym/s, timing within half a symbol and offsets within 10%% of the symbol"
+             "# 20:16 timing kp, 28:24 timing ki. Every class is chosen from the model's loops at Es/N0 %.0f dB,"
              % ESN0_DB,
-             "# rate; classes 8, 10 and 11 are interpolated linearly in the class between them.",
+             "# 16 Msym/s, timing within half a symbol and offsets within 10% of the symbol rate, as the word",
+             "# with the lowest worst RMS over the lengths run for its class (128 and 240 for class 7).",
+             "# Decisions: %s." % ", ".join("%s %s" % (constellation.NAMES[m], decisions[m]) for m in range(3)),
              "#",
              "# row modulation class word"]
     for row, word in enumerate(words):
         lines.append("%2d %-5s %2d 0x%08X" % (row, constellation.NAMES[row // 6], 7 + row % 6, word))
     lines += ["#",
               "# RMS over the square root of the bound. Arrival against the preamble's bound and against the",
-              "# bound of the whole burst (preamble known, data unknown); open-loop and reported frequency",
-              "# against the whole burst's bound; the last figure is the reported frequency at 0x%08X." % TODAY,
-              "# modulation length bursts missed arrival_preamble arrival_burst open_loop reported today "
-              "decisions word"]
-    for row in rows:
-        lines.append("# %-5s %4d %3d %d %6.3f %6.3f %6.3f %6.3f %6.3f %s 0x%08X" % row)
+              "# bound of the whole burst (preamble known, data unknown). Open-loop and reported frequency against",
+              "# the whole burst's bound: the reported frequency with hard decisions at the class's best hard word,",
+              "# with soft decisions at its best soft word, and with hard decisions at 0x%08X." % TODAY,
+              "# modulation length bursts missed arrival_preamble arrival_burst open_loop hard word soft word "
+              "today"]
+    lines += rows
     text = "\n".join(lines) + "\n"
     open(OUTPUT, "w").write(text)
     print(text)
