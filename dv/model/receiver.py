@@ -27,8 +27,15 @@ LOOP_CLASSES = 6
 STAGE1_SIXTEENTHS = 3
 STAGE2_SIXTEENTHS = 12
 
-# LOOP_GAINS reset rows, 6 x modulation + length class - 7
-LOOP_GAINS_RESET = (0x11070904,) * 18
+# LOOP_GAINS reset rows, 6 x modulation + length class - 7, as gains_design.txt gives them
+LOOP_GAINS_RESET = (
+    0x11070904, 0x12060A04, 0x12090B05,
+    0x180E0D06, 0x160E0E06, 0x150C1007,
+    0x11070A04, 0x10070A05, 0x10070A04,
+    0x10060B04, 0x180E0B04, 0x13070C04,
+    0x11070A04, 0x12060903, 0x13080A04,
+    0x140C0B04, 0x12070A03, 0x180D0B04,
+)
 
 
 @dataclass
