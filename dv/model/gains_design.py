@@ -30,6 +30,13 @@ LENGTHS = {128: (400, 120), 240: (400, 120), 256: (240, 80), 512: (240, 80), 102
 CLASSES = {7: (128, 240), 8: (256,), 9: (512,), 10: (1024,), 11: (2048,), 12: (4096,)}
 CARRIER = [(kp, ki) for kp in range(1, 11) for ki in range(2 * kp - 2, 2 * kp + 5) if ki >= kp]
 TIMING = [(kp, kp + d) for kp in range(6, 19) for d in range(8, 13)]
+
+# A word is taken only with timing shifts in these ranges. At Es/N0 10 dB the frequency hardly
+# depends on the timing loop, but a wider loop than today's raises the symbols' own error floor at
+# high Es/N0, and a much narrower one could not follow a symbol clock offset, which the model's
+# bursts do not carry.
+TIMING_KP_RANGE = (7, 12)
+TIMING_KI_RANGE = (17, 22)
 OUTPUT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "gains_design.txt")
 
 
@@ -112,10 +119,16 @@ def design_job(job):
     return out
 
 
+def timing_allowed(word):
+    timing_kp, timing_ki = receiver.word_shifts(word)[2:]
+    return (TIMING_KP_RANGE[0] <= timing_kp <= TIMING_KP_RANGE[1]
+            and TIMING_KI_RANGE[0] <= timing_ki <= TIMING_KI_RANGE[1])
+
+
 def choose(results, modulation, lengths, soft):
     """The word with the lowest worst ratio over the lengths of a class, among words run at all of them."""
     tables = [results[(modulation, length)]["ratios"] for length in lengths]
-    common = set.intersection(*[{w for (w, s) in table if s == soft} for table in tables])
+    common = set.intersection(*[{w for (w, s) in table if s == soft and timing_allowed(w)} for table in tables])
     score = {w: max(table[(w, soft)] for table in tables) for w in common}
     best = min(score, key=score.get)
     if modulation == constellation.QPSK and TODAY in score and score[TODAY] < 1.1 * score[best]:
@@ -181,7 +194,8 @@ def main():
              "# 20:16 timing kp, 28:24 timing ki. Every class is chosen from the model's loops at Es/N0 %.0f dB,"
              % ESN0_DB,
              "# 16 Msym/s, timing within half a symbol and offsets within 10% of the symbol rate, as the word",
-             "# with the lowest worst RMS over the lengths run for its class (128 and 240 for class 7).",
+             "# with the lowest worst RMS over the lengths run for its class (128 and 240 for class 7), among",
+             "# the words run with timing kp %d to %d and timing ki %d to %d." % (TIMING_KP_RANGE + TIMING_KI_RANGE),
              "# Decisions: %s." % ", ".join("%s %s" % (constellation.NAMES[m], decisions[m]) for m in range(3)),
              "#",
              "# row modulation class word"]
