@@ -736,11 +736,12 @@ def check_constellations():
     psk = constellation.LABELS[constellation.PSK8]
     check("8PSK labels round the circle", ["".join(map(str, label)) for label in psk] ==
           ["000", "001", "101", "100", "110", "111", "011", "010"])
-    steep = np.abs(constellation.POINTS[constellation.PSK8].imag) > np.abs(constellation.POINTS[constellation.PSK8].real)
-    check("8PSK b2 where the quadrature component is the larger", np.all(psk[:, 2] == steep))
+    circle = constellation.POINTS[constellation.PSK8]
+    check("8PSK b2 where the quadrature component is the larger", np.all(psk[:, 2] == (np.abs(circle.imag) >
+                                                                                      np.abs(circle.real))))
     qam, labels = constellation.POINTS[constellation.QAM16], constellation.LABELS[constellation.QAM16]
-    outer = np.isclose(np.abs(qam.real), 3 * constellation.QAM_STEP), np.isclose(np.abs(qam.imag), 3 *
-                                                                                  constellation.QAM_STEP)
+    level = 3 * constellation.QAM_STEP
+    outer = np.isclose(np.abs(qam.real), level), np.isclose(np.abs(qam.imag), level)
     check("16QAM b2 and b3 on the outer levels", np.all(labels[:, 2] == outer[0]) and np.all(labels[:, 3] == outer[1]))
 
     # the generator's rails are the points times 256 sqrt(2), rounded
