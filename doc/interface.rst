@@ -496,11 +496,14 @@ With ``S = sum(y d*) / sum(|d|^2)`` it is
 ``|S|^2 mean(|d|^2) / mean(|y - S d|^2)``, which is
 ``|sum(y d*)|^2 / (sum(|d|^2) sum(|y|^2) - |sum(y d*)|^2)``, so a gain or
 phase error common to the burst does not lower it. The field is ``10 log10`` of this ratio in steps of
-1/16 dB, within one step of the ratio worked out exactly from the symbols
-that leave the loops (12-bit rails, ``SYM_ONE`` = 512 at unit power). The
-arithmetic sets no ceiling of its own: a burst of 4,032 data symbols at
-unit power with no error at all reads 129 dB, so a reading is limited by
-the error that the symbols carry. The field therefore estimates the Es/N0
+1/16 dB, within one step of that ratio worked out exactly from the symbols
+that leave the loops (12-bit rails, ``SYM_ONE`` = 512 at unit power) and
+rounded to a step. The 8PSK decisions are taken at the angle
+``atan(13860 / 33461)``, within 3e-10 rad of ``pi / 8``. The arithmetic sets
+no ceiling of its own: a burst of 4,032 QPSK data symbols at unit power with
+no error at all reads 129 dB (16QAM about 136 dB, and 8PSK symbols on the
+12-bit grid always carry some error), so a reading is limited by the error
+that the symbols carry. The field therefore estimates the Es/N0
 of the symbols as the loops deliver them, which is the channel's Es/N0 with
 the loops' own symbol error added as noise. A burst whose Es/N0 lies well
 below the loops' error floor (Signal levels and measurements) reads its
@@ -846,13 +849,14 @@ for every such write.
 Test burst generator
 --------------------
 
-The generator builds one burst at a time, in any of the three modulations, and adds it into one bin of
-the bin frame between the channelizer and select, so the burst passes the
-search, acquisition, loops, demapper, soft-bit buffer and report like a
-received one. A checker follows the context that carries it and counts the
-bit errors of its soft-bit signs. It follows the built-in test circuit of the
-1997 burst modem (Burst Mode ASIC-Based Modem, section 3.1), which makes
-test bursts of selectable length and data pattern.
+The generator builds one burst at a time, in any of the three modulations,
+and adds it into one bin of the bin frame between the channelizer and
+select, so the burst passes the search, acquisition, loops, demapper,
+soft-bit buffer and report like a received one. A checker follows the
+context that carries it and counts the bit errors of its soft-bit signs.
+It follows the built-in test circuit of the 1997 burst modem (Burst Mode
+ASIC-Based Modem, section 3.1), which makes test bursts of selectable
+length and data pattern.
 
 Writing ``START`` to ``TBG_CTRL`` takes a copy of ``TBG_START_LO/HI``,
 ``TBG_FORMAT``, ``TBG_OFFSET``, ``TBG_LEVEL``, ``TBG_PATTERN``,
@@ -870,14 +874,15 @@ Symbols
 ^^^^^^^
 
 Let ``N`` be ``LENGTH`` and ``m`` the bits per symbol of ``MODULATION``.
-Symbols are kept as two integer rails ``x = X / 256``, scaled so that a
-QPSK symbol has rails of plus and minus 256 and every modulation the same
-mean energy. Symbols 0 to 63 are the preamble, symbol ``k`` having both
-rails ``256 (1 - 2 p_k)`` with ``p_k`` bit ``k`` of the preamble. Symbols
-64 to ``N - 1`` carry the sent payload bits ``d_0, d_1, ...``, ``m`` per
-symbol in the soft-bit mapping (Modulations): symbol ``64 + i`` takes
-``b0`` to ``b(m-1)`` from ``d_(m i)`` to ``d_(m i + m - 1)``. Its rails are
-``(1 - 2 b0) A`` and ``(1 - 2 b1) C`` with:
+Each symbol is kept as two integer rails ``X``, in-phase and quadrature,
+with ``X / 256`` the value, scaled so that a QPSK symbol has rails of plus
+and minus 256 and every modulation the same mean energy. Symbols 0 to 63
+are the preamble, symbol ``k`` having both rails ``256 (1 - 2 p_k)`` with
+``p_k`` bit ``k`` of the preamble. Symbols 64 to ``N - 1`` carry the sent
+payload bits ``d_0, d_1, ...``, ``m`` per symbol in the soft-bit mapping
+(Modulations): symbol ``64 + i`` takes ``b0`` to ``b(m-1)`` from
+``d_(m i)`` to ``d_(m i + m - 1)``. Its rails are ``(1 - 2 b0) A`` and
+``(1 - 2 b1) C``, in-phase and quadrature, with:
 
 * QPSK: ``A = C = 256``;
 * 8PSK: ``A = 334`` and ``C = 139`` when ``b2`` is zero, and the two
@@ -932,7 +937,8 @@ otherwise, and
 cosine pulse of roll-off 0.2 and unit symbol period, scaled to
 ``g(0) = 1``. The sample is then scaled and turned to the carrier:
 
-* ``v = (L s + 2^18) >> 19`` per rail, ``L`` from ``TBG_LEVEL``;
+* ``v = (L s + 2^18) >> 19`` per rail, ``L`` from ``TBG_LEVEL``, not
+  saturated (in 8PSK and 16QAM ``v`` can need 19 bits);
 * the carrier phase is ``OFFSET x (f - f_0)`` modulo ``2^32``, and
   ``q`` is that phase plus ``2^21``, shifted right by 22, modulo 1,024;
 * ``e = C_q + j S_q`` with ``C_q = round(32767 cos(2 pi q / 1024))`` and
@@ -943,7 +949,7 @@ Shifts are arithmetic, and round takes the nearest integer with halves away
 from zero. The channelizer's sample of bin ``BIN`` in frame ``f`` leaves to
 select as its sum with ``y``, saturated to 18 bits. Every other sample, and
 the bin and frame tags, pass unchanged and without delay. ``L`` is the
-peak rail amplitude of a lone QPSK symbol in bin sample steps.
+peak rail amplitude of a lone preamble or QPSK symbol in bin sample steps.
 
 The burst ends after its last sample (``SENT``). When the channelizer
 presents a frame of ``BIN`` later than the burst's next sample, because the
@@ -956,18 +962,18 @@ Checker
 ^^^^^^^
 
 After ``START`` the checker follows the first context armed with bin
-``BIN`` whose aperture (open to close tick) contains ``S``, and shows it in
-``CHECK_CTX``. ``CHECKING`` is set from ``START`` until the checker
-finishes or is aborted. The checker takes each LLR of that context from the
-demapper, with a negative LLR read as bit 1 and any other as bit 0,
-compares them in order with ``b_0, b_1, ...`` and counts the bits in
-``TBG_BITS`` and the mismatches in ``TBG_ERRORS``. A burst whose LLR signs
-all match the sent bits ``d_n`` therefore ends with ``TBG_BITS`` equal to
-``B`` and ``TBG_ERRORS`` equal to ``E``. LLRs beyond the burst's payload
-count as errors. It finishes at the context's LLR flagged last or
-at the context's release, and sets ``CHECKED`` and bit 5 of
-``IRQ_STATUS``. A missed burst gives no LLRs, so it is checked
-with ``TBG_BITS`` zero.
+``BIN`` whose aperture (open to close tick) contains ``S``, and shows it
+in ``CHECK_CTX``. ``CHECKING`` is set from ``START`` until the checker
+finishes or is aborted. The checker takes the LLRs of that context from
+the demapper as one stream in order, however they are grouped, with a
+negative LLR read as bit 1 and any other as bit 0. It compares LLR ``n``
+with ``b_n``, counts the LLRs in ``TBG_BITS`` and the mismatches in
+``TBG_ERRORS``, and counts every LLR with ``n >= B`` as an error. A
+complete burst whose LLR signs all match the sent bits ``d_n`` therefore
+ends with ``TBG_BITS`` equal to ``B`` and ``TBG_ERRORS`` equal to ``E``.
+It finishes at the context's LLR flagged last or at the context's release,
+and sets ``CHECKED`` and bit 5 of ``IRQ_STATUS``. A missed burst gives no
+LLRs, so it is checked with ``TBG_BITS`` zero.
 
 When no such context is armed, the checker gives up in the first cycle
 after ``START`` in which the channelizer presents a frame ``f`` with
@@ -1197,13 +1203,6 @@ as zero with OKAY.
      - 0x00060106
      - 4:0 quadricorrelator shift, 8 quadricorrelator enable, 20:16
        digital gain loop shift
-   * - 0x0180 + 4 r
-     - ``LOOP_GAINS`` row ``r``
-     - RW
-     - see below
-     - stage 0 shifts of modulation ``r div 6`` and length class
-       ``7 + r mod 6``, ``r`` = 0 to 17: 4:0 carrier proportional, 12:8
-       carrier integral, 20:16 timing proportional, 28:24 timing integral
    * - 0x00C0
      - ``REC_SENT``
      - RO
@@ -1318,6 +1317,12 @@ as zero with OKAY.
      - 0
      - payload bits inverted by the generator, bit ``n mod 32`` for payload
        bit ``n``
+   * - 0x0180 + 4 r
+     - ``LOOP_GAINS`` row ``r``
+     - RW
+     - see below
+     - 4:0 ``CARRIER_KP``, 12:8 ``CARRIER_KI``, 20:16 ``TIMING_KP``, 28:24
+       ``TIMING_KI``, stage 0 shifts of the carrier and timing loops
    * - 0x10000
      - plan window
      - RW
@@ -1327,8 +1332,10 @@ as zero with OKAY.
 A plan-window write to the protected shadow answers SLVERR and changes
 nothing. RO registers ignore writes and answer OKAY.
 
-The reset values of ``LOOP_GAINS`` come from the reference model's design
-of the stepped loops for each modulation and length class:
+``LOOP_GAINS`` has 18 rows. Row ``r`` holds the stage 0 shifts of
+modulation ``r div 6`` and length class ``7 + r mod 6``. The reset values
+come from the reference model's design of the stepped loops for each
+modulation and length class:
 
 .. list-table::
    :header-rows: 1

@@ -414,25 +414,128 @@ The filter pipeline, counted from the pop:
 The engine starts a context with its carrier NCO, carrier integrator and
 fine interpolator at zero, since the filter has removed acquisition's
 phase, frequency and fractional timing, and with the digital gain from
-acq's ``gain``. Gardner with basepoint slips, the carrier loop stages and
-the quadricorrelator run as before.
+acq's ``gain``. Gardner runs with basepoint slips. The fine interpolator
+has 8 taps and 256 phases, fitted over the band of the raised cosine, and
+the carrier NCO 2,048 phase steps.
+
+Each context takes three things from its arm command, one cycle after it:
+the modulation, the two switch symbols ``floor(3 Nd / 16)`` and
+``floor(3 Nd / 4)`` with ``Nd = length - 64``, formed as ``(Nd + 2 Nd) >> 4``
+and ``(Nd + 2 Nd) >> 2``, and the stage 0 shifts of the ``LOOP_GAINS`` row
+of its modulation and length class ``jh_pkg::length_class(length)``. The
+row is read from ``host_loops_cfg`` in the arm cycle, so a later write to
+the table leaves the bursts already armed as they were. Data symbol ``n``
+is in stage 0 while ``n`` is below the first switch symbol, in stage 2 from
+the second, and in stage 1 between. Stage ``s`` shifts by the row's carrier
+proportional shift plus ``s``, carrier integral shift plus ``2 s``, timing
+proportional shift plus ``s`` and timing integral shift plus ``s``, each
+held at 31 once the sum passes it. The quadricorrelator runs in stage 0,
+and the update of the first symbol of stage 1 takes its last term back
+out. The quadricorrelator and gain loop settings of ``LOOP_MISC`` are read
+at every update, so a write to them acts from the next one.
 
 Every modulation shares one pair of decision-directed detectors. With the
-normalized symbol ``y`` at unit mean energy and ``a`` the nearest point of
-the burst's modulation (Interface specification, Modulations), the carrier
-error is ``sqrt(2) Im(y a*)`` and the gain error is
+normalized symbol ``y = u + j v`` at unit mean energy and ``a`` the nearest
+point of the burst's modulation (Interface specification, Modulations), the
+carrier error is ``sqrt(2) Im(y a*)`` and the gain error is
 ``sqrt(2) (|a|^2 - Re(y a*))``. For QPSK these are exactly the modified
 Costas output ``sgn(u) v - sgn(v) u`` and the old magnitude-sum error
-``sqrt(2) - abs(u) - abs(v)``, so QPSK keeps its scaling, and the other
-two modulations get the same slope at lock, ``sqrt(2)`` per radian and per
-unit of gain, averaged over their points. The slicer compares the
+``sqrt(2) - abs(u) - abs(v)``, so QPSK keeps its scaling bit for bit, and
+the other two modulations get the same slope at lock, ``sqrt(2)`` per radian
+and per unit of gain, averaged over their points. The slicer compares the
 normalized symbol with constant thresholds, because the digital gain has
-already placed it at unit mean energy: the component signs for QPSK, the
-signs and ``abs(v) > abs(u)`` for 8PSK, and the signs and ``abs(u)`` or
-``abs(v)`` against ``2 / sqrt(10)`` for 16QAM. The fine interpolator has 8 taps and
-256 phases, fitted over the band of the raised cosine, and the carrier NCO
-2,048 phase steps. A context sees at most one sample per
-``LOOP_ISSUE_CYCLES`` cycles.
+already placed it at unit mean energy. It decides the magnitudes of the
+components of ``A = sqrt(2) a``, whose signs are those of ``u`` and ``v``
+(a zero component counts as positive):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 30 28
+
+   * - Modulation
+     - Slicer
+     - ``abs(A_re)``, ``abs(A_im)`` in 1/1024
+     - Gain target ``sqrt(2) |a|^2`` in 1/4,096
+   * - QPSK
+     - signs
+     - 1,024 and 1,024
+     - 5,793
+   * - 8PSK
+     - signs, ``abs(v) > abs(u)`` with each negative component taken one
+       step of 1/4,096 smaller (ones' complement)
+     - 1,338 and 554 (``sqrt(2)`` times ``cos(pi / 8)`` and
+       ``sin(pi / 8)``), swapped where ``abs(v) > abs(u)``
+     - 5,793
+   * - 16QAM
+     - signs, ``abs(u)`` and ``abs(v)`` each above 2,590 (``2 / sqrt(10)``
+       in 1/4,096) for the outer level
+     - 458 (``sqrt(2 / 10)``) for the inner level and 1,374 for the outer,
+       each component on its own
+     - 1,159 with both components inner, 5,793 with one outer, 10,427
+       with both
+
+The normalized samples carry three fraction bits, so unit amplitude is
+4,096. The carrier error ``v A_re - u A_im`` and the gain error, the target
+less ``u A_re + v A_im``, are formed from products kept in carry-save form at
+the constants' scale of 1/1024. Each of their vectors is truncated to the
+samples' scale before the sum. A constant puts back the two owed by each
+inverted QPSK product and, for 8PSK and 16QAM, one per product for the mean
+of what is dropped. For QPSK this is exact. For 8PSK and 16QAM the
+errors lie within two steps of 1/4,096 of the exact products' value, with no
+mean offset. The carrier error is doubled and held to plus and minus 32,767
+as before, and the gain error is held to plus and minus 131,071. Only the
+table above and the two sums would change for soft decisions.
+
+An update takes ``LOOP_ISSUE_CYCLES`` (10) cycles from the issue, in which
+the context's state is read, to the cycle in which its new state is
+written, so the context's next sample reads it with no bypass:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Step
+   * - 0
+     - issue, context state read, the sample's stage and the
+       quadricorrelator's close found from its data symbol against the
+       context's switch symbols
+   * - 1
+     - interpolator coefficients and window, carrier sine and cosine,
+       squared gain
+   * - 2
+     - tap products, gain times the carrier phasor
+   * - 3
+     - interpolated sample
+   * - 4
+     - derotation partial products, Gardner difference
+   * - 5
+     - derotated sample, Gardner partial products
+   * - 6
+     - normalized sample ``y`` (shifted by the gain exponent and
+       saturated), and from it the slicer's decision, the multiples of
+       ``u`` and ``v`` by the four constants of the table in carry-save
+       form, and the constant of each error sum (the gain target and the
+       ones owed by truncation and negation); Gardner sum
+   * - 7
+     - carrier and gain errors: the decision selects two carry-save
+       multiples for each, inverted where the sum takes them negative, and
+       one carry chain adds their truncated vectors to the constant before
+       the saturation;
+       Gardner error normalized; shifts of the sample's stage from the
+       context's row; the symbol rounded to ``SYM_W`` bits, leaving a
+       cycle later
+   * - 8
+     - loop terms: carrier proportional and integral, quadricorrelator,
+       gain step, timing terms of the previous symbol's Gardner error,
+       Gardner error times the squared gain in parts
+   * - 9
+     - carrier phase and frequency, timing, drift and gain written
+   * - 10
+     - Gardner error written, read in cycle 7 of the context's next
+       on-time sample, which issues at least 20 cycles after this one
+
+A context sees at most one sample per ``LOOP_ISSUE_CYCLES`` cycles.
 
 Symbols leave on ``loops_demap_symbol[p]`` scaled so that unit symbol
 power is ``SYM_ONE``, flagged ``first`` and ``last``, one burst's
@@ -461,24 +564,158 @@ same figure bounds the time from ``last`` to the last symbol.
 Demapper
 --------
 
-One demapper per lane takes both pipes' symbols and emits one LLR group
-per symbol on ``demap_out_llr[lane]``, in symbol order per context, with
-``first`` and ``last`` from the symbol. The LLR scale comes from the
-context's ``noise``. ``demap_report_end[lane]`` gives Es/N0 in 1/16 dB
-after the last symbol.
+One demapper per lane takes both pipes' symbols into a queue and emits one
+LLR group per symbol on ``demap_out_llr[lane]``, in symbol order per
+context, with ``first`` and ``last`` from the symbol. ``count`` is the
+bits per symbol ``m`` of the context's modulation (2, 3 or 4), ``llr[0]``
+to ``llr[m-1]`` carry ``b0`` to ``b(m-1)`` and the rest are zero. Each
+context keeps the modulation of its arm command and the scale of that
+modulation from acquisition's ``noise``. ``demap_report_end[lane]`` gives
+Es/N0 in 1/16 dB after the last symbol.
 
-For Es/N0 each context keeps four sums over its burst: the count, the power
-``sum |y|^2``, and the real and imaginary parts of ``sum z`` with
-``z = sqrt(2) y d*``, whose rails are ``|re| + |im|`` and the signed
-quadrature part. At the last symbol the signal term ``|sum z|^2`` and the
-noise term ``2 N sum |y|^2 - |sum z|^2`` are formed exactly in 52 bits, so
-the noise term never goes negative and nothing cancels in rounding. Each
-term is then normalized to its leading one and looked up in a 256-entry
-log2 table of 10 fraction bits, and the difference is scaled to 1/16 dB.
-The reading lies within one step of ``160 log10`` of the exact ratio over
-the whole range the sums can hold, up to 144 dB, and a noise term of zero
-reads as one. The demapper test checks this from noise alone up to
-noiseless and full-scale bursts of 4,032 symbols (``make test-demap``).
+A symbol that enters in cycle ``c`` with the queue empty leaves as an LLR
+group in cycle ``c + 6``, and where it is the last of its burst, the Es/N0
+leaves in cycle ``c + 15``. These figures count against the tail row of
+the drain time. A context's ``acq_all_valid`` may come in the cycle of
+its arm or later, and its symbols from the second cycle after
+``acq_all_valid`` on, which the loops' own latency leaves far behind.
+
+LLRs
+^^^^
+
+We write a symbol's rails as integers ``re`` and ``im`` (``SYM_ONE`` =
+512) with ``u = abs(re)`` and ``v = abs(im)``. Each LLR is an unsigned
+integer argument ``A`` with a sign, and the argument times the scale gives
+twice the LLR, that is the LLR in steps of 0.5. The arguments are the
+max-log forms of the Interface specification (Modulations) with constant
+coordinates in integers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 46 24
+
+   * - Modulation
+     - LLR
+     - ``A``
+     - Negative where
+   * - QPSK
+     - ``b0``, ``b1``
+     - ``u``, ``v``
+     - ``re < 0``, ``im < 0``
+   * - 8PSK
+     - ``b0``
+     - ``140 u`` where ``u <= v``, else ``239 u - 99 v``
+     - ``re < 0``
+   * -
+     - ``b1``
+     - ``140 v`` where ``v <= u``, else ``239 v - 99 u``
+     - ``im < 0``
+   * -
+     - ``b2``
+     - ``99 abs(u - v)``
+     - ``v > u``
+   * - 16QAM
+     - ``b0``, ``b1``
+     - ``64 u`` where ``64 u <= E``, else ``128 u - E``; the same in ``v``
+     - ``re < 0``, ``im < 0``
+   * -
+     - ``b2``, ``b3``
+     - ``abs(E - 64 u)``, ``abs(E - 64 v)``
+     - ``64 u > E``, ``64 v > E``
+
+For 8PSK, with ``c + js`` the point at ``pi / 8``, the max-log form of
+``b0`` reduces to ``2 s u`` while ``u <= v`` and ``(c + s) u - (c - s) v``
+beyond, and that of ``b2`` to ``(c - s) (u - v)``. ``169 + 70j`` stands
+for ``c + js`` (within 1.1e-5 rad), so ``140 = 2 x 70``, ``239 = 169 + 70`` and
+``99 = 169 - 70``, and the arguments are in units of
+``sqrt(33461) / 512``. For 16QAM, ``E = 20,724`` is ``2 d x 512`` with six
+fraction bits (``d = 1 / sqrt(10)``), and the arguments are in units of
+1/64 of a rail step. Since ``E / 64`` lies between 323 and 324, the outer
+forms apply from ``u = 324`` on.
+
+The scale comes from a 128-entry table indexed by the seven mantissa bits
+below the leading one of ``noise`` (bits 10:4), taken at the centre of its
+bucket, and from the noise exponent ``e``:
+
+``R = round(K x 2048 / (2048 + 16 i + 8))`` and ``s = B + e``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Modulation
+     - ``K``
+     - ``B``
+   * - QPSK
+     - ``2^13 x 4 sqrt(2)``
+     - 22
+   * - 8PSK
+     - ``2^21 x 4 / sqrt(33461)``
+     - 30
+   * - 16QAM
+     - ``2^14 x 8 / sqrt(10)``
+     - 29
+
+The LLR is the signed value ``A R / 2^s`` rounded half up and saturated
+at plus and minus 31. In the hardware its magnitude is
+``min(31, floor((A R + 2^(s-1) - n) / 2^s))`` with ``n`` one for a
+negative LLR and zero otherwise, and the sign is applied last. An argument
+of zero gives zero. A ``noise`` mantissa without its leading one (bit 11)
+is taken as zero noise, and then, as for ``s <= 0``, every nonzero
+argument gives plus or minus 31. ``R`` is at most ``2^16 - 1`` and ``A``
+under ``2^19``, so the product is exact. The table's bucket puts the scale
+within 0.4% of the exact one, and the integer coordinates add under
+3e-5 of an argument, or up to 0.3 of the 16QAM argument's unit near the
+edge, so an LLR is within one step of the exact value and most often
+equal to it (99.7% of the LLRs in ``make test-demap``).
+
+Es/N0
+^^^^^
+
+The decision ``D`` of each symbol is an integer form of its nearest point,
+with a zero rail deciding positive:
+
+* QPSK: ``D = sgn(re) + j sgn(im)``, ``abs(D)^2 = 2``;
+* 16QAM: ``D = a + j c`` with ``abs(a) = 3`` where ``64 u > E`` and 1
+  otherwise, ``a`` of the sign of ``re``, ``c`` the same in ``im``, so
+  ``abs(D)^2`` is 2, 10 or 18;
+* 8PSK: ``D = sgn(re) X + j sgn(im) Y`` with ``(X, Y) = (33461, 13860)``
+  where ``u >= v`` and ``(13860, 33461)`` otherwise, so a symbol with
+  ``u = v`` decides ``b2 = 0``. ``abs(D)^2 = 1,311,738,121``.
+
+``X + jY`` lies within 2.7e-10 rad of ``pi / 8``. The ratio does not
+depend on the scale of the points, so these forms give the specification's
+ratio exactly for QPSK and 16QAM.
+
+Each context keeps four sums over its burst: ``W = sum abs(D)^2``,
+``P = sum abs(y)^2`` and the real and imaginary parts of ``C = sum y D*``.
+At the last symbol the signal term ``S = abs(C)^2`` and the noise term
+``N = W P - S`` are formed exactly in 78 bits, so ``N`` never goes
+negative and nothing cancels in rounding. Each term ``x`` is read as
+``L(x) = 1024 p + T(i)``, where ``p`` is the position of its leading one
+(zero for ``x`` of 0 or 1), ``i`` the eight bits below the leading one
+(``floor(256 x / 2^p) mod 256``) and
+``T(i) = round(1024 log2(1 + (i + 0.5) / 256))``. The reading is
+
+``floor(((L(S) - L(N)) x 3083 + 2^15) / 2^16)``
+
+with ``3083 / 64`` standing for ``160 log10(2)``. A term of zero thus reads
+as one.
+
+The table and the scale keep the reading before its rounding within
+0.32 steps plus 1.5e-4 of the reading of ``160 log10`` of the exact ratio,
+so the reading lies within one step of it up to about 75 dB and within one
+step of the exact ratio rounded to a step up to 144 dB, the whole range
+the sums can hold. The 8PSK points change the noise term by a fraction of
+at most 5.4e-10 over the symbols' RMS error relative to their amplitude.
+Integer rails come no closer to the 8PSK angles than 3.1e-7 rad, so the
+fraction stays under 0.2% (0.12 steps), and below 100 dB it is negligible.
+The demapper
+test runs every modulation from noise alone up to noiseless and
+full-scale bursts of 4,032 symbols and checks every reading against the
+rule above exactly and against the exact ratio rounded to a step within
+one step (``make test-demap``). Its readings lie within 0.67 steps of the
+unrounded ratio.
 
 Soft-bit buffer
 ---------------
@@ -505,6 +742,24 @@ status word:
   from its arm, for the reader;
 * ``jh_out_reader`` sends each burst as a descriptor and its LLR beats.
 
+A reservation is ``(length - 64) x m`` LLRs rounded up to pages of 1,024
+LLRs. The reservation unit forms it as ``(length x m + 1023 - 64 m) >> 10``
+from the arm command alone, so it needs no subtractor in front of the sum.
+A burst of 4,096 symbols takes 8, 12 or 16 pages for QPSK, 8PSK or 16QAM.
+The demapper sends exactly the LLRs that the reservation counts, so the
+words of a burst always fit its pages, and the writer's checker asserts that
+no page is taken beyond the reservation.
+
+A lane packer keeps one partial word per context and appends each LLR group
+(2, 3 or 4 LLRs) behind the LLRs it holds, whatever the symbol boundaries.
+A group that fills the word queues it and keeps the LLRs that spill over as
+the start of the next word, so an 8PSK symbol can straddle two words. The
+burst's last group queues the word it ends in even when it is short, and
+when it spills past a full word, the spill (at most three LLRs) follows as
+a second word in the same cycle. Each word carries its LLR count, whose sum
+is the descriptor's ``llr_count``, and the reader sets ``tkeep`` of the
+last beat from ``llr_count mod 16``.
+
 The bank and link writes leave from registers one cycle after the write
 decision. A stream read that meets a write to the same bank waits a cycle,
 so the writer never waits for the reader. This moves only the timing of
@@ -512,6 +767,10 @@ the soft-bit stream, never its contents.
 
 Plan to report
 --------------
+
+The walk rejects modulation code 3 as invalid, so every arm command carries
+modulation 0, 1 or 2 and a unit may take its bits per symbol from
+``bits_per_symbol`` without a case for the reserved code.
 
 ``plan_report_sched`` announces every plan entry once, with its context
 (if any), its reject status (or detected for an armed entry) and its due

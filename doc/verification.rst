@@ -1426,9 +1426,15 @@ register, plan-window and host-time checks it covers:
 * readback of every configuration register from its operational copy, with
   eight registers (``CTRL`` always among them) and the time offset upset at
   once;
-* refresh passes of 21 visits in the table's order, exactly
+* refresh passes of 35 visits in the table's order, exactly
   ``REFRESH_PERIOD`` idle cycles apart, ``REFRESH_FIXES``, ``REFRESH_LAST``
-  and the interrupt after them;
+  and the interrupt after them. Each visit to the loops' copy must rewrite
+  the fields of its own entry (``LOOP_MISC``, then the ``LOOP_GAINS`` rows
+  in address order);
+* the 18 ``LOOP_GAINS`` rows written with distinct values, read back from
+  the loops' copy at ``0x0180 + 4 r`` and found in ``gains[r div 6][r mod 6]``,
+  and the first, the last and one random row each upset alone and
+  corrected by one pass, with ``REFRESH_LAST`` giving the row's address;
 * 60 host writes under back-to-back passes, with no mismatch counted and one
   extra copy-write cycle per host write;
 * the refresh under ``DATAPATH_RESET``;
@@ -1438,34 +1444,40 @@ register, plan-window and host-time checks it covers:
   protected plan window, with their responses and no change to any
   register or copy;
 * ``TBG_CTRL``: the burst settings taken at ``START`` (``TBG_FLIP`` among
-  them, and a later ``TBG_FLIP`` write leaving the burst in hand alone), the
-  refused formats, SLVERR while busy, and ``ABORT``;
-* the order rule of ``LOOP_STAGE_SYMBOLS``: writes that would put stage 2
-  before stage 1, whole and by single bytes, answer SLVERR, leave the
-  register and the loops' copy as they were and write no copy, and writes
-  with equal fields, zero fields or reserved bits are taken. Every random
-  write to the register elsewhere in the test expects the response that the
-  rule gives.
+  them, and a later ``TBG_FLIP`` write leaving the burst in hand alone),
+  8PSK and 16QAM formats started with their modulation passed on, the
+  refused formats (modulation code 3 with an otherwise legal format, and
+  lengths out of range), SLVERR while busy, and ``ABORT``.
 
 ``make test-tbg`` runs ``jh_tbg`` alone on a channelizer stream of random
-samples, some at full scale. ``dv/unit/tbg/gen.py`` builds 13 bursts
-from the specification in floating point (the pulse taps, sine and rounding
-of the Test burst generator section) at all four rates, with PRBS and fixed
-payloads, positive and negative offsets and levels up to 65,535. The
-samples are shaped from the sent bits, with ``TBG_FLIP`` zero, one bit
-(inside and past the last partial word), all ones or a random word, and
-lengths whose payload is 128, 132, 154, 272, 286, 1,872 and 8,064 bits. The
-testbench compares every output sample of every bin with the channelizer's
-sample plus the model's, the symbol source's symbols with the model's
-symbols flipped by the testbench itself, and the sample and symbol counts.
-It also runs a late start, an ``ABORT`` and a datapath reset in mid-burst.
-The checker gets soft bits carrying the sent bits, with up to seven channel
-errors on top, among groups of other contexts, ending at the last LLR or at
-the context's release. ``TBG_BITS`` and ``TBG_ERRORS`` are compared with the
-testbench's own count, and with the specification's formula for ``E`` on
-bursts without channel errors. Two bursts arm no matching context, and the
-checker must show ``CHECKED`` and ``NO_CONTEXT`` from the cycle after the
-first frame with ``16 f >= S``, and not before.
+samples, some at full scale. ``dv/unit/tbg/gen.py`` builds 27 bursts (13
+QPSK, 6 8PSK and 8 16QAM) from the specification in floating point (the
+pulse taps, sine and rounding of the Test burst generator section) at all
+four rates, with PRBS and fixed payloads, positive and negative offsets
+and levels up to 65,535. It derives the rails of every label from the
+constellations of the Modulations section and checks them against the
+integers that the generator's section lists. The samples are shaped from
+the sent bits, with ``TBG_FLIP`` zero, one bit (inside and past the last
+partial word), two bits, all ones or a random word, and payloads from 128
+to 16,128 bits, several of them not a multiple of 32. One 16QAM burst
+repeats eight outer symbols at level 65,535, which takes ``|v|`` to
+153,919, past 18 bits, and the output into saturation. The testbench
+compares every output sample of every bin with the channelizer's sample
+plus the model's, every symbol's bits and preamble flag from the symbol
+source with the model's symbols flipped by the testbench itself, the count
+of payload bits that the generator sent inverted with the specification's
+``E``, and the sample and symbol counts. It also runs a late start, an
+``ABORT`` and a datapath reset in mid-burst. The checker gets soft bits
+carrying the sent bits, with up to seven channel errors on top, among
+groups of other contexts with random counts, ending at the last LLR or at
+the context's release. Its groups hold one symbol's ``m`` LLRs, or 1 to 4
+at random on three bursts, with noise in the slots past the count, and two
+bursts send 5 or 6 LLRs past the payload, which count as errors.
+``TBG_BITS`` and ``TBG_ERRORS`` are compared with the testbench's own
+count, and with the specification's formula for ``E`` on bursts without
+channel errors. Three bursts arm no matching context, and the checker must
+show ``CHECKED`` and ``NO_CONTEXT`` from the cycle after the first frame
+with ``16 f >= S``, and not before.
 
 Coverage
 --------
