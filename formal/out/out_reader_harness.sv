@@ -60,14 +60,22 @@ module out_reader_harness
 
   // INPUT RULES
   // The completed-burst queue holds its head until it is taken, a burst
-  // without dropped soft bits has at least one LLR and its pages, and a
-  // dropped one carries no LLR count.
+  // without dropped soft bits carries the (length - 64) x m LLRs of its own
+  // modulation and the pages of its reservation, and a dropped one carries
+  // no LLR count. Lengths stay below 128 here, a scaled stand-in that keeps
+  // every burst within MAX_LLRS.
   out_done_t entry_prev;
   logic held_prev;
   always_ff @(posedge clk) begin
     entry_prev <= done_entry;
     held_prev  <= rst_n && done_valid && !done_pop;
   end
+
+  logic [2:0] entry_bits;
+  logic [LLR_COUNT_W-1:0] entry_llrs;
+  assign entry_bits = bits_per_symbol(done_entry.modulation);
+  assign entry_llrs = LLR_COUNT_W'(done_entry.length - LEN_W'(PREAMBLE_LEN))
+      * LLR_COUNT_W'(entry_bits);
 
   always_comb begin
     if (held_prev) begin
@@ -78,6 +86,10 @@ module out_reader_harness
       assume (done_entry.llr_count == '0);
       assume (done_entry.used <= USED_W'(2));
     end else begin
+      assume (done_entry.modulation != MOD_RSVD);
+      assume (done_entry.length >= LEN_W'(PREAMBLE_LEN));
+      assume (done_entry.length <= LEN_W'(PREAMBLE_LEN + MAX_LLRS));
+      assume (done_entry.llr_count == entry_llrs);
       assume (int'(done_entry.llr_count) <= MAX_LLRS);
       assume (done_entry.used == USED_W'((int'(done_entry.llr_count) + 1023) / 1024));
     end
@@ -112,14 +124,20 @@ module out_reader_harness
   end
 
   // PACKETS
-  // The beats after a descriptor are exactly the ones it announces.
+  // The beats after a descriptor are exactly the ones it announces, and a
+  // descriptor announces the LLRs of its own length and modulation.
   logic [LLR_COUNT_W-1:0] announced_beats;
+  logic [2:0] descriptor_bits;
+  logic [LLR_COUNT_W-1:0] descriptor_llrs;
   logic in_packet;
   logic [LLR_COUNT_W-1:0] beats_left;
   logic beat;
 
   assign announced_beats = (descriptor.llr_count + LLR_COUNT_W'(15)) >> 4;
   assign beat = tvalid && m_axis_llr_tready;
+  assign descriptor_bits = bits_per_symbol(descriptor.modulation);
+  assign descriptor_llrs = LLR_COUNT_W'(descriptor.length - LEN_W'(PREAMBLE_LEN))
+      * LLR_COUNT_W'(descriptor_bits);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -138,7 +156,11 @@ module out_reader_harness
       assert (tuser == !in_packet);
       if (tuser) begin
         assert (tlast == (announced_beats == '0));
-        if (descriptor.dropped) assert (descriptor.llr_count == '0);
+        if (descriptor.dropped) begin
+          assert (descriptor.llr_count == '0);
+        end else begin
+          assert (descriptor.llr_count == descriptor_llrs);
+        end
       end else begin
         assert (beats_left != '0);
         assert (tlast == (beats_left == LLR_COUNT_W'(1)));
