@@ -600,6 +600,78 @@ module tb_out;
     manual = 0;
   endtask
 
+  // DIRECTED DROP
+  // On the small buffer, with 10 pages left, a 4,096-symbol 8PSK burst needing 12 is dropped
+  // whole: it takes no page, a QPSK burst of 8 pages still fits behind it, and once fed in full
+  // it leaves as a descriptor alone.
+  task automatic feed(burst_c b);
+    int lane = b.ctx / 16;
+    outcome_valid[b.ctx>>3] = 1;
+    outcome[b.ctx>>3].ctx = CTX_W'(b.ctx);
+    outcome[b.ctx>>3].detected = 1;
+    b.state = B_FEEDING;
+    step();
+    outcome_valid = '0;
+    for (int n = 0; n < b.nsym; n++) begin
+      llr_valid[lane] = 1;
+      llr_group[lane] = '0;
+      llr_group[lane].ctx = CTX_W'(b.ctx);
+      llr_group[lane].first = n == 0;
+      llr_group[lane].last = n == b.nsym - 1;
+      llr_group[lane].count = 3'(b.bits);
+      for (int k = 0; k < b.bits; k++) begin
+        b.llr.push_back($urandom_range(62) - 31);
+        llr_group[lane].llr[k] = LLR_W'(b.llr[b.bits*n+k]);
+      end
+      step();
+    end
+    llr_valid = '0;
+    b.state = B_DONE;
+    b.last_cycle = cycle;
+  endtask
+
+  task automatic directed_drop();
+    burst_c held[$];
+    burst_c cut, fits;
+    manual = 1;
+    step();
+    held.push_back(new_burst(20, 4096, 0, 4));
+    held.push_back(new_burst(21, 2000, 0, 3));
+    cut  = new_burst(22, 4096, 1, 3);
+    fits = new_burst(23, 4096, 1, 2);
+    foreach (held[i]) begin
+      held[i].arm_cycle = cycle;
+      drive_arm(held[i]);
+      step();
+    end
+    cut.arm_cycle = cycle;
+    drive_arm(cut);
+    step();
+    fits.arm_cycle = cycle;
+    drive_arm(fits);
+    step();
+    arm_valid = 0;
+    repeat (4) step();
+    if (!cut.resp_dropped) fail("a burst needing 12 pages reserved with 10 free");
+    if (fits.resp_dropped) fail("a burst of 8 pages dropped behind a dropped one");
+    if (status.free_pages != 16'd2)
+      fail($sformatf("%0d pages free, expected 2", status.free_pages));
+    feed(cut);
+    feed(fits);
+    for (int k = 0; k < 5000 && fits.packet_end_cycle < 0; k++) step();
+    repeat (20) step();
+    if (!cut.received || !fits.received) fail("directed drop: a packet did not leave");
+    if (status.free_pages != 16'd10) fail("pages of the sent burst not returned");
+    foreach (held[i]) begin
+      drive_miss(held[i]);
+      step();
+      outcome_valid = '0;
+    end
+    repeat (20) step();
+    if (status.free_pages != 16'(NUM_PAGES)) fail("pages not all returned after the drop");
+    manual = 0;
+  endtask
+
   // SEQUENCE
   initial begin
     int phase_bursts;
@@ -638,7 +710,10 @@ module tb_out;
     end
     if (planned.size() != 12 || planned_bits.size() != 0) fail("planned bursts not all armed");
     directed_reservation();
-    if ($test$plusargs("small")) directed_release();
+    if ($test$plusargs("small")) begin
+      directed_drop();
+      directed_release();
+    end
 
     $display(
         "%0d bursts, %0d packets, %0d dropped, %0d LLR beats; %0d reservations, %0d failed, %0d bound to succeed, %0d bound to fail",
