@@ -1317,7 +1317,10 @@ Plan and report unit tests
 stub units behind them on a scenario of ``dv/unit/plan_report/gen.py``.
 The unit model (``dv/unit/plan_report/model.py``) gives every arm, release,
 window response and record with its departure cycle, and the testbench
-compares them exactly. Four of the scenarios:
+compares them exactly. Every scenario that needs an invalid entry uses
+modulation code 3, ``plan_report_lockstep`` arms one QPSK, one 8PSK and one
+16QAM burst, and the random plans cycle their valid entries through the
+three modulations. Four of the scenarios:
 
 * ``plan_report_ranges`` has frame-ended ranges of two frames pending at
   once. In 17 pairs of frames the first range leaves behind 24 to 30 armed
@@ -1359,6 +1362,30 @@ seen to fail them: ties between arm queue heads going to the higher plan
 index (``plan_report_arm_order``), a queue counted full one entry early
 and entries becoming due 65 cycles late (``plan_report_queue_full``, the
 second through the arming-margin assertion).
+
+Soft-bit buffer unit tests
+--------------------------
+
+``make test-out`` runs ``jh_out`` with its full 1,024 pages and
+``make test-out_small`` with 32, so reservations run out. Random bursts of
+all three modulations are armed, missed, fed as LLR groups of 2, 3 or 4 on
+the four lanes and read under backpressure, with a datapath reset in
+mid-packet. Every packet's descriptor fields, LLR count, LLRs, ``tlast`` and
+``tkeep`` are checked against what was fed, and every reservation answer
+against the pages that other bursts can and must still hold. Besides, both
+tests cover:
+
+* twelve bursts armed first whose last groups meet every case of the
+  packer: 8PSK symbols straddling words, a last 8PSK group spilling into a
+  second word, and every partial last beat of 16QAM and QPSK;
+* reservations of each modulation on both sides of a page edge and at
+  4,096 symbols (8, 12 and 16 pages), each armed alone and returned.
+
+``test-out_small`` also arms a 4,096-symbol 8PSK burst with 10 pages free.
+It must be dropped whole and leave as a descriptor alone after it is fed in
+full, while a QPSK burst of 8 pages armed behind it still gets its pages.
+The test then checks the cycle in which a miss's pages reach a
+reservation.
 
 Loops unit tests
 ----------------
