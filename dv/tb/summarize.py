@@ -19,7 +19,12 @@ The Es/N0 reading of each burst in the case's own_symbols.txt is judged
 against the Es/N0 of that burst's loop symbols against its transmitted
 symbols, with one complex gain over the burst taken out as the reading
 does. The model's reading is printed beside it.
-Each target given fails the run when it is missed or cannot be measured.
+With --modulation every planned entry of the runs must be of that
+modulation by the case's modulations.txt, so a target is judged on one
+modulation alone. The bound file names the bound it holds on its first
+line, and the judge prints it.
+Each target given fails the run when it is missed or cannot be measured,
+and a missing or unreadable file that a target needs is a miss.
 """
 
 import argparse
@@ -31,6 +36,20 @@ DETECTED = 0
 MISSED = 1
 FIELDS = ("arrival", "freq_error", "power", "esn0")
 TIMING_FIELDS = ("arrival", "freq_error")
+MODULATIONS = ("qpsk", "8psk", "16qam")
+
+# CONSTELLATIONS
+# Points by label value, bit k of the value being label bit bk (interface specification, Modulations).
+QPSK_POINTS = [complex(1 - 2 * (label & 1), 1 - 2 * (label >> 1)) / math.sqrt(2) for label in range(4)]
+PSK8_ROUND = ("000", "001", "101", "100", "110", "111", "011", "010")  # b0 b1 b2 from k = 0
+PSK8_POINTS = [0j] * 8
+for k, text in enumerate(PSK8_ROUND):
+    PSK8_POINTS[int(text[::-1], 2)] = complex(math.cos(math.pi / 8 + k * math.pi / 4),
+                                              math.sin(math.pi / 8 + k * math.pi / 4))
+QAM16_POINTS = [complex((1 - 2 * (label & 1)) * (1 + 2 * ((label >> 2) & 1)),
+                        (1 - 2 * ((label >> 1) & 1)) * (1 + 2 * (label >> 3))) / math.sqrt(10)
+                for label in range(16)]
+POINTS = (QPSK_POINTS, PSK8_POINTS, QAM16_POINTS)
 
 
 def read_records(path):
@@ -49,40 +68,64 @@ def read_records(path):
     return records
 
 
-def read_model(path):
+def read_model(path, needed=False):
+    """The model's estimates of the bursts it detected; a missed burst has a line of three fields."""
     results = {}
-    if not os.path.exists(path):
+    if not needed and not os.path.exists(path):
         return results
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             fields = line.split()
             if len(fields) == 7 and int(fields[2]) == DETECTED:
                 results[(int(fields[0]), int(fields[1]))] = [float(text) for text in fields[3:]]
+            elif len(fields) != 3 or int(fields[2]) != MISSED:
+                raise ValueError(f"{path} line {number}: unreadable")
     return results
 
 
-def read_bounds(path):
+def read_bounds(path, needed=False):
+    """Bounds by frame and index, and the name of the bound from the first line where it has one."""
     bounds = {}
-    if not os.path.exists(path):
-        return bounds
+    name = "not named"
+    if not needed and not os.path.exists(path):
+        return bounds, name
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             fields = line.split()
-            if len(fields) == 4:
+            if fields[:2] == ["#", "bound"]:
+                name = " ".join(fields[2:])
+            elif len(fields) == 4:
                 bounds[(int(fields[0]), int(fields[1]))] = [float(text) for text in fields[2:]]
-    return bounds
+            else:
+                raise ValueError(f"{path} line {number}: unreadable")
+    return bounds, name
+
+
+def read_modulations(path):
+    """Modulation code of every planned entry by frame and index."""
+    codes = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if len(fields) != 3 or int(fields[2]) not in range(len(MODULATIONS)):
+                raise ValueError(f"{path} line {number}: unreadable")
+            codes[(int(fields[0]), int(fields[1]))] = int(fields[2])
+    return codes
 
 
 def read_sent(path):
-    """Transmitted data symbols by frame and index, one digit per symbol."""
+    """Transmitted data symbols by frame and index, one label digit per symbol."""
     sent = {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
-            if len(fields) != 4 or len(fields[3]) != int(fields[2]):
+            if len(fields) not in (4, 5) or len(fields[3]) != int(fields[2]):
                 raise ValueError(f"{path} line {number}: unreadable")
-            sent[(int(fields[0]), int(fields[1]))] = [
-                complex(1 - 2 * (int(d) & 1), 1 - 2 * (int(d) >> 1)) / math.sqrt(2) for d in fields[3]]
+            points = POINTS[int(fields[4]) if len(fields) == 5 else 0]
+            labels = [int(digit, 16) for digit in fields[3]]
+            if max(labels, default=0) >= len(points):
+                raise ValueError(f"{path} line {number}: label outside the modulation")
+            sent[(int(fields[0]), int(fields[1]))] = [points[label] for label in labels]
     return sent
 
 
@@ -307,6 +350,8 @@ def main(arguments):
                         help="bursts of own_symbols.txt: Es/N0 reading against that of their own loop symbols")
     parser.add_argument("--first-outputs", type=int,
                         help="that many first matched-filter outputs of each context against the model's")
+    parser.add_argument("--modulation", choices=MODULATIONS,
+                        help="every planned entry of the runs must be of this modulation (modulations.txt)")
     parser.add_argument("folders", nargs="+")
     options = parser.parse_args(arguments)
     if len(options.folders) % 2:
@@ -325,6 +370,12 @@ def main(arguments):
     own_failures = []
     floor_bursts = []  # (MER, frame, index) per burst
     floor_problems = []
+    unreadable = []  # files that a target needs and that are missing or unreadable
+    bound_names = set()
+    unbounded = 0  # bursts the model detected that have no bound
+    no_model_mer = 0  # bursts of symbols.txt without the model's symbol errors
+    modulation_count = 0
+    wrong_modulation = []
     for run, case in zip(options.folders[0::2], options.folders[1::2]):
         if options.mer_at_least is not None:
             try:
@@ -368,6 +419,7 @@ def main(arguments):
                                         f"symbols from the loops, {len(symbols)} sent")
                     continue
                 if key not in model_errors:
+                    no_model_mer += 1
                     continue
                 count, model_error = model_errors[key]
                 block_error = sum(abs(g - s) ** 2 for g, s in zip(got, symbols))
@@ -375,10 +427,26 @@ def main(arguments):
                 mer_block += block_error
                 mer_model += model_error
                 mer_bursts.append((mer_db(count, block_error), mer_db(count, model_error), key[0], key[1]))
-        expected = read_records(f"{case}/records.txt")
-        received = read_records(f"{run}/records_out.txt")
-        model = read_model(f"{case}/model.txt")
-        bounds = read_bounds(f"{case}/bounds.txt")
+        try:
+            expected = read_records(f"{case}/records.txt")
+            received = read_records(f"{run}/records_out.txt")
+            model = read_model(f"{case}/model.txt", needed=options.ratio_at_most is not None
+                               or options.bound_at_most is not None or options.esn0_within is not None)
+            bounds, bound_name = read_bounds(f"{case}/bounds.txt", needed=options.bound_at_most is not None)
+            codes = read_modulations(f"{case}/modulations.txt") if options.modulation else {}
+        except (OSError, ValueError) as error:
+            unreadable.append(str(error))
+            continue
+        if bounds:
+            bound_names.add(bound_name)
+        if options.modulation:
+            wanted = MODULATIONS.index(options.modulation)
+            for key in expected:
+                if codes.get(key) != wanted:
+                    wrong_modulation.append(f"{case} frame {key[0]} index {key[1]}: modulation "
+                                            f"{'not listed' if key not in codes else MODULATIONS[codes[key]]}")
+                else:
+                    modulation_count += 1
         for key, (status, values) in expected.items():
             if key not in received:
                 missing += 1
@@ -386,6 +454,8 @@ def main(arguments):
             got_status, got_values = received[key]
             if status == DETECTED:
                 planned += 1
+                if key in model and key not in bounds:
+                    unbounded += 1
                 if key in model and key in bounds:
                     for position, name in enumerate(TIMING_FIELDS):
                         if values[position] is not None:
@@ -407,7 +477,13 @@ def main(arguments):
                 empty += 1
                 false_detections += got_status == DETECTED
 
-    failures = []
+    failures = [f"not measurable: {error}" for error in unreadable]
+    if options.modulation:
+        print(f"modulation {options.modulation}: {modulation_count} planned entries")
+        for problem in wrong_modulation[:10]:
+            print(f"modulation: {problem}")
+        if wrong_modulation or not modulation_count:
+            failures.append(f"{len(wrong_modulation)} planned entries not of modulation {options.modulation}")
     print(f"bursts {planned} detected {detected}", end="")
     print(f" ({100.0 * detected / planned:.2f}%)" if planned else "")
     print(f"empty apertures {empty} false detections {false_detections}", end="")
@@ -448,6 +524,8 @@ def main(arguments):
                   f" worst burst frame {worst[2]} index {worst[3]} block {worst[0]:.3f} model {worst[1]:.3f} dB")
         if mer_problems:
             failures.append(f"{len(mer_problems)} symbol problems: symbols lost or not placed")
+        if no_model_mer:
+            failures.append(f"{no_model_mer} bursts without the model's symbol errors")
         if not mer_bursts:
             failures.append("MER not measured on any burst")
         elif mer_db(mer_count, mer_block) < mer_db(mer_count, mer_model) - options.mer_within:
@@ -467,6 +545,13 @@ def main(arguments):
         elif min(floor_bursts)[0] < options.mer_at_least:
             below = sum(mer < options.mer_at_least for mer, _, _ in floor_bursts)
             failures.append(f"MER under {options.mer_at_least} dB on {below} of {len(floor_bursts)} bursts")
+    if bound_names:
+        print(f"bound: {', '.join(sorted(bound_names))}")
+    if options.bound_at_most is not None:
+        if len(bound_names) > 1:
+            failures.append(f"the runs hold different bounds: {', '.join(sorted(bound_names))}")
+        if unbounded:
+            failures.append(f"{unbounded} bursts that the model detected have no bound")
     for name in TIMING_FIELDS:
         errors, bound = model_squares[name]
         ratio = rms(errors) / rms(bound) if errors and rms(bound) > 0 else float("inf")
@@ -485,7 +570,7 @@ def main(arguments):
         print(f"TARGET MISSED: {failure}")
     judged = [options.detected_at_least, options.false_under, options.ratio_at_most, options.bound_at_most,
               options.mer_within, options.mer_at_least, options.esn0_within]
-    if any(target is not None for target in judged) or options.neighbour or options.own_symbols:
+    if any(target is not None for target in judged) or options.neighbour or options.own_symbols or options.modulation:
         print("TARGETS MET" if not failures else "TARGETS NOT MET")
     return 1 if failures else 0
 

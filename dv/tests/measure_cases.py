@@ -1,0 +1,191 @@
+import math
+import os
+import sys
+
+import numpy as np
+
+# The generator runs as a script or is imported by the model checks; its tables are in whichever
+# of the two is loading this module.
+generate = sys.modules.get("generate") or sys.modules["__main__"]
+bounds = generate.bounds
+control = generate.control
+waveform = generate.waveform
+entry = generate.entry
+REG_GUARD = generate.REG_GUARD
+
+MODULATIONS = {"qpsk": 0, "8psk": 1, "16qam": 2}
+RATE = 3  # the measurement cases run at 16 Msym/s
+THROUGHPUT_ESN0 = 20.0  # dB
+ACCURACY_ESN0 = 10.0  # dB
+DETECTION_EBN0 = 2.0  # dB
+ACCURACY_ROUNDS = {128: 10, 240: 10, 512: 10, 4096: 4}  # rounds of 32 bursts
+THROUGHPUT_ROUNDS = 6  # rounds of 32 bursts at 128 symbols
+
+# 16QAM at Es/N0 20 dB is expected to lose about one symbol in 1e5 to noise, which the longer
+# cases reach, so their soft bits are counted against the sent bits by the judge instead of
+# failing on the first wrong sign.
+HARD_CHECK = {"qpsk": True, "8psk": True, "16qam": False}
+
+
+# FILES FOR THE JUDGE
+def accuracy_bounds(burst, noise_rms):
+    """Arrival in 1/256 symbol and frequency in record units, and the name of the bound."""
+    ratio = 10 ** (waveform.esn0_db(burst, noise_rms) / 10)
+    arrival = 256 * math.sqrt(bounds.crb_timing(ratio, control.PREAMBLE_LEN))
+    freq = bounds.frequency_units(math.sqrt(bounds.crb_frequency(ratio, burst.length)), burst.rate)
+    return arrival, freq, "data-aided, arrival over the preamble and frequency over the whole burst"
+
+
+def measured(case, bounds_file=False):
+    """The case with the modulation of every entry, and the accuracy bound where asked, beside its files."""
+    finish = case.finish
+
+    def finish_measured(out_dir):
+        result = finish(out_dir)
+        model = result[0]
+        with open(os.path.join(out_dir, "modulations.txt"), "w") as f:
+            for r in sorted(model.records, key=lambda r: (r.frame, r.index)):
+                f.write("%d %d %d\n" % (r.frame, r.index, r.entry.modulation))
+        if bounds_file:
+            lines, names = [], set()
+            for (frame, index), burst in sorted(case.bursts.items()):
+                arrival, freq, name = accuracy_bounds(burst, case.noise_rms)
+                lines.append("%d %d %.3f %.1f\n" % (frame, index, arrival, freq))
+                names.add(name)
+            assert len(names) == 1, "%s: bursts under different bounds" % case.name
+            with open(os.path.join(out_dir, "bounds.txt"), "w") as f:
+                f.write("# bound %s\n" % names.pop())
+                f.writelines(lines)
+        return result
+
+    case.finish = finish_measured
+    return case
+
+
+# THROUGHPUT AND ACCURACY
+def case_load(name, modulation, length, esn0, rounds, seed):
+    """Rounds of back-to-back 16 Msym/s bursts on all 32 bins in one modulation.
+
+    Timing is drawn within half a symbol and frequency errors within 10% of the symbol rate.
+    """
+    case = generate.Case(name, seed=seed, guard=64, noise_rms=55.0)
+    case.write(REG_GUARD, case.guard)
+    assert length >= generate.capacity_length(case.guard), "%s: shorter than the capacity rule allows" % name
+    duration = control.burst_ticks_ceil(length, RATE)
+    code = MODULATIONS[modulation]
+    entries = [entry(case.guard + 64 * bin + r * duration, RATE, length, bin, modulation=code)
+               for r in range(rounds) for bin in range(32)]
+    case.load_plan(entries)
+    case.strobe()
+    for index, e in enumerate(entries):
+        case.burst(1, index, e, esn0=esn0, timing=case.rng.uniform(-0.5, 0.5), freq=case.rng.uniform(-0.1, 0.1))
+    case.packet_order = "free"
+    return case
+
+
+def case_throughput(modulation, seed):
+    """Six rounds of back-to-back 128-symbol bursts on all 32 bins at Es/N0 20 dB, MER measured."""
+    case = case_load("throughput_%s_128" % modulation, modulation, 128, THROUGHPUT_ESN0, THROUGHPUT_ROUNDS, seed)
+    case.symbol_files = True
+    if not HARD_CHECK[modulation]:
+        case.llr_check = "none"
+    return measured(case)
+
+
+def case_throughput_long(modulation, seed, length=4096):
+    """Two back-to-back 4,096-symbol bursts on each of the 32 bins at Es/N0 20 dB, sink always ready."""
+    case = generate.Case("throughput_%s_%d" % (modulation, length), seed=seed, guard=128, noise_rms=30.0)
+    case.write(REG_GUARD, case.guard)
+    span = control.burst_ticks_ceil(length, RATE)
+    code = MODULATIONS[modulation]
+
+    # bins start 600 ticks apart so that burst ends, and so packets, keep one order
+    case.packet_drain = True
+    first = [entry(2000 + 600 * k, RATE, length, k, modulation=code) for k in range(32)]
+    second = [entry(e.tick + span, RATE, length, e.bin, modulation=code) for e in first]
+    entries = first + second
+    case.load_plan(entries)
+    case.strobe()
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, esn0=THROUGHPUT_ESN0, timing=0.05 * ((k % 5) - 2), freq=0.01 * ((k % 3) - 1))
+    case.symbol_files = True
+    if not HARD_CHECK[modulation]:
+        case.llr_check = "none"
+    return measured(case)
+
+
+def case_accuracy(modulation, length, seed):
+    """Bursts of one length at Es/N0 10 dB with the full offsets, arrival and frequency against the model."""
+    name = "accuracy_%s_%d" % (modulation, length)
+    case = case_load(name, modulation, length, ACCURACY_ESN0, ACCURACY_ROUNDS[length], seed)
+    case.llr_check = "none"
+    return measured(case, bounds_file=True)
+
+
+# DETECTION
+def case_detection(modulation, rate, shard, empty=False):
+    """The QPSK detection plan with 128-symbol bursts of another modulation at Eb/N0 2 dB of their own.
+
+    The shards split one set of 1,000 bursts per rate with their own draws, and the empty shards
+    plan the same entries on noise alone.
+    """
+    name = "detection_%s_%sr%d_%d" % (modulation, "empty_" if empty else "", rate, shard)
+    code = MODULATIONS[modulation]
+    bursts = generate.DETECTION_BURSTS
+    spacing, shards = generate.detection_layout(rate)
+    case = generate.Case(name, seed=5000 + 1000 * code + 100 * rate + 50 * empty + shard,
+                         guard=generate.DETECTION_GUARD[rate])
+    case.write(REG_GUARD, case.guard)
+    count_before = 32 * sum(shards[:shard])
+    count = min(32 * shards[shard], bursts - count_before)
+    entries = [entry(case.guard + 64 * (k % 32) + (k // 32) * spacing, rate, generate.DETECTION_LENGTH, k % 32,
+                     modulation=code) for k in range(count)]
+    case.load_plan(entries)
+    case.strobe()
+
+    draws = np.random.default_rng(6000 + 100 * code + rate)
+    offsets = draws.permutation((np.arange(bursts) + draws.uniform(size=bursts)) / bursts * 0.2 - 0.1)
+    timings = draws.uniform(-0.5, 0.5, bursts)
+    offsets = offsets[count_before:count_before + count]
+    timings = timings[count_before:count_before + count]
+    esn0 = DETECTION_EBN0 + 10 * math.log10(waveform.bits_per_symbol(code))
+    if not empty:
+        for index, e in enumerate(entries):
+            case.burst(1, index, e, esn0=esn0, timing=timings[index], freq=offsets[index])
+    case.llr_check = "none"
+    case.unchecked = {"arrival", "freq_error", "power", "esn0"}
+    case.status_check = "count"
+    case.packet_order = "free"
+    case.model_results = False
+    refused = [r.index for r in control.run(case.actions, case.detector).records
+               if r.status not in (control.DETECTED, control.MISSED)]
+    assert not refused, "%s: entries %s not armed" % (name, refused[:8])
+    return measured(case)
+
+
+# TABLES
+MEASURE_CASES = {}
+for code, modulation in enumerate(("8psk", "16qam"), 1):
+    MEASURE_CASES["throughput_%s_128" % modulation] = lambda m=modulation, c=code: case_throughput(m, 7000 + 10 * c)
+    MEASURE_CASES["throughput_%s_4096" % modulation] = \
+        lambda m=modulation, c=code: case_throughput_long(m, 7001 + 10 * c)
+for code, modulation in enumerate(MODULATIONS):
+    for k, length in enumerate(ACCURACY_ROUNDS):
+        if (modulation, length) != ("qpsk", 240):
+            MEASURE_CASES["accuracy_%s_%d" % (modulation, length)] = \
+                lambda m=modulation, n=length, seed=7100 + 100 * code + k: case_accuracy(m, n, seed)
+for modulation in ("8psk", "16qam"):
+    for rate in range(4):
+        for shard in range(len(generate.detection_layout(rate)[1])):
+            for empty in (False, True):
+                name = "detection_%s_%sr%d_%d" % (modulation, "empty_" if empty else "", rate, shard)
+                MEASURE_CASES[name] = \
+                    lambda m=modulation, r=rate, s=shard, e=empty: case_detection(m, r, s, e)
+
+# The QPSK cases of the same targets get the modulation file, and accuracy the bound above.
+for name in ["throughput"] + generate.DETECTION_CASES:
+    MEASURE_CASES[name] = lambda original=generate.CASES[name]: measured(original())
+MEASURE_CASES["accuracy"] = lambda: measured(generate.case_accuracy(), bounds_file=True)
+
+generate.CASES.update(MEASURE_CASES)
+generate.GENERATED.extend(name for name in MEASURE_CASES if name not in generate.GENERATED)
