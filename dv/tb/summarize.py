@@ -227,6 +227,32 @@ def check_neighbour(run, case):
     return failures
 
 
+def bit_errors(run, case):
+    """Wrong LLR signs against the sent bits over the packets of a run, and the LLRs compared."""
+    sent = {}
+    with open(f"{case}/packets.txt") as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if len(fields) != 5:
+                raise ValueError(f"{case}/packets.txt line {number}: unreadable")
+            if fields[4] != "-":
+                sent[(int(fields[0]), int(fields[1]))] = (int(fields[2]), int(fields[4], 16))
+    errors = compared = 0
+    with open(f"{run}/packets_out.txt") as handle:
+        for line in handle:
+            fields = line.split()
+            key = (int(fields[0]), int(fields[1])) if len(fields) == 5 else None
+            if key not in sent or fields[4] == "-":
+                continue
+            count, bits = sent[key]
+            llrs = [int(text) for text in fields[4].split(",")]
+            if len(llrs) != count:
+                raise ValueError(f"{run}/packets_out.txt: frame {key[0]} index {key[1]} has {len(llrs)} LLRs")
+            errors += sum((llr < 0) != ((bits >> i) & 1) for i, llr in enumerate(llrs))
+            compared += count
+    return errors, compared
+
+
 def own_symbols_esn0(symbols, sent):
     """Es/N0 in 1/16 dB of the symbols against the sent ones of unit power, after the common gain."""
     gain = sum(g * s.conjugate() for g, s in zip(symbols, sent)) / len(sent)
@@ -371,6 +397,7 @@ def main(arguments):
     floor_bursts = []  # (MER, frame, index) per burst
     floor_problems = []
     unreadable = []  # files that a target needs and that are missing or unreadable
+    wrong_bits = compared_bits = 0
     bound_names = set()
     unbounded = 0  # bursts the model detected that have no bound
     no_model_mer = 0  # bursts of symbols.txt without the model's symbol errors
@@ -412,6 +439,12 @@ def main(arguments):
                 mer_problems.append(f"MER not measurable: {error}")
                 sent, model_errors, probed, problems = {}, {}, {}, []
             mer_problems += problems
+            try:
+                errors, compared = bit_errors(run, case)
+                wrong_bits += errors
+                compared_bits += compared
+            except (OSError, ValueError) as error:
+                mer_problems.append(f"soft bits not counted: {error}")
             for key, symbols in sent.items():
                 got = probed.get(key)
                 if got is None or len(got) != len(symbols):
@@ -522,6 +555,8 @@ def main(arguments):
             worst = min(mer_bursts, key=lambda item: item[0] - item[1])
             print(f"mer block {block_mer:.3f} dB model {model_mer:.3f} dB over {len(mer_bursts)} bursts,"
                   f" worst burst frame {worst[2]} index {worst[3]} block {worst[0]:.3f} model {worst[1]:.3f} dB")
+        print(f"hard decisions {wrong_bits} wrong of {compared_bits} soft bits"
+              + (f" ({wrong_bits / compared_bits:.2e})" if compared_bits else ""))
         if mer_problems:
             failures.append(f"{len(mer_problems)} symbol problems: symbols lost or not placed")
         if no_model_mer:

@@ -52,7 +52,7 @@ test-$(1): $(TB_STAMP)
 	@start=$$$$(date +%s); \
 	if [ -n "$(3)" ]; then $(3) > $(BUILD)/test/$(1)/gen.log 2>&1 || { echo "FAIL $(1) (generator)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; }; fi; \
 	if [ "$$$$(cat $(TB_STAMP))" != ok ]; then echo "FAIL $(1) (build)"; echo fail > $(BUILD)/test/$(1)/result; exit 0; fi; \
-	cd $(BUILD)/test/$(1) && timeout $(TB_TIMEOUT) $(abspath $(TB_BIN)) $(TB_RUN_FLAGS) +case=$(2) $(4) $(TB_RUN_ARGS_$(1)) > sim.log 2>&1; \
+	cd $(BUILD)/test/$(1) && timeout $(or $(TB_TIMEOUT_$(1)),$(TB_TIMEOUT)) $(abspath $(TB_BIN)) $(TB_RUN_FLAGS) +case=$(2) $(4) $(TB_RUN_ARGS_$(1)) > sim.log 2>&1; \
 		rc=$$$$?; if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log && ! grep -q '%Error\|%Fatal\|Assertion failed' sim.log; \
 		then sim=pass; else sim=fail; fi; \
 		targets=none; if [ -n '$(TB_TARGETS_$(1))' ]; then targets=pass; $(PYTHON) $(CURDIR)/dv/tb/summarize.py $(TB_TARGETS_$(1)) . $(2) \
@@ -63,10 +63,10 @@ test-$(1): $(TB_STAMP)
 endef
 
 # Targets of the requirements judged on a single run, as options of dv/tb/summarize.py
-TB_TARGETS_accuracy := --ratio-at-most 1.25 --bound-at-most 2.0
+TB_TARGETS_accuracy := --modulation qpsk --ratio-at-most 1.25 --bound-at-most 2.0
 # MER comes from the loops' output symbols against the transmitted ones, and the records' Es/N0
 # reading is compared with the model's on its own.
-TB_TARGETS_throughput := --mer-within 0.2 --esn0-within 0.2
+TB_TARGETS_throughput := --modulation qpsk --mer-within 0.2 --esn0-within 0.2
 TB_TARGETS_pipe_peak := --mer-within 0.2
 TB_TARGETS_all_detect_64 := --mer-within 0.2
 # The floor of the loops' symbols on noiseless bursts, every burst on its own
@@ -78,6 +78,16 @@ TB_TARGETS_hop_strong_2m := --neighbour
 # judged against the Es/N0 of its own loop symbols (own_symbols.txt).
 TB_TARGETS_agc_step_16m := --own-symbols
 TB_TARGETS_agc_step_2m := --own-symbols
+# The same targets for every modulation on its own (TARGETS BY MODULATION below)
+MEASURE_MODULATIONS := qpsk 8psk 16qam
+$(foreach m,$(MEASURE_MODULATIONS),$(foreach n,128 240 512 4096,\
+	$(eval TB_TARGETS_accuracy_$(m)_$(n) := --modulation $(m) --ratio-at-most 1.25 --bound-at-most 2.0)))
+$(foreach m,$(MEASURE_MODULATIONS),$(foreach n,128 4096,\
+	$(eval TB_TARGETS_throughput_$(m)_$(n) := --modulation $(m) --mer-within 0.2 --esn0-within 0.2)))
+# The cases of 4,096 symbols simulate about 180,000 to 360,000 cycles and may take longer than the
+# usual wall-clock limit on a loaded machine, which would fail them on time alone.
+$(foreach m,$(MEASURE_MODULATIONS),$(eval TB_TIMEOUT_accuracy_$(m)_4096 := 3600) \
+	$(eval TB_TIMEOUT_throughput_$(m)_4096 := 3600))
 # The first matched-filter outputs of the context against the model's, with full filter history.
 TB_TARGETS_edge_history_2m := --first-outputs 24
 TB_RUN_ARGS_edge_history_2m := +select_dump=200
@@ -95,17 +105,64 @@ $(foreach c,$(TB_REC_RANDOM_CASES),$(eval $(call tb_case,$(c)_rec_random,$(CURDI
 
 # DETECTION TARGET
 # The shards are ordinary cases; this test judges their records together against the target.
-TB_DETECTION_SHARDS := $(filter detection_%,$(TB_GENERATED_CASES))
+TB_DETECTION_SHARDS := $(filter detection_r% detection_empty_r%,$(TB_GENERATED_CASES))
 TESTS += detection
 # A judge runs no simulation of its own, so it leaves no coverage file.
 TB_JUDGE_TESTS := detection
 .PHONY: test-detection
 test-detection: $(addprefix test-,$(TB_DETECTION_SHARDS))
 	@mkdir -p $(BUILD)/test/detection
-	@cd $(BUILD)/test/detection && $(PYTHON) $(CURDIR)/dv/tb/summarize.py --detected-at-least 0.995 --false-under 0.001 \
+	@cd $(BUILD)/test/detection && $(PYTHON) $(CURDIR)/dv/tb/summarize.py --modulation qpsk \
+		--detected-at-least 0.995 --false-under 0.001 \
 		$(foreach c,$(TB_DETECTION_SHARDS),$(abspath $(BUILD))/test/$(c) $(abspath $(BUILD))/cases/$(c)) > targets.log 2>&1; \
 		rc=$$?; cat targets.log; if [ $$rc -eq 0 ] && [ -n "$(TB_DETECTION_SHARDS)" ]; then echo "PASS detection"; echo pass > result; \
 		else echo "FAIL detection (see $(BUILD)/test/detection/targets.log)"; echo fail > result; fi
+
+# TARGETS BY MODULATION
+# Every modulation is judged on its own cases. The throughput cases at 128 symbols and the 8PSK
+# and 16QAM accuracy cases at 240 symbols run in the test list like their QPSK counterparts. The
+# other lengths and the 8PSK and 16QAM detection shards take longer than CI can spend, so they
+# leave the test list and run by the targets below, for example make test-accuracy-8psk.
+MEASURE_ACCURACY_qpsk := $(filter accuracy_qpsk_128 accuracy accuracy_qpsk_512 accuracy_qpsk_4096,$(TB_GENERATED_CASES))
+MEASURE_ACCURACY_8psk := $(filter accuracy_8psk_%,$(TB_GENERATED_CASES))
+MEASURE_ACCURACY_16qam := $(filter accuracy_16qam_%,$(TB_GENERATED_CASES))
+MEASURE_THROUGHPUT_qpsk := $(filter throughput throughput_long,$(TB_GENERATED_CASES))
+MEASURE_THROUGHPUT_8psk := $(filter throughput_8psk_%,$(TB_GENERATED_CASES))
+MEASURE_THROUGHPUT_16qam := $(filter throughput_16qam_%,$(TB_GENERATED_CASES))
+MEASURE_DETECTION_8psk := $(filter detection_8psk_%,$(TB_GENERATED_CASES))
+MEASURE_DETECTION_16qam := $(filter detection_16qam_%,$(TB_GENERATED_CASES))
+TB_OUTSIDE_CI := $(filter accuracy_%_128 accuracy_%_512 accuracy_%_4096 throughput_%_4096,$(TB_GENERATED_CASES)) \
+	$(MEASURE_DETECTION_8psk) $(MEASURE_DETECTION_16qam)
+TESTS := $(filter-out $(TB_OUTSIDE_CI),$(TESTS))
+
+# $(1) group, $(2) its tests; the group fails if any of them did not pass
+define measure_group
+.PHONY: test-$(1)
+test-$(1): $(addprefix test-,$(2))
+	@bad=""; for t in $(2); do [ "$$$$(cat $(BUILD)/test/$$$$t/result 2>/dev/null)" = pass ] || bad="$$$$bad $$$$t"; done; \
+	if [ -n "$(2)" ] && [ -z "$$$$bad" ]; then echo "PASS $(1)"; else echo "FAIL $(1):$$$$bad$(if $(2),, (no cases))"; exit 1; fi
+endef
+
+# $(1) modulation; the shards' records are judged together, as for QPSK above
+define measure_detection
+.PHONY: test-detection-$(1)
+test-detection-$(1): $(addprefix test-,$(MEASURE_DETECTION_$(1)))
+	@mkdir -p $(BUILD)/test/detection-$(1)
+	@cd $(BUILD)/test/detection-$(1) && $(PYTHON) $(CURDIR)/dv/tb/summarize.py --modulation $(1) \
+		--detected-at-least 0.995 --false-under 0.001 \
+		$(foreach c,$(MEASURE_DETECTION_$(1)),$(abspath $(BUILD))/test/$(c) $(abspath $(BUILD))/cases/$(c)) > targets.log 2>&1; \
+		rc=$$$$?; cat targets.log; if [ $$$$rc -eq 0 ] && [ -n "$(MEASURE_DETECTION_$(1))" ]; then \
+		echo "PASS detection-$(1)"; echo pass > result; \
+		else echo "FAIL detection-$(1) (see $(BUILD)/test/detection-$(1)/targets.log)"; echo fail > result; exit 1; fi
+endef
+
+$(foreach m,8psk 16qam,$(eval $(call measure_detection,$(m))))
+$(foreach m,$(MEASURE_MODULATIONS),$(eval $(call measure_group,accuracy-$(m),$(MEASURE_ACCURACY_$(m)))))
+$(foreach m,$(MEASURE_MODULATIONS),$(eval $(call measure_group,throughput-$(m),$(MEASURE_THROUGHPUT_$(m)))))
+# Every measurement of the targets for every modulation, in and outside CI
+.PHONY: test-measure
+test-measure: $(foreach m,$(MEASURE_MODULATIONS),test-accuracy-$(m) test-throughput-$(m)) \
+	test-detection test-detection-8psk test-detection-16qam
 
 # STAGE FIGURES
 # Outside the test list: one case run with the stage probe, then its MER stage by stage

@@ -21,9 +21,9 @@ DETECTION_EBN0 = 2.0  # dB
 ACCURACY_ROUNDS = {128: 10, 240: 10, 512: 10, 4096: 4}  # rounds of 32 bursts
 THROUGHPUT_ROUNDS = 6  # rounds of 32 bursts at 128 symbols
 
-# 16QAM at Es/N0 20 dB is expected to lose about one symbol in 1e5 to noise, which the longer
-# cases reach, so their soft bits are counted against the sent bits by the judge instead of
-# failing on the first wrong sign.
+# 16QAM at Es/N0 20 dB is expected to get about one symbol in 1e5 wrong from noise alone, which
+# the longer cases reach, so the testbench does not fail on a wrong sign there. The judge prints
+# the wrong signs against the sent bits of every throughput case.
 HARD_CHECK = {"qpsk": True, "8psk": True, "16qam": False}
 
 
