@@ -20,7 +20,11 @@ PLAN_ENTRIES = 4096
 LEN_MIN = 128
 LEN_MAX = 4096
 OUT_PAGES = 1024
+LLRS_PER_WORD = 16
+WORDS_PER_PAGE = 64
 PREAMBLE_LEN = 64
+BITS_PER_SYMBOL = (2, 3, 4)  # QPSK, 8PSK, 16QAM
+MOD_RESERVED = 3
 
 DETECTED, MISSED, INVALID, LATE, NO_CONTEXT, FRAME_ENDED, ABORTED = range(7)
 STATUS_NAMES = ["detected", "missed", "invalid", "late", "no free context", "frame ended", "aborted"]
@@ -43,6 +47,25 @@ def burst_ticks_ceil(length, rate):
 
 def ceil_div(a, b):
     return -(-a // b)
+
+
+def bits_per_symbol(modulation):
+    return BITS_PER_SYMBOL[modulation]
+
+
+def llr_count(entry):
+    """LLRs of a burst's packet, (length - 64) x m."""
+    return (entry.length - PREAMBLE_LEN) * bits_per_symbol(entry.modulation)
+
+
+def pages_of(entry):
+    """Soft-bit pages reserved at arming, the packet's LLRs rounded up to whole pages."""
+    return ceil_div(ceil_div(llr_count(entry), LLRS_PER_WORD), WORDS_PER_PAGE)
+
+
+def beats_of(entry):
+    """Beats of a complete packet, descriptor included."""
+    return 1 + ceil_div(llr_count(entry), LLRS_PER_WORD)
 
 
 def arm_lead(rate):
@@ -317,7 +340,7 @@ class ControlModel:
         self.pending_walks = []
 
     def _valid(self, walk, entry):
-        if entry.modulation != 0:
+        if entry.modulation == MOD_RESERVED:
             return False
         if entry.length < LEN_MIN or entry.length > LEN_MAX:
             return False
@@ -441,13 +464,63 @@ class ControlModel:
 
     # PACKETS
     def packets(self):
-        """Detected bursts in order of burst end.
-
-        QPSK never fails a reservation: 64 contexts of at most 8 pages hold 512 of the 1,024.
-        """
+        """Detected bursts in order of burst end, dropped ones included."""
         detected = [r for r in self.records if r.status == DETECTED]
         detected.sort(key=lambda r: (r.measurement["end_tick"], r.frame, r.index))
         return detected
+
+    # SOFT-BIT RESERVATIONS
+    def hold_reservations(self, release, resume):
+        """Dropped flags while the soft-bit sink is held low from cycle 0 up to release.
+
+        No packet leaves while the sink is held, so no page comes back and reservations fail in
+        the order the arm stage takes the entries once the free pages run out. From release on
+        the reader gives pages back at its own pace, so no entry may be armed between release and
+        resume, by which time every queued packet must have left. A missed burst returns its
+        pages at a time the specification leaves open, and so does an aborted burst whose
+        reservation would fail, and neither may be armed before release.
+        """
+        free = OUT_PAGES
+        armed = sorted((r for r in self.records if r.take_cycle is not None and r.ctx_taken),
+                       key=lambda r: r.take_cycle)
+        for record in armed:
+            assert not release <= record.take_cycle < resume, \
+                "frame %d index %d armed while pages return" % (record.frame, record.index)
+            if record.take_cycle >= resume:
+                continue
+            need = pages_of(record.entry)
+            assert record.status != MISSED, "frame %d index %d missed while the sink is held" % (
+                record.frame, record.index)
+            assert not (record.status == ABORTED and need > free), \
+                "frame %d index %d aborted with a failing reservation" % (record.frame, record.index)
+            if need <= free:
+                free -= need
+            else:
+                record.dropped = 1
+        return free
+
+    def reservation_peak(self, cycles_per_beat):
+        """Most pages that can be reserved at once with a sink that keeps up, for the no-drop check.
+
+        A packet is taken as complete at its context's release, later than its last LLR, and the
+        reader as sending one beat every cycles_per_beat cycles in order of completion, so each
+        reservation is held at least as long as it is in the block.
+        """
+        armed = [r for r in self.records if r.ctx_taken and r.status in (DETECTED, MISSED)]
+        events = []
+        reader = 0
+        for record in sorted(armed, key=lambda r: r.drain_cycle):
+            if record.status == DETECTED:
+                reader = max(reader, record.drain_cycle) + cycles_per_beat * beats_of(record.entry)
+                end = reader
+            else:
+                end = record.drain_cycle
+            events += [(record.take_cycle, pages_of(record.entry)), (end + 1, -pages_of(record.entry))]
+        peak = held = 0
+        for _, pages in sorted(events, key=lambda e: (e[0], e[1])):
+            held += pages
+            peak = max(peak, held)
+        return peak
 
 
 def run(actions, detector=None, end_cycle=None):

@@ -65,6 +65,52 @@ def qpsk_symbols(bits):
     return ((1 - 2 * bits[:, 0]) + 1j * (1 - 2 * bits[:, 1])) / np.sqrt(2)
 
 
+# MODULATIONS
+QPSK, PSK8, QAM16 = range(3)
+BITS_PER_SYMBOL = (2, 3, 4)
+MODULATION_NAMES = ("QPSK", "8PSK", "16QAM")
+
+
+def bits_per_symbol(modulation):
+    return BITS_PER_SYMBOL[modulation]
+
+
+def psk8_symbols(bits):
+    """8PSK at pi/8 + k pi/4; b0 and b1 set the signs, b2 puts the larger magnitude on the quadrature rail."""
+    bits = np.asarray(bits).reshape(-1, 3)
+    near, far = np.cos(np.pi / 8), np.sin(np.pi / 8)
+    u = np.where(bits[:, 2] == 1, far, near)
+    v = np.where(bits[:, 2] == 1, near, far)
+    return (1 - 2 * bits[:, 0]) * u + 1j * (1 - 2 * bits[:, 1]) * v
+
+
+def qam16_symbols(bits):
+    """16QAM on (a + j c) / sqrt(10); b0 and b1 set the signs, b2 and b3 pick magnitude 3."""
+    bits = np.asarray(bits).reshape(-1, 4)
+    a = (1 - 2 * bits[:, 0]) * (1 + 2 * bits[:, 2])
+    c = (1 - 2 * bits[:, 1]) * (1 + 2 * bits[:, 3])
+    return (a + 1j * c) / np.sqrt(10)
+
+
+def data_symbols(bits, modulation=QPSK):
+    """Symbol i takes bits m i to m i + m - 1 as its b0 to b(m-1)."""
+    return (qpsk_symbols, psk8_symbols, qam16_symbols)[modulation](bits)
+
+
+def constellation(modulation):
+    """Every point of a modulation with its label bits, point k labelled by the bits of k."""
+    m = bits_per_symbol(modulation)
+    labels = (np.arange(1 << m)[:, None] >> np.arange(m)) & 1
+    return data_symbols(labels.reshape(-1), modulation), labels
+
+
+def hard_bits(symbols, modulation=QPSK):
+    """Label bits of the nearest point of each symbol, m per symbol in order."""
+    points, labels = constellation(modulation)
+    nearest = np.argmin(np.abs(np.asarray(symbols)[:, None] - points[None, :]), axis=1)
+    return labels[nearest].reshape(-1)
+
+
 @dataclass
 class Burst:
     """One transmitted burst; ticks and frequencies on the case timebase."""
@@ -79,6 +125,7 @@ class Burst:
     bits: np.ndarray = None
     preamble: int = PREAMBLE_DEFAULT
     tags: dict = field(default_factory=dict)
+    modulation: int = QPSK
 
     def planned_frequency(self):
         centre = self.bin if self.bin < 16 else self.bin - 32
@@ -88,7 +135,7 @@ class Burst:
         return self.planned_frequency() + self.freq_error
 
     def symbols(self):
-        return np.concatenate([preamble_symbols(self.preamble), qpsk_symbols(self.bits)])
+        return np.concatenate([preamble_symbols(self.preamble), data_symbols(self.bits, self.modulation)])
 
     def end_tick(self):
         return self.arrival + (self.length - 1) * symbol_ticks(self.rate)

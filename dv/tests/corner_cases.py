@@ -54,12 +54,12 @@ REC_FIFO = 512
 WIDE_FRAC = 8  # fraction bits of adc_wide.hex
 
 
-def pages_of(length, bits=2):
-    return control.ceil_div(length * bits, LLRS_PER_WORD * WORDS_PER_PAGE)
+def pages_of(length, modulation=0):
+    return control.pages_of(entry(0, 0, length, 0, modulation=modulation))
 
 
-def beats_of(length, bits=2):
-    return 1 + control.ceil_div((length - control.PREAMBLE_LEN) * bits, LLRS_PER_WORD)
+def beats_of(length, modulation=0):
+    return control.beats_of(entry(0, 0, length, 0, modulation=modulation))
 
 
 def walk_cycle(case, frame_start, tick):
@@ -107,41 +107,18 @@ class CornerCase(generate.Case):
         self.expect_lines.append((int(first), int(last), text))
 
     # SOFT-BIT RESERVATIONS
+    def check_reservations(self, model):
+        if self.hold_release is None:
+            super().check_reservations(model)
+            return
+        model.hold_reservations(*self.drop_after)
+
     def run_phases(self):
         model, records, packets, all_bursts = super().run_phases()
-        if self.hold_release is None:
-            return model, records, packets, all_bursts
-
-        # No packet leaves while the sink is held, so pages only return after the release. Pages a
-        # burst leaves unused may come back once it completes, which the specification leaves open,
-        # so a case that drops bursts uses lengths whose packets fill their pages.
-        free = control.OUT_PAGES
-        dropped = set()
-        for record in sorted(model.records, key=lambda r: -1 if r.take_cycle is None else r.take_cycle):
-            if record.status not in (control.DETECTED, control.MISSED, control.ABORTED):
-                continue
-            if record.status == control.MISSED:
-                raise AssertionError("a missed burst returns pages at a time the specification leaves open")
-            if record.status == control.ABORTED and pages_of(record.entry.length) > free:
-                raise AssertionError("the dropped flag of an aborted burst is left open by the specification")
-            first, last = self.drop_after
-            assert not first <= record.take_cycle < last, "entry armed while pages return"
-            if record.take_cycle >= last:
-                continue
-            need = pages_of(record.entry.length)
-            if need <= free:
-                free -= need
-            else:
-                dropped.add((record.frame, record.index))
-                record.dropped = 1
+        dropped = {(r.frame, r.index) for r in model.records if r.dropped}
         for record in model.records:
             if (record.frame, record.index) in dropped and record.status == control.DETECTED:
                 self.cut_packets.append((record.measurement["end_tick"] / 2, record.frame, record.index))
-        if dropped:
-            for record in model.records:
-                if record.status in (control.DETECTED, control.ABORTED):
-                    filled = control.ceil_div(beats_of(record.entry.length), WORDS_PER_PAGE)
-                    assert filled == pages_of(record.entry.length), "a packet leaves a reserved page unused"
         packets = [p for p in packets if (p.frame, p.index) not in dropped]
         return model, records, packets, all_bursts
 
@@ -547,24 +524,28 @@ def case_drops_backpressure():
 
 
 def case_drops_pages():
-    """Pages reserved at arming for the whole burst, preamble included, read while the sink is held.
+    """Pages reserved at arming for the payload's LLRs, read while the sink is held.
 
-    A 513-symbol burst needs 1,026 LLRs and so two pages, where its payload alone would fit one.
-    The read comes once all four are armed and before the first ends, because the specification
-    does not say whether pages a burst leaves unused come back when it completes.
+    Each modulation has a burst whose LLRs fill exactly one page and one a symbol longer that
+    needs two. The read comes once all six are armed and before the first ends, while no packet
+    can leave.
     """
     case = CornerCase("drops_pages", seed=3700, guard=64, noise_rms=55.0)
     case.write(REG_GUARD, case.guard)
-    entries = [entry(3000 + 200 * k, 3, 513, 4 + 7 * k, offset_word(0.2e6 * (k - 2))) for k in range(4)]
+    one_page = {0: 576, 1: 405, 2: 320}  # 1,024, 1,023 and 1,024 LLRs
+    layout = [(modulation, length + extra) for modulation, length in one_page.items() for extra in (0, 1)]
+    entries = [entry(3000 + 200 * k, 3, length, 4 + 5 * k, offset_word(0.2e6 * (k - 2)), modulation=modulation)
+               for k, (modulation, length) in enumerate(layout)]
+    assert [control.pages_of(e) for e in entries] == [1, 2] * 3, "drops_pages: page boundaries"
     case.load_plan(entries)
     case.strobe()
     frame_start = case.frame_start(1)
     for k, e in enumerate(entries):
-        case.burst(1, k, e, timing=0.1 * (k - 2), freq=0.01 * (k - 2))
+        case.burst(1, k, e, esn0=18.0, timing=0.1 * (k - 2), freq=0.01 * (k - 2))
     armed = arm_cycle(case, frame_start, entries[-1]) + 100
-    assert 2 * armed + 2000 < case.bursts[(1, 0)].end_tick()
+    assert 2 * armed + 2000 < min(b.end_tick() for b in case.bursts.values())
     release = armed + 400
-    case.read(REG_OUT_FREE_PAGES, control.OUT_PAGES - sum(pages_of(e.length) for e in entries), cycle=armed)
+    case.read(REG_OUT_FREE_PAGES, control.OUT_PAGES - sum(control.pages_of(e) for e in entries), cycle=armed)
     case.hold_release = release
     case.drop_after = (release, release)
     case.packet_order = "free"

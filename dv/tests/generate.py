@@ -61,6 +61,10 @@ ACCURACY_RATIO = 1.25
 HISTORY_OUTPUTS = 200  # matched-filter outputs of edge_history_2m written for the judge
 RECORD_FIELDS = ("arrival", "freq_error", "power", "esn0")
 
+# Cycles per soft-bit beat that the no-drop check allows the reader for each sink, well above the
+# sink's own mean, because a stream read may also wait for a buffer write.
+SINK_CYCLES_PER_BEAT = {"always": 2, "random": 4, "stalls": 24}
+
 
 class Case:
     def __init__(self, name, seed, guard=512, noise_rms=150.0, sink="always"):
@@ -133,16 +137,19 @@ class Case:
         return 2 * self.strobes[frame - 1] + control.FRAME_LEAD
 
     # BURSTS
-    def burst(self, frame, index, entry, esn0=15.0, timing=0.0, freq=0.0, amplitude=None):
-        """A QPSK burst for plan entry index of frame; timing in symbols, freq in symbol rates."""
+    def burst(self, frame, index, entry, esn0=15.0, timing=0.0, freq=0.0, amplitude=None, modulation=None):
+        """A burst in the entry's modulation for plan entry index of frame; timing in symbols, freq in
+        symbol rates. modulation sends another one than the entry plans."""
         period = waveform.symbol_ticks(entry.rate)
         if amplitude is None:
             amplitude = waveform.amplitude_for_esn0(esn0, entry.rate, self.noise_rms)
-        bits = self.rng.integers(0, 2, 2 * (entry.length - control.PREAMBLE_LEN))
+        if modulation is None:
+            modulation = entry.modulation
+        bits = self.rng.integers(0, 2, waveform.bits_per_symbol(modulation) * (entry.length - control.PREAMBLE_LEN))
         burst = Burst(bin=entry.bin, offset=entry.offset, rate=entry.rate, length=entry.length,
                       arrival=self.frame_start(frame) + entry.tick + timing * period,
                       amplitude=amplitude, freq_error=freq * waveform.symbol_rate(entry.rate),
-                      phase=self.rng.uniform(0, 2 * np.pi), bits=bits)
+                      phase=self.rng.uniform(0, 2 * np.pi), bits=bits, modulation=modulation)
         self.bursts[(frame, index)] = burst
         return burst
 
@@ -182,6 +189,11 @@ class Case:
             esn0 = max(esn0, 16 * (SIGMAS * spread + ESN0_ALLOWANCE))
         return [math.ceil(v) for v in (arrival, freq, power, esn0)]
 
+    def check_reservations(self, model):
+        """No reservation may fail where the case expects complete packets."""
+        peak = model.reservation_peak(SINK_CYCLES_PER_BEAT[self.sink])
+        assert peak <= control.OUT_PAGES, "%s: up to %d soft-bit pages reserved at once" % (self.name, peak)
+
     def run_phases(self):
         """Control model of every stretch between hardware resets, with the records that leave."""
         records, packets, all_bursts = [], [], []
@@ -190,6 +202,7 @@ class Case:
             model = control.run([a for a in actions if a[1] != "reset"],
                                 lambda record, bursts=bursts: self.detector(record, bursts))
             assert not model.slverr, "host writes refused: %s" % model.slverr
+            self.check_reservations(model)
             stretch_records = model.departures()
             stretch_packets = model.packets()
             all_bursts += list(bursts.values())
@@ -215,6 +228,10 @@ class Case:
         last = max(r.departure for r in records) if records else max(self.strobes)
 
         # descriptor-only packets of bursts cut by the datapath reset, in order of completion
+        for r in packets:
+            assert len(r.measurement["burst"].bits) == control.llr_count(r.entry), \
+                "%s: frame %d index %d sends %d bits for %d LLRs" % (
+                    self.name, r.frame, r.index, len(r.measurement["burst"].bits), control.llr_count(r.entry))
         listed = [(r.measurement["end_tick"], r.frame, r.index, len(r.measurement["burst"].bits), 0,
                    r.measurement["burst"].bits) for r in packets]
         for cycle, frame, index in self.cut_packets:
@@ -321,19 +338,23 @@ class Case:
     def write_symbols(self, out_dir, packets, estimates):
         """Transmitted data symbols of every expected packet, and the model's squared symbol errors.
 
-        A symbol is written as one digit, bit 0 of the pair plus twice bit 1.
+        A symbol is written as one hexadecimal digit whose bit k is its label bit bk. Lines of
+        8PSK and 16QAM bursts carry the modulation code as a fifth field.
         """
         with open(os.path.join(out_dir, "symbols.txt"), "w") as f:
             for r in packets:
-                pairs = np.asarray(r.measurement["burst"].bits).reshape(-1, 2)
-                digits = "".join(str(int(a) + 2 * int(b)) for a, b in pairs)
-                f.write("%d %d %d %s\n" % (r.frame, r.index, len(pairs), digits))
+                burst = r.measurement["burst"]
+                m = waveform.bits_per_symbol(burst.modulation)
+                labels = np.asarray(burst.bits).reshape(-1, m) @ (1 << np.arange(m))
+                digits = "".join("%x" % int(label) for label in labels)
+                suffix = "" if burst.modulation == waveform.QPSK else " %d" % burst.modulation
+                f.write("%d %d %d %s%s\n" % (r.frame, r.index, len(labels), digits, suffix))
         with open(os.path.join(out_dir, "model_mer.txt"), "w") as f:
             for r in packets:
                 result = estimates.get((r.frame, r.index))
                 if result is None or "symbols" not in result:
                     continue
-                sent = waveform.qpsk_symbols(r.measurement["burst"].bits)
+                sent = r.measurement["burst"].symbols()[control.PREAMBLE_LEN:]
                 error = float(np.sum(np.abs(result["symbols"] - sent) ** 2))
                 f.write("%d %d %d %.6f\n" % (r.frame, r.index, len(sent), error))
 
@@ -461,7 +482,10 @@ def case_swap():
 
 
 def case_rejects():
-    """Invalid entries, the late boundary and out-of-order ticks, with precedence."""
+    """Invalid entries, the late boundary and out-of-order ticks, with precedence.
+
+    Modulation code 3 is invalid, also on the late boundary, while a 16QAM entry is armed.
+    """
     case = Case("rejects", seed=400, guard=256)
     case.write(REG_GUARD, case.guard)
     guard = case.guard
@@ -480,10 +504,10 @@ def case_rejects():
         entry(tick_a, 0, 128, 2),
         entry(to_tick(open_b), 3, 128, 3),
         entry(to_tick(open_c), 3, 128, 4),
-        entry(to_tick(open_d), 3, 128, 5, modulation=1),
+        entry(to_tick(open_d), 3, 128, 5, modulation=3),
         entry(6000, 3, 127, 6),
         entry(6000, 3, 4097, 7),
-        entry(6000, 3, 128, 8, modulation=2),
+        entry(6000, 1, 160, 8, offset_word(-0.5e6), modulation=2),
         entry(6000, 3, 128, 9, modulation=3),
         entry(guard - 2, 3, 128, 10),
         entry(guard, 3, 128, 11),
@@ -492,6 +516,7 @@ def case_rejects():
     ]
     case.load_plan(entries)
     case.strobe(strobe)
+    case.burst(1, 6, entries[6], esn0=23.0, timing=0.2, freq=-0.02)
     case.burst(1, 11, entries[11], timing=-0.3, freq=0.03)
     return case
 
