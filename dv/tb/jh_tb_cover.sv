@@ -46,6 +46,8 @@ module jh_tb_cover
     COVER_PACKET_FULL_LAST,
     COVER_PACKET_STALLED_INSIDE,
     COVER_PACKETS_BACK_TO_BACK,
+    COVER_PACKET_8PSK,
+    COVER_PACKET_16QAM,
     COVER_WRITE_SLVERR,
     COVER_READ_SLVERR,
     COVER_ADDRESS_BEFORE_DATA,
@@ -72,6 +74,8 @@ module jh_tb_cover
       "packet full last beat",
       "packet stalled inside",
       "packets back to back",
+      "packet 8PSK",
+      "packet 16QAM",
       "write slverr",
       "read slverr",
       "write address before data",
@@ -83,6 +87,7 @@ module jh_tb_cover
 
   int unsigned hits[COVER_COUNT];
   jh_record_t record;
+  jh_descriptor_t descriptor;
   logic rec_fire;
   logic llr_fire;
   logic rec_fire_q;
@@ -92,7 +97,8 @@ module jh_tb_cover
   logic w_taken_q;
   logic [GAIN_W-1:0] gain_q;
 
-  assign record   = jh_record_t'(rec_tdata);
+  assign record = jh_record_t'(rec_tdata);
+  assign descriptor = jh_descriptor_t'(llr_tdata);
   assign rec_fire = rec_tvalid && rec_tready;
   assign llr_fire = llr_tvalid && llr_tready;
 
@@ -120,6 +126,10 @@ module jh_tb_cover
       if (llr_fire && llr_tlast && !llr_tuser && llr_tkeep == '1) hits[COVER_PACKET_FULL_LAST]++;
       if (llr_tvalid && !llr_tready && in_packet_q) hits[COVER_PACKET_STALLED_INSIDE]++;
       if (llr_fire && llr_tuser && llr_last_fire_q) hits[COVER_PACKETS_BACK_TO_BACK]++;
+      if (llr_fire && llr_tuser && !descriptor.dropped && descriptor.modulation == MOD_8PSK)
+        hits[COVER_PACKET_8PSK]++;
+      if (llr_fire && llr_tuser && !descriptor.dropped && descriptor.modulation == MOD_16QAM)
+        hits[COVER_PACKET_16QAM]++;
 
       if (bvalid && bready && bresp == 2'b10) hits[COVER_WRITE_SLVERR]++;
       if (rvalid && rready && rresp == 2'b10) hits[COVER_READ_SLVERR]++;

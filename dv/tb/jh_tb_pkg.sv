@@ -601,6 +601,7 @@ package jh_tb_pkg;
     jh_descriptor_t descriptor;
     logic [LLR_W-1:0] llrs[$];
     int beats = 0;
+    logic [AXIS_KEEP_W-1:0] last_keep;
     longint packet_start = 0;
 
     // Received records and packets, for the measurement scripts
@@ -793,6 +794,7 @@ package jh_tb_pkg;
           return;
         end
         beats++;
+        last_keep = keep;
         for (int i = 0; i < LLR_PER_BEAT; i++) begin
           if (keep[i]) begin
             logic [7:0] byte_value = data[8*i+:8];
@@ -875,6 +877,13 @@ package jh_tb_pkg;
         tb_fail($sformatf(
                 "cycle %0d: packet has %0d LLR beats for %0d LLRs", now, beats, descriptor.llr_count
                 ));
+      // An 8PSK packet's last beat may end inside a symbol, so tkeep follows the LLR count alone.
+      if (descriptor.llr_count != 0 && beats == expected_beats &&
+          last_keep != AXIS_KEEP_W'((17'(1) << ((descriptor.llr_count - 1) % LLR_PER_BEAT + 1)) - 1))
+        tb_fail(
+            $sformatf(
+            "cycle %0d: last beat tkeep 0x%04h for %0d LLRs", now, last_keep, descriptor.llr_count
+            ));
       if (descriptor.dropped && descriptor.llr_count != 0)
         tb_fail($sformatf("cycle %0d: dropped packet with llr_count %0d", now, descriptor.llr_count
                 ));

@@ -986,6 +986,8 @@ REG_TBG_LEVEL = 0x0158
 REG_TBG_BITS = 0x0160
 REG_TBG_ERRORS = 0x0164
 TBG_START = 1 << 0
+TBG_REJECTED = 1 << 3
+TBG_FIXED = 1 << 31
 TBG_SENT = 1 << 2
 TBG_CHECKED = 1 << 6
 IRQ_TBG_CHECKED = 1 << 5
@@ -1030,17 +1032,17 @@ class TbgCase(CornerCase):
         return [arrival + math.ceil(slack), freq, power, esn0]
 
     def generated_burst(self, frame, index, plan_entry, timing, offset, level, start_cycle):
-        """The generator's burst for a plan entry, started from the host; returns the writes' end."""
+        """The generator's burst for a plan entry in its modulation, started from the host."""
         period = waveform.symbol_ticks(plan_entry.rate)
         arrival = self.frame_start(frame) + plan_entry.tick + timing * period
         start = int(round(arrival)) + TIMEBASE_AT_CYCLE_0
         burst = waveform.Burst(bin=plan_entry.bin, offset=offset, rate=plan_entry.rate, length=plan_entry.length,
                                arrival=int(round(arrival)), amplitude=level * math.sqrt(2) / TBG_PULSE_PEAK,
                                freq_error=(offset - plan_entry.offset) * waveform.F_BIN / 2 ** 32,
-                               bits=prbs_bits(2 * (plan_entry.length - control.PREAMBLE_LEN)),
-                               tags={"generated": True})
+                               bits=prbs_bits(control.llr_count(plan_entry)), tags={"generated": True},
+                               modulation=plan_entry.modulation)
         self.bursts[(frame, index)] = burst
-        fmt = plan_entry.length | (plan_entry.rate << 16) | (plan_entry.bin << 24)
+        fmt = tbg_format(plan_entry)
         self.write(REG_TBG_FORMAT, fmt, cycle=start_cycle)
         self.write(REG_TBG_OFFSET, offset)
         self.write(REG_TBG_LEVEL, level)
@@ -1049,6 +1051,11 @@ class TbgCase(CornerCase):
         self.write(REG_TBG_CTRL, TBG_START)
         assert 2 * self.cursor + TIMEBASE_AT_CYCLE_0 < start - 6 * period - 4000, "generator started too late"
         return burst
+
+
+def tbg_format(plan_entry, fixed=False):
+    return (plan_entry.length | (plan_entry.rate << 16) | (plan_entry.modulation << 20) | (plan_entry.bin << 24)
+            | (TBG_FIXED if fixed else 0))
 
 
 def tbg_status_after(record_ctx):
@@ -1083,7 +1090,7 @@ def case_tbg_clean(neighbours=False):
     # the checker's counts once the generated burst's record has left
     model = control.run(case.actions, case.detector)
     record = next(r for r in model.departures() if r.index == index)
-    case.read(REG_TBG_BITS, 2 * (generated.length - control.PREAMBLE_LEN), cycle=record.departure + 500)
+    case.read(REG_TBG_BITS, control.llr_count(generated), cycle=record.departure + 500)
     case.read(REG_TBG_ERRORS, 0)
     case.read(REG_TBG_STATUS, tbg_status_after(record.ctx))
     case.closing_reads[REG_IRQ_STATUS] = IRQ_FRAME | IRQ_TBG_CHECKED
@@ -1096,6 +1103,7 @@ REG_REFRESH_PERIOD = 0x0100
 REG_REFRESH_FIXES = 0x0104
 REG_REFRESH_LAST = 0x010C
 IRQ_REFRESH = 1 << 4
+REFRESH_ENTRIES = 35  # visits of a refresh pass
 
 
 def case_host_refresh():
@@ -1128,7 +1136,7 @@ def case_host_refresh():
     case.expect(upset, upset, "upset %x" % wrong)
     case.read(REG_GUARD, wrong, cycle=upset + 100)
     case.write(REG_REFRESH_PERIOD, period, cycle=restart)
-    restored = restart + period + 2 * 21 + 64
+    restored = restart + period + 2 * REFRESH_ENTRIES + 64
     case.read(REG_GUARD, case.guard, cycle=restored)
     case.read(REG_REFRESH_FIXES, 1)
     case.read(REG_REFRESH_LAST, REG_GUARD)

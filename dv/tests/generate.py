@@ -1663,6 +1663,7 @@ GENERATED += ["symbol_floor"]
 
 import corner_cases  # noqa: E402,F401  adds its own cases to both lists
 import host_cases  # noqa: E402,F401  adds its own cases to both lists
+import modulation_cases  # noqa: E402,F401  adds its own cases to both lists
 
 
 def summary(name, model):

@@ -1,4 +1,6 @@
 import math
+import os
+import re
 import sys
 
 import numpy as np
@@ -17,10 +19,8 @@ REG_TIME_LO = generate.REG_TIME_LO
 REG_TIME_HI = generate.REG_TIME_HI
 REG_STROBE_TIME_LO = 0x0028
 REG_STROBE_TIME_HI = 0x002C
-REG_LOOP_STAGE_SYMBOLS = 0x00AC
 REG_TBG_PATTERN = 0x015C
 REG_TBG_FLIP = 0x0168
-TBG_FIXED = 1 << 31
 TICK_MOD = 1 << 48
 
 
@@ -98,7 +98,7 @@ class TbgFlipCase(corner_cases.TbgCase):
 
     def flipped_burst(self, frame, index, plan_entry, timing, offset, level, pattern, flip):
         """Burst as sent, with payload d_n = b_n XOR f_n; returns the checker's bits and errors."""
-        count = 2 * (plan_entry.length - control.PREAMBLE_LEN)
+        count = control.llr_count(plan_entry)
         n = np.arange(count)
         if pattern is None:
             payload = corner_cases.prbs_bits(count)
@@ -113,15 +113,13 @@ class TbgFlipCase(corner_cases.TbgCase):
                                arrival=int(round(arrival)),
                                amplitude=level * math.sqrt(2) / corner_cases.TBG_PULSE_PEAK,
                                freq_error=(offset - plan_entry.offset) * waveform.F_BIN / 2 ** 32,
-                               bits=sent, tags={"generated": True})
+                               bits=sent, tags={"generated": True}, modulation=plan_entry.modulation)
         self.bursts[(frame, index)] = burst
         return burst, count, errors
 
     def start(self, burst, plan_entry, pattern, flip, start_cycle):
         start = burst.arrival + corner_cases.TIMEBASE_AT_CYCLE_0
-        fmt = plan_entry.length | (plan_entry.rate << 16) | (plan_entry.bin << 24)
-        if pattern is not None:
-            fmt |= TBG_FIXED
+        fmt = corner_cases.tbg_format(plan_entry, fixed=pattern is not None)
         self.write(REG_TBG_FLIP, flip, cycle=start_cycle)
         self.write(REG_TBG_PATTERN, pattern or 0)
         self.write(corner_cases.REG_TBG_FORMAT, fmt)
@@ -181,43 +179,146 @@ def case_tbg_errors():
     return case
 
 
-# LOOP STAGE ORDER
-def stage_word(first, second):
-    return first | (second << 16)
+# TEST BURST GENERATOR MODULATIONS
+def case_tbg_modulations():
+    """Generated 8PSK and 16QAM bursts with known bit errors, and a START refused for modulation code 3.
 
-
-def case_host_stage_order():
-    """LOOP_STAGE_SYMBOLS writes that put stage 2 before stage 1 are refused and leave the loops' stages."""
-    case = corner_cases.CornerCase("host_stage_order", seed=4800, guard=256)
+    Payloads of 219, 544, 408, 292, 256 and 192 bits end inside a payload word and on a word boundary.
+    """
+    case = TbgFlipCase("tbg_modulations", seed=4900, guard=256, noise_rms=0.0)
+    case.level = 300
     case.write(REG_GUARD, case.guard)
-    kept = (16, 96)
-    case.write(REG_LOOP_STAGE_SYMBOLS, stage_word(*kept))
-    case.model_settings = generate.receiver.Settings(stage_symbols=kept)
+    pattern = 0x5AC3F069
+    # (fixed pattern or None for the PRBS, length, TBG_FLIP, rate, modulation)
+    plan = [(None, 137, 0x00000001, 3, 1), (pattern, 200, 0x81000410, 2, 2), (None, 200, 0xFFFF0003, 1, 1),
+            (pattern, 137, 0x80020001, 0, 2), (None, 128, 0x00008000, 3, 2), (pattern, 128, 0x070000E0, 1, 1)]
+    entries = []
+    tick = 6000
+    for k, (_, length, _, rate, modulation) in enumerate(plan):
+        entries.append(entry(tick, rate, length, 3 + 5 * k, offset_word(0.25e6 * (k - 2)), modulation=modulation))
+        tick += control.burst_ticks_ceil(length, rate) + 2 * case.guard + 2 * control.REPORT_LATENCY + 9000
+    case.load_plan(entries)
+    strobe = case.strobe()
 
-    # refused before the plan is loaded; the read comes from the loops' operational copy
-    case.response_write(REG_LOOP_STAGE_SYMBOLS, stage_word(96, 16), "slverr")
-    case.response_write(REG_LOOP_STAGE_SYMBOLS, stage_word(0xFFF, 0x800), "slverr")
-    case.response_read(REG_LOOP_STAGE_SYMBOLS, stage_word(*kept), "okay")
+    flipped = []
+    for k, (fixed, _, flip, rate, _) in enumerate(plan):
+        e = entries[k]
+        offset = e.offset + offset_word(0.01 * waveform.symbol_rate(rate))
+        flipped.append(case.flipped_burst(1, k, e, timing=0.1 * (k % 3) - 0.1, offset=offset, level=case.level,
+                                          pattern=fixed, flip=flip))
+    departures = {r.index: r for r in control.run(case.actions, case.detector).departures()}
 
-    # 192 and 96 data symbols, so each burst passes through all three stages
-    entries = [entry(3000, 3, 256, 11, offset_word(0.3e6)), entry(20000, 2, 160, 23, offset_word(-0.4e6))]
+    start_cycle = strobe + 16
+    for k, (fixed, _, flip, _, _) in enumerate(plan):
+        burst, bits, errors = flipped[k]
+        assert bits == waveform.bits_per_symbol(entries[k].modulation) * (entries[k].length - control.PREAMBLE_LEN)
+        case.start(burst, entries[k], fixed, flip, start_cycle)
+        record = departures[k]
+        assert record.status == control.DETECTED
+        case.read(corner_cases.REG_TBG_BITS, bits, cycle=record.departure + 500)
+        case.read(corner_cases.REG_TBG_ERRORS, errors)
+        case.read(corner_cases.REG_TBG_STATUS, corner_cases.tbg_status_after(record.ctx))
+        start_cycle = case.cursor + AXI_SPACING
+
+    # A refused START clears the counts and the status bits 2 to 7, sets REJECTED and arms nothing.
+    last_ctx = departures[len(plan) - 1].ctx
+    refused = entry(0, 3, 200, 9, modulation=control.MOD_RESERVED)
+    case.write(corner_cases.REG_TBG_FORMAT, corner_cases.tbg_format(refused), cycle=start_cycle)
+    case.write(corner_cases.REG_TBG_START_LO, 2 * case.cursor + 200000)
+    case.write(corner_cases.REG_TBG_START_HI, 0)
+    case.write(corner_cases.REG_TBG_CTRL, corner_cases.TBG_START)
+    case.read(corner_cases.REG_TBG_STATUS, corner_cases.TBG_REJECTED | (last_ctx << 8))
+    case.read(corner_cases.REG_TBG_BITS, 0)
+    case.read(corner_cases.REG_TBG_ERRORS, 0)
+    case.read(corner_cases.REG_TBG_STATUS, corner_cases.TBG_REJECTED | (last_ctx << 8), cycle=case.cursor + 2000)
+    case.closing_reads[corner_cases.REG_IRQ_STATUS] = generate.IRQ_FRAME | corner_cases.IRQ_TBG_CHECKED
+
+    # Es/N0 of a burst on a silent input is set by the arithmetic alone.
+    case.unchecked = {"esn0"}
+    case.model_results = False
+    return case
+
+
+# LOOP GAINS TABLE
+REG_LOOP_GAINS = 0x0180
+LOOP_GAIN_ROWS = 18
+LOOP_GAIN_FIELDS = 0x1F1F1F1F
+REMOVED_LOOP_REGISTERS = [0x00A0, 0x00A4, 0x00A8, 0x00AC]  # the stage registers of the first release
+
+
+def loop_gains_row(modulation, length):
+    return 6 * modulation + length.bit_length() - 1 - 7
+
+
+def loop_gains_reset():
+    """Reset rows of LOOP_GAINS from the table of the interface specification, row r at index r."""
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "doc", "interface.rst")
+    with open(path) as f:
+        text = f.read()
+    table = text[text.index("The reset values of ``LOOP_GAINS``"):]
+    rows = re.findall(r"\* - (\d+) \(.*?\)\n\s+- (0x[0-9A-Fa-f]+)\n\s+- (0x[0-9A-Fa-f]+)\n\s+- (0x[0-9A-Fa-f]+)",
+                      table)
+    assert [int(row[0]) for row in rows[:6]] == list(range(7, 13)), "LOOP_GAINS reset table unreadable"
+    return [int(rows[c][1 + modulation], 16) for modulation in range(3) for c in range(6)]
+
+
+def case_host_loop_gains():
+    """LOOP_GAINS rows read back and taken at arming.
+
+    Every row reads its reset value, then a pattern with its reserved bits set, and the stage
+    registers of the first release are gone. The row of a 16QAM burst in flight is then written
+    with every shift zero, gains far past stable, which must not touch that burst, and restored
+    before a second burst of the same row is armed.
+    """
+    case = corner_cases.CornerCase("host_loop_gains", seed=4800, guard=256)
+    case.write(REG_GUARD, case.guard)
+    reset = loop_gains_reset()
+    for row in range(LOOP_GAIN_ROWS):
+        case.read(REG_LOOP_GAINS + 4 * row, reset[row])
+    patterns = [(0x01030507 * (row + 1)) ^ 0xE0E0E0E0 for row in range(LOOP_GAIN_ROWS)]
+    for row, value in enumerate(patterns):
+        case.write(REG_LOOP_GAINS + 4 * row, value)
+    for row, value in enumerate(patterns):
+        case.read(REG_LOOP_GAINS + 4 * row, value & LOOP_GAIN_FIELDS)
+    for addr in REMOVED_LOOP_REGISTERS + [REG_LOOP_GAINS - 4, REG_LOOP_GAINS + 4 * LOOP_GAIN_ROWS]:
+        case.response_write(addr, 0x0A0A0A0A, "slverr")
+        case.response_read(addr, 0, "slverr")
+    for row in range(LOOP_GAIN_ROWS):
+        case.write(REG_LOOP_GAINS + 4 * row, reset[row])
+
+    rate = 3
+    period = waveform.symbol_ticks(rate)
+    first = entry(3000, rate, 512, 11, offset_word(0.3e6), modulation=2)
+    other = entry(5000, 2, 400, 23, offset_word(-0.4e6), modulation=1)
+    second = entry(40000, rate, 512, 11, offset_word(0.3e6), modulation=2)
+    entries = [first, other, second]
     case.load_plan(entries)
     case.strobe()
-    case.burst(1, 0, entries[0], esn0=15.0, timing=0.2, freq=0.01)
-    case.burst(1, 1, entries[1], esn0=15.0, timing=-0.1, freq=-0.02)
+    case.burst(1, 0, first, esn0=23.0, timing=0.2, freq=0.03)
+    case.burst(1, 1, other, esn0=20.0, timing=-0.1, freq=-0.02)
+    case.burst(1, 2, second, esn0=23.0, timing=-0.2, freq=-0.03)
+    row = loop_gains_row(2, first.length)
+    assert row == loop_gains_row(2, second.length) != loop_gains_row(1, other.length)
 
-    # refused again while the first burst is in its aperture, then read back
-    open_cycle = (case.frame_start(1) + entries[0].tick - case.guard) // 2
-    case.response_write(REG_LOOP_STAGE_SYMBOLS, stage_word(17, 16), "slverr", cycle=open_cycle + 300)
-    case.response_read(REG_LOOP_STAGE_SYMBOLS, stage_word(*kept), "okay")
-    case.read(REG_LOOP_STAGE_SYMBOLS, stage_word(*kept))
+    # in stage 0 of the first burst, and restored before the second is armed
+    records = {r.index: r for r in control.run(case.actions, case.detector).records}
+    data_start = (case.frame_start(1) + first.tick + (control.PREAMBLE_LEN + 40) * period) // 2
+    assert records[0].take_cycle < data_start
+    case.write(REG_LOOP_GAINS + 4 * row, 0, cycle=int(data_start))
+    case.read(REG_LOOP_GAINS + 4 * row, 0)
+    first_end = case.bursts[(1, 0)].end_tick() // 2
+    case.write(REG_LOOP_GAINS + 4 * row, reset[row], cycle=int(first_end) + 100)
+    second_take = {r.index: r for r in control.run(case.actions, case.detector).records}[2].take_cycle
+    assert case.cursor < second_take - 100, "LOOP_GAINS restored after the second burst is armed"
+    case.model_results = False
     return case
 
 
 HOST_CASES = {
     "host_time_read": case_host_time_read,
     "tbg_errors": case_tbg_errors,
-    "host_stage_order": case_host_stage_order,
+    "tbg_modulations": case_tbg_modulations,
+    "host_loop_gains": case_host_loop_gains,
 }
 generate.CASES.update(HOST_CASES)
 generate.GENERATED.extend(HOST_CASES)
