@@ -148,8 +148,9 @@ case, because the constant of the block's own timebase cannot be observed.
    * - ``symbols.txt``, ``model_mer.txt``
      - Optional, read only by ``summarize.py``: the transmitted data
        symbols of every expected packet (``<frame> <index> <count>
-       <digits>``, one digit per symbol, bit 0 of the pair plus twice
-       bit 1), and the signal model's summed squared symbol error against
+       <digits> [<modulation>]``, one hex digit per symbol whose bit ``k``
+       is the symbol's label bit ``bk``, the modulation code given for 8PSK
+       and 16QAM alone), and the signal model's summed squared symbol error against
        them at unit symbol power (``<frame> <index> <count> <error>``).
    * - ``own_symbols.txt``
      - Optional, read only by ``summarize.py``: bursts whose Es/N0 reading
@@ -207,9 +208,10 @@ What is checked
        each accepted strobe; a frame whose commit came within 4 cycles of
        its strobe is not compared
      - host actions
-   * - ``llr_count`` equals ``(length - 64) x 2`` for QPSK, or zero when
-       dropped, and the packet holds exactly that many LLRs in
-       ``ceil(llr_count / 16)`` beats
+   * - ``llr_count`` equals ``(length - 64) x m`` (``m`` of 2, 3 and 4 for
+       QPSK, 8PSK and 16QAM), or zero when dropped, and the packet holds
+       exactly that many LLRs in ``ceil(llr_count / 16)`` beats, the last
+       with ``tkeep`` set on bytes 0 to ``(llr_count - 1) mod 16``
      - scoreboard
      - specification
    * - Every LLR byte is a sign-extended 6-bit value within plus and minus
@@ -306,6 +308,8 @@ Every run prints the count of each port-level cover point at its end
    * - a last beat with partial and with full ``tkeep``, packets back to
        back
      - rate cases and ``multibin``
+   * - a complete packet of 8PSK and of 16QAM
+     - ``mod_rates_8psk``, ``mod_rates_16qam``
    * - a packet stalled inside
      - ``rate3_sink`` and the ``_llr_random`` variants
    * - a write and a read answered SLVERR
@@ -743,6 +747,42 @@ Further planned cases:
 
 * ``closes_64``: 64 apertures closing in one cycle.
 
+Modulation cases
+^^^^^^^^^^^^^^^^
+
+The cases of 8PSK and 16QAM are generated at test time by
+``dv/tests/modulation_cases.py`` (listed in ``dv/tests/README.rst``). Their
+records are exact against the control model, every packet complete with
+every hard decision right (8PSK at Es/N0 20 dB, 16QAM at 23 dB), and every
+measurement within the usual tolerances.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - What it checks
+   * - ``mod_rates_8psk``, ``mod_rates_16qam``
+     - Every rate of one modulation at plus and minus 10% of the symbol rate
+       off the planned carrier.
+   * - ``mod_pipe_mixed``
+     - All three modulations on the eight contexts of one loops pipe at once.
+   * - ``mod_back_to_back``
+     - Back-to-back bursts on one carrier with ``GUARD`` zero, the
+       modulation changing from burst to burst.
+   * - ``mod_16qam_long``, ``throughput_long_16qam``
+     - 16QAM at 4,096 symbols, alone beside an 8PSK burst, and on all 32
+       bins back to back, where the reservations in flight fill the buffer
+       and none may fail.
+   * - ``buffer_16qam``
+     - 16QAM reservations behind a held sink fill the buffer. Failed ones
+       are dropped whole (record flag, descriptor alone with ``dropped``
+       set and ``llr_count`` zero), a smaller one that still fits is not,
+       and the dropped set is the control model's.
+   * - ``mod_invalid``
+     - Modulation code 3 is an invalid entry that takes no context, also
+       where a valid entry plans the same burst.
+
 Corner, reset and host cases
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -800,6 +840,11 @@ the case module.
        flag, descriptor-only packets in burst order, ``OUT_FREE_PAGES``
        zero while held, ``OUT_DROPPED`` 32 and the dropped interrupt bit.
        Bursts armed after the queue has drained are complete.
+   * - ``drops_pages``
+     - The soft-bit sink is held low while six 16 Msym/s bursts are armed,
+       one of each modulation whose ``(length - 64) x m`` LLRs fill exactly
+       one page (576, 405 and 320 symbols) and one a symbol longer that
+       needs two. ``OUT_FREE_PAGES`` reads 1,015 once all six are armed.
    * - ``drops_dpreset``
      - The same fill on 31 bins with a long burst on bin 31 holding its
        reservation, then ``DATAPATH_RESET`` with the sink still held. The
@@ -870,14 +915,24 @@ the case module.
        sent bits with the flips, ``TBG_BITS`` the payload bits and ``TBG_ERRORS`` the count of
        the specification's formula, which the generator also counts bit by
        bit.
-   * - ``host_stage_order``
-     - ``LOOP_STAGE_SYMBOLS`` set to stages from symbols 16 and 96, then
-       written with stage 2 before stage 1 twice before the plan is loaded
-       and once while a 16 Msym/s burst is in its aperture. Each write
-       answers SLVERR and the register, read from the loops' operational
-       copy, keeps 16 and 96. The two bursts (192 and 96 data symbols)
-       pass the records' and the hard decisions' checks, and the signal
-       model that writes ``model.txt`` runs with the kept stages.
+   * - ``tbg_modulations``
+     - Six generated bursts in turn, three 8PSK and three 16QAM, at every
+       rate, with the PRBS or a fixed ``TBG_PATTERN`` and their own
+       ``TBG_FLIP``, on payloads of 219, 544, 408, 292, 256 and 192 bits
+       (``m (N - 64)``), ending inside a payload word and on a word
+       boundary. Each record, packet and ``TBG_BITS`` and ``TBG_ERRORS`` are
+       checked as in ``tbg_errors``. A ``START`` with modulation code 3 then
+       reads ``REJECTED`` with ``TBG_BITS`` and ``TBG_ERRORS`` zero, and
+       nothing is sent.
+   * - ``host_loop_gains``
+     - The 18 ``LOOP_GAINS`` rows read their reset values from the
+       specification's table, then a pattern written with the reserved
+       bits set reads back without them. The stage registers of the first
+       release (0x00A0 to 0x00AC) and the words just outside the table
+       answer SLVERR and read zero. The row of a 16QAM burst is written
+       with every shift zero in the burst's stage 0, which must not change
+       the burst in flight (records and hard decisions), and is restored
+       before a second 16QAM burst of the same row is armed.
    * - ``tbg_no_context``
      - A generated 2 Msym/s burst checked on its entry's context, then a
        second on the same bin after that entry has closed. After the second
@@ -1098,7 +1153,10 @@ last 32. The pages read while the bursts are armed are two a burst, as
 ``drops_pages`` shows, so the block returns the page a 513-symbol packet
 leaves unused once the burst completes. The specification does not say
 when unused pages come back, so the drop cases use 600-symbol bursts, whose
-packets fill both pages.
+packets fill both pages. That was under the first release's rule, which
+reserved for the whole burst. The reservation now counts the payload's
+``(length - 64) x m`` LLRs, which a packet fills, and ``drops_pages`` checks
+the new rule at the page boundary of each modulation.
 
 The expected arrival of a generated burst assumes the timebase reads
 ``2 c + 16`` in case cycle ``c``, because it starts at zero as ``rst_n`` is
