@@ -762,7 +762,7 @@ measurement within the usual tolerances.
 
    * - Case
      - What it checks
-   * - ``mod_rates_8psk``, ``mod_rates_16qam``
+   * - ``mod_rates_qpsk``, ``mod_rates_8psk``, ``mod_rates_16qam``
      - Every rate of one modulation at plus and minus 10% of the symbol rate
        off the planned carrier.
    * - ``mod_pipe_mixed``

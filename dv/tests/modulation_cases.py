@@ -203,6 +203,7 @@ def case_mod_invalid():
 
 
 MODULATION_CASES = {
+    "mod_rates_qpsk": lambda: case_mod_rates(QPSK),
     "mod_rates_8psk": lambda: case_mod_rates(PSK8),
     "mod_rates_16qam": lambda: case_mod_rates(QAM16),
     "mod_pipe_mixed": case_mod_pipe_mixed,
