@@ -770,10 +770,10 @@ measurement within the usual tolerances.
    * - ``mod_back_to_back``
      - Back-to-back bursts on one carrier with ``GUARD`` zero, the
        modulation changing from burst to burst.
-   * - ``mod_16qam_long``, ``throughput_long_16qam``
-     - 16QAM at 4,096 symbols, alone beside an 8PSK burst, and on all 32
-       bins back to back, where the reservations in flight fill the buffer
-       and none may fail.
+   * - ``mod_16qam_long``
+     - 16QAM at 4,096 symbols beside an 8PSK burst. The full buffer of
+       reservations in flight is the 16QAM throughput case at 4,096
+       symbols of the measurement cases.
    * - ``buffer_16qam``
      - 16QAM reservations behind a held sink fill the buffer. Failed ones
        are dropped whole (record flag, descriptor alone with ``dropped``

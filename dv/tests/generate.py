@@ -780,26 +780,22 @@ def case_offset_isi():
     return case
 
 
-def case_throughput_long(length=4096, modulation=0, name="throughput_long", esn0=20.0):
-    """All 32 bins with two back-to-back 16 Msym/s bursts each, sink always ready.
-
-    In 16QAM the two bursts of every carrier hold 64 reservations of 16 pages at each seam, the
-    whole soft-bit buffer, and none may fail.
-    """
-    case = Case(name, seed=1300 + 10 * modulation, guard=128, noise_rms=30.0)
+def case_throughput_long(length=4096):
+    """All 32 bins with two back-to-back 16 Msym/s bursts each at Es/N0 20 dB, sink always ready."""
+    case = Case("throughput_long", seed=1300, guard=128, noise_rms=30.0)
     case.write(REG_GUARD, case.guard)
     rate = 3
     span = int(round(length * waveform.symbol_ticks(rate)))
 
     # bins start 600 ticks apart so that burst ends, and so packets, keep one order
     case.packet_drain = True
-    first = [entry(2000 + 600 * k, rate, length, k, modulation=modulation) for k in range(32)]
-    second = [entry(e.tick + span, rate, length, e.bin, modulation=modulation) for e in first]
+    first = [entry(2000 + 600 * k, rate, length, k) for k in range(32)]
+    second = [entry(e.tick + span, rate, length, e.bin) for e in first]
     entries = first + second
     case.load_plan(entries)
     case.strobe()
     for k, e in enumerate(entries):
-        case.burst(1, k, e, esn0=esn0, timing=0.05 * ((k % 5) - 2), freq=0.01 * ((k % 3) - 1))
+        case.burst(1, k, e, esn0=20.0, timing=0.05 * ((k % 5) - 2), freq=0.01 * ((k % 3) - 1))
     return case
 
 

@@ -209,8 +209,6 @@ MODULATION_CASES = {
     "mod_pipe_mixed": case_mod_pipe_mixed,
     "mod_back_to_back": case_mod_back_to_back,
     "mod_16qam_long": case_mod_16qam_long,
-    "throughput_long_16qam": lambda: generate.case_throughput_long(modulation=QAM16, name="throughput_long_16qam",
-                                                                   esn0=HARD_ESN0[QAM16]),
     "buffer_16qam": case_buffer_16qam,
     "mod_invalid": case_mod_invalid,
 }
