@@ -1662,8 +1662,8 @@ GENERATED += ["capacity_min", "capacity_min_guard", "capacity_short", "arm_order
 GENERATED += ["symbol_floor"]
 
 import corner_cases  # noqa: E402,F401  adds its own cases to both lists
-import host_cases  # noqa: E402,F401  adds its own cases to both lists
 import modulation_cases  # noqa: E402,F401  adds its own cases to both lists
+import host_cases  # noqa: E402,F401  adds its own cases to both lists
 
 
 def summary(name, model):
