@@ -4,6 +4,8 @@ import sys
 
 import numpy as np
 
+import constellation
+
 # The generator runs as a script or is imported by the model checks; its tables are in whichever
 # of the two is loading this module.
 generate = sys.modules.get("generate") or sys.modules["__main__"]
@@ -28,12 +30,24 @@ HARD_CHECK = {"qpsk": True, "8psk": True, "16qam": False}
 
 
 # FILES FOR THE JUDGE
+# The reported arrival is acquisition's estimate over the preamble alone, so its bound is the
+# preamble's. The reported frequency adds the carrier loop's integrator at the end of the burst,
+# so its bound is that of the whole observation: the preamble known and the data unknown and
+# equiprobable in the burst's modulation.
+BOUND_NAME = "of the actual observation: arrival over the preamble, frequency over the preamble and unknown data"
+data_factors = {}  # information share of an unknown symbol, by modulation and Es/N0
+
+
 def accuracy_bounds(burst, noise_rms):
     """Arrival in 1/256 symbol and frequency in record units, and the name of the bound."""
     ratio = 10 ** (waveform.esn0_db(burst, noise_rms) / 10)
+    key = (burst.modulation, round(ratio, 9))
+    if key not in data_factors:
+        data_factors[key] = bounds.data_factors(constellation.POINTS[burst.modulation], ratio)[0]
     arrival = 256 * math.sqrt(bounds.crb_timing(ratio, control.PREAMBLE_LEN))
-    freq = bounds.frequency_units(math.sqrt(bounds.crb_frequency(ratio, burst.length)), burst.rate)
-    return arrival, freq, "data-aided, arrival over the preamble and frequency over the whole burst"
+    freq = bounds.frequency_units(math.sqrt(bounds.crb_frequency_burst(ratio, burst.length, data_factors[key])),
+                                  burst.rate)
+    return arrival, freq, BOUND_NAME
 
 
 def measured(case, bounds_file=False):
