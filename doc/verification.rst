@@ -347,7 +347,16 @@ block's RMS error to the model's over the bursts that both detected, and
 where it has ``bounds.txt`` the ratio of the model's RMS error to the
 bound. Given a target as an option, it prints ``TARGET MISSED`` for every
 target missed or not measurable and exits with an error, and the test then
-fails.
+fails. A file that a target needs and that is missing or has a line it
+cannot read is a miss, and so is a burst that the model detected without
+a bound, or a burst of ``symbols.txt`` without the model's symbol errors.
+
+The targets hold for every modulation on its own, so every case of a
+target carries one modulation, and the judge is given it
+(``--modulation``). The case generator writes ``modulations.txt`` (frame,
+plan index and modulation code of every record) beside the measurement
+cases, and the judge fails a run in which any planned entry is of another
+modulation or is not listed.
 
 .. list-table::
    :header-rows: 1
@@ -358,67 +367,164 @@ fails.
      - How
    * - Detection, at least 99.5% of 4,000 bursts at Eb/N0 2 dB and
        plus or minus 10%, under 0.1% false detections
-     - block, ``make test-detection``
-     - 1,000 bursts and 1,000 empty apertures at each of the four rates,
-       below
+     - block, ``make test-detection`` (QPSK),
+       ``make test-detection-8psk``, ``make test-detection-16qam``
+     - 1,000 bursts and 1,000 empty apertures at each of the four rates in
+       each modulation, below
    * - Arrival and frequency RMS within 1.25 times the model's
-     - block, ``make test-accuracy``
-     - 320 bursts at Es/N0 10 dB and offsets over plus and minus 10%,
-       below
+     - block, ``make test-accuracy-qpsk``, ``make test-accuracy-8psk``,
+       ``make test-accuracy-16qam``
+     - Bursts of 128, 240, 512 and 4,096 symbols at Es/N0 10 dB and offsets
+       over plus and minus 10% in each modulation, below
    * - The model within twice the bound at Es/N0 10 dB
-     - model, ``make test-model`` and ``make test-accuracy``
-     - 300 bursts in the model checks, and the 320 bursts of ``accuracy``
+     - model, ``make test-model``, and the same accuracy targets
+     - The model checks, and the model's estimates on the bursts of every
+       accuracy case against the bound of the actual observation
    * - Report latency varies by zero cycles across loads
      - block, every case with an always-ready record sink
      - Departure cycles compared exactly, and the ``throughput`` load family
    * - No symbol lost with 32 bins of back-to-back 16 Msym/s bursts
-     - block, ``capacity_min``, ``throughput``, ``throughput_long``
-     - Every record detected, every packet complete, every hard decision
-       right at Es/N0 20 dB, and in ``throughput`` every burst's loop
-       output symbols counted by the probe
+     - block, ``capacity_min``, ``make test-throughput-qpsk``,
+       ``make test-throughput-8psk``, ``make test-throughput-16qam``
+     - Every record detected, every packet complete and every burst's loop
+       output symbols counted by the probe, with an always-ready sink and
+       no drop, at 128 (240 for QPSK) and 4,096 symbols
    * - MER within 0.2 dB of the model at 20 dB
-     - block, ``make test-throughput``
+     - block, the same throughput targets
      - MER of the loops' output symbols against the transmitted symbols,
-       summed over the 96 bursts, against the model's MER on the same
+       summed over the bursts of a case, against the model's MER on the same
        bursts
    * - Bursts land within 1/16 symbol and 0.05% after two frames
      - not measured
      - Needs the terminal build (third release)
 
 Detection
-  The bursts are QPSK, 128 symbols long, at Eb/N0 2 dB (Es/N0 5.01 dB),
-  with fixed seeds, carrier errors spread evenly over plus and minus 10%
+  The bursts are 128 symbols long, at Eb/N0 2 dB of their own modulation
+  (Es/N0 5.01 dB for QPSK, 6.77 dB for 8PSK and 8.02 dB for 16QAM), with
+  fixed seeds, carrier errors spread evenly over plus and minus 10%
   of the symbol rate and arrivals uniform within half a symbol. Each of
   the four rates has 1,000 bursts on all 32 bins, with ``G`` of about a
   symbol and a half (512, 256, 128 and 64 ticks from 2 to 16 Msym/s), in
   shards of about 100,000 simulated cycles of bursts each
-  (``detection_r<rate>_<shard>``: 8, 4, 2 and 2 shards). The same plans
-  on noise alone give 1,000 empty apertures per rate
-  (``detection_empty_r<rate>_<shard>``). Each shard is an ordinary case
+  (``detection_r<rate>_<shard>`` for QPSK, ``detection_8psk_r<rate>_<shard>``
+  and ``detection_16qam_r<rate>_<shard>``: 8, 4, 2 and 2 shards a rate).
+  The same plans on noise alone give 1,000 empty apertures per rate
+  (``detection_empty_r<rate>_<shard>``, ``detection_8psk_empty_...`` and
+  ``detection_16qam_empty_...``). Each shard is an ordinary case
   with exact record order, departures and packet checks, except that a
-  detected record may come back missed and the reverse. ``make
-  test-detection`` runs the 32 shards and judges their records together:
-  at least 3,980 of the 4,000 bursts detected and at most 3 false
-  detections in the 4,000 empty apertures.
+  detected record may come back missed and the reverse. The judge of a
+  modulation runs its 32 shards and judges their records together: at
+  least 3,980 of the 4,000 bursts detected and at most 3 false detections
+  in the 4,000 empty apertures. The 8PSK and 16QAM bursts draw their own
+  offsets, timings and noise, and the preamble is the same in every
+  modulation, so they differ from the QPSK set in their data symbols and
+  Es/N0.
 
 Time and frequency accuracy
-  ``accuracy`` carries 320 bursts at 16 Msym/s and Es/N0 10 dB, with
-  random timing within half a symbol and frequency errors within 10% of
-  the symbol rate. For every burst that both detected, the script takes the
+  Every accuracy case carries rounds of back-to-back 16 Msym/s bursts on
+  all 32 bins at Es/N0 10 dB in one modulation, with random timing within
+  half a symbol and frequency errors within 10% of the symbol rate: 320
+  bursts at 128, 240 and 512 symbols, and 128 bursts at 4,096 symbols. For
+  every burst that both detected, the script takes the
   error of the reported arrival and frequency against the synthesized
   values, and the error of the floating-point model (``model.txt``) on the
   same samples. The test fails if the block's RMS is more than 1.25 times
   the model's for arrival or for frequency, or if the model's RMS is more
-  than twice the square root of the bound (``bounds.txt``). The arrival
-  bound is taken over the 64 preamble symbols and the frequency bound over
-  the whole burst, because the reported frequency adds the carrier loop's
-  integrator at the end of the burst. The model checks of ``make
-  test-model`` compare the open-loop estimates with the preamble bound.
+  than twice the square root of the bound (``bounds.txt``).
+
+  The bound is the model's Cramér-Rao bound of the actual observation
+  (``dv/model/bounds.py``). The reported arrival is acquisition's estimate
+  over the preamble, so its bound is taken over the 64 known preamble
+  symbols. The reported frequency adds the carrier loop's integrator at the
+  end of the burst, so its bound is taken over the whole burst, with the
+  preamble known and the data unknown and equiprobable in the burst's
+  modulation. For QPSK at Es/N0 10 dB that bound lies within 5% of the
+  bound over known symbols (the model checks), and for 16QAM well above
+  it, because a wrong decision carries no phase information. The first
+  line of ``bounds.txt`` names the bound, and the judge prints it. The
+  QPSK ``accuracy`` case takes the same bound.
   We read "within 2 times the bound" as RMS within twice the standard
   deviation that the bound gives, which is the reading the model checks
   also take. The stricter reading, variance within twice the bound, would
   allow 1.41 times the standard deviation. The other three rates are not
   run.
+
+Measurement cases by modulation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The cases are generated at test time by ``dv/tests/measure_cases.py``,
+which adds them to the generator's lists and writes ``modulations.txt``
+beside them and beside the QPSK ``throughput``, ``accuracy`` and detection
+cases. A case runs alone with ``make test-<case>``, and a group target runs
+its cases and fails if any of them did not pass.
+
+The test list keeps one case of each kind per modulation, and we take the
+rest out of it, because CI already takes 51 minutes of wall time against
+an aim of about 30. With every bin busy at 16 Msym/s a run costs about
+2.4 ms of wall time per simulated cycle on a loaded machine
+(``throughput_long``, 171,000 cycles in 404 s, and ``accuracy``, 50,000
+cycles in 118 s, with their generation). A case of more than about 3
+minutes of simulation leaves the test list, and so do the accuracy sets at
+the other lengths and the 8PSK and 16QAM detection sets, which would add
+twice the 52.6 minutes of processor time that the QPSK shards take. The
+cases out of the test list run in their own make targets below and are not
+run by ``make test`` or ``make check``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 20 14
+
+   * - Case
+     - What it checks
+     - Make target
+     - In CI
+   * - ``throughput`` (QPSK, 240 symbols), ``throughput_8psk_128``,
+       ``throughput_16qam_128``
+     - Six rounds (three for QPSK) of back-to-back bursts on all 32 bins at
+       Es/N0 20 dB with the full offsets. Records, packets and symbol counts
+       as above, MER within 0.2 dB of the model's and the mean Es/N0 reading
+       within 0.2 dB of the model's
+     - ``make test-throughput-<modulation>``
+     - yes
+   * - ``throughput_long`` (QPSK), ``throughput_8psk_4096``,
+       ``throughput_16qam_4096``
+     - Two back-to-back 4,096-symbol bursts on each of the 32 bins at
+       Es/N0 20 dB, the sink always ready and no drop. At 16QAM the 64
+       reservations in flight take the whole buffer. The 8PSK and 16QAM
+       cases take the MER and Es/N0 checks of the throughput cases, the
+       QPSK case the records and packets alone
+     - ``make test-throughput-<modulation>``
+     - QPSK yes, others no
+   * - ``accuracy`` (QPSK, 240 symbols), ``accuracy_8psk_240``,
+       ``accuracy_16qam_240``
+     - 320 bursts at Es/N0 10 dB with the full offsets, arrival and
+       frequency RMS within 1.25 times the model's, the model within twice
+       the bound
+     - ``make test-accuracy-<modulation>``
+     - yes
+   * - ``accuracy_<modulation>_128``, ``accuracy_<modulation>_512``,
+       ``accuracy_<modulation>_4096`` for ``qpsk``, ``8psk`` and
+       ``16qam``
+     - The same at 128 and 512 symbols (320 bursts) and 4,096 symbols
+       (128 bursts)
+     - ``make test-accuracy-<modulation>``
+     - no
+   * - the QPSK detection shards
+     - Detection and false detections as above
+     - ``make test-detection``
+     - yes
+   * - ``detection_8psk_...``, ``detection_16qam_...``
+     - Detection and false detections as above
+     - ``make test-detection-8psk``, ``make test-detection-16qam``
+     - no
+
+``make test-measure`` runs every target above. In the QPSK and 8PSK
+throughput cases every hard decision must be right, as in the other cases at Es/N0 20 dB.
+16QAM at Es/N0 20 dB gets about one symbol in 100,000 wrong from noise
+alone, which its longer cases reach, so its cases do not compare the signs
+one by one, and the judge prints the count of wrong signs against the sent
+bits of every throughput case. The cases of 4,096 symbols run with a
+wall-clock limit of an hour instead of the usual 600 s.
 
 Results
 ^^^^^^^
@@ -1355,14 +1461,18 @@ Running
 case that the generator lists for test time. A case writes
 ``build/test/<case>/sim.log`` and ``result``. One case runs alone with
 ``make test-<case>``, and ``make check`` prints the wall times of the
-longest. A case with targets of its own (``accuracy``, ``throughput``,
-``pipe_peak``, ``all_detect_64``, ``symbol_floor``, the ``hop_strong``
+longest. A case with targets of its own (the accuracy and throughput
+cases of every modulation, ``pipe_peak``, ``all_detect_64``, ``symbol_floor``, the ``hop_strong``
 cases and ``edge_history_2m``) runs ``summarize.py`` after the simulation
 and writes ``targets.log``, and it fails if either fails.
 ``make test-detection`` depends on the 32 detection shards, which are
 ordinary cases, and judges them together in ``build/test/detection``. The
-full 4,000 bursts and 4,000 empty apertures run in ``make test``, and no
-subset is used.
+full 4,000 QPSK bursts and 4,000 empty apertures run in ``make test``, and no
+subset is used. The measurement cases that are out of the test list
+(Measurement cases by modulation) run only by their own targets, and
+``make test-detection-8psk`` and ``make test-detection-16qam`` judge
+their shards in ``build/test/detection-8psk`` and
+``build/test/detection-16qam``.
 With ``TB_COVERAGE=1`` the top is built with line, branch and user coverage
 into ``build/tb_coverage``, and each run writes ``coverage.dat`` into its
 folder. A unit testbench is built once per top module and file list into
