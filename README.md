@@ -121,6 +121,17 @@ file, and CI fails a listed row whose file has changed since. `make synth`
 (the whole build), `make pnr` (layout unit by unit at both corners) and
 `make gl-top` (one top-level case on the synthesized netlist of the top at
 one pipe) also run outside CI.
+
+The targets are measured for every modulation on its own. The test list
+holds one throughput and one accuracy case per modulation and the QPSK
+detection set. The accuracy cases at 128, 512 and 4,096 symbols, the
+throughput cases of 8PSK and 16QAM at 4,096 symbols and the 8PSK and
+16QAM detection sets take longer than CI can spend, so they run outside
+CI, by `make test-accuracy-qpsk`, `make test-accuracy-8psk`,
+`make test-accuracy-16qam`, `make test-throughput-8psk`,
+`make test-throughput-16qam`, `make test-detection-8psk` and
+`make test-detection-16qam`, or all together by `make test-measure`
+(`doc/verification.rst`, Measurement cases by modulation).
 The commands of the synthesis, layout, simulation and equivalence tools,
 their versions and which step each runs are in [tools/](tools/README.rst).
 
