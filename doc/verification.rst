@@ -460,15 +460,13 @@ its cases and fails if any of them did not pass.
 
 The test list keeps one case of each kind per modulation, and we take the
 rest out of it, because CI already takes 51 minutes of wall time against
-an aim of about 30. With every bin busy at 16 Msym/s a run costs about
-2.4 ms of wall time per simulated cycle on a loaded machine
-(``throughput_long``, 171,000 cycles in 404 s, and ``accuracy``, 50,000
-cycles in 118 s, with their generation). A case of more than about 3
-minutes of simulation leaves the test list, and so do the accuracy sets at
-the other lengths and the 8PSK and 16QAM detection sets, which would add
-twice the 52.6 minutes of processor time that the QPSK shards take. The
-cases out of the test list run in their own make targets below and are not
-run by ``make test`` or ``make check``.
+an aim of about 30. A case of more than about 3 minutes of simulation
+leaves the test list, and so do the accuracy sets at the other lengths and
+the 8PSK and 16QAM detection sets, which would add twice the 52.6 minutes
+of processor time that the QPSK shards take. The cases out of the test
+list run in their own make targets below and are not run by ``make test``
+or ``make check``. The figures behind the choice are in the table of
+simulated cycles and times below.
 
 .. list-table::
    :header-rows: 1
