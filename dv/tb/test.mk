@@ -19,6 +19,8 @@ TB_TIMEOUT ?= 600
 # A failing list names a case that the generator refuses, so the failure shows in the summary.
 TB_CASE_GENERATOR ?= $(PYTHON) dv/tests/generate.py
 TB_GENERATED_CASES ?= $(if $(wildcard dv/tests/generate.py),$(shell $(TB_CASE_GENERATOR) --list-generated 2>/dev/null || echo case_list_failed))
+# Expanded once here, because every reference to the recursive form runs the generator again.
+TB_GENERATED_CASES := $(TB_GENERATED_CASES)
 
 # The configuration upset of host_refresh forces the plan's operational copy of GUARD, the top
 # GUARD_W bits of jh_cfg_plan_t above the 48-bit time offset.
