@@ -488,9 +488,8 @@ simulated cycles and times below.
        ``throughput_16qam_4096``
      - Two back-to-back 4,096-symbol bursts on each of the 32 bins at
        Es/N0 20 dB, the sink always ready and no drop. At 16QAM the 64
-       reservations in flight take the whole buffer. The 8PSK and 16QAM
-       cases take the MER and Es/N0 checks of the throughput cases, the
-       QPSK case the records and packets alone
+       reservations in flight take the whole buffer. MER and Es/N0 are
+       checked as in the throughput cases
      - ``make test-throughput-<modulation>``
      - QPSK yes, others no
    * - ``accuracy`` (QPSK, 240 symbols), ``accuracy_8psk_240``,

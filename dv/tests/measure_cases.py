@@ -196,10 +196,20 @@ for modulation in ("8psk", "16qam"):
                 MEASURE_CASES[name] = \
                     lambda m=modulation, r=rate, s=shard, e=empty: case_detection(m, r, s, e)
 
-# The QPSK cases of the same targets get the modulation file, and accuracy the bound above.
+# The QPSK cases of the same targets get the modulation file, accuracy the bound above, and
+# throughput_long the symbol files of the MER check.
 for name in ["throughput"] + generate.DETECTION_CASES:
     MEASURE_CASES[name] = lambda original=generate.CASES[name]: measured(original())
 MEASURE_CASES["accuracy"] = lambda: measured(generate.case_accuracy(), bounds_file=True)
+
+
+def case_throughput_long_qpsk():
+    case = generate.case_throughput_long()
+    case.symbol_files = True
+    return measured(case)
+
+
+MEASURE_CASES["throughput_long"] = case_throughput_long_qpsk
 
 generate.CASES.update(MEASURE_CASES)
 generate.GENERATED.extend(name for name in MEASURE_CASES if name not in generate.GENERATED)
