@@ -50,13 +50,34 @@ def accuracy_bounds(burst, noise_rms):
     return arrival, freq, BOUND_NAME
 
 
-def measured(case, bounds_file=False):
+def expect_model_esn0(out_dir):
+    """The Es/N0 field of every detected record expected at the model's reading of the same samples."""
+    readings = {}
+    with open(os.path.join(out_dir, "model.txt")) as f:
+        for line in f:
+            fields = line.split()
+            if len(fields) == 7:
+                readings[(int(fields[0]), int(fields[1]))] = int(round(float(fields[6])))
+    path = os.path.join(out_dir, "records.txt")
+    with open(path) as f:
+        lines = [line.split() for line in f]
+    with open(path, "w") as f:
+        for fields in lines:
+            key = (int(fields[1]), int(fields[2]))
+            if int(fields[3]) == control.DETECTED and key in readings:
+                fields[8] = str(readings[key])
+            f.write(" ".join(fields) + "\n")
+
+
+def measured(case, bounds_file=False, model_esn0=False):
     """The case with the modulation of every entry, and the accuracy bound where asked, beside its files."""
     finish = case.finish
 
     def finish_measured(out_dir):
         result = finish(out_dir)
         model = result[0]
+        if model_esn0:
+            expect_model_esn0(out_dir)
         with open(os.path.join(out_dir, "modulations.txt"), "w") as f:
             for r in sorted(model.records, key=lambda r: (r.frame, r.index)):
                 f.write("%d %d %d\n" % (r.frame, r.index, r.entry.modulation))
@@ -133,7 +154,10 @@ def case_accuracy(modulation, length, seed):
     name = "accuracy_%s_%d" % (modulation, length)
     case = case_load(name, modulation, length, ACCURACY_ESN0, ACCURACY_ROUNDS[length], seed)
     case.llr_check = "none"
-    return measured(case, bounds_file=True)
+
+    # At Es/N0 10 dB the decisions of 8PSK and 16QAM follow the noise often enough to lift the
+    # reading well above the channel's Es/N0, so the records are held to the model's reading.
+    return measured(case, bounds_file=True, model_esn0=modulation != "qpsk")
 
 
 # DETECTION
