@@ -523,6 +523,92 @@ one by one, and the judge prints the count of wrong signs against the sent
 bits of every throughput case. The cases of 4,096 symbols run with a
 wall-clock limit of an hour instead of the usual 600 s.
 
+In the 8PSK and 16QAM accuracy cases each record's Es/N0 is expected at the
+model's reading of the same samples, not at the channel's Es/N0. At
+Es/N0 10 dB their decisions follow the noise often enough to lift the
+reading by about 1 to 2 dB (Records), which the model's reading shows as
+well.
+
+Measurement results
+^^^^^^^^^^^^^^^^^^^
+
+The rows below come from single runs of each make target on the top with
+the loops, demapper, plan, host and generator of 8PSK and 16QAM merged, and
+with the placeholder rows 0x11070904 of ``LOOP_GAINS`` in the RTL and the
+model alike. The accuracy bound is the model's bound of the actual
+observation. Each run had two jobs on a machine loaded to a load average
+of about 16. "Generation" is the case generator's time, which runs the
+model on every burst, and "simulation" the testbench's wall time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 14 50
+
+   * - Make target
+     - Result
+     - Cycles, generation and simulation
+     - Figures
+   * - ``make test-throughput_8psk_128``
+     - fails
+     - 36,418 cycles, 24 s, 19 s
+     - MER 19.272 dB against the model's 19.321 dB over 192 bursts, every
+       record and packet complete, Es/N0 reading 0.024 dB below the
+       model's on average. 10 of 36,864 hard decisions wrong, all in the
+       last data symbol of their burst (known issue)
+   * - ``make test-throughput_16qam_128``
+     - passes
+     - 36,418 cycles, about 35 s, 23 s
+     - MER 19.210 dB against the model's 19.254 dB over 192 bursts. 31 of
+       49,152 hard decisions wrong, all in the last data symbol of their
+       burst, which this case does not compare one by one (known issue)
+   * - ``make test-throughput`` (QPSK, 240 symbols)
+     - passes
+     - about 32,000 cycles, 58 s of simulation
+     - MER 19.719 dB against the model's 19.767 dB over 96 bursts, no wrong
+       hard decision, Es/N0 reading 0.039 dB below the model's
+   * - ``make test-accuracy_qpsk_128``
+     - passes
+     - 51,182 cycles, 35 s, 45 s
+     - Arrival 1.082 and frequency 0.977 times the model's RMS. The model
+       at 1.032 and 1.311 times the bound
+   * - ``make test-accuracy`` (QPSK, 240 symbols)
+     - passes
+     - 74,512 cycles, 68 s, 66 s
+     - Arrival 1.080 and frequency 1.016 times the model's RMS. The model
+       at 1.123 and 1.682 times the bound
+   * - ``make test-accuracy_qpsk_512``
+     - fails
+     - 131,182 cycles, 106 s, 121 s
+     - Arrival 1.115 and frequency 1.030 times the model's RMS. The model
+       at 1.113 and 3.215 times the bound, over the 2 of the target
+   * - ``make test-accuracy_8psk_128``
+     - passes
+     - 51,182 cycles, 46 s, 45 s
+     - Arrival 1.054 and frequency 1.009 times the model's RMS. The model
+       at 1.157 and 1.839 times the bound
+   * - ``make test-accuracy_8psk_240``
+     - fails
+     - 74,512 cycles, 62 s, 72 s
+     - Arrival 1.115 and frequency 1.345 times the model's RMS, over the
+       1.25 of the target, with two records outside the testbench's
+       frequency tolerance. The model at 1.151 and 3.815 times the bound
+   * - ``make test-accuracy_16qam_128``
+     - passes
+     - 51,182 cycles, 50 s, 44 s
+     - Arrival 1.113 and frequency 1.049 times the model's RMS. The model
+       at 1.032 and 1.728 times the bound
+   * - ``make test-accuracy_16qam_240``
+     - fails
+     - 74,512 cycles, 56 s, 77 s
+     - Arrival 1.090 and frequency 0.884 times the model's RMS. The model
+       at 1.133 and 3.072 times the bound
+
+The simulation runs at about 1 ms of wall time per cycle with every bin
+busy (2 ms with the symbol probe of the throughput cases), and the
+generator takes about as long again. A case of 4,096
+symbols therefore takes 9 to 16 minutes, and a case of 512 symbols about
+5, which is why they run outside CI.
+
 Results
 ^^^^^^^
 
