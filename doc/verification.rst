@@ -581,6 +581,11 @@ model on every burst, and "simulation" the testbench's wall time.
      - 131,182 cycles, 106 s, 121 s
      - Arrival 1.115 and frequency 1.030 times the model's RMS. The model
        at 1.113 and 3.215 times the bound, over the 2 of the target
+   * - ``make test-throughput_long`` (QPSK, 4,096 symbols)
+     - passes
+     - about 229,000 cycles, 199 s of simulation, 481 s in all
+     - MER 19.875 dB against the model's 19.873 dB over 64 bursts, no wrong
+       hard decision in 516,096, Es/N0 reading 0.003 dB below the model's
    * - ``make test-accuracy_8psk_128``
      - passes
      - 51,182 cycles, 46 s, 45 s
@@ -592,6 +597,12 @@ model on every burst, and "simulation" the testbench's wall time.
      - Arrival 1.115 and frequency 1.345 times the model's RMS, over the
        1.25 of the target, with two records outside the testbench's
        frequency tolerance. The model at 1.151 and 3.815 times the bound
+   * - ``make test-accuracy_8psk_512``
+     - fails
+     - 131,182 cycles, 128 s, 133 s
+     - Arrival 1.098 and frequency 1.850 times the model's RMS, with nine
+       records outside the testbench's frequency tolerance. The model at
+       1.127 and 12.450 times the bound
    * - ``make test-accuracy_16qam_128``
      - passes
      - 51,182 cycles, 50 s, 44 s
@@ -602,6 +613,14 @@ model on every burst, and "simulation" the testbench's wall time.
      - 74,512 cycles, 56 s, 77 s
      - Arrival 1.090 and frequency 0.884 times the model's RMS. The model
        at 1.133 and 3.072 times the bound
+   * - ``make test-accuracy_16qam_512``
+     - fails
+     - 131,182 cycles, 140 s, 113 s
+     - Arrival 1.072 and frequency 1.241 times the model's RMS, with three
+       records outside the testbench's frequency tolerance and two whose
+       Es/N0 reading lies more than 23/16 dB from the model's (188 against
+       161, 159 against 186). The model at 1.137 and 12.383 times the
+       bound
 
 The simulation runs at about 1 ms of wall time per cycle with every bin
 busy (2 ms with the symbol probe of the throughput cases), and the
