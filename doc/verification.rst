@@ -465,8 +465,10 @@ leaves the test list, and so do the accuracy sets at the other lengths and
 the 8PSK and 16QAM detection sets, which would add twice the 52.6 minutes
 of processor time that the QPSK shards take. The cases out of the test
 list run in their own make targets below and are not run by ``make test``
-or ``make check``. The figures behind the choice are in the table of
-simulated cycles and times below.
+or ``make check``. The four cases that join the test list took 42 to 204 s
+each with their generation, about 7 minutes of processor time together.
+The figures behind the choice are in the table of simulated cycles and
+times below.
 
 .. list-table::
    :header-rows: 1
