@@ -563,6 +563,19 @@ model on every burst, and "simulation" the testbench's wall time.
      - MER 19.210 dB against the model's 19.254 dB over 192 bursts. 31 of
        49,152 hard decisions wrong, all in the last data symbol of their
        burst, which this case does not compare one by one (known issue)
+   * - ``make test-throughput_8psk_4096``
+     - passes
+     - about 245,000 cycles, 317 s of simulation, 633 s in all
+     - MER 19.877 dB against the model's 19.878 dB over 64 bursts, every
+       packet complete with no drop, no wrong hard decision in 774,144,
+       Es/N0 reading 0.006 dB below the model's
+   * - ``make test-throughput_16qam_4096``
+     - passes
+     - about 261,000 cycles, 331 s of simulation, 650 s in all
+     - MER 19.844 dB against the model's 19.835 dB over 64 bursts, every
+       packet complete with no drop while the 64 reservations fill the
+       buffer. 5 of 1,032,192 hard decisions wrong, each in mid-burst with
+       a small LLR, as noise gives at this Es/N0
    * - ``make test-throughput`` (QPSK, 240 symbols)
      - passes
      - about 32,000 cycles, 58 s of simulation
@@ -623,6 +636,13 @@ model on every burst, and "simulation" the testbench's wall time.
        Es/N0 reading lies more than 23/16 dB from the model's (188 against
        161, 159 against 186). The model at 1.137 and 12.383 times the
        bound
+
+The 8PSK and 16QAM detection sets were run in part: the shards of rate
+code 3 alone (``detection_8psk_r3_0``, ``_r3_1`` and their empty shards, and
+the same of 16QAM), each by its own make target, and judged by
+``summarize.py`` with the options of ``make test-detection-8psk`` on those
+shards only. 8PSK: 1,000 of 1,000 bursts detected and no false detection
+in 1,000 empty apertures. The other three rates are not run.
 
 The simulation runs at about 1 ms of wall time per cycle with every bin
 busy (2 ms with the symbol probe of the throughput cases), and the
