@@ -461,7 +461,8 @@ components of ``A = sqrt(2) a``, whose signs are those of ``u`` and ``v``
      - 1,024 and 1,024
      - 5,793
    * - 8PSK
-     - signs, ``abs(v) > abs(u)``
+     - signs, ``abs(v) > abs(u)`` with each negative component taken one
+       step of 1/4,096 smaller (ones' complement)
      - 1,338 and 554 (``sqrt(2)`` times ``cos(pi / 8)`` and
        ``sin(pi / 8)``), swapped where ``abs(v) > abs(u)``
      - 5,793
@@ -475,11 +476,15 @@ components of ``A = sqrt(2) a``, whose signs are those of ``u`` and ``v``
 
 The normalized samples carry three fraction bits, so unit amplitude is
 4,096. The carrier error ``v A_re - u A_im`` and the gain error, the target
-less ``u A_re + v A_im``, are summed at the constants' scale of 1/1024 and
-rounded half up to the samples' scale, which is exact for QPSK. The carrier
-error is doubled and held to plus and minus 32,767 as before, and the gain
-error is held to plus and minus 131,071. Only the table above and the two
-sums would change for soft decisions.
+less ``u A_re + v A_im``, are formed from products kept in carry-save form at
+the constants' scale of 1/1024. Each of their vectors is truncated to the
+samples' scale before the sum. A constant puts back the two owed by each
+inverted QPSK product and, for 8PSK and 16QAM, one per product for the mean
+of what is dropped. For QPSK this is exact. For 8PSK and 16QAM the
+errors lie within two steps of 1/4,096 of the exact products' value, with no
+mean offset. The carrier error is doubled and held to plus and minus 32,767
+as before, and the gain error is held to plus and minus 131,071. Only the
+table above and the two sums would change for soft decisions.
 
 An update takes ``LOOP_ISSUE_CYCLES`` (10) cycles from the issue, in which
 the context's state is read, to the cycle in which its new state is
@@ -510,14 +515,16 @@ written, so the context's next sample reads it with no bypass:
      - normalized sample ``y`` (shifted by the gain exponent and
        saturated), and from it the slicer's decision, the multiples of
        ``u`` and ``v`` by the four constants of the table in carry-save
-       form, the pairs the decision selects (inverted where the sum takes
-       them negative), and the constant of each error sum (rounding half,
-       the ones of the inverted terms, gain target); Gardner sum
+       form, and the constant of each error sum (the gain target and the
+       ones owed by truncation and negation); Gardner sum
    * - 7
-     - carrier and gain errors, each the one carry chain of its two pairs
-       and constant, then saturated; Gardner error normalized; shifts of
-       the sample's stage from the context's row; the symbol rounded to
-       ``SYM_W`` bits, leaving a cycle later
+     - carrier and gain errors: the decision selects two carry-save
+       multiples for each, inverted where the sum takes them negative, and
+       one carry chain adds their truncated vectors to the constant before
+       the saturation;
+       Gardner error normalized; shifts of the sample's stage from the
+       context's row; the symbol rounded to ``SYM_W`` bits, leaving a
+       cycle later
    * - 8
      - loop terms: carrier proportional and integral, quadricorrelator,
        gain step, timing terms of the previous symbol's Gardner error,
@@ -567,11 +574,11 @@ modulation from acquisition's ``noise``. ``demap_report_end[lane]`` gives
 Es/N0 in 1/16 dB after the last symbol.
 
 A symbol that enters in cycle ``c`` with the queue empty leaves as an LLR
-group in cycle ``c + 6``, and the Es/N0 of a burst leaves in cycle
-``c + 15`` after its last symbol. These figures count against the tail row
-of the drain time. The modulation is in place for the context's noise from
-the cycle after the arm, and the scale for its symbols from the second
-cycle after ``acq_all_valid``, both long before the loops deliver.
+group in cycle ``c + 6``, and where it is the last of its burst, the Es/N0
+leaves in cycle ``c + 15``. These figures count against the tail row of
+the drain time. A context's ``acq_all_valid`` may come in the cycle of
+its arm or later, and its symbols from the second cycle after
+``acq_all_valid`` on, which the loops' own latency leaves far behind.
 
 LLRs
 ^^^^
