@@ -537,7 +537,9 @@ Measurement results
 The rows below come from single runs of each make target on the top with
 the loops, demapper, plan, host and generator of 8PSK and 16QAM merged, and
 with the placeholder rows 0x11070904 of ``LOOP_GAINS`` in the RTL and the
-model alike. The accuracy bound is the model's bound of the actual
+model alike, on the revision before the designed reset rows of the table
+were merged. The designed rows change every accuracy figure, and the rows
+below were not run again with them. The accuracy bound is the model's bound of the actual
 observation. Each run had two jobs on a machine loaded to a load average
 of about 16. "Generation" is the case generator's time, which runs the
 model on every burst, and "simulation" the testbench's wall time.
@@ -641,8 +643,9 @@ The 8PSK and 16QAM detection sets were run in part: the shards of rate
 code 3 alone (``detection_8psk_r3_0``, ``_r3_1`` and their empty shards, and
 the same of 16QAM), each by its own make target, and judged by
 ``summarize.py`` with the options of ``make test-detection-8psk`` on those
-shards only. 8PSK: 1,000 of 1,000 bursts detected and no false detection
-in 1,000 empty apertures. The other three rates are not run.
+shards only. 8PSK and 16QAM alike: 1,000 of 1,000 bursts detected and no
+false detection in 1,000 empty apertures. The other three rates are not
+run.
 
 The simulation runs at about 1 ms of wall time per cycle with every bin
 busy (2 ms with the symbol probe of the throughput cases), and the
