@@ -639,6 +639,38 @@ model on every burst, and "simulation" the testbench's wall time.
        161, 159 against 186). The model at 1.137 and 12.383 times the
        bound
 
+With the designed reset rows of ``LOOP_GAINS`` merged, four of the cases
+were run again on this revision:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Make target
+     - Result
+     - Figures
+   * - ``make test-accuracy_8psk_240``
+     - fails
+     - Arrival 1.115 and frequency 1.173 times the model's RMS, every record
+       within the testbench's tolerances. The model at 1.151 and 3.032
+       times the bound
+   * - ``make test-accuracy_16qam_240``
+     - fails
+     - Arrival 1.090 and frequency 1.002 times the model's RMS. The model
+       at 1.133 and 2.843 times the bound
+   * - ``make test-accuracy_qpsk_512``
+     - passes
+     - Arrival 1.115 and frequency 1.061 times the model's RMS. The model
+       at 1.113 and 1.575 times the bound
+   * - ``make test-throughput_8psk_128``
+     - fails
+     - MER 19.263 dB against the model's 19.306 dB over 192 bursts. 10 of
+       36,864 hard decisions wrong, all in the last data symbol. Three
+       records read Es/N0 267, 267 and 266 against 320 within 44, and the
+       model reads 268.9, 264.3 and 264.4 on the same bursts, whose loop
+       symbols have their largest error on the last symbol (0.56 to 0.78
+       squared against a mean near 0.012)
+
 The 8PSK and 16QAM detection sets were run in part: the shards of rate
 code 3 alone (``detection_8psk_r3_0``, ``_r3_1`` and their empty shards, and
 the same of 16QAM), each by its own make target, and judged by

@@ -156,7 +156,8 @@ the row says otherwise. The targets are the requirements'.
 | Accuracy: arrival and frequency RMS at most 1.25 times the model's | arrival 1.080, frequency 1.003, over 320 bursts of 240 symbols at 16 Msym/s and Es/N0 10 dB with offsets over plus and minus 10%; other lengths and rates are not measured yet | `make test-accuracy` |
 | The model within 2 times its Cramér-Rao bound at Es/N0 10 dB | arrival 1.123, frequency 1.694 (RMS over the bound's RMS), on the same 320 bursts of 240 symbols | `make test-accuracy` |
 | Accuracy per modulation at Es/N0 10 dB, 320 bursts of 128 and 240 symbols at 16 Msym/s with offsets over plus and minus 10% (block RMS over the model's; model RMS over the bound of the actual observation), with the placeholder `LOOP_GAINS` rows of the revision before the designed rows | QPSK 128: 1.082 and 0.977, model 1.032 and 1.311; QPSK 240: 1.080 and 1.016, model 1.123 and 1.682; 8PSK 128: 1.054 and 1.009, model 1.157 and 1.839; 8PSK 240: missed, frequency 1.345, model 3.815; 16QAM 128: 1.113 and 1.049, model 1.032 and 1.728; 16QAM 240: 1.090 and 0.884, model missed at 3.072 (arrival first, then frequency) | `make test-accuracy-qpsk`, `make test-accuracy-8psk`, `make test-accuracy-16qam` |
-| Accuracy at 512 and 4,096 symbols | QPSK 512: block 1.115 and 1.030, the model missed at 3.215 times the frequency bound; 8PSK 512: missed, block 1.098 and 1.850, model 1.127 and 12.450; 16QAM 512: block 1.072 and 1.241, model missed at 12.383, and two Es/N0 readings off the model's; the 4,096-symbol cases are not run | `make test-accuracy-qpsk`, `make test-accuracy-8psk`, `make test-accuracy-16qam` |
+| Accuracy with the designed `LOOP_GAINS` rows of this revision | QPSK 512: block 1.115 and 1.061, model 1.113 and 1.575; 8PSK 240: block 1.115 and 1.173, the model missed at 3.032 times the frequency bound; 16QAM 240: block 1.090 and 1.002, the model missed at 2.843; the other accuracy cases are not run again with these rows | `make test-accuracy-qpsk`, `make test-accuracy-8psk`, `make test-accuracy-16qam` |
+| Accuracy at 512 and 4,096 symbols, placeholder rows | QPSK 512: block 1.115 and 1.030, the model missed at 3.215 times the frequency bound; 8PSK 512: missed, block 1.098 and 1.850, model 1.127 and 12.450; 16QAM 512: block 1.072 and 1.241, model missed at 12.383, and two Es/N0 readings off the model's; the 4,096-symbol cases are not run | `make test-accuracy-qpsk`, `make test-accuracy-8psk`, `make test-accuracy-16qam` |
 | Throughput in 8PSK and 16QAM: six rounds of 128-symbol bursts and two of 4,096 symbols on 32 bins at Es/N0 20 dB | 128 symbols: 8PSK MER 19.272 dB against the model's 19.321 dB, every packet complete, but 10 wrong hard decisions, all in the last data symbol of a burst (known issue); 16QAM 19.210 dB against 19.254 dB, 31 wrong hard decisions, all in the last data symbol. 4,096 symbols: 8PSK 19.877 against 19.878 dB, 16QAM 19.844 against 19.835 dB, every packet complete with no drop | `make test-throughput-8psk`, `make test-throughput-16qam` |
 | Detection in 8PSK and 16QAM | rate code 3 alone: 8PSK and 16QAM each 1,000 of 1,000 detected, 0 false detections in 1,000 empty apertures; the other rates are not run | `make test-detection-8psk`, `make test-detection-16qam` |
 | Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete; MER of the loops' symbols against the sent ones 19.723 dB against the model's 19.757 dB over 96 bursts with offsets over plus and minus 10%; Es/N0 reading 0.079 dB below the model's on average | `make test-throughput` |
