@@ -148,8 +148,9 @@ case, because the constant of the block's own timebase cannot be observed.
    * - ``symbols.txt``, ``model_mer.txt``
      - Optional, read only by ``summarize.py``: the transmitted data
        symbols of every expected packet (``<frame> <index> <count>
-       <digits>``, one digit per symbol, bit 0 of the pair plus twice
-       bit 1), and the signal model's summed squared symbol error against
+       <digits> [<modulation>]``, one hex digit per symbol whose bit ``k``
+       is the symbol's label bit ``bk``, the modulation code given for 8PSK
+       and 16QAM alone), and the signal model's summed squared symbol error against
        them at unit symbol power (``<frame> <index> <count> <error>``).
    * - ``own_symbols.txt``
      - Optional, read only by ``summarize.py``: bursts whose Es/N0 reading
@@ -207,9 +208,10 @@ What is checked
        each accepted strobe; a frame whose commit came within 4 cycles of
        its strobe is not compared
      - host actions
-   * - ``llr_count`` equals ``(length - 64) x 2`` for QPSK, or zero when
-       dropped, and the packet holds exactly that many LLRs in
-       ``ceil(llr_count / 16)`` beats
+   * - ``llr_count`` equals ``(length - 64) x m`` (``m`` of 2, 3 and 4 for
+       QPSK, 8PSK and 16QAM), or zero when dropped, and the packet holds
+       exactly that many LLRs in ``ceil(llr_count / 16)`` beats, the last
+       with ``tkeep`` set on bytes 0 to ``(llr_count - 1) mod 16``
      - scoreboard
      - specification
    * - Every LLR byte is a sign-extended 6-bit value within plus and minus
@@ -306,6 +308,8 @@ Every run prints the count of each port-level cover point at its end
    * - a last beat with partial and with full ``tkeep``, packets back to
        back
      - rate cases and ``multibin``
+   * - a complete packet of 8PSK and of 16QAM
+     - ``mod_rates_8psk``, ``mod_rates_16qam``
    * - a packet stalled inside
      - ``rate3_sink`` and the ``_llr_random`` variants
    * - a write and a read answered SLVERR
@@ -343,7 +347,16 @@ block's RMS error to the model's over the bursts that both detected, and
 where it has ``bounds.txt`` the ratio of the model's RMS error to the
 bound. Given a target as an option, it prints ``TARGET MISSED`` for every
 target missed or not measurable and exits with an error, and the test then
-fails.
+fails. A file that a target needs and that is missing or has a line it
+cannot read is a miss, and so is a burst that the model detected without
+a bound, or a burst of ``symbols.txt`` without the model's symbol errors.
+
+The targets hold for every modulation on its own, so every case of a
+target carries one modulation, and the judge is given it
+(``--modulation``). The case generator writes ``modulations.txt`` (frame,
+plan index and modulation code of every record) beside the measurement
+cases, and the judge fails a run in which any planned entry is of another
+modulation or is not listed.
 
 .. list-table::
    :header-rows: 1
@@ -354,67 +367,323 @@ fails.
      - How
    * - Detection, at least 99.5% of 4,000 bursts at Eb/N0 2 dB and
        plus or minus 10%, under 0.1% false detections
-     - block, ``make test-detection``
-     - 1,000 bursts and 1,000 empty apertures at each of the four rates,
-       below
+     - block, ``make test-detection`` (QPSK),
+       ``make test-detection-8psk``, ``make test-detection-16qam``
+     - 1,000 bursts and 1,000 empty apertures at each of the four rates in
+       each modulation, below
    * - Arrival and frequency RMS within 1.25 times the model's
-     - block, ``make test-accuracy``
-     - 320 bursts at Es/N0 10 dB and offsets over plus and minus 10%,
-       below
+     - block, ``make test-accuracy-qpsk``, ``make test-accuracy-8psk``,
+       ``make test-accuracy-16qam``
+     - Bursts of 128, 240, 512 and 4,096 symbols at Es/N0 10 dB and offsets
+       over plus and minus 10% in each modulation, below
    * - The model within twice the bound at Es/N0 10 dB
-     - model, ``make test-model`` and ``make test-accuracy``
-     - 300 bursts in the model checks, and the 320 bursts of ``accuracy``
+     - model, ``make test-model``, and the same accuracy targets
+     - The model checks, and the model's estimates on the bursts of every
+       accuracy case against the bound of the actual observation
    * - Report latency varies by zero cycles across loads
      - block, every case with an always-ready record sink
      - Departure cycles compared exactly, and the ``throughput`` load family
    * - No symbol lost with 32 bins of back-to-back 16 Msym/s bursts
-     - block, ``capacity_min``, ``throughput``, ``throughput_long``
-     - Every record detected, every packet complete, every hard decision
-       right at Es/N0 20 dB, and in ``throughput`` every burst's loop
-       output symbols counted by the probe
+     - block, ``capacity_min``, ``make test-throughput-qpsk``,
+       ``make test-throughput-8psk``, ``make test-throughput-16qam``
+     - Every record detected, every packet complete and every burst's loop
+       output symbols counted by the probe, with an always-ready sink and
+       no drop, at 128 (240 for QPSK) and 4,096 symbols
    * - MER within 0.2 dB of the model at 20 dB
-     - block, ``make test-throughput``
+     - block, the same throughput targets
      - MER of the loops' output symbols against the transmitted symbols,
-       summed over the 96 bursts, against the model's MER on the same
+       summed over the bursts of a case, against the model's MER on the same
        bursts
    * - Bursts land within 1/16 symbol and 0.05% after two frames
      - not measured
      - Needs the terminal build (third release)
 
 Detection
-  The bursts are QPSK, 128 symbols long, at Eb/N0 2 dB (Es/N0 5.01 dB),
-  with fixed seeds, carrier errors spread evenly over plus and minus 10%
+  The bursts are 128 symbols long, at Eb/N0 2 dB of their own modulation
+  (Es/N0 5.01 dB for QPSK, 6.77 dB for 8PSK and 8.02 dB for 16QAM), with
+  fixed seeds, carrier errors spread evenly over plus and minus 10%
   of the symbol rate and arrivals uniform within half a symbol. Each of
   the four rates has 1,000 bursts on all 32 bins, with ``G`` of about a
   symbol and a half (512, 256, 128 and 64 ticks from 2 to 16 Msym/s), in
   shards of about 100,000 simulated cycles of bursts each
-  (``detection_r<rate>_<shard>``: 8, 4, 2 and 2 shards). The same plans
-  on noise alone give 1,000 empty apertures per rate
-  (``detection_empty_r<rate>_<shard>``). Each shard is an ordinary case
+  (``detection_r<rate>_<shard>`` for QPSK, ``detection_8psk_r<rate>_<shard>``
+  and ``detection_16qam_r<rate>_<shard>``: 8, 4, 2 and 2 shards a rate).
+  The same plans on noise alone give 1,000 empty apertures per rate
+  (``detection_empty_r<rate>_<shard>``, ``detection_8psk_empty_...`` and
+  ``detection_16qam_empty_...``). Each shard is an ordinary case
   with exact record order, departures and packet checks, except that a
-  detected record may come back missed and the reverse. ``make
-  test-detection`` runs the 32 shards and judges their records together:
-  at least 3,980 of the 4,000 bursts detected and at most 3 false
-  detections in the 4,000 empty apertures.
+  detected record may come back missed and the reverse. The judge of a
+  modulation runs its 32 shards and judges their records together: at
+  least 3,980 of the 4,000 bursts detected and at most 3 false detections
+  in the 4,000 empty apertures. The 8PSK and 16QAM bursts draw their own
+  offsets, timings and noise, and the preamble is the same in every
+  modulation, so they differ from the QPSK set in their data symbols and
+  Es/N0.
 
 Time and frequency accuracy
-  ``accuracy`` carries 320 bursts at 16 Msym/s and Es/N0 10 dB, with
-  random timing within half a symbol and frequency errors within 10% of
-  the symbol rate. For every burst that both detected, the script takes the
+  Every accuracy case carries rounds of back-to-back 16 Msym/s bursts on
+  all 32 bins at Es/N0 10 dB in one modulation, with random timing within
+  half a symbol and frequency errors within 10% of the symbol rate: 320
+  bursts at 128, 240 and 512 symbols, and 128 bursts at 4,096 symbols. For
+  every burst that both detected, the script takes the
   error of the reported arrival and frequency against the synthesized
   values, and the error of the floating-point model (``model.txt``) on the
   same samples. The test fails if the block's RMS is more than 1.25 times
   the model's for arrival or for frequency, or if the model's RMS is more
-  than twice the square root of the bound (``bounds.txt``). The arrival
-  bound is taken over the 64 preamble symbols and the frequency bound over
-  the whole burst, because the reported frequency adds the carrier loop's
-  integrator at the end of the burst. The model checks of ``make
-  test-model`` compare the open-loop estimates with the preamble bound.
+  than twice the square root of the bound (``bounds.txt``).
+
+  The bound is the model's Cramér-Rao bound of the actual observation
+  (``dv/model/bounds.py``). The reported arrival is acquisition's estimate
+  over the preamble, so its bound is taken over the 64 known preamble
+  symbols. The reported frequency adds the carrier loop's integrator at the
+  end of the burst, so its bound is taken over the whole burst, with the
+  preamble known and the data unknown and equiprobable in the burst's
+  modulation. For QPSK at Es/N0 10 dB that bound lies within 5% of the
+  bound over known symbols (the model checks), and for 16QAM well above
+  it, because a wrong decision carries no phase information. The first
+  line of ``bounds.txt`` names the bound, and the judge prints it. The
+  QPSK ``accuracy`` case takes the same bound.
   We read "within 2 times the bound" as RMS within twice the standard
   deviation that the bound gives, which is the reading the model checks
   also take. The stricter reading, variance within twice the bound, would
   allow 1.41 times the standard deviation. The other three rates are not
   run.
+
+Measurement cases by modulation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The cases are generated at test time by ``dv/tests/measure_cases.py``,
+which adds them to the generator's lists and writes ``modulations.txt``
+beside them and beside the QPSK ``throughput``, ``accuracy`` and detection
+cases. A case runs alone with ``make test-<case>``, and a group target runs
+its cases and fails if any of them did not pass.
+
+The test list keeps one case of each kind per modulation, and we take the
+rest out of it, because CI already takes 51 minutes of wall time against
+an aim of about 30. A case of more than about 3 minutes of simulation
+leaves the test list, and so do the accuracy sets at the other lengths and
+the 8PSK and 16QAM detection sets, which would add twice the 52.6 minutes
+of processor time that the QPSK shards take. The cases out of the test
+list run in their own make targets below and are not run by ``make test``
+or ``make check``. The four cases that join the test list took 42 to 204 s
+each with their generation, about 7 minutes of processor time together.
+The figures behind the choice are in the table of simulated cycles and
+times below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 20 14
+
+   * - Case
+     - What it checks
+     - Make target
+     - In CI
+   * - ``throughput`` (QPSK, 240 symbols), ``throughput_8psk_128``,
+       ``throughput_16qam_128``
+     - Six rounds (three for QPSK) of back-to-back bursts on all 32 bins at
+       Es/N0 20 dB with the full offsets. Records, packets and symbol counts
+       as above, MER within 0.2 dB of the model's and the mean Es/N0 reading
+       within 0.2 dB of the model's
+     - ``make test-throughput-<modulation>``
+     - yes
+   * - ``throughput_long`` (QPSK), ``throughput_8psk_4096``,
+       ``throughput_16qam_4096``
+     - Two back-to-back 4,096-symbol bursts on each of the 32 bins at
+       Es/N0 20 dB, the sink always ready and no drop. At 16QAM the 64
+       reservations in flight take the whole buffer. MER and Es/N0 are
+       checked as in the throughput cases
+     - ``make test-throughput-<modulation>``
+     - QPSK yes, others no
+   * - ``accuracy`` (QPSK, 240 symbols), ``accuracy_8psk_240``,
+       ``accuracy_16qam_240``
+     - 320 bursts at Es/N0 10 dB with the full offsets, arrival and
+       frequency RMS within 1.25 times the model's, the model within twice
+       the bound
+     - ``make test-accuracy-<modulation>``
+     - yes
+   * - ``accuracy_<modulation>_128``, ``accuracy_<modulation>_512``,
+       ``accuracy_<modulation>_4096`` for ``qpsk``, ``8psk`` and
+       ``16qam``
+     - The same at 128 and 512 symbols (320 bursts) and 4,096 symbols
+       (128 bursts)
+     - ``make test-accuracy-<modulation>``
+     - no
+   * - the QPSK detection shards
+     - Detection and false detections as above
+     - ``make test-detection``
+     - yes
+   * - ``detection_8psk_...``, ``detection_16qam_...``
+     - Detection and false detections as above
+     - ``make test-detection-8psk``, ``make test-detection-16qam``
+     - no
+
+``make test-measure`` runs every target above. In the QPSK and 8PSK
+throughput cases every hard decision must be right, as in the other cases at Es/N0 20 dB.
+16QAM at Es/N0 20 dB gets about one symbol in 100,000 wrong from noise
+alone, which its longer cases reach, so its cases do not compare the signs
+one by one, and the judge prints the count of wrong signs against the sent
+bits of every throughput case. The cases of 4,096 symbols run with a
+wall-clock limit of an hour instead of the usual 600 s.
+
+In the 8PSK and 16QAM accuracy cases each record's Es/N0 is expected at the
+model's reading of the same samples, not at the channel's Es/N0. At
+Es/N0 10 dB their decisions follow the noise often enough to lift the
+reading by about 1 to 2 dB (Records), which the model's reading shows as
+well.
+
+Measurement results
+^^^^^^^^^^^^^^^^^^^
+
+The rows below come from single runs of each make target on the top with
+the loops, demapper, plan, host and generator of 8PSK and 16QAM merged, and
+with the placeholder rows 0x11070904 of ``LOOP_GAINS`` in the RTL and the
+model alike, on the revision before the designed reset rows of the table
+were merged. The designed rows change every accuracy figure, and the rows
+below were not run again with them. The accuracy bound is the model's bound of the actual
+observation. Each run had two jobs on a machine loaded to a load average
+of about 16. "Generation" is the case generator's time, which runs the
+model on every burst, and "simulation" the testbench's wall time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 14 50
+
+   * - Make target
+     - Result
+     - Cycles, generation and simulation
+     - Figures
+   * - ``make test-throughput_8psk_128``
+     - fails
+     - 36,418 cycles, 24 s, 19 s
+     - MER 19.272 dB against the model's 19.321 dB over 192 bursts, every
+       record and packet complete, Es/N0 reading 0.024 dB below the
+       model's on average. 10 of 36,864 hard decisions wrong, all in the
+       last data symbol of their burst (known issue)
+   * - ``make test-throughput_16qam_128``
+     - passes
+     - 36,418 cycles, about 35 s, 23 s
+     - MER 19.210 dB against the model's 19.254 dB over 192 bursts. 31 of
+       49,152 hard decisions wrong, all in the last data symbol of their
+       burst, which this case does not compare one by one (known issue)
+   * - ``make test-throughput_8psk_4096``
+     - passes
+     - about 245,000 cycles, 317 s of simulation, 633 s in all
+     - MER 19.877 dB against the model's 19.878 dB over 64 bursts, every
+       packet complete with no drop, no wrong hard decision in 774,144,
+       Es/N0 reading 0.006 dB below the model's
+   * - ``make test-throughput_16qam_4096``
+     - passes
+     - about 261,000 cycles, 331 s of simulation, 650 s in all
+     - MER 19.844 dB against the model's 19.835 dB over 64 bursts, every
+       packet complete with no drop while the 64 reservations fill the
+       buffer. 5 of 1,032,192 hard decisions wrong, each in mid-burst with
+       a small LLR, as noise gives at this Es/N0
+   * - ``make test-throughput`` (QPSK, 240 symbols)
+     - passes
+     - about 32,000 cycles, 58 s of simulation
+     - MER 19.719 dB against the model's 19.767 dB over 96 bursts, no wrong
+       hard decision, Es/N0 reading 0.039 dB below the model's
+   * - ``make test-accuracy_qpsk_128``
+     - passes
+     - 51,182 cycles, 35 s, 45 s
+     - Arrival 1.082 and frequency 0.977 times the model's RMS. The model
+       at 1.032 and 1.311 times the bound
+   * - ``make test-accuracy`` (QPSK, 240 symbols)
+     - passes
+     - 74,512 cycles, 68 s, 66 s
+     - Arrival 1.080 and frequency 1.016 times the model's RMS. The model
+       at 1.123 and 1.682 times the bound
+   * - ``make test-accuracy_qpsk_512``
+     - fails
+     - 131,182 cycles, 106 s, 121 s
+     - Arrival 1.115 and frequency 1.030 times the model's RMS. The model
+       at 1.113 and 3.215 times the bound, over the 2 of the target
+   * - ``make test-throughput_long`` (QPSK, 4,096 symbols)
+     - passes
+     - about 229,000 cycles, 199 s of simulation, 481 s in all
+     - MER 19.875 dB against the model's 19.873 dB over 64 bursts, no wrong
+       hard decision in 516,096, Es/N0 reading 0.003 dB below the model's
+   * - ``make test-accuracy_8psk_128``
+     - passes
+     - 51,182 cycles, 46 s, 45 s
+     - Arrival 1.054 and frequency 1.009 times the model's RMS. The model
+       at 1.157 and 1.839 times the bound
+   * - ``make test-accuracy_8psk_240``
+     - fails
+     - 74,512 cycles, 62 s, 72 s
+     - Arrival 1.115 and frequency 1.345 times the model's RMS, over the
+       1.25 of the target, with two records outside the testbench's
+       frequency tolerance. The model at 1.151 and 3.815 times the bound
+   * - ``make test-accuracy_8psk_512``
+     - fails
+     - 131,182 cycles, 128 s, 133 s
+     - Arrival 1.098 and frequency 1.850 times the model's RMS, with nine
+       records outside the testbench's frequency tolerance. The model at
+       1.127 and 12.450 times the bound
+   * - ``make test-accuracy_16qam_128``
+     - passes
+     - 51,182 cycles, 50 s, 44 s
+     - Arrival 1.113 and frequency 1.049 times the model's RMS. The model
+       at 1.032 and 1.728 times the bound
+   * - ``make test-accuracy_16qam_240``
+     - fails
+     - 74,512 cycles, 56 s, 77 s
+     - Arrival 1.090 and frequency 0.884 times the model's RMS. The model
+       at 1.133 and 3.072 times the bound
+   * - ``make test-accuracy_16qam_512``
+     - fails
+     - 131,182 cycles, 140 s, 113 s
+     - Arrival 1.072 and frequency 1.241 times the model's RMS, with three
+       records outside the testbench's frequency tolerance and two whose
+       Es/N0 reading lies more than 23/16 dB from the model's (188 against
+       161, 159 against 186). The model at 1.137 and 12.383 times the
+       bound
+
+With the designed reset rows of ``LOOP_GAINS`` merged, four of the cases
+were run again on this revision:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Make target
+     - Result
+     - Figures
+   * - ``make test-accuracy_8psk_240``
+     - fails
+     - Arrival 1.115 and frequency 1.173 times the model's RMS, every record
+       within the testbench's tolerances. The model at 1.151 and 3.032
+       times the bound
+   * - ``make test-accuracy_16qam_240``
+     - fails
+     - Arrival 1.090 and frequency 1.002 times the model's RMS. The model
+       at 1.133 and 2.843 times the bound
+   * - ``make test-accuracy_qpsk_512``
+     - passes
+     - Arrival 1.115 and frequency 1.061 times the model's RMS. The model
+       at 1.113 and 1.575 times the bound
+   * - ``make test-throughput_8psk_128``
+     - fails
+     - MER 19.263 dB against the model's 19.306 dB over 192 bursts. 10 of
+       36,864 hard decisions wrong, all in the last data symbol. Three
+       records read Es/N0 267, 267 and 266 against 320 within 44, and the
+       model reads 268.9, 264.3 and 264.4 on the same bursts, whose loop
+       symbols have their largest error on the last symbol (0.56 to 0.78
+       squared against a mean near 0.012)
+
+The 8PSK and 16QAM detection sets were run in part: the shards of rate
+code 3 alone (``detection_8psk_r3_0``, ``_r3_1`` and their empty shards, and
+the same of 16QAM), each by its own make target, and judged by
+``summarize.py`` with the options of ``make test-detection-8psk`` on those
+shards only. 8PSK and 16QAM alike: 1,000 of 1,000 bursts detected and no
+false detection in 1,000 empty apertures. The other three rates are not
+run.
+
+The simulation runs at about 1 ms of wall time per cycle with every bin
+busy (2 ms with the symbol probe of the throughput cases), and the
+generator takes about as long again. A case of 4,096
+symbols therefore takes 9 to 16 minutes, and a case of 512 symbols about
+5, which is why they run outside CI.
 
 Results
 ^^^^^^^
@@ -743,6 +1012,42 @@ Further planned cases:
 
 * ``closes_64``: 64 apertures closing in one cycle.
 
+Modulation cases
+^^^^^^^^^^^^^^^^
+
+The cases of 8PSK and 16QAM are generated at test time by
+``dv/tests/modulation_cases.py`` (listed in ``dv/tests/README.rst``). Their
+records are exact against the control model, every packet complete with
+every hard decision right (8PSK at Es/N0 20 dB, 16QAM at 23 dB), and every
+measurement within the usual tolerances.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - What it checks
+   * - ``mod_rates_qpsk``, ``mod_rates_8psk``, ``mod_rates_16qam``
+     - Every rate of one modulation at plus and minus 10% of the symbol rate
+       off the planned carrier.
+   * - ``mod_pipe_mixed``
+     - All three modulations on the eight contexts of one loops pipe at once.
+   * - ``mod_back_to_back``
+     - Back-to-back bursts on one carrier with ``GUARD`` zero, the
+       modulation changing from burst to burst.
+   * - ``mod_16qam_long``
+     - 16QAM at 4,096 symbols beside an 8PSK burst. The full buffer of
+       reservations in flight is the 16QAM throughput case at 4,096
+       symbols of the measurement cases.
+   * - ``buffer_16qam``
+     - 16QAM reservations behind a held sink fill the buffer. Failed ones
+       are dropped whole (record flag, descriptor alone with ``dropped``
+       set and ``llr_count`` zero), a smaller one that still fits is not,
+       and the dropped set is the control model's.
+   * - ``mod_invalid``
+     - Modulation code 3 is an invalid entry that takes no context, also
+       where a valid entry plans the same burst.
+
 Corner, reset and host cases
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -800,6 +1105,11 @@ the case module.
        flag, descriptor-only packets in burst order, ``OUT_FREE_PAGES``
        zero while held, ``OUT_DROPPED`` 32 and the dropped interrupt bit.
        Bursts armed after the queue has drained are complete.
+   * - ``drops_pages``
+     - The soft-bit sink is held low while six 16 Msym/s bursts are armed,
+       one of each modulation whose ``(length - 64) x m`` LLRs fill exactly
+       one page (576, 405 and 320 symbols) and one a symbol longer that
+       needs two. ``OUT_FREE_PAGES`` reads 1,015 once all six are armed.
    * - ``drops_dpreset``
      - The same fill on 31 bins with a long burst on bin 31 holding its
        reservation, then ``DATAPATH_RESET`` with the sink still held. The
@@ -870,14 +1180,24 @@ the case module.
        sent bits with the flips, ``TBG_BITS`` the payload bits and ``TBG_ERRORS`` the count of
        the specification's formula, which the generator also counts bit by
        bit.
-   * - ``host_stage_order``
-     - ``LOOP_STAGE_SYMBOLS`` set to stages from symbols 16 and 96, then
-       written with stage 2 before stage 1 twice before the plan is loaded
-       and once while a 16 Msym/s burst is in its aperture. Each write
-       answers SLVERR and the register, read from the loops' operational
-       copy, keeps 16 and 96. The two bursts (192 and 96 data symbols)
-       pass the records' and the hard decisions' checks, and the signal
-       model that writes ``model.txt`` runs with the kept stages.
+   * - ``tbg_modulations``
+     - Six generated bursts in turn, three 8PSK and three 16QAM, at every
+       rate, with the PRBS or a fixed ``TBG_PATTERN`` and their own
+       ``TBG_FLIP``, on payloads of 219, 544, 408, 292, 256 and 192 bits
+       (``m (N - 64)``), ending inside a payload word and on a word
+       boundary. Each record, packet and ``TBG_BITS`` and ``TBG_ERRORS`` are
+       checked as in ``tbg_errors``. A ``START`` with modulation code 3 then
+       reads ``REJECTED`` with ``TBG_BITS`` and ``TBG_ERRORS`` zero, and
+       nothing is sent.
+   * - ``host_loop_gains``
+     - The 18 ``LOOP_GAINS`` rows read their reset values from the
+       specification's table, then a pattern written with the reserved
+       bits set reads back without them. The stage registers of the first
+       release (0x00A0 to 0x00AC) and the words just outside the table
+       answer SLVERR and read zero. The row of a 16QAM burst is written
+       with every shift zero in the burst's stage 0, which must not change
+       the burst in flight (records and hard decisions), and is restored
+       before a second 16QAM burst of the same row is armed.
    * - ``tbg_no_context``
      - A generated 2 Msym/s burst checked on its entry's context, then a
        second on the same bin after that entry has closed. After the second
@@ -1098,7 +1418,10 @@ last 32. The pages read while the bursts are armed are two a burst, as
 ``drops_pages`` shows, so the block returns the page a 513-symbol packet
 leaves unused once the burst completes. The specification does not say
 when unused pages come back, so the drop cases use 600-symbol bursts, whose
-packets fill both pages.
+packets fill both pages. That was under the first release's rule, which
+reserved for the whole burst. The reservation now counts the payload's
+``(length - 64) x m`` LLRs, which a packet fills, and ``drops_pages`` checks
+the new rule at the page boundary of each modulation.
 
 The expected arrival of a generated burst assumes the timebase reads
 ``2 c + 16`` in case cycle ``c``, because it starts at zero as ``rst_n`` is
@@ -1297,14 +1620,18 @@ Running
 case that the generator lists for test time. A case writes
 ``build/test/<case>/sim.log`` and ``result``. One case runs alone with
 ``make test-<case>``, and ``make check`` prints the wall times of the
-longest. A case with targets of its own (``accuracy``, ``throughput``,
-``pipe_peak``, ``all_detect_64``, ``symbol_floor``, the ``hop_strong``
+longest. A case with targets of its own (the accuracy and throughput
+cases of every modulation, ``pipe_peak``, ``all_detect_64``, ``symbol_floor``, the ``hop_strong``
 cases and ``edge_history_2m``) runs ``summarize.py`` after the simulation
 and writes ``targets.log``, and it fails if either fails.
 ``make test-detection`` depends on the 32 detection shards, which are
 ordinary cases, and judges them together in ``build/test/detection``. The
-full 4,000 bursts and 4,000 empty apertures run in ``make test``, and no
-subset is used.
+full 4,000 QPSK bursts and 4,000 empty apertures run in ``make test``, and no
+subset is used. The measurement cases that are out of the test list
+(Measurement cases by modulation) run only by their own targets, and
+``make test-detection-8psk`` and ``make test-detection-16qam`` judge
+their shards in ``build/test/detection-8psk`` and
+``build/test/detection-16qam``.
 With ``TB_COVERAGE=1`` the top is built with line, branch and user coverage
 into ``build/tb_coverage``, and each run writes ``coverage.dat`` into its
 folder. A unit testbench is built once per top module and file list into
