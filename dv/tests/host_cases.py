@@ -255,7 +255,7 @@ def loop_gains_reset():
     path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "doc", "interface.rst")
     with open(path) as f:
         text = f.read()
-    table = text[text.index("The reset values of ``LOOP_GAINS``"):]
+    table = text[text.index("- QPSK (rows 0 to 5)"):]
     rows = re.findall(r"\* - (\d+) \(.*?\)\n\s+- (0x[0-9A-Fa-f]+)\n\s+- (0x[0-9A-Fa-f]+)\n\s+- (0x[0-9A-Fa-f]+)",
                       table)
     assert [int(row[0]) for row in rows[:6]] == list(range(7, 13)), "LOOP_GAINS reset table unreadable"
