@@ -146,8 +146,10 @@ def case_buffer_16qam():
     entries = filled + later
     case.load_plan(entries)
     case.strobe(strobe)
+    # A carrier keeps its timing from burst to burst, because a neighbour off by a fraction of a
+    # symbol across the seam puts intersymbol interference on the last 16QAM symbols.
     for index, e in enumerate(entries):
-        case.burst(1, index, e, esn0=HARD_ESN0[QAM16], timing=0.1 * ((index % 5) - 2),
+        case.burst(1, index, e, esn0=HARD_ESN0[QAM16], timing=0.1 * ((e.bin % 5) - 2),
                    freq=0.004 * ((index % 7) - 3))
     case.hold_release = release
     case.drop_after = (release, corner_cases.arm_cycle(case, frame_start, later[0]))
@@ -182,7 +184,7 @@ def case_mod_invalid():
         entry(5000, 1, 200, 20, modulation=PSK8),
         entry(6000, rate, 300, 27, offset_word(1.0e6), modulation=control.MOD_RESERVED),
         entry(6000, rate, 100, 28, modulation=control.MOD_RESERVED),
-        entry(9000, rate, 256, 3, offset_word(0.5e6), modulation=QAM16),
+        entry(16000, rate, 256, 3, offset_word(0.5e6), modulation=QAM16),
     ]
     case.load_plan(entries)
     case.strobe()
