@@ -189,6 +189,18 @@ class Case:
             esn0 = max(esn0, 16 * (SIGMAS * spread + ESN0_ALLOWANCE))
         return [math.ceil(v) for v in (arrival, freq, power, esn0)]
 
+    def check_carriers(self, bursts):
+        """No two bursts may share a carrier for more than a symbol, which would leave neither readable."""
+        bursts = list(bursts)
+        for k, a in enumerate(bursts):
+            for b in bursts[k + 1:]:
+                if abs(a.carrier() - b.carrier()) >= max(waveform.symbol_rate(a.rate), waveform.symbol_rate(b.rate)):
+                    continue
+                period = max(waveform.symbol_ticks(a.rate), waveform.symbol_ticks(b.rate))
+                overlap = min(a.end_tick(), b.end_tick()) - max(a.arrival, b.arrival)
+                assert overlap <= period, "%s: bursts at ticks %d and %d share a carrier for %.0f ticks" % (
+                    self.name, a.arrival, b.arrival, overlap)
+
     def check_reservations(self, model):
         """No reservation may fail where the case expects complete packets."""
         peak = model.reservation_peak(SINK_CYCLES_PER_BEAT[self.sink])
@@ -203,6 +215,7 @@ class Case:
                                 lambda record, bursts=bursts: self.detector(record, bursts))
             assert not model.slverr, "host writes refused: %s" % model.slverr
             self.check_reservations(model)
+            self.check_carriers(bursts.values())
             stretch_records = model.departures()
             stretch_packets = model.packets()
             all_bursts += list(bursts.values())

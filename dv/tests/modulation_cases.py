@@ -184,7 +184,7 @@ def case_mod_invalid():
         entry(5000, 1, 200, 20, modulation=PSK8),
         entry(6000, rate, 300, 27, offset_word(1.0e6), modulation=control.MOD_RESERVED),
         entry(6000, rate, 100, 28, modulation=control.MOD_RESERVED),
-        entry(16000, rate, 256, 3, offset_word(0.5e6), modulation=QAM16),
+        entry(30000, rate, 256, 3, offset_word(0.5e6), modulation=QAM16),
     ]
     case.load_plan(entries)
     case.strobe()
