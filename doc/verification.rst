@@ -783,6 +783,50 @@ measurement within the usual tolerances.
      - Modulation code 3 is an invalid entry that takes no context, also
        where a valid entry plans the same burst.
 
+Each of these cases passed once with ``make test-<case>`` on the tree with
+the plan's modulation codes, the soft-bit buffer's reservation, the loops
+and the demapper of 8PSK and 16QAM merged, as did ``rejects``,
+``drops_pages``, ``random_plan``, ``tbg_modulations``, ``host_loop_gains``,
+``tbg_errors`` and ``host_refresh``. Wall times, case generation included,
+with the machine at a load average near 11:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Case cycles
+     - Seconds
+   * - ``mod_rates_qpsk``, ``mod_rates_8psk``, ``mod_rates_16qam``
+     - 37,334
+     - 50, 34, 36
+   * - ``mod_pipe_mixed``
+     - 25,678
+     - 22
+   * - ``mod_back_to_back``
+     - 46,325
+     - 43
+   * - ``mod_16qam_long``
+     - 100,478
+     - 92
+   * - ``buffer_16qam``
+     - 183,287
+     - 288
+   * - ``mod_invalid``
+     - 39,235
+     - 32
+   * - ``tbg_modulations``
+     - 127,351
+     - 123
+   * - ``host_loop_gains``
+     - 44,779
+     - 54
+
+The first run of ``buffer_16qam`` gave each carrier's bursts their own
+timing, up to 0.4 symbol apart across a seam, and 28 of its 512 complete
+packets had one wrong sign in the last 16QAM symbol from the next burst's
+intersymbol interference, with every record exact. Its carriers now keep
+one timing across their seams.
+
 Corner, reset and host cases
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
