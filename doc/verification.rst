@@ -787,7 +787,11 @@ Each of these cases passed once with ``make test-<case>`` on the tree with
 the plan's modulation codes, the soft-bit buffer's reservation, the loops
 and the demapper of 8PSK and 16QAM merged, as did ``rejects``,
 ``drops_pages``, ``random_plan``, ``tbg_modulations``, ``host_loop_gains``,
-``tbg_errors`` and ``host_refresh``. Wall times, case generation included,
+``tbg_errors`` and ``host_refresh``. On the tree with the model's reset
+values of ``LOOP_GAINS`` merged as well, ``mod_rates_8psk``,
+``mod_rates_16qam``, ``mod_pipe_mixed``, ``mod_back_to_back``,
+``mod_16qam_long``, ``mod_invalid``, ``host_loop_gains`` and ``rejects``
+passed again, and the others were not rerun. Wall times, case generation included,
 with the machine at a load average near 11:
 
 .. list-table::
