@@ -7,8 +7,8 @@ splits it into 32 bins, and demodulates up to 64 scheduled bursts at a time.
 Every planned burst gets a record of its arrival time, frequency error,
 power and Es/N0, and every detected burst leaves as a packet of soft bits.
 
-This repository holds the hub build. The terminal build (direct tuner and
-burst modulator) is not built yet.
+This repository holds the hub build, for QPSK, 8PSK and 16QAM bursts. The
+terminal build (direct tuner and burst modulator) is not built yet.
 
 ## Block diagram
 
@@ -63,10 +63,13 @@ burst modulator) is not built yet.
   design, with its own 256-phase table, at the acquired timing (one output
   per cycle at its peak), then 8
   interleaved contexts with a fine interpolator, Gardner timing, a
-  decision-directed carrier loop with three gain stages, a quadricorrelator
-  aid and digital gain.
-- Demapper: max-log 6-bit LLRs for QPSK scaled by the burst's noise
-  estimate, and a decision-directed Es/N0.
+  decision-directed carrier loop, a quadricorrelator aid and digital gain.
+  Each burst takes three gain stages that switch at fixed fractions of its
+  data symbols, with stage 0 shifts from a host table by modulation and
+  length class, and a slicer and detectors for QPSK, 8PSK and 16QAM.
+- Demapper: exact max-log 6-bit LLRs for QPSK, 8PSK and 16QAM (two, three
+  and four a symbol) scaled by the burst's noise estimate, and a
+  decision-directed Es/N0 for every modulation.
 - Soft-bit buffer: 65,536 words in 64-word pages, reservation at arming,
   whole drops, packets in completion order.
 - Plan and report: 48-bit free timebase, double-buffered plan of 4,096
@@ -79,14 +82,14 @@ burst modulator) is not built yet.
   units' operational configuration copies with a periodic refresh that
   counts and corrects mismatches, and the register header `sw/jh_regs.h`
   generated from the specification.
-- Test burst generator: a QPSK burst (preamble, then a PRBS or a fixed
+- Test burst generator: a QPSK, 8PSK or 16QAM burst (preamble, then a PRBS or a fixed
   pattern) shaped to the bin rate and added into one bin of the bin frame at
   a host-set tick, with a bit-error checker on that burst's soft-bit signs.
   A host-set flip word inverts chosen payload bits as they are sent, so a
   burst carries a known count of bit errors, and the checker gives up with
   a status bit when no plan entry covers the burst.
 
-8PSK, 16QAM and the terminal build are not built.
+The terminal build is not built.
 
 ## Building and testing
 
