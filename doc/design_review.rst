@@ -334,9 +334,9 @@ design work. The buffer size had already been fixed in the specification.
      - critical
      - The plan gives 65,536 words of 128 bits, enough for 64
        reservations of 4,096 16QAM symbols, as the specification does.
-     - Top-level ``buffer_16qam`` with real 16QAM bursts, and the 16QAM
-       throughput case at the longest length with an always-ready sink
-       and no drop.
+     - Top-level ``buffer_16qam`` with real 16QAM bursts, and
+       ``throughput_16qam_4096`` at the longest length with an always-ready
+       sink and no drop (outside CI).
    * - The frequency target at 16QAM was set against the data-aided bound.
        At Es/N0 10 dB about 22% of 16QAM decisions are wrong, the
        decision-directed detector's slope falls to about 0.33 and even an
@@ -350,8 +350,11 @@ design work. The buffer size had already been fixed in the specification.
        Gains come per modulation, and the model shows its margin at every
        modulation before the RTL follows it.
      - The model's own check of its bound against the data-aided one for
-       QPSK, its margin per modulation and length, and the accuracy cases
-       per modulation.
+       QPSK (``make test-model``), its design figures per modulation and
+       length (``dv/model/gains_design.py``), and the accuracy cases per
+       modulation (``make test-accuracy-qpsk``, ``-8psk`` and ``-16qam``).
+       The model misses 2 times the bound for 8PSK and 16QAM from 240
+       symbols on, which the known issues list.
    * - Three gain stages switched at fixed symbol counts give a frequency
        report whose variance stops falling once the burst outlasts the
        loop's memory, while the bound falls as the cube of the length, so
@@ -364,8 +367,9 @@ design work. The buffer size had already been fixed in the specification.
        ``floor(log2(length))`` whose reset values the model designs with
        the same rule.
      - The accuracy cases at 128, 240, 512 and 4,096 symbols for every
-       modulation, and the loops unit case that arms every length class
-       and modulation and checks the switch symbols and shifts taken.
+       modulation (``accuracy_<modulation>_<length>``), and the loops unit
+       case ``loops_classes``, which arms every length class and modulation
+       and checks the switch symbols and shifts taken.
    * - The plan gave the 16QAM sign bit's LLR as proportional to the
        component. The max-log form is proportional to ``y`` only for
        ``abs(y)`` up to ``2d`` and to ``2 (y - d sgn(y))`` beyond, so an
@@ -373,8 +377,8 @@ design work. The buffer size had already been fixed in the specification.
      - minor
      - The specification gives the piecewise form, and the inner and outer
        bit's ``2d - abs(y)``, which was already exact.
-     - The demapper unit test over the full input range of every
-       modulation against an exact max-log reference, saturation
+     - The demapper unit test (``demap``) over the full input range of
+       every modulation against an exact max-log reference, saturation
        included.
 
 Findings from the corner cases
