@@ -1765,50 +1765,51 @@ reservation.
 Loops unit tests
 ----------------
 
-``make test-loops_stage_edges`` runs noiseless bursts through ``jh_loops``
-with a phase error of plus or minus 30 degrees left by acquisition, a
-carrier proportional gain in one stage only and equal timing gains in all
-three, and the gain loop and quadricorrelator off. For nine settings of
-``LOOP_STAGE_SYMBOLS`` (boundaries of zero, equal boundaries, a boundary past
-the burst, and the gain in stage 0, 1 or 2) the generator gives, from the
-stage rule of the specification, the first data symbol whose phase may
-move. Before it the phase may step by at most 1.5 degrees a symbol, and the
-move itself must pass 12 degrees.
+The gain stages of a burst switch at ``floor(3 Nd / 16)`` and
+``floor(3 Nd / 4)`` of its ``Nd`` data symbols, with stage 0 shifts from the
+row of ``LOOP_GAINS`` for its modulation and length class, taken at arming.
+Three cases check the edges and the shifts taken:
 
-``make test-loops_stage_integral`` runs the same bursts with the carrier
-integral gain (shift 0) alone in the gained stage, which lasts one symbol,
-no carrier gain before it, and a damped loop (proportional shift 0,
-integral shift 3) in every stage after it. An integrator alone turning for
-several symbols reached a quarter turn a symbol and locked there, which the
-damped loop prevents; it also brings the frequency report back within its
-tolerance. The phase must first move on the symbol after the gained
-stage's symbol, or after the damped stage's first symbol where the gained
-stage is empty. On a copy of the tree whose engine reads stage 2's
-integral shift in stage 1, the test fails (the first move comes a symbol
-late) and ``loops_stage_edges`` passes.
+* ``make test-loops_stage_edges`` runs noiseless bursts of nine lengths,
+  with a carrier phase step of 30 degrees placed on each side of both
+  switch points, a carrier proportional gain and the gain loop and
+  quadricorrelator off. The share of each step that the next symbol takes
+  out must match the stage of the symbol that took it (0.95 to 1.06 of
+  the expected share measured).
+* ``make test-loops_stage_integral`` reads the engine's carrier loop through
+  the testbench's probe block on every update and checks the stage, the
+  proportional and integral shifts and both terms exactly, that the terms
+  of the two stages differ next to every edge, so that an edge one symbol
+  early or late shows, and that the quadricorrelator closes once, on the
+  first symbol of stage 1.
+* ``make test-loops_timing_edges`` does the same for the timing loop, one
+  burst length per round: the timing shifts must be those of the symbol's
+  stage, each term within half a step of the Gardner error shifted by them,
+  both terms different from what the other stage's shifts would give next
+  to an edge, and the next sample of the context must read the timing and
+  drift that the terms give. On copies of the tree, a proportional shift
+  that keeps stage 0 for the first symbol of the next stage and a stage 1
+  that ends one symbol early each failed the test.
 
-``make test-loops_timing_edges`` checks the symbol on which the timing
-shifts change, which the loops' symbols show only through intersymbol
-interference. Its six rounds of two 20 dB bursts have acquisition's timing
-off by a tenth of a symbol and timing shifts of their own in every stage
-(proportional 6, 9 and 12, integral 14, 17 and 20). ``LOOP_STAGE_SYMBOLS``
-puts the edges at symbols 20 and 90, 45 and 131, both at 60 (stage 1
-empty), 0 and 70, 33 and past the burst, and 100 and 101. The testbench
-reads the engine's timing loop directly, through one probe block, on every
-update of a data symbol:
+``make test-loops_classes`` arms bursts of 176 to 4,096 symbols in every
+length class and modulation, with 18 different rows in the table, and
+rewrites the table after each arm. The switch symbols, all four shifts and
+the quadricorrelator's close that each burst takes must be those of the row
+in force when it was armed. On copies of the tree, a first switch point one
+symbol off, a carrier integral that steps by ``s`` instead of ``2 s``, a
+swapped 8PSK decision, a moved 16QAM threshold and shifts read from the
+live table instead of the armed row each failed one of these cases.
 
-* the timing shifts must be those of the symbol's stage;
-* each term must lie within half a step of the Gardner error shifted by
-  them;
-* next to an edge, both terms must also differ from what the other stage's
-  shifts would give, so that an edge one symbol early or late shows;
-* the next sample of the context must read the timing and drift that the
-  terms give.
-
-Every update and both sides of every edge must have been checked. On copies
-of the tree, a proportional shift that keeps stage 0 for the first symbol
-of the next stage and a stage 1 that ends one symbol early each fail the
-test.
+``make test-loops_modulations`` runs every modulation at every rate with
+carrier offsets of plus and minus 10% of the symbol rate at Es/N0 20 dB, and
+requires every burst's MER against the sent symbols to reach 18.5 dB, the
+pooled MER 19.5 dB and no wrong decision (pooled 19.93, 20.03 and 20.03 dB
+for QPSK, 8PSK and 16QAM). ``make test-loops_strong_before`` runs 16QAM
+bursts at 25 dB on the same contexts right after QPSK bursts 30 dB
+stronger, and requires 23.0 dB of MER (23.84 to 24.67 measured) and 18.5 dB
+on the strong round. The strong bursts sit 12 dB above the usual level and
+the weak ones 18 dB below it, because at 30 dB above the usual level the
+strong bursts pass the matched filter's range.
 
 ``make test-loops_floor`` runs eight noiseless 800-symbol bursts of one pipe
 over the full offset, with acquisition's results exact apart from the
