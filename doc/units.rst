@@ -965,7 +965,10 @@ after the change of the RAM wrapper's macro choice and of the search's
 storage, and the search's row again after its peak and sum widths changed.
 The cells of ``jh_front`` and ``jh_chan`` come from runs after their timing
 fixes, whose register copies add 15 and 3,191 flops to the counts shown.
-The last run of the whole build, on later RTL, is given in
+The rows of ``jh_demap`` and ``jh_tbg`` come from
+``make synth-unit`` runs after 8PSK and 16QAM were added to them; the
+``jh_loops`` row predates that change, after which the unit gave 1,014,845
+cells. The last run of the whole build, on earlier RTL, is given in
 ``tools/README.rst`` (Synthesis).
 The rows of
 ``jh_plan`` and ``jh_report`` come from ``make synth-unit SYNTH_UNIT=plan``
@@ -1025,11 +1028,11 @@ the unit's own registers in the Flops column.
      - 200
      - 853,918
    * - ``jh_demap``
-     - 14,739
+     - 26,233
      - 0
      - 0
      - 0
-     - 72,952
+     - 147,598
    * - ``jh_out``
      - 24,246
      - 128
@@ -1055,11 +1058,11 @@ the unit's own registers in the Flops column.
      - 0
      - not run alone
    * - ``jh_tbg``
-     - 2,024
+     - 2,811
      - 0
      - 0
      - 0
-     - not run alone
+     - 17,884
 
 Each array against the bits its job needs:
 
