@@ -94,6 +94,11 @@ TB_TARGETS_throughput_long := --modulation qpsk --mer-within 0.2 --esn0-within 0
 # usual wall-clock limit on a loaded machine, which would fail them on time alone.
 $(foreach m,$(MEASURE_MODULATIONS),$(eval TB_TIMEOUT_accuracy_$(m)_4096 := 3600) \
 	$(eval TB_TIMEOUT_throughput_$(m)_4096 := 3600))
+# These cases take four to five minutes on an idle core and ran past the default limit when the
+# machine carried more jobs than cores, which would fail them on time alone.
+TB_TIMEOUT_drops_backpressure := 1800
+TB_TIMEOUT_drops_dpreset := 1800
+TB_TIMEOUT_symbol_floor := 1800
 # The first matched-filter outputs of the context against the model's, with full filter history.
 TB_TARGETS_edge_history_2m := --first-outputs 24
 TB_RUN_ARGS_edge_history_2m := +select_dump=200

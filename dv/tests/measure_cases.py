@@ -155,6 +155,10 @@ def case_accuracy(modulation, length, seed):
     case = case_load(name, modulation, length, ACCURACY_ESN0, ACCURACY_ROUNDS[length], seed)
     case.llr_check = "none"
 
+    # The last round's 4,096-symbol bursts end together, and their packets of up to 1,008 beats
+    # take longer to read than the records' schedule leaves, so the closing reads wait for them.
+    case.packet_drain = length == control.LEN_MAX
+
     # At Es/N0 10 dB the decisions of 8PSK and 16QAM follow the noise often enough to lift the
     # reading well above the channel's Es/N0, so the records are held to the model's reading.
     return measured(case, bounds_file=True, model_esn0=modulation != "qpsk")
