@@ -151,63 +151,58 @@ their versions and which step each runs are in [tools/](tools/README.rst).
 ## Measured results
 
 Figures from the runs named in the last column, on this revision unless
-the row says otherwise. The targets are the requirements'.
+the row says otherwise. The targets are the requirements', and they hold
+for every modulation on its own. Accuracy cases run 320 bursts (128 at
+4,096 symbols) at 16 Msym/s and Es/N0 10 dB with offsets over plus and
+minus 10% of the symbol rate; the block is judged against the model on the
+same bursts, and the model against its bound (arrival against the
+preamble's, frequency against that of the actual observation: the known
+preamble and equiprobable unknown data of the burst's modulation).
 
 | Target | Measured | Make target |
 | --- | --- | --- |
-| Detection: 99.5% of 4,000 bursts at Eb/N0 2 dB with offsets to 10% of the symbol rate, under 0.1% false detections | 4,000 of 4,000 detected (1,000 at each of the four rates), 0 false detections in 4,000 empty apertures | `make test-detection` |
-| Accuracy: arrival and frequency RMS at most 1.25 times the model's | arrival 1.080, frequency 1.003, over 320 bursts of 240 symbols at 16 Msym/s and Es/N0 10 dB with offsets over plus and minus 10%; other lengths and rates are not measured yet | `make test-accuracy` |
-| The model within 2 times its Cramér-Rao bound at Es/N0 10 dB | arrival 1.123, frequency 1.694 (RMS over the bound's RMS), on the same 320 bursts of 240 symbols | `make test-accuracy` |
-| Accuracy per modulation at Es/N0 10 dB, 320 bursts of 128 and 240 symbols at 16 Msym/s with offsets over plus and minus 10% (block RMS over the model's; model RMS over the bound of the actual observation), with the placeholder `LOOP_GAINS` rows of the revision before the designed rows | QPSK 128: 1.082 and 0.977, model 1.032 and 1.311; QPSK 240: 1.080 and 1.016, model 1.123 and 1.682; 8PSK 128: 1.054 and 1.009, model 1.157 and 1.839; 8PSK 240: missed, frequency 1.345, model 3.815; 16QAM 128: 1.113 and 1.049, model 1.032 and 1.728; 16QAM 240: 1.090 and 0.884, model missed at 3.072 (arrival first, then frequency) | `make test-accuracy-qpsk`, `make test-accuracy-8psk`, `make test-accuracy-16qam` |
-| Accuracy with the designed `LOOP_GAINS` rows of this revision | QPSK 512: block 1.115 and 1.061, model 1.113 and 1.575; 8PSK 240: block 1.115 and 1.173, the model missed at 3.032 times the frequency bound; 16QAM 240: block 1.090 and 1.002, the model missed at 2.843; the other accuracy cases are not run again with these rows | `make test-accuracy-qpsk`, `make test-accuracy-8psk`, `make test-accuracy-16qam` |
-| Accuracy at 512 and 4,096 symbols, placeholder rows | QPSK 512: block 1.115 and 1.030, the model missed at 3.215 times the frequency bound; 8PSK 512: missed, block 1.098 and 1.850, model 1.127 and 12.450; 16QAM 512: block 1.072 and 1.241, model missed at 12.383, and two Es/N0 readings off the model's; the 4,096-symbol cases are not run | `make test-accuracy-qpsk`, `make test-accuracy-8psk`, `make test-accuracy-16qam` |
-| Throughput in 8PSK and 16QAM: six rounds of 128-symbol bursts and two of 4,096 symbols on 32 bins at Es/N0 20 dB | 128 symbols: 8PSK MER 19.272 dB against the model's 19.321 dB, every packet complete, but 10 wrong hard decisions, all in the last data symbol of a burst (known issue); 16QAM 19.210 dB against 19.254 dB, 31 wrong hard decisions, all in the last data symbol. 4,096 symbols: 8PSK 19.877 against 19.878 dB, 16QAM 19.844 against 19.835 dB, every packet complete with no drop | `make test-throughput-8psk`, `make test-throughput-16qam` |
-| Detection in 8PSK and 16QAM | rate code 3 alone: 8PSK and 16QAM each 1,000 of 1,000 detected, 0 false detections in 1,000 empty apertures; the other rates are not run | `make test-detection-8psk`, `make test-detection-16qam` |
-| Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete; MER of the loops' symbols against the sent ones 19.723 dB against the model's 19.757 dB over 96 bursts with offsets over plus and minus 10%; Es/N0 reading 0.079 dB below the model's on average | `make test-throughput` |
-| The loops' symbol floor of 45 dB MER on noiseless bursts at every rate, 100 to 900 ADC steps, offsets to 10% and timing to half a symbol (specification, Signal levels and measurements) | missed: 30 of 32 bursts under 45 dB; worst and best 37.9 and 47.1 dB at 16 Msym/s, 37.9 and 43.1 at 8, 35.7 and 44.6 at 4, 36.8 and 41.3 at 2 (`symbol_floor`); 5 of 8 bursts with exact acquisition results under 45 dB after symbol 150 (`loops_floor`) | `make test-symbol_floor` |
-| Record departure depends on the plan alone | every departure cycle equal to the control model's in every top-level case with the record sink always ready | `make test` |
-| Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: six rounds of back-to-back 128-symbol bursts on all 32 bins with the default configuration, 192 of 192 detected and every packet complete (`capacity_min`); the same with the largest guard the rule admits, 1,260 ticks (`capacity_min_guard`), and at 1,261 ticks the specified two no-free-context records (`capacity_short`) | `make test-capacity_min` |
-| Test list | 153 of 155 pass; `symbol_floor` and `loops_floor` fail as known issues. Every record's departure cycle and context number equal the control model's in every top-level case | `make test` |
-| Control proofs | `context_once` (depth 24) and `atomic_swap` (16) with all four rate codes, `record_order` (20, rate codes 0 and 3), each with the arm queues, the record store and the drain-time release, and the unbounded soft-bit reader proof pass | `make formal` |
-| Line and branch coverage of 90%, with the test plan's cover points | lines 98.4%, branches 98.3% over the 152 passing tests that simulate; all 22 cover points hit | `make coverage` |
-| 30 one-line faults caught, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent (`M05`, `M16`, by `make mutants-eqy` on the files as they stand, their hashes checked in CI), 2 waived (`M39`, `M41`), no survivor | `make mutants` |
-| 333 MHz in ASAP7 | missed: the whole build misses by 146.8 ps at the slow corner on ideal clocks before repair (72 endpoints, total -1,840.1 ps: the search's final product sums in its decision, the loops' Gardner error times squared gain, channelizer branch products, the generator's carrier products and smaller ones) and meets the clock with 14 ps by the synthesis layout estimate; 4,795,069 cells, 1.50 mm^2 (see `tools/README.rst`) | `make synth` |
-| Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | every unit is laid out, five at a reduced size (select, sob, loops and hold at one pipe of eight, out at 128 of 1,024 pages; see `tools/README.rst`). Met for report, select and hold, and for host, tbg, plan, demap and acq on an earlier revision; front, sob, loops and out changed since their last layout and were not laid out again. Missed: out misses hold at WC by 6.6 ps; the equivalence checks of chan and sob give no answer within their budgets of an hour and half an hour. Every unit routes with no DRC and leaves reset with its control outputs known | `make pnr` |
-| One top-level test on the synthesized netlist, from unknown state | `rate3` passes on the netlist of the top at one pipe of eight contexts (`PIPES=1`, 1,122,299 cells), with every departure cycle exact: synthesis 188 s, simulation 299 s (`swap`, with `GL_TOP_CASE=swap`, also passes in 386 s); the whole build is not simulated at gate level (see `tools/README.rst`) | `make gl-top` |
+| Detection, QPSK: 99.5% of 4,000 bursts at Eb/N0 2 dB with offsets to 10% of the symbol rate, under 0.1% false detections | 4,000 of 4,000 detected (1,000 at each of the four rates), 0 false detections in 4,000 empty apertures | `make test-detection` |
+| Detection, 8PSK and 16QAM: the same at Eb/N0 2 dB of their own modulation, at least 1,000 bursts each | 16 Msym/s only, on an earlier revision of this round: 8PSK and 16QAM each 1,000 of 1,000 detected, 0 false detections in 1,000 empty apertures; 2, 4 and 8 Msym/s not run | `make test-detection-8psk`, `make test-detection-16qam` |
+| Accuracy: arrival and frequency RMS at most 1.25 times the model's | QPSK: 1.082 and 0.977 at 128 symbols, 1.080 and 1.016 at 240, 1.115 and 1.061 at 512, missed at 4,096 (1.133 and 26.0); 8PSK: 1.054 and 1.040, 1.115 and 1.173, 1.098 and 1.188, 1.046 and 1.028; 16QAM: 1.113 and 1.065, 1.090 and 1.002, 1.072 and 1.036, missed at 4,096 (1.135 and 5.90) | `make test-accuracy-qpsk`, `make test-accuracy-8psk`, `make test-accuracy-16qam` (240 symbols: `accuracy`, `accuracy_8psk_240`, `accuracy_16qam_240` in `make test`) |
+| The model within 2 times its Cramér-Rao bound at Es/N0 10 dB | arrival within 1.20 everywhere; frequency: QPSK 1.311, 1.682 and 1.575 at 128, 240 and 512 symbols, missed at 4,096 (3.31); 8PSK 1.836 at 128, missed from 240 on (3.03, 10.3, 6.33); 16QAM 1.695 at 128, missed from 240 on (2.84, 7.36, 13.4) | as above |
+| Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete in every case. QPSK: 19.719 dB against the model's 19.767 dB at 240 symbols, and 19.875 against 19.873 at 4,096 on an earlier revision of this round; 8PSK: 19.263 against 19.306 at 128 symbols, 19.895 against 19.898 at 4,096; 16QAM: 19.201 against 19.246 at 128, 19.851 against 19.867 at 4,096. At 128 symbols the next burst on a carrier can overlap a burst's last symbol, and 10 of the 36,864 8PSK hard decisions are wrong there, the same 10 as the model's (`throughput_8psk_128`, a known issue) | `make test-throughput`, `make test-throughput_long`, `make test-throughput-8psk`, `make test-throughput-16qam` |
+| The loops' symbol floor of 45 dB MER on noiseless bursts at every rate, 100 to 900 ADC steps, offsets to 10% and timing to half a symbol (specification, Signal levels and measurements) | missed: on the release 1.0 revision 30 of 32 bursts under 45 dB, 35.7 dB at worst and 47.1 dB at best (`symbol_floor`), not measured again after the gain stages moved to fractions of each burst, because its run in this round's CI ran past its wall-clock limit; on the loop engine alone 5 of 8 bursts under 45 dB after symbol 150, 42.25 to 46.15 dB (`loops_floor`) | `make test-symbol_floor`, `make test-loops_floor` |
+| Record departure depends on the plan alone | every departure cycle and context number equal the control model's in every top-level case that ran with the record sink always ready | `make test` |
+| Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: `capacity_min`, `capacity_min_guard` (1,260 ticks of guard) and `capacity_short` (1,261 ticks, two no-free-context records) pass | `make test-capacity_min` |
+| Test list | CI_TESTS | `make test` |
+| Control proofs | CI_PROOFS | `make formal` |
+| Line and branch coverage of 90%, with the test plan's cover points | CI_COVERAGE | `make coverage` |
+| 30 one-line faults caught, proved equivalent or waived (at most two) | CI_MUTANTS | `make mutants` |
+| 333 MHz in ASAP7 | missed. The whole build was not synthesized again after 8PSK and 16QAM; on the release 1.0 revision it missed by 146.8 ps on ideal clocks before repair and met the clock with 14 ps by the synthesis layout estimate (4,795,069 cells). Alone, after 8PSK and 16QAM: loops -203.8 ps (layout estimate +13 ps), generator -8.4 ps (+60 ps), demapper +125.0 ps (+4 ps) (see `tools/README.rst`) | `make synth`, `make synth-unit` |
+| Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | on earlier revisions every unit was laid out, five at a reduced size (select, sob, loops and hold at one pipe of eight, out at 128 of 1,024 pages; see `tools/README.rst`), met for report, select and hold, and for host, tbg, plan, demap and acq; out missed hold at WC by 6.6 ps, and the equivalence checks of chan and sob gave no answer within their budgets. The front, search, loops, demapper, generator, host, plan and soft-bit buffer changed since and were not laid out again | `make pnr` |
+| One top-level test on the synthesized netlist, from unknown state | on the release 1.0 revision `rate3` and `swap` passed on the netlist of the top at one pipe of eight contexts (`PIPES=1`); not run again on this revision | `make gl-top` |
 
-The test, coverage, proof and mutant figures come from one `.ci/run` on a
-clean clone of this revision with an empty HOME, which took 51.4 minutes of
-wall time and 312.1 minutes of processor time on an otherwise idle
-eight-core machine. That processor time misses the 150 minutes that a
-two-core machine needs to finish within CI's limit (`ci_processor_time` in
-the known issues). The details are in `doc/verification.rst` and
-`dv/mutants/README.rst`.
+CI_TIMES
 
-## Release 1.0
+## Releases
 
-Release 1.0 is this revision: the hub build on QPSK with all of its
-features, its four proofs and their SVA, coverage, mutants, `make synth` and
-`make pnr`. Every test of a feature's function passes, and no data
-corruption or hang is known. The table above gives every target beside its
-figure and the make target that measured it. These targets are missed, each
-with its best figure:
+Release 1.0, the hub build on QPSK, was made before 8PSK and 16QAM were
+added. Its misses were the loops' symbol floor (35.7 dB at worst against
+45 dB), 333 MHz in the whole build (-146.8 ps before repair, +14 ps by the
+layout estimate) and three layout checks (the soft-bit buffer's hold at WC
+by 6.6 ps, and the equivalence checks of the channelizer and the search).
 
-- The loops' symbol floor of 45 dB MER on noiseless bursts: 30 of 32 bursts
-  under it, 35.7 dB at worst and 47.1 dB at best (`make test-symbol_floor`;
-  `loops_floor` on the loop engine alone). The Es/N0 readings of strong
-  bursts stop near this floor, so the 30 dB step judges its strong burst's
-  reading against that burst's own loop symbols.
-- 333 MHz: `make synth` misses by 146.8 ps on ideal clocks before repair and
-  meets the clock with 14 ps by its layout estimate. Alone, the search unit
-  misses by 107.7 ps and the loops unit by 179.7 ps (`make synth-unit`).
-- `make pnr`: the soft-bit buffer missed hold at WC by 6.6 ps in its last
-  layout, and the equivalence checks of the channelizer and the search gave
-  no answer within their budgets. Select, search, hold buffers and loops are
-  laid out at one pipe of eight, and the soft-bit buffer at 128 of its 1,024
-  pages. The front, search, loops and soft-bit buffer changed after their
-  last layout and were not laid out again.
+Release 2.0 (8PSK and 16QAM with the accuracy targets at every modulation
+and length) is not made yet. 8PSK and 16QAM are built through the plan,
+loops, demapper, soft-bit buffer, generator and host, and their functional
+cases pass. These targets are missed, each with its best figure:
 
-8PSK, 16QAM and the terminal build belong to later releases.
+- The model within 2 times the frequency bound of the actual observation:
+  QPSK at 4,096 symbols (3.31; a study of the switch points gave 1.65 at
+  every length with stage 1 from 6/16 of the data symbols), 8PSK and
+  16QAM from 240 symbols on (2.84 and 3.03 at 240). Soft decisions did not
+  give the margin in the model either.
+- The block within 1.25 times the model's frequency RMS at 4,096 symbols:
+  QPSK 26.0 (1.28 without its worst burst and with the stage 0
+  quadricorrelator off), 16QAM 5.90.
+- 8PSK and 16QAM detection at 2, 4 and 8 Msym/s: not run.
+
+The terminal build belongs to a later release.
 
 ## Known issues
 
