@@ -169,15 +169,22 @@ preamble and equiprobable unknown data of the burst's modulation).
 | The loops' symbol floor of 45 dB MER on noiseless bursts at every rate, 100 to 900 ADC steps, offsets to 10% and timing to half a symbol (specification, Signal levels and measurements) | missed: on the release 1.0 revision 30 of 32 bursts under 45 dB, 35.7 dB at worst and 47.1 dB at best (`symbol_floor`), not measured again after the gain stages moved to fractions of each burst, because its run in this round's CI ran past its wall-clock limit; on the loop engine alone 5 of 8 bursts under 45 dB after symbol 150, 42.25 to 46.15 dB (`loops_floor`) | `make test-symbol_floor`, `make test-loops_floor` |
 | Record departure depends on the plan alone | every departure cycle and context number equal the control model's in every top-level case that ran with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: `capacity_min`, `capacity_min_guard` (1,260 ticks of guard) and `capacity_short` (1,261 ticks, two no-free-context records) pass | `make test-capacity_min` |
-| Test list | CI_TESTS | `make test` |
-| Control proofs | CI_PROOFS | `make formal` |
-| Line and branch coverage of 90%, with the test plan's cover points | CI_COVERAGE | `make coverage` |
-| 30 one-line faults caught, proved equivalent or waived (at most two) | CI_MUTANTS | `make mutants` |
+| Test list | one `.ci/run` on a clean clone of the revision before the last test-rule and model-check changes: 163 of 171 passed and 5 failed as known issues (`loops_floor`, `symbol_floor`, `throughput_8psk_128`, `accuracy_8psk_240`, `accuracy_16qam_240`); `drops_backpressure` and `drops_dpreset` ran past the 600 s wall-clock limit while three more simulations shared the machine (their limit is now 1,800 s), and `model` failed on two checks that still held 8PSK and 16QAM invalid (mended) and on its checks of cases the known issues list (now reported as known). Those three were not run again before this landing | `make test` |
+| Control proofs | `context_once` (depth 24) and `atomic_swap` (16) with all four rate codes, `record_order` (20, rate codes 0 and 3), each with the arm queues, the record store and the drain-time release, and the unbounded soft-bit reader proof, whose bursts take 2, 3 and 4 bits per symbol within one page, pass | `make formal` |
+| Line and branch coverage of 90%, with the test plan's cover points | lines 98.5%, branches 98.3% over the 162 passing tests that simulate; all 24 cover points hit, among them packets of 8PSK and 16QAM | `make coverage` |
+| 30 one-line faults caught, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent (`M05`, `M16`, by `make mutants-eqy` on the files as they stand, their hashes checked in CI), 2 waived (`M39`, `M41`), no survivor; `M43` replaced `M34`, whose line is gone | `make mutants` |
 | 333 MHz in ASAP7 | missed. The whole build was not synthesized again after 8PSK and 16QAM; on the release 1.0 revision it missed by 146.8 ps on ideal clocks before repair and met the clock with 14 ps by the synthesis layout estimate (4,795,069 cells). Alone, after 8PSK and 16QAM: loops -203.8 ps (layout estimate +13 ps), generator -8.4 ps (+60 ps), demapper +125.0 ps (+4 ps) (see `tools/README.rst`) | `make synth`, `make synth-unit` |
 | Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | on earlier revisions every unit was laid out, five at a reduced size (select, sob, loops and hold at one pipe of eight, out at 128 of 1,024 pages; see `tools/README.rst`), met for report, select and hold, and for host, tbg, plan, demap and acq; out missed hold at WC by 6.6 ps, and the equivalence checks of chan and sob gave no answer within their budgets. The front, search, loops, demapper, generator, host, plan and soft-bit buffer changed since and were not laid out again | `make pnr` |
 | One top-level test on the synthesized netlist, from unknown state | on the release 1.0 revision `rate3` and `swap` passed on the netlist of the top at one pipe of eight contexts (`PIPES=1`); not run again on this revision | `make gl-top` |
 
-CI_TIMES
+The test, coverage, proof and mutant figures come from one `.ci/run` on a
+clean clone with an empty HOME, which took 75.2 minutes of wall time while
+other simulations shared the machine, and 317.5 minutes of processor time.
+The last clean run on an otherwise idle machine, before 8PSK and 16QAM,
+took 51.4 minutes. Both miss the 150 minutes of processor time that a
+two-core machine needs to finish within CI's limit (`ci_processor_time` in
+the known issues). The details are in `doc/verification.rst` and
+`dv/mutants/README.rst`.
 
 ## Releases
 
