@@ -169,7 +169,7 @@ preamble and equiprobable unknown data of the burst's modulation).
 | The loops' symbol floor of 45 dB MER on noiseless bursts at every rate, 100 to 900 ADC steps, offsets to 10% and timing to half a symbol (specification, Signal levels and measurements) | missed: on the release 1.0 revision 30 of 32 bursts under 45 dB, 35.7 dB at worst and 47.1 dB at best (`symbol_floor`), not measured again after the gain stages moved to fractions of each burst, because its run in this round's CI ran past its wall-clock limit; on the loop engine alone 5 of 8 bursts under 45 dB after symbol 150, 42.25 to 46.15 dB (`loops_floor`) | `make test-symbol_floor`, `make test-loops_floor` |
 | Record departure depends on the plan alone | every departure cycle and context number equal the control model's in every top-level case that ran with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: `capacity_min`, `capacity_min_guard` (1,260 ticks of guard) and `capacity_short` (1,261 ticks, two no-free-context records) pass | `make test-capacity_min` |
-| Test list | one `.ci/run` on a clean clone of the revision before the last test-rule and model-check changes: 163 of 171 passed and 5 failed as known issues (`loops_floor`, `symbol_floor`, `throughput_8psk_128`, `accuracy_8psk_240`, `accuracy_16qam_240`); `drops_backpressure` and `drops_dpreset` ran past the 600 s wall-clock limit while three more simulations shared the machine (their limit is now 1,800 s), and `model` failed on two checks that still held 8PSK and 16QAM invalid (mended) and on its checks of cases the known issues list (now reported as known). Those three were not run again before this landing | `make test` |
+| Test list | one `.ci/run` on a clean clone of the revision before the last test-rule and model-check changes: 163 of 171 passed and 5 failed as known issues (`loops_floor`, `symbol_floor`, `throughput_8psk_128`, `accuracy_8psk_240`, `accuracy_16qam_240`); `drops_backpressure` and `drops_dpreset` ran past the 600 s wall-clock limit while three more simulations shared the machine (their limit is now 1,800 s; run again alone they pass in 129 and 136 s), and `model` failed on two checks that still held 8PSK and 16QAM invalid (mended; the reject and cycle-stepped walk checks pass when run alone) and on its checks of cases the known issues list (now reported as known). The whole `make check` was not run again after those changes | `make test` |
 | Control proofs | `context_once` (depth 24) and `atomic_swap` (16) with all four rate codes, `record_order` (20, rate codes 0 and 3), each with the arm queues, the record store and the drain-time release, and the unbounded soft-bit reader proof, whose bursts take 2, 3 and 4 bits per symbol within one page, pass | `make formal` |
 | Line and branch coverage of 90%, with the test plan's cover points | lines 98.5%, branches 98.3% over the 162 passing tests that simulate; all 24 cover points hit, among them packets of 8PSK and 16QAM | `make coverage` |
 | 30 one-line faults caught, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent (`M05`, `M16`, by `make mutants-eqy` on the files as they stand, their hashes checked in CI), 2 waived (`M39`, `M41`), no survivor; `M43` replaced `M34`, whose line is gone | `make mutants` |
