@@ -165,34 +165,154 @@ module jh_tb;
       .tuser (1'b0)
   );
 
+  // UNIT PROBES
+  // The cover points inside the units read the units' own signals by hierarchical name, so the
+  // RTL carries no cover logic. The slicer is taken in its stage (5), the carrier and gain
+  // errors where the loop update takes them (7), and only on symbols that update the loops.
+  logic probe_arm_valid;
+  logic [CTX_W-1:0] probe_arm_ctx;
+  jh_mod_e probe_arm_modulation;
+  logic [NUM_PIPES-1:0] probe_slicer_valid;
+  jh_mod_e [NUM_PIPES-1:0] probe_slicer_modulation;
+  logic [NUM_PIPES-1:0] probe_error_valid;
+  jh_mod_e [NUM_PIPES-1:0] probe_error_modulation;
+  logic [NUM_PIPES-1:0] probe_carrier_error_nonzero;
+  logic [NUM_PIPES-1:0] probe_gain_error_nonzero;
+  logic [NUM_LANES-1:0] probe_demap_valid;
+  jh_mod_e [NUM_LANES-1:0] probe_demap_modulation;
+  logic [NUM_LANES-1:0] probe_esn0_valid;
+  logic [NUM_LANES-1:0][CTX_W-1:0] probe_esn0_ctx;
+  logic [NUM_LANES-1:0] probe_pack_valid;
+  logic [NUM_LANES-1:0][2:0] probe_pack_count;
+  logic [NUM_LANES-1:0] probe_pack_full;
+  logic [NUM_LANES-1:0] probe_pack_split;
+  logic probe_reserve_valid;
+  logic [CTX_W-1:0] probe_reserve_ctx;
+  logic probe_reserve_dropped;
+  logic probe_tbg_payload;
+  jh_mod_e probe_tbg_modulation;
+
+`ifndef JH_TB_NETLIST
+  localparam bit UNIT_PROBES = 1'b1;
+  localparam int SLICER_STAGE = 5;
+  localparam int ERROR_STAGE = 7;
+
+  assign probe_arm_valid = u_dut.plan_all_arm_valid;
+  assign probe_arm_ctx = u_dut.plan_all_arm.ctx;
+  assign probe_arm_modulation = u_dut.plan_all_arm.entry.modulation;
+  assign probe_reserve_valid = u_dut.out_report_valid;
+  assign probe_reserve_ctx = u_dut.out_report_reserve.ctx;
+  assign probe_reserve_dropped = u_dut.out_report_reserve.dropped;
+  assign probe_tbg_payload = u_dut.u_tbg.symbols_advance && u_dut.u_tbg.symbols_valid &&
+      !u_dut.u_tbg.symbols_preamble;
+  assign probe_tbg_modulation = u_dut.u_tbg.host_tbg_burst.modulation;
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_probe_pipe
+    assign probe_slicer_valid[p] = u_dut.u_loops.g_pipe[p].u_engine.valid_q[SLICER_STAGE] &&
+        u_dut.u_loops.g_pipe[p].u_engine.tag_q[SLICER_STAGE].update &&
+        !u_dut.u_loops.g_pipe[p].u_engine.tag_q[SLICER_STAGE].pad;
+    assign probe_slicer_modulation[p] =
+        u_dut.u_loops.g_pipe[p].u_engine.tag_q[SLICER_STAGE].modulation;
+    assign probe_error_valid[p] = u_dut.u_loops.g_pipe[p].u_engine.valid_q[ERROR_STAGE] &&
+        u_dut.u_loops.g_pipe[p].u_engine.tag_q[ERROR_STAGE].update &&
+        !u_dut.u_loops.g_pipe[p].u_engine.tag_q[ERROR_STAGE].pad;
+    assign probe_error_modulation[p] =
+        u_dut.u_loops.g_pipe[p].u_engine.tag_q[ERROR_STAGE].modulation;
+    assign probe_carrier_error_nonzero[p] =
+        u_dut.u_loops.g_pipe[p].u_engine.detect_update_error_s7.costas != '0;
+    assign probe_gain_error_nonzero[p] =
+        u_dut.u_loops.g_pipe[p].u_engine.detect_update_error_s7.amplitude != '0;
+  end
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_probe_lane
+    assign probe_demap_valid[l] = u_dut.u_demap.g_lane[l].u_lane.s1_valid_q;
+    assign probe_demap_modulation[l] = u_dut.u_demap.g_lane[l].u_lane.s1_modulation_q;
+    assign probe_esn0_valid[l] = u_dut.demap_report_valid[l];
+    assign probe_esn0_ctx[l] = u_dut.demap_report_end[l].ctx;
+    assign probe_pack_valid[l] = u_dut.u_out.u_lanes.g_pack[l].u_pack.group_valid_q;
+    assign probe_pack_count[l] = u_dut.u_out.u_lanes.g_pack[l].u_pack.group_q.count;
+    assign probe_pack_full[l] = u_dut.u_out.u_lanes.g_pack[l].u_pack.full_word;
+    assign probe_pack_split[l] = u_dut.u_out.u_lanes.g_pack[l].u_pack.total > 5'(LLR_PER_BEAT);
+  end
+`else
+  localparam bit UNIT_PROBES = 1'b0;
+
+  assign probe_arm_valid = 1'b0;
+  assign probe_arm_ctx = '0;
+  assign probe_arm_modulation = MOD_QPSK;
+  assign probe_slicer_valid = '0;
+  assign probe_slicer_modulation = '0;
+  assign probe_error_valid = '0;
+  assign probe_error_modulation = '0;
+  assign probe_carrier_error_nonzero = '0;
+  assign probe_gain_error_nonzero = '0;
+  assign probe_demap_valid = '0;
+  assign probe_demap_modulation = '0;
+  assign probe_esn0_valid = '0;
+  assign probe_esn0_ctx = '0;
+  assign probe_pack_valid = '0;
+  assign probe_pack_count = '0;
+  assign probe_pack_full = '0;
+  assign probe_pack_split = '0;
+  assign probe_reserve_valid = 1'b0;
+  assign probe_reserve_ctx = '0;
+  assign probe_reserve_dropped = 1'b0;
+  assign probe_tbg_payload = 1'b0;
+  assign probe_tbg_modulation = MOD_QPSK;
+`endif
+
   // COVER POINTS
-  jh_tb_cover u_cover (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .frame_strobe(frame_strobe),
-      .amp_gain    (amp_gain),
-      .irq         (irq),
-      .awvalid     (s_axil_awvalid),
-      .awready     (s_axil_awready),
-      .wvalid      (s_axil_wvalid),
-      .wready      (s_axil_wready),
-      .bvalid      (s_axil_bvalid),
-      .bready      (s_axil_bready),
-      .bresp       (s_axil_bresp),
-      .arvalid     (s_axil_arvalid),
-      .arready     (s_axil_arready),
-      .rvalid      (s_axil_rvalid),
-      .rready      (s_axil_rready),
-      .rresp       (s_axil_rresp),
-      .llr_tvalid  (m_axis_llr_tvalid),
-      .llr_tready  (m_axis_llr_tready),
-      .llr_tdata   (m_axis_llr_tdata),
-      .llr_tkeep   (m_axis_llr_tkeep),
-      .llr_tlast   (m_axis_llr_tlast),
-      .llr_tuser   (m_axis_llr_tuser),
-      .rec_tvalid  (m_axis_rec_tvalid),
-      .rec_tready  (m_axis_rec_tready),
-      .rec_tdata   (m_axis_rec_tdata)
+  jh_tb_cover #(
+      .UNIT_PROBES(UNIT_PROBES)
+  ) u_cover (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .frame_strobe         (frame_strobe),
+      .amp_gain             (amp_gain),
+      .irq                  (irq),
+      .awvalid              (s_axil_awvalid),
+      .awready              (s_axil_awready),
+      .wvalid               (s_axil_wvalid),
+      .wready               (s_axil_wready),
+      .bvalid               (s_axil_bvalid),
+      .bready               (s_axil_bready),
+      .bresp                (s_axil_bresp),
+      .arvalid              (s_axil_arvalid),
+      .arready              (s_axil_arready),
+      .rvalid               (s_axil_rvalid),
+      .rready               (s_axil_rready),
+      .rresp                (s_axil_rresp),
+      .llr_tvalid           (m_axis_llr_tvalid),
+      .llr_tready           (m_axis_llr_tready),
+      .llr_tdata            (m_axis_llr_tdata),
+      .llr_tkeep            (m_axis_llr_tkeep),
+      .llr_tlast            (m_axis_llr_tlast),
+      .llr_tuser            (m_axis_llr_tuser),
+      .rec_tvalid           (m_axis_rec_tvalid),
+      .rec_tready           (m_axis_rec_tready),
+      .rec_tdata            (m_axis_rec_tdata),
+      .arm_valid            (probe_arm_valid),
+      .arm_ctx              (probe_arm_ctx),
+      .arm_modulation       (probe_arm_modulation),
+      .slicer_valid         (probe_slicer_valid),
+      .slicer_modulation    (probe_slicer_modulation),
+      .error_valid          (probe_error_valid),
+      .error_modulation     (probe_error_modulation),
+      .carrier_error_nonzero(probe_carrier_error_nonzero),
+      .gain_error_nonzero   (probe_gain_error_nonzero),
+      .demap_valid          (probe_demap_valid),
+      .demap_modulation     (probe_demap_modulation),
+      .esn0_valid           (probe_esn0_valid),
+      .esn0_ctx             (probe_esn0_ctx),
+      .pack_valid           (probe_pack_valid),
+      .pack_count           (probe_pack_count),
+      .pack_full            (probe_pack_full),
+      .pack_split           (probe_pack_split),
+      .reserve_valid        (probe_reserve_valid),
+      .reserve_ctx          (probe_reserve_ctx),
+      .reserve_dropped      (probe_reserve_dropped),
+      .tbg_payload          (probe_tbg_payload),
+      .tbg_modulation       (probe_tbg_modulation)
   );
 
   // AMPLIFIER MODEL
@@ -803,8 +923,15 @@ module jh_tb;
 
   initial begin
     if ($test$plusargs("stage_probe")) begin
-      automatic string names[5] = '{"stage_arm.txt", "stage_acq.txt", "stage_bins.txt",
-                                    "stage_wide.txt", "stage_mf.txt"};
+      automatic
+      string
+      names[5] = '{
+          "stage_arm.txt",
+          "stage_acq.txt",
+          "stage_bins.txt",
+          "stage_wide.txt",
+          "stage_mf.txt"
+      };
       void'($value$plusargs("stage_bins=%h", stage_bins));
       foreach (names[i]) begin
         stage_fd[i] = $fopen(names[i], "w");
@@ -832,17 +959,26 @@ module jh_tb;
       if (u_dut.chan_tbg_valid) begin
         for (int i = 0; i < BINS_PER_CYCLE; i++) begin
           if (stage_bins[u_dut.chan_tbg_bins[i].bin])
-            $fdisplay(stage_fd[2], "%0d %0d %0d %0d", longint'(u_dut.chan_tbg_bins[i].frame),
-                      int'(u_dut.chan_tbg_bins[i].bin), int'(u_dut.chan_tbg_bins[i].data.re),
-                      int'(u_dut.chan_tbg_bins[i].data.im));
+            $fdisplay(
+                stage_fd[2],
+                "%0d %0d %0d %0d",
+                longint'(u_dut.chan_tbg_bins[i].frame),
+                int'(u_dut.chan_tbg_bins[i].bin),
+                int'(u_dut.chan_tbg_bins[i].data.re),
+                int'(u_dut.chan_tbg_bins[i].data.im)
+            );
         end
       end
       for (int p = 0; p < NUM_PIPES; p++) begin
         if (u_dut.select_hold_valid[p])
-          $fdisplay(stage_fd[3], "%0d %0d %0d %0d", int'(u_dut.select_hold_sample[p].ctx),
-                    int'(u_dut.select_hold_sample[p].index),
-                    int'(u_dut.select_hold_sample[p].data.re),
-                    int'(u_dut.select_hold_sample[p].data.im));
+          $fdisplay(
+              stage_fd[3],
+              "%0d %0d %0d %0d",
+              int'(u_dut.select_hold_sample[p].ctx),
+              int'(u_dut.select_hold_sample[p].index),
+              int'(u_dut.select_hold_sample[p].data.re),
+              int'(u_dut.select_hold_sample[p].data.im)
+          );
       end
     end
   end
