@@ -95,16 +95,44 @@ def case_mod_back_to_back():
 
 # LONGEST BURST
 def case_mod_16qam_long():
-    """16QAM and 8PSK bursts of 4,096 symbols at 16 Msym/s, side by side."""
+    """16QAM, 8PSK and QPSK bursts of 4,096 symbols at 16 Msym/s, side by side."""
     case = generate.Case("mod_16qam_long", seed=5300, guard=128, noise_rms=60.0)
     case.write(generate.REG_GUARD, case.guard)
     rate = 3
     entries = [entry(3000, rate, control.LEN_MAX, 13, offset_word(0.4e6), modulation=QAM16),
-               entry(3600, rate, control.LEN_MAX, 24, offset_word(-0.3e6), modulation=PSK8)]
+               entry(3600, rate, control.LEN_MAX, 24, offset_word(-0.3e6), modulation=PSK8),
+               entry(4200, rate, control.LEN_MAX, 2, offset_word(0.1e6), modulation=QPSK)]
     case.load_plan(entries)
     case.strobe()
     hard_burst(case, 1, 0, entries[0], timing=0.2, freq=0.06)
     hard_burst(case, 1, 1, entries[1], timing=-0.15, freq=-0.08)
+    hard_burst(case, 1, 2, entries[2], timing=0.05, freq=0.04)
+    case.model_results = False
+    return case
+
+
+# GAIN ROWS OF LONG BURSTS
+def case_mod_gain_rows():
+    """Bursts in length classes 10 and 11 of every modulation, side by side at 16 Msym/s.
+
+    Some lengths sit on the edges of the classes (1,024, 2,047 and 2,048), where floor(log2(length))
+    changes.
+    """
+    case = generate.Case("mod_gain_rows", seed=5600, guard=128, noise_rms=60.0)
+    case.write(generate.REG_GUARD, case.guard)
+    rate = 3
+    layout = [(PSK8, 1024, 5), (QAM16, 2047, 10), (PSK8, 2048, 15), (QAM16, 2100, 20), (QPSK, 2200, 25),
+              (QPSK, 1500, 30)]
+    entries = [entry(3000 + 300 * k, rate, length, bin, offset_word(0.2e6 * (k - 2)), modulation=modulation)
+               for k, (modulation, length, bin) in enumerate(layout)]
+    assert sorted({(e.modulation, e.length.bit_length() - 1) for e in entries}) == \
+        [(QPSK, 10), (QPSK, 11), (PSK8, 10), (PSK8, 11), (QAM16, 10), (QAM16, 11)], "mod_gain_rows: rows"
+    case.load_plan(entries)
+    case.strobe()
+    for k, e in enumerate(entries):
+        hard_burst(case, 1, k, e, timing=0.15 * (k - 2), freq=0.02 * (2 - k))
+    assert all(r.status == control.DETECTED for r in statuses(case).values()), "mod_gain_rows: statuses"
+    case.packet_order = "free"
     case.model_results = False
     return case
 
@@ -211,6 +239,7 @@ MODULATION_CASES = {
     "mod_pipe_mixed": case_mod_pipe_mixed,
     "mod_back_to_back": case_mod_back_to_back,
     "mod_16qam_long": case_mod_16qam_long,
+    "mod_gain_rows": case_mod_gain_rows,
     "buffer_16qam": case_buffer_16qam,
     "mod_invalid": case_mod_invalid,
 }
