@@ -285,8 +285,13 @@ What is checked
 Cover points
 ^^^^^^^^^^^^
 
-Every run prints the count of each port-level cover point at its end
+Every run prints the count of each cover point at its end
 (``jh_tb_cover``). The regression must hit every point in at least one case.
+There are 68 points. The 43 port-level points are read from the top-level
+ports. The 25 unit points are read from the units' own signals,
+which the testbench names hierarchically, so the RTL holds no cover logic.
+A run on a synthesized netlist keeps none of those names and prints the
+port-level points alone.
 
 .. list-table::
    :header-rows: 1
@@ -308,8 +313,13 @@ Every run prints the count of each port-level cover point at its end
    * - a last beat with partial and with full ``tkeep``, packets back to
        back
      - rate cases and ``multibin``
-   * - a complete packet of 8PSK and of 16QAM
-     - ``mod_rates_8psk``, ``mod_rates_16qam``
+   * - a complete packet of each modulation
+     - ``mod_rates_qpsk``, ``mod_rates_8psk``, ``mod_rates_16qam``
+   * - a packet with soft bits for every row of ``LOOP_GAINS`` (18 points,
+       each modulation with each length class 7 to 12, the class taken as
+       floor(log2(length)) of the descriptor)
+     - ``mod_rates_*`` (classes 7 to 9), ``mod_gain_rows`` (10 and 11),
+       ``mod_16qam_long`` (12)
    * - a packet stalled inside
      - ``rate3_sink`` and the ``_llr_random`` variants
    * - a write and a read answered SLVERR
@@ -318,6 +328,42 @@ Every run prints the count of each port-level cover point at its end
      - every case with writes
    * - frame strobe, ``irq`` asserted, a change of the gain word
      - every case (strobe); ``host_irq``; ``host_agc``, ``agc_step_16m``
+
+The unit points, each counted per modulation:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Cover point
+     - Signals
+     - Case meant to hit it
+   * - a reservation granted at arming
+     - the soft-bit buffer's reservation result, with the modulation of
+       the context's arm
+     - ``mod_rates_*``
+   * - a slicer decision on a symbol that updates the loops
+     - loop engine stage 5
+     - ``mod_rates_*``, ``mod_pipe_mixed``
+   * - a nonzero carrier error and a nonzero gain error taken by the loop
+       update
+     - loop engine stage 7
+     - ``mod_rates_*``, ``mod_pipe_mixed``
+   * - a symbol demapped to LLRs
+     - demapper lane stage 1
+     - ``mod_rates_*``
+   * - an Es/N0 reading at the end of a burst
+     - demapper end of burst, with the modulation of the context's arm
+     - ``mod_rates_*``
+   * - a full beat of 16 LLRs packed from groups of the modulation
+     - soft-bit buffer packer
+     - ``mod_rates_*``
+   * - an 8PSK symbol split across two beats (one point)
+     - soft-bit buffer packer
+     - ``mod_rates_8psk``
+   * - a payload symbol taken by the generator's shaper
+     - generator symbol source
+     - ``tbg_errors`` (QPSK), ``tbg_modulations``
 
 The table says which case is meant to hit a point. Whether it does is read
 from the counts that the regression prints, not assumed, and
@@ -1036,9 +1082,13 @@ measurement within the usual tolerances.
      - Back-to-back bursts on one carrier with ``GUARD`` zero, the
        modulation changing from burst to burst.
    * - ``mod_16qam_long``
-     - 16QAM at 4,096 symbols beside an 8PSK burst. The full buffer of
-       reservations in flight is the 16QAM throughput case at 4,096
-       symbols of the measurement cases.
+     - 16QAM at 4,096 symbols beside an 8PSK and a QPSK burst. The full
+       buffer of reservations in flight is the 16QAM throughput case at
+       4,096 symbols of the measurement cases.
+   * - ``mod_gain_rows``
+     - Length classes 10 and 11 of every modulation, so that a burst takes
+       every row of ``LOOP_GAINS`` in the test list together with
+       ``mod_rates_*`` and ``mod_16qam_long``.
    * - ``buffer_16qam``
      - 16QAM reservations behind a held sink fill the buffer. Failed ones
        are dropped whole (record flag, descriptor alone with ``dropped``
@@ -1075,8 +1125,8 @@ with the machine at a load average near 11:
      - 46,325
      - 43
    * - ``mod_16qam_long``
-     - 100,478
-     - 92
+     - 100,478 (100,810 with its QPSK burst)
+     - 92 (without the QPSK burst)
    * - ``buffer_16qam``
      - 183,287
      - 288
@@ -1988,8 +2038,10 @@ coverage builds and merged the 149 coverage files of the passing tests.
 
 Both figures are over the 90% target. The four failing known issues
 (``agc_step_16m``, ``agc_step_2m``, ``symbol_floor`` and ``loops_floor``)
-are left out of the merge. All 22 cover points are hit by passing top-level
-cases.
+are left out of the merge. All 22 cover points of that revision are hit by
+passing top-level cases. The points per modulation and per row of
+``LOOP_GAINS`` came later and were not part of that run (Cover point counts
+by modulation).
 
 An earlier run, in which every unit test still built its own testbench, took
 74 minutes on the same machine under a load average of 30 to 45. Its jobs
@@ -2023,4 +2075,107 @@ Reachable logic that no test exercises yet:
 * ``jh_acq_post``: the amplitude and ratio saturations, which need
   amplitudes outside the range of the current cases.
 
+Cover point counts by modulation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
+The points per modulation and per row of ``LOOP_GAINS`` were counted on the
+coverage build of the testbench over the eight cases meant to hit them:
+``mod_rates_qpsk``, ``mod_rates_8psk``, ``mod_rates_16qam``,
+``mod_pipe_mixed``, ``mod_gain_rows``, ``mod_16qam_long``, ``tbg_errors``
+and ``tbg_modulations``. All eight passed, and every one of the 46 points
+below was hit. The figures come from ``make coverage-run TESTS="<cases>"``
+and ``make coverage-report TESTS="<cases>"`` on these cases. The report
+failed, as it must on such a subset, on the 14 older points that other
+cases hit. Its line and branch figures over the subset are not the
+regression's. Each count is given with the number of cases that hit it in
+parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - QPSK
+     - 8PSK
+     - 16QAM
+   * - complete packet
+     - 19 (5)
+     - 17 (5)
+     - 17 (5)
+   * - reservation granted
+     - 19 (5)
+     - 17 (5)
+     - 17 (5)
+   * - slicer decision
+     - 11,094 (5)
+     - 10,641 (5)
+     - 11,716 (5)
+   * - nonzero carrier error
+     - 11,081 (5)
+     - 10,632 (5)
+     - 11,695 (5)
+   * - nonzero gain error
+     - 11,079 (5)
+     - 10,630 (5)
+     - 11,697 (5)
+   * - symbol demapped
+     - 11,094 (5)
+     - 10,641 (5)
+     - 11,716 (5)
+   * - Es/N0 reading
+     - 19 (5)
+     - 17 (5)
+     - 17 (5)
+   * - full beat packed
+     - 1,386 (5)
+     - 1,994 (5)
+     - 2,928 (5)
+   * - generator payload symbol
+     - 546 (1)
+     - 273 (1)
+     - 273 (1)
+   * - 8PSK symbol split across two beats
+     -
+     - 1,330 (5)
+     -
+
+A packet with soft bits counts for the row of its modulation and length
+class:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Length class
+     - QPSK
+     - 8PSK
+     - 16QAM
+   * - 7
+     - 10 (2)
+     - 7 (2)
+     - 7 (2)
+   * - 8
+     - 2 (1)
+     - 2 (1)
+     - 2 (1)
+   * - 9
+     - 4 (2)
+     - 5 (2)
+     - 5 (2)
+   * - 10
+     - 1 (1)
+     - 1 (1)
+     - 1 (1)
+   * - 11
+     - 1 (1)
+     - 1 (1)
+     - 1 (1)
+   * - 12
+     - 1 (1)
+     - 1 (1)
+     - 1 (1)
+
+Rows 10 and 11 are taken by ``mod_gain_rows`` alone, and row 12 of every
+modulation by ``mod_16qam_long`` here and also by the throughput and
+accuracy cases at 4,096 symbols. Under a load average near 22,
+``mod_gain_rows`` took 107 s and ``mod_16qam_long`` 162 s of wall time on
+the coverage build, case generation included. The other cases of the test
+list were not run for these counts.
