@@ -1126,7 +1126,10 @@ with the machine at a load average near 11:
      - 43
    * - ``mod_16qam_long``
      - 100,478 (100,810 with its QPSK burst)
-     - 92 (without the QPSK burst)
+     - 92 (63 with its QPSK burst, load average near 18)
+   * - ``mod_gain_rows``
+     - 61,406
+     - 47 (load average near 18)
    * - ``buffer_16qam``
      - 183,287
      - 288
@@ -2177,5 +2180,7 @@ Rows 10 and 11 are taken by ``mod_gain_rows`` alone, and row 12 of every
 modulation by ``mod_16qam_long`` here and also by the throughput and
 accuracy cases at 4,096 symbols. Under a load average near 22,
 ``mod_gain_rows`` took 107 s and ``mod_16qam_long`` 162 s of wall time on
-the coverage build, case generation included. The other cases of the test
-list were not run for these counts.
+the coverage build, case generation included, and 47 s and 63 s with
+``make test-<case>`` on the normal build, where both passed and printed the
+same row counts. The other cases of the test list were not run for these
+counts.
