@@ -19,6 +19,8 @@ SAMPLE_MAX = (1 << 17) - 1
 PASS_EDGE = 11.2e6  # 16 Msym/s, roll-off 0.2, plus 10 % offset
 STOP_EDGE = 2 * BIN_SPACING - PASS_EDGE  # first frequency that aliases onto the pass band
 SETTLE_FRAMES = TAPS // FRAME_TICKS
+BIAS_FRAMES = 4096
+BIAS_NOISE_RMS = 20000.0
 EXPECT_FRAC = 16
 
 
@@ -77,11 +79,17 @@ def main():
     add(impulse)
 
     # MULTITONE AND NOISE, WITH A RESET IN THE MIDDLE
+    mix_start = total
     length = 2400
     mix = rng.normal(0, 3000, length) + 1j * rng.normal(0, 3000, length)
     for k in range(NUM_BINS):
         mix += tone(length, k * BIN_SPACING + rng.uniform(-PASS_EDGE, PASS_EDGE), 2500, total, rng.uniform(0, 6.3))
     add(mix)
+
+    # NOISE FOR THE MEAN ERROR OF EVERY BIN
+    bias_start = total
+    length = TAPS + BIAS_FRAMES * FRAME_TICKS
+    add(rng.normal(0, BIAS_NOISE_RMS, length) + 1j * rng.normal(0, BIAS_NOISE_RMS, length))
 
     x = np.concatenate(segments)
     x = np.clip(np.round(x.real), -SAMPLE_MAX, SAMPLE_MAX) + 1j * np.clip(np.round(x.imag), -SAMPLE_MAX, SAMPLE_MAX)
@@ -92,7 +100,7 @@ def main():
     rst_n = np.ones(cycles, dtype=int)
     valid = np.ones(cycles, dtype=int)
     valid[:5] = 0
-    reset_start = (ticks - 2400 + 1000) // 2
+    reset_start = (mix_start + 1000) // 2
     rst_n[reset_start : reset_start + 20] = 0
     valid[reset_start : reset_start + 31] = 0
     rst_n[:3] = 0
@@ -153,12 +161,17 @@ def main():
             lo = frame_of(first + FRAME_TICKS)
             hi = frame_of(last) - 1
             f.write(f"{lo} {hi} {k} {kind} {power:.1f}\n")
+    # frames whose window lies in the noise and that must be delivered
+    bias = [i for i, local in enumerate(frames)
+            if local * FRAME_TICKS + FRAME_TICKS - TAPS >= bias_start and required[i]]
+
     with open(outdir / "config.txt", "w") as f:
         f.write(f"{cycles} {len(frames)} {start_tick} {first_frame}\n")
         # impulse tick relative to the newest tick of frame index 0
         relative = impulse_at - (first_frame_local * FRAME_TICKS + FRAME_TICKS - 1)
         lo = frame_of(impulse_at)
         f.write(f"{relative} {lo} {lo + TAPS // FRAME_TICKS + 1}\n")
+        f.write(f"{bias[0]} {bias[-1]}\n")
     print(f"cycles {cycles} frames {len(frames)} checks {len(checks)} start_tick {start_tick:x}")
 
 

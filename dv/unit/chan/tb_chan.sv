@@ -3,12 +3,17 @@
 module tb_chan;
   import jh_pkg::*;
 
-  localparam int MAX_CYCLES = 32768;
-  localparam int MAX_FRAMES = 4096;
+  localparam int MAX_CYCLES = 65536;
+  localparam int MAX_FRAMES = 8192;
   localparam int EXPECT_FRAC = 16;
   // Per rail against the model: output rounding plus the coefficient and twiddle quantization,
   // which leaks into every bin in proportion to the strongest bin of the frame, at full scale.
   localparam real TOLERANCE = 3.0;
+  // Mean error of one rail of one bin over the frames of the closing noise. Rounding the four
+  // fraction bits of the transform half up gives +1/32 LSB, and the mean of about 4,000 outputs
+  // has a spread of about 0.006 LSB.
+  localparam real BIAS_LIMIT = 3.0 / 32.0;
+  localparam int BIAS_MIN_OUTPUTS = 4000;
   localparam real RIPPLE_DB = 0.05;
   localparam real STOP_DB = -60.0;
   localparam real CENTRE_TICKS = 4.0;
@@ -43,6 +48,8 @@ module tb_chan;
   int impulse_tick;
   int impulse_lo;
   int impulse_hi;
+  int bias_lo;
+  int bias_hi;
   string outdir;
 
   // RECORDED OUTPUT
@@ -56,6 +63,8 @@ module tb_chan;
   real worst = 0.0;
   int worst_frame = 0;
   int worst_bin = 0;
+  real error_sum[NUM_BINS][2];
+  int error_count[NUM_BINS][2];
 
   task automatic fail(input string message);
     errors++;
@@ -71,6 +80,8 @@ module tb_chan;
     code = $fscanf(fd, "%d %d %d %d", cycles, frames, start_tick, first_frame);
     code = $fscanf(fd, "%d %d %d", impulse_tick, impulse_lo, impulse_hi);
     if (code != 3) $fatal(1, "config.txt unreadable");
+    code = $fscanf(fd, "%d %d", bias_lo, bias_hi);
+    if (code != 2) $fatal(1, "config.txt has no bias frames");
     $fclose(fd);
     if (cycles > MAX_CYCLES || frames > MAX_FRAMES) $fatal(1, "stimulus too long");
     $readmemh({outdir, "/stim.hex"}, stim);
@@ -161,6 +172,16 @@ module tb_chan;
           want_im  = real'($signed(expected[slot][47:24])) / EXPECT_FRAC;
           error_re = real'(got_re[slot]) - want_re;
           error_im = real'(got_im[slot]) - want_im;
+          if (index >= bias_lo && index <= bias_hi && got_re[slot] != BIN_MAX &&
+              got_re[slot] != -BIN_MAX - 1) begin
+            error_sum[4*run_group+lane][0] += error_re;
+            error_count[4*run_group+lane][0]++;
+          end
+          if (index >= bias_lo && index <= bias_hi && got_im[slot] != BIN_MAX &&
+              got_im[slot] != -BIN_MAX - 1) begin
+            error_sum[4*run_group+lane][1] += error_im;
+            error_count[4*run_group+lane][1]++;
+          end
           if (error_re < 0) error_re = -error_re;
           if (error_im < 0) error_im = -error_im;
           if (error_re > worst || error_im > worst) begin
@@ -277,6 +298,34 @@ module tb_chan;
     $display("pass band: %0d checks, worst %.4f dB; stop band: %0d checks, worst %.1f dB",
              pass_checks, worst_ripple, stop_checks, worst_stop);
     $display("%0d saturated rails, latency %0d cycles", saturated, latency);
+
+    // no bias in any bin
+    begin
+      real   mean;
+      real   worst_mean = 0.0;
+      string worst_rail = "";
+      for (int bin = 0; bin < NUM_BINS; bin++) begin
+        for (int part = 0; part < 2; part++) begin
+          string rail;
+          rail = $sformatf("bin %0d %s", bin, (part == 0) ? "re" : "im");
+          if (error_count[bin][part] < BIAS_MIN_OUTPUTS) begin
+            fail($sformatf(
+                 "%s: mean error taken over %0d outputs only", rail, error_count[bin][part]));
+            continue;
+          end
+          mean = error_sum[bin][part] / real'(error_count[bin][part]);
+          if ((mean < 0 ? -mean : mean) > (worst_mean < 0 ? -worst_mean : worst_mean)) begin
+            worst_mean = mean;
+            worst_rail = rail;
+          end
+          if (mean > BIAS_LIMIT || mean < -BIAS_LIMIT) begin
+            fail($sformatf(
+                 "%s: mean error %.4f LSB over %0d outputs", rail, mean, error_count[bin][part]));
+          end
+        end
+      end
+      $display("largest mean error %.4f LSB (%s)", worst_mean, worst_rail);
+    end
     if (compared == 0) fail("no output compared");
     if (saturated == 0) fail("saturation never exercised");
   endtask
