@@ -1882,6 +1882,53 @@ channel errors. Three bursts arm no matching context, and the checker must
 show ``CHECKED`` and ``NO_CONTEXT`` from the cycle after the first frame
 with ``16 f >= S``, and not before.
 
+Channelizer and search unit tests
+---------------------------------
+
+``make test-chan`` runs ``jh_chan`` on 58,960 cycles of noise, tones in
+every bin, a square wave past full scale, an impulse, a multitone with a
+reset in its middle and a closing stretch of noise, with the tick wrapping
+past 2^48 on the way. ``dv/unit/chan/gen.py`` gives every bin of every frame
+from the prototype in floating point, and the testbench compares each rail
+with it to 3 LSB. It also checks the bin and frame order, a fixed latency,
+that every frame leaves once and none whose window holds samples from before
+a reset, the pass band to 0.05 dB and the stop band to -60 dB, the frame
+number against the impulse's centre, and that saturation is reached.
+
+Over the 4,096 frames of the closing noise (20,000 steps RMS per rail) the
+mean error of each rail of each bin against the model must stay within
+3/32 LSB. A user of the bins expects no bias beyond the rounding, which for
+the transform's four fraction bits rounded half up is +1/32 LSB. No mean
+lies further than 0.039 LSB from zero on this revision (``make test-chan``).
+The per-sample tolerance cannot see a constant error. A twiddle product one
+unit low on the imaginary rail of lanes 1 to 3 passed the test before this
+check, and it puts the means of bins 0 to 7 at about -0.16 LSB and those of
+the other bins at about +0.09.
+
+``make test-sob`` runs ``jh_sob`` with all eight pipes on four rounds of 64
+contexts from ``dv/unit/sob/gen.py``: bursts over plus and minus 10% of the
+symbol rate at Es/N0 10 dB and Eb/N0 2 dB, aperture edges at two rates,
+level steps, a weak burst after one 30 dB stronger, full-scale windows and
+noise alone, with the thresholds and max-search length set per round.
+The unit model (``dv/unit/sob/sob_model.py``) gives each outcome and start
+index, and the cell, energy, metric (to 2 units) and acquisition sums of
+each detection, which the testbench compares while ``acq_sob_ready`` is
+random. The third round is cut by a reset in mid-feed, and the next round
+arms in the first cycle after it.
+
+The test ends with a second reset, after which 64 contexts get a whole feed
+each, with a burst at Es/N0 20 dB, and none is armed. No outcome and no sums
+may follow. The search reports each armed context exactly once (Unit
+interfaces, Start-of-burst search), a user expects no report of a context
+that was never armed, and the search's bound checker asserts the same of
+every outcome. At the top level these feeds cannot occur, since select feeds
+no context before its arm and shares the datapath reset with the search, so
+the phase tests the unit alone.
+
+The specification does not say which of two steps with equal metrics a max
+search keeps. The model keeps the earlier one, and the test has no case with
+an exact tie, so that choice is not tested.
+
 Coverage
 --------
 

@@ -22,6 +22,7 @@ SLOTS = 8
 ROUNDS = 4
 RESET_ROUND = 2  # reset in the middle of this round's feed
 RESET_CYCLES = 2
+UNARMED_CONTEXTS = 64  # fed after the last reset and never armed
 DATA_SYMBOLS = 80
 # offset and timing sweep: Es/N0 10 dB and Eb/N0 2 dB on QPSK
 SWEEP_ESN0_DB = (10.0, 2.0 + 10 * np.log10(2))
@@ -290,7 +291,26 @@ def main():
             events.append((release + ctx, "R", ctx))
         cycle = release + PIPES * SLOTS + 20
 
-    events.sort(key=lambda e: (e[0], "XCASR".index(e[1])))
+    # SAMPLES OF CONTEXTS NEVER ARMED SINCE A RESET
+    # The testbench drives feeds that outlive a reset, with a burst in each, and arms nothing.
+    # No outcome and no sums may follow.
+    reset = cycle
+    events.append((reset, "X", RESET_CYCLES))
+    events.append((reset, "N"))
+    feed_start = reset + RESET_CYCLES + 16
+    finish = feed_start
+    for ctx in range(UNARMED_CONTEXTS):
+        case = make_case(rng, "offset", 1000, 3, arrival=int(rng.integers(0, 40)),
+                         offset=float(rng.uniform(-0.1, 0.1)), snr_db=20.0, physical=False)
+        pipe, slot = ctx // SLOTS, ctx % SLOTS
+        for n in range(case["length"]):
+            when = feed_start + SLOTS * n + slot
+            events.append((when, "S", pipe, ctx, n, int(n == case["length"] - 1),
+                           int(case["exp"][n]), int(case["re"][n]), int(case["im"][n])))
+            finish = max(finish, when)
+    cycle = finish + 400
+
+    events.sort(key=lambda e: (e[0], "XNCASR".index(e[1])))
     with open(os.path.join(outdir, "config.txt"), "w") as handle:
         handle.write("%x %d\n" % (PREAMBLE, cycle + 100))
     with open(os.path.join(outdir, "events.txt"), "w") as handle:

@@ -53,6 +53,8 @@ module tb_sob;
   bit interrupted[MAX_KEYS];
   bit reset_seen;
   int reset_release;
+  bit unarmed_phase;  // nothing armed since the last reset
+  int unarmed_samples;
   int acq_seen[MAX_KEYS];
   int key_of_ctx[NUM_CTX];
   int arms;
@@ -137,6 +139,9 @@ module tb_sob;
         reset_release = cycle + length;
         reset_seen = 1'b1;
         for (int pipe = 0; pipe < NUM_PIPES; pipe++) stalled[pipe] = 1'b0;
+      end else if (next_kind == "N") begin
+        code = $fscanf(events_file, "\n");
+        unarmed_phase = 1'b1;
       end else if (next_kind == "C") begin
         int low, high, search_steps;
         code = $fscanf(events_file, "%d %d %d\n", low, high, search_steps);
@@ -148,6 +153,7 @@ module tb_sob;
         code = $fscanf(events_file, "%d %d %d %d %d %d %d\n", pipe, ctx, index, last, exponent, re,
                        im);
         select_all_valid[pipe] = 1'b1;
+        if (unarmed_phase) unarmed_samples++;
         select_all_sample[pipe].ctx = CTX_W'(ctx);
         select_all_sample[pipe].index = SAMPLE_IDX_W'(index);
         select_all_sample[pipe].last = last != 0;
@@ -179,6 +185,17 @@ module tb_sob;
 
   task automatic check_outputs();
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      if (unarmed_phase) begin
+        if (sob_all_outcome_valid[pipe]) begin
+          fail($sformatf(
+               "outcome of context %0d, not armed since the reset", sob_all_outcome[pipe].ctx));
+        end
+        if (sob_acq_valid[pipe]) begin
+          fail($sformatf(
+               "sums of context %0d offered, not armed since the reset", sob_acq_sums[pipe].ctx));
+        end
+        continue;
+      end
       if (sob_all_outcome_valid[pipe]) begin
         int ctx = sob_all_outcome[pipe].ctx;
         int key = key_of_ctx[ctx];
@@ -287,6 +304,8 @@ module tb_sob;
     errors = 0;
     reset_seen = 1'b0;
     reset_release = -1;
+    unarmed_phase = 1'b0;
+    unarmed_samples = 0;
     arms = 0;
     cycle = 0;
     select_all_valid = '0;
@@ -330,7 +349,9 @@ module tb_sob;
     end
     $display("arms %0d, detections %0d, misses %0d, stalled cycles %0d", arms, detections, misses,
              stalls);
-    if (arms != expect_count || detections == 0 || misses == 0 || stalls == 0 || !reset_seen) begin
+    $display("%0d samples of contexts not armed since the last reset", unarmed_samples);
+    if (arms != expect_count || detections == 0 || misses == 0 || stalls == 0 || !reset_seen ||
+        unarmed_samples == 0) begin
       fail("stimulus did not exercise the search");
     end
     if (errors == 0) begin
