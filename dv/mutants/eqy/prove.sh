@@ -2,6 +2,8 @@
 # Prove mutants of the table equivalent to the design with eqy.
 # Usage: prove.sh [ID...], by default every mutant listed in equivalent.txt here.
 # A file ID.eqy here replaces the default match, collect and strategy sections.
+# A file ID.args here gives one line of extra reader options per build of the module,
+# such as a parameter set of another instance; the row is proved when every build is.
 set -uo pipefail
 cd "$(dirname "$0")/../../.."
 
@@ -72,28 +74,48 @@ for id in "${ids[@]}"; do
   gold=$(sources "$unit" | sed "s|^|$PWD/|" | tr '\n' ' ')
   gate=$(sources "$unit" | sed "s|^|$PWD/|;s|$PWD/$file|$dir/gate/$(basename "$file")|" | tr '\n' ' ')
 
-  # CONFIG
-  {
-    for side in gold gate; do
-      [ $side = gold ] && list=$gold || list=$gate
-      printf '[%s]\nread_slang %s--top %s %s\n' $side "$list" "$module" "$rams"
-      printf 'hierarchy -check -top %s -keep_portwidths\nproc\nopt_expr -keepdc\nopt_clean\n' "$module"
-      printf 'opt -noff -keepdc\nwreduce -keepdc\nmemory_collect\nmemory_map\nopt_clean\n\n'
-    done
-    if [ -f "$here/$id.eqy" ]; then
-      cat "$here/$id.eqy"
-    else
-      printf '[collect *]\njoin *\n\n[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n'
-    fi
-  } >"$dir/$id.eqy"
+  # BUILDS
+  # One build with the module's defaults, or one per line of ID.args.
+  builds=("")
+  if [ -f "$here/$id.args" ]; then
+    mapfile -t builds < <(sed -e 's/#.*//' "$here/$id.args" | awk 'NF')
+  fi
 
-  (cd "$dir" && timeout 3600 "$EQY" -j "${JOBS:-1}" -f "$id.eqy" >eqy.log 2>&1)
-  rc=$?
-  if [ $rc -eq 0 ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"; then
+  proved=1
+  for index in "${!builds[@]}"; do
+    options=${builds[$index]}
+    run=$dir
+    [ ${#builds[@]} -gt 1 ] && run=$dir/build$index && mkdir -p "$run"
+
+    # CONFIG
+    {
+      for side in gold gate; do
+        [ $side = gold ] && list=$gold || list=$gate
+        printf '[%s]\nread_slang %s%s--top %s %s\n' $side "$list" "${options:+$options }" "$module" "$rams"
+        printf 'hierarchy -check -top %s -keep_portwidths\nproc\nopt_expr -keepdc\nopt_clean\n' "$module"
+        printf 'opt -noff -keepdc\nwreduce -keepdc\nmemory_collect\nmemory_map\nopt_clean\n\n'
+      done
+      if [ -f "$here/$id.eqy" ]; then
+        cat "$here/$id.eqy"
+      else
+        printf '[collect *]\njoin *\n\n[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n'
+      fi
+    } >"$run/$id.eqy"
+
+    (cd "$run" && timeout 3600 "$EQY" -j "${JOBS:-1}" -f "$id.eqy" >eqy.log 2>&1)
+    rc=$?
+    if [ $rc -ne 0 ] || ! grep -q 'Successfully proved designs equivalent' "$run/eqy.log"; then
+      echo "$id: build ${index}${options:+ ($options)} not proved, rc $rc ($run/eqy.log)"
+      proved=0
+      break
+    fi
+  done
+
+  if [ $proved = 1 ]; then
     record "$id" "$hash"
-    echo "$id: equivalent ($dir/eqy.log)"
+    echo "$id: equivalent ($dir)"
   else
-    echo "$id: not proved, rc $rc ($dir/eqy.log)"
+    echo "$id: not proved ($dir)"
     status=1
   fi
 done
