@@ -562,6 +562,76 @@ module tb_loops;
     end
   end
 
+  // TIMING PATH TRACE
+  // With +timing_trace every engine sample's arrival, interpolated sample and timing state,
+  // its Gardner error and gain squared, and its timing loop terms go to timing.txt, for the
+  // bit-true model of the timing path (dv/unit/loops/timing_model.py).
+  int timing_trace_fd;
+
+  initial begin
+    string trace_dir;
+    timing_trace_fd = 0;
+    if ($test$plusargs("timing_trace")) begin
+      if (!$value$plusargs("outdir=%s", trace_dir)) trace_dir = ".";
+      timing_trace_fd = $fopen({trace_dir, "/timing.txt"}, "w");
+      if (timing_trace_fd == 0) $fatal(1, "cannot open the timing trace");
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_timing_trace
+    logic [4:0] kp_held;
+    logic [4:0] ki_held;
+
+    always @(posedge clk) begin
+      if (u_dut.g_pipe[p].u_engine.valid_q[7]) begin
+        kp_held <= u_dut.g_pipe[p].u_engine.u_update.timing_kp_s7;
+        ki_held <= u_dut.g_pipe[p].u_engine.u_update.timing_ki_s7;
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n && timing_trace_fd != 0) begin
+        if (u_dut.g_pipe[p].u_engine.valid_q[1]) begin
+          $fdisplay(timing_trace_fd, "A %0d %0d %0d %0d %0d %0d %0d %0d %0d", p,
+                    u_dut.g_pipe[p].u_engine.tag_q[1].slot,
+                    u_dut.g_pipe[p].u_engine.tag_q[1].index, u_dut.g_pipe[p].u_engine.tag_q[1].pad,
+                    int'(u_dut.g_pipe[p].u_engine.arrival.re),
+                    int'(u_dut.g_pipe[p].u_engine.arrival.im),
+                    longint'(u_dut.g_pipe[p].u_engine.u_update.tau_d[1]),
+                    int'(u_dut.g_pipe[p].u_engine.u_update.gm_d[1]),
+                    int'(u_dut.g_pipe[p].u_engine.u_update.gexp_d[1]));
+        end
+        if (u_dut.g_pipe[p].u_engine.valid_q[2]) begin
+          $fdisplay(timing_trace_fd, "Y %0d %0d %0d %0d %0d", p,
+                    u_dut.g_pipe[p].u_engine.tag_q[2].slot, u_dut.g_pipe[p].u_engine.tag_q[2].index,
+                    int'(u_dut.g_pipe[p].u_engine.interp_detect_sample.re),
+                    int'(u_dut.g_pipe[p].u_engine.interp_detect_sample.im));
+        end
+        if (u_dut.g_pipe[p].u_engine.valid_q[7]) begin
+          $fdisplay(timing_trace_fd, "G %0d %0d %0d %0d %0d", p,
+                    u_dut.g_pipe[p].u_engine.tag_q[7].slot, u_dut.g_pipe[p].u_engine.tag_q[7].index,
+                    longint'(u_dut.g_pipe[p].u_engine.detect_update_error_s7.gardner),
+                    longint'(u_dut.g_pipe[p].u_engine.u_update.gm2_d[7]));
+        end
+        if (u_dut.g_pipe[p].u_engine.valid_q[8]) begin
+          $fdisplay(
+              timing_trace_fd, "U %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", p,
+              u_dut.g_pipe[p].u_engine.tag_q[8].slot, u_dut.g_pipe[p].u_engine.tag_q[8].index,
+              u_dut.g_pipe[p].u_engine.tag_q[8].update && !u_dut.g_pipe[p].u_engine.tag_q[8].pad,
+              longint'(u_dut.g_pipe[p].u_engine.u_update.tau_d[8]),
+              longint'(u_dut.g_pipe[p].u_engine.u_update.drift_d[8]),
+              longint'(u_dut.g_pipe[p].u_engine.u_update.terr_prop_s8),
+              longint'(u_dut.g_pipe[p].u_engine.u_update.terr_integ_s8), kp_held, ki_held);
+        end
+        if (u_dut.g_pipe[p].u_engine.valid_q[9]) begin
+          $fdisplay(timing_trace_fd, "E %0d %0d %0d %0d", p, u_dut.g_pipe[p].u_engine.tag_q[9].slot,
+                    u_dut.g_pipe[p].u_engine.tag_q[9].index,
+                    longint'(u_dut.g_pipe[p].u_engine.u_update.gard_err));
+        end
+      end
+    end
+  end
+
   // TIMING STAGE EDGES
   // With +timing_edges every update's timing shifts must be those of its symbol's stage, each
   // term must be the Gardner error shifted by them and rounded to within half a step, and the

@@ -9,3 +9,32 @@ $(eval $(call sim_test,loops_timing_edges,tb_loops,dv/unit/loops/tb.f,+verilator
 $(eval $(call sim_test,loops_modulations,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +modulations,$(PYTHON) dv/unit/loops/gen.py --case modulations))
 $(eval $(call sim_test,loops_strong_before,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +strong_before,$(PYTHON) dv/unit/loops/gen.py --case strong_before))
 $(eval $(call sim_test,loops_classes,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +classes,$(PYTHON) dv/unit/loops/gen.py --case classes))
+
+# TIMING PATH MODEL
+# The floor case runs again with its timing trace, and the model must match the trace bit for
+# bit. The floor case's own MER limit fails there as a known issue, so the run counts once it
+# reaches its summary, and the model's check decides.
+LOOPS_TIMING_RUN := $(BUILD)/test/loops_timing_model
+LOOPS_TIMING_UNIT := $(abspath $(BUILD))/unit/$(call unit_build_name,tb_loops,dv/unit/loops/tb.f)
+TESTS += loops_timing_model
+UNIT_TESTS += loops_timing_model
+
+.PHONY: test-loops_timing_model loops-timing-bisect
+test-loops_timing_model: unit-build-$(call unit_build_name,tb_loops,dv/unit/loops/tb.f)
+	@mkdir -p $(LOOPS_TIMING_RUN)
+	@rm -f $(LOOPS_TIMING_RUN)/result $(LOOPS_TIMING_RUN)/timing.txt
+	@date +%s > $(LOOPS_TIMING_RUN)/start
+	@$(PYTHON) dv/unit/loops/gen.py --case floor $(LOOPS_TIMING_RUN) > $(LOOPS_TIMING_RUN)/gen.log 2>&1 || \
+		{ echo "FAIL loops_timing_model (generator)"; echo fail > $(LOOPS_TIMING_RUN)/result; exit 1; }
+	@[ "$$(cat $(LOOPS_TIMING_UNIT)/build.status 2>/dev/null)" = ok ] || { echo "FAIL loops_timing_model (build)"; echo fail > $(LOOPS_TIMING_RUN)/result; exit 1; }
+	@cd $(LOOPS_TIMING_RUN) && timeout 1500 $(LOOPS_TIMING_UNIT)/obj/Vtb_loops $(SIM_RUN_FLAGS) +outdir=. \
+		+verilator+error+limit+1000 +floor +timing_trace > sim.log 2>&1; \
+		if grep -q '^TEST PASSED\|TEST FAILED' sim.log && \
+			$(PYTHON) $(CURDIR)/dv/unit/loops/timing_model.py . > model.log 2>&1; \
+		then echo "PASS loops_timing_model"; echo pass > result; \
+		else echo "FAIL loops_timing_model (see $(LOOPS_TIMING_RUN)/model.log)"; echo fail > result; fi; \
+		echo $$(( $$(date +%s) - $$(cat start) )) > seconds; times > cpu
+
+# lock point and MER with each rounding, truncation and table of the path made exact in turn
+loops-timing-bisect: test-loops_timing_model
+	@$(PYTHON) dv/unit/loops/timing_model.py $(LOOPS_TIMING_RUN) --measure every | tee $(LOOPS_TIMING_RUN)/bisect.txt
