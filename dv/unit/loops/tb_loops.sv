@@ -251,6 +251,7 @@ module tb_loops;
   int trace_fd;
   bit quality;  // MER and low Es/N0 SER limits
   bit floor_limit;  // MER of noiseless bursts
+  bit reset_rows;  // LOOP_GAINS rows left at their reset values
   int symbols[MAX_BURSTS];
   int lasts[MAX_BURSTS];
   int reports[MAX_BURSTS];
@@ -1073,6 +1074,7 @@ module tb_loops;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     quality = $test$plusargs("quality");
     floor_limit = $test$plusargs("floor");
+    reset_rows = $test$plusargs("reset_rows");
     reset_round = $test$plusargs("reset_round");
     short_feeds = $test$plusargs("short");
     common_start = $test$plusargs("common_start");
@@ -1136,6 +1138,13 @@ module tb_loops;
     plan_all_release_ctx = '0;
     host_loops_cfg = '0;
     set_all_rows(LOOP_GAINS_ROW, LOOP_MISC_RESET);
+    if (reset_rows) begin
+      logic [31:0] reset_words[GAIN_ROWS];
+      for (int r = 0; r < GAIN_ROWS; r++) begin
+        reset_words[r] = LOOP_GAINS_RESET[r/LOOP_CLASSES][r%LOOP_CLASSES];
+      end
+      set_loop_registers(reset_words, LOOP_MISC_RESET);
+    end
     if (classes) set_loop_registers(class_rows, stage_misc_word[0]);
     rst_n = 1'b0;
     repeat (4) @(posedge clk);

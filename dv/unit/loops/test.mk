@@ -5,6 +5,7 @@ $(eval $(call sim_test,loops_peak,tb_loops,dv/unit/loops/tb.f,+verilator+error+l
 $(eval $(call sim_test,loops_stage_edges,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +stage_edges,$(PYTHON) dv/unit/loops/gen.py --case stage_edges))
 $(eval $(call sim_test,loops_stage_integral,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +carrier_terms,$(PYTHON) dv/unit/loops/gen_integral.py))
 $(eval $(call sim_test,loops_floor,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +floor,$(PYTHON) dv/unit/loops/gen.py --case floor))
+$(eval $(call sim_test,loops_floor_reset_rows,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +floor +reset_rows,$(PYTHON) dv/unit/loops/gen.py --case floor))
 $(eval $(call sim_test,loops_timing_edges,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +timing_edges,$(PYTHON) dv/unit/loops/gen.py --case timing_edges))
 $(eval $(call sim_test,loops_modulations,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +modulations,$(PYTHON) dv/unit/loops/gen.py --case modulations))
 $(eval $(call sim_test,loops_strong_before,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +strong_before,$(PYTHON) dv/unit/loops/gen.py --case strong_before))
