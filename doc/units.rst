@@ -561,6 +561,188 @@ exceeds ``HOLD_DEPTH``, ``8 x 512 + 70 = 4,166`` cycles bound every rate.
 The sample flagged ``last`` comes after the final window's sample, so the
 same figure bounds the time from ``last`` to the last symbol.
 
+Timing lock point
+^^^^^^^^^^^^^^^^^
+
+Noiseless bursts leave the loops below the 45 dB symbol floor, with their
+symbols placed early, and we used a bit-true model of the engine's timing
+path to look for a cause in its arithmetic. The model
+(``dv/unit/loops/timing_model.py``) takes the matched filter's outputs and
+the gain words from the testbench's trace of the floor case and forms the
+interpolated samples, Gardner errors and timing state from them. It
+matches the engine on every sample (``make test-loops_timing_model``).
+
+Each rounding, truncation and table of the path was then made exact in
+turn, and the loop's error delay and shifts were changed, on the eight
+bursts of the floor case with its gains row ``0x1107_0904`` (timing shifts
+7 and 17 in stage 0). The lateness of the on-time samples is fitted against
+the sent symbols through a raised cosine, and the MER compares them with the
+sent points after one complex gain per burst, so the carrier and gain loops
+are taken as ideal. Both are taken from data symbol 150 on, and the timing
+RMS is the spread of the timing state about its mean over the same symbols
+(``make loops-timing-bisect``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 18 10 8 8 6
+
+   * - Path
+     - Mean lateness (symbol)
+     - Range over the bursts
+     - Timing RMS (symbol)
+     - Mean MER (dB)
+     - Worst MER (dB)
+     - Under 45 dB
+   * - Matched filter's on-time outputs, no engine
+     - -0.00063
+     - -0.00128 to +0.00044
+     - 0
+     - 51.92
+     - 50.67
+     - 0
+   * - Interpolator held at each burst's own Gardner zero, no loop
+     - -0.00063
+     - -0.00200 to +0.00139
+     - 0
+     - 51.26
+     - 48.68
+     - 0
+   * - Engine, bit-true
+     - -0.00166
+     - -0.00330 to +0.00066
+     - 0.00276
+     - 44.80
+     - 42.80
+     - 4
+   * - Interpolator phase exact instead of 256 phases
+     - -0.00161
+     - -0.00315 to +0.00075
+     - 0.00275
+     - 44.97
+     - 43.08
+     - 4
+   * - Interpolator taps unrounded
+     - -0.00165
+     - -0.00318 to +0.00062
+     - 0.00276
+     - 44.87
+     - 42.89
+     - 4
+   * - 64-tap windowed sinc instead of the 8-tap table
+     - -0.00160
+     - -0.00314 to +0.00076
+     - 0.00276
+     - 45.00
+     - 43.12
+     - 4
+   * - Interpolator output unrounded
+     - -0.00165
+     - -0.00320 to +0.00063
+     - 0.00277
+     - 44.83
+     - 42.85
+     - 5
+   * - Gardner normalization shift exact
+     - -0.00167
+     - -0.00323 to +0.00066
+     - 0.00276
+     - 44.81
+     - 42.84
+     - 4
+   * - Gain square exact
+     - -0.00168
+     - -0.00330 to +0.00066
+     - 0.00276
+     - 44.80
+     - 42.82
+     - 5
+   * - Gardner error times gain square exact
+     - -0.00166
+     - -0.00330 to +0.00066
+     - 0.00276
+     - 44.80
+     - 42.80
+     - 4
+   * - Proportional term exact
+     - -0.00166
+     - -0.00330 to +0.00066
+     - 0.00276
+     - 44.80
+     - 42.80
+     - 4
+   * - Integral term exact
+     - -0.00170
+     - -0.00330 to +0.00066
+     - 0.00276
+     - 44.78
+     - 42.81
+     - 5
+   * - All of the above exact
+     - -0.00159
+     - -0.00309 to +0.00076
+     - 0.00276
+     - 45.00
+     - 43.15
+     - 4
+   * - Error applied in its own symbol
+     - +0.00638
+     - +0.00478 to +0.00850
+     - 0.00278
+     - 39.31
+     - 36.50
+     - 8
+   * - Error applied two symbols late
+     - -0.00182
+     - -0.00456 to +0.00034
+     - 0.00274
+     - 44.31
+     - 40.82
+     - 4
+   * - Timing proportional shift one larger
+     - -0.00153
+     - -0.00347 to +0.00064
+     - 0.00142
+     - 47.37
+     - 44.24
+     - 2
+   * - Timing proportional shift two larger
+     - -0.00161
+     - -0.00389 to +0.00060
+     - 0.00075
+     - 48.35
+     - 44.00
+     - 1
+   * - Timing integral path off
+     - -0.00145
+     - -0.00288 to +0.00055
+     - 0.00272
+     - 45.17
+     - 43.39
+     - 4
+   * - Timing shifts of the reset row of the bursts' class (9 and 18)
+     - -0.00143
+     - -0.00319 to +0.00054
+     - 0.00070
+     - 48.79
+     - 45.31
+     - 0
+
+No rounding, truncation or table of the path moves the mean lock point by
+more than 0.00007 symbol or the MER by more than 0.2 dB, and all of them
+made exact together do neither, so the RTL was left as it is. The loss is
+in the loop itself:
+
+* Held at each burst's own Gardner zero, the interpolator's samples reach
+  51.26 dB. The closed loop loses 6.5 dB of that, from a timing spread of
+  0.0028 symbol RMS at these shifts and a mean lock 0.0010 symbol earlier
+  than the Gardner zero, which wanders by burst.
+* Each proportional shift step halves the spread. The class 9 row, which
+  these 800-symbol bursts take at reset, gives 48.79 dB here and 47.69 dB
+  in the engine (``make test-loops_floor_reset_rows``).
+* The delay of the Gardner error moves the lock point. Applied in its own
+  symbol, the error would share the on-time sample that the update moved,
+  and the lock would be 0.0080 symbol later than the engine's.
+
 Demapper
 --------
 

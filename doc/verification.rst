@@ -1813,10 +1813,28 @@ strong bursts pass the matched filter's range.
 
 ``make test-loops_floor`` runs eight noiseless 800-symbol bursts of one pipe
 over the full offset, with acquisition's results exact apart from the
-timing's rounding to 1/128 sample, no clock drift and the reset gains. Each
+timing's rounding to 1/128 sample and no clock drift. Like the other cases
+without rows of their own, it writes the class 7 QPSK row at reset,
+``0x1107_0904``, to every ``LOOP_GAINS`` row. Each
 burst's MER after symbol 150 must reach the specification's 45 dB symbol
 floor. The case places the floor in the loop engine without the channel
 path in front of it. It fails as a known issue (``loops_floor``).
+``make test-loops_floor_reset_rows`` runs the same bursts with the rows at
+their reset values, which for these bursts is the class 9 QPSK row, and
+fails as a known issue too (``loops_floor_reset_rows``).
+
+``make test-loops_timing_model`` runs the floor case again with the
+testbench's timing trace, which records every engine sample's arrival,
+interpolated sample and timing state, its Gardner error and gain square,
+and its timing terms. A bit-true model of the timing path
+(``dv/unit/loops/timing_model.py``) forms the same values from the
+arrivals and the gain words alone and must match the trace on all of them,
+11,872 samples and 5,888 updates over the eight bursts. A rounding constant
+changed by one in the model's interpolator, its proportional and integral
+rounding removed, or a rounding added to its gain square each gave
+hundreds to tens of thousands of differences. ``make loops-timing-bisect``
+uses the model to measure the lock point with each rounding of the path
+made exact in turn (Unit interfaces, Loops).
 
 Host and generator unit tests
 -----------------------------
