@@ -579,8 +579,10 @@ bursts of the floor case with its gains row ``0x1107_0904`` (timing shifts
 the sent symbols through a raised cosine, and the MER compares them with the
 sent points after one complex gain per burst, so the carrier and gain loops
 are taken as ideal. Both are taken from data symbol 150 on, and the timing
-RMS is the spread of the timing state about its mean over the same symbols
-(``make loops-timing-bisect``):
+RMS is the spread of the timing state about its mean over the same symbols.
+The fitted lateness of the matched filter's outputs lies within 0.00023
+symbol of the position that the generator gave each burst, so the fit is
+good to about that figure (``make loops-timing-bisect``):
 
 .. list-table::
    :header-rows: 1

@@ -242,6 +242,7 @@ def main():
     count = len(setup["contexts"])
     signs = np.array([-1.0 if (PREAMBLE >> k) & 1 else 1.0 for k in range(PREAMBLE_LEN)])
     lines = [f"{len(contexts):x} {count:x}"]
+    truth = []  # true symbol position past the matched filter's grid, in output samples
     lengths = []
     shared_start = int(rng.integers(200, 400))
     shared_offset = rng.uniform(-1.0, 1.0)
@@ -292,6 +293,7 @@ def main():
             est_offset = offset
             est_amp = amp
         tau = int(round(est_offset * 128))
+        truth.append(f"{pipe * 8 + slot} {offset - tau / 128:.9f}")
 
         # wideband samples the hold gives, from the first one the filter needs
         first = (start + 2 * PREAMBLE_LEN - HOLD_HISTORY) * 125 // 96 - MF_HISTORY
@@ -340,6 +342,8 @@ def main():
         lines.append(" ".join(f"{b:x}" for b in labels))
     with open(f"{args.outdir}/bursts.txt", "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    with open(f"{args.outdir}/truth.txt", "w") as handle:
+        handle.write("\n".join(truth) + "\n")
     if args.case == "stage_edges":
         with open(f"{args.outdir}/stages.txt", "w") as handle:
             handle.write("\n".join(stage_rounds(lengths)) + "\n")

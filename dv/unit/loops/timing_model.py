@@ -469,6 +469,12 @@ def main():
     contexts = read_trace(os.path.join(args.rundir, "timing.txt"))
     table = read_coef_table()
     rows = read_gain_rows()
+    truth = {}
+    truth_path = os.path.join(args.rundir, "truth.txt")
+    if os.path.exists(truth_path):
+        for line in open(truth_path):
+            ctx, position = line.split()
+            truth[int(ctx)] = float(position)
     failures = check(contexts, bursts, table, rows)
     print(f"model against trace: {failures} differences")
     every = list(REFERENCE) + list(EXACT) + list(STRUCTURE)
@@ -490,6 +496,11 @@ def main():
               f"{np.mean(tau):+9.5f} {np.mean(jitter):8.5f} {np.mean(mer):8.2f} {np.min(mer):6.2f} "
               f"{int(np.sum(mer < 45.0)):>4} of {len(mer)}  "
               f"{({**REFERENCE, **EXACT}[item]) if item not in STRUCTURE else STRUCTURE[item][0]}")
+        if item == "input" and truth:
+            # the filter's outputs are late by minus the symbols' position past its grid
+            misses = [abs(r[1] + truth[r[0]] / 2) for r in results]
+            print(f"{'':8} fitted lateness of the filter's outputs within {max(misses):.5f} symbol "
+                  f"of the generator's timing")
         if item == "none":
             for r in results:
                 print(f"  ctx {r[0]}: late {r[1]:+.5f} symbol, MER {r[2]:.2f} dB, mean tau {r[3]:+.5f} symbol")
