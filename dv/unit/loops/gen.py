@@ -33,6 +33,8 @@ CASES = {
     "stage_edges": dict(contexts=[(1, 3), (4, 6)], rounds=9, length=256, seed=23),
     # noiseless bursts over the full offset with exact acquisition results, for the symbol floor
     "floor": dict(contexts=[(7, s) for s in range(8)], rounds=1, length=800, seed=45),
+    # the same at 16QAM
+    "floor_16qam": dict(contexts=[(6, s) for s in range(8)], rounds=1, length=800, seed=47),
     # 20 dB bursts with a timing error from acquisition, one length a round
     "timing_edges": dict(contexts=[(2, 5), (6, 0)], rounds=6, length=256, seed=31),
     # every modulation at every rate, at plus and minus 10 percent offset
@@ -199,7 +201,7 @@ def draw(case, number, count, rng):
         esn0 = 20.0
         freq = rng.uniform(-0.02, 0.02)
         cls = 8
-    elif case in ("stage_edges", "floor"):
+    elif case in ("stage_edges", "floor", "floor_16qam"):
         pull_in = False
         esn0 = math.inf
         freq = rng.uniform(-0.1, 0.1)
@@ -224,6 +226,8 @@ def burst_setup(case, number, count, length, rng):
         # second 30 dB below the first
         modulation = 0 if number < count else 2
         scale = 4.0 if number < count else 4.0 / 10 ** (30 / 20)
+    elif case == "floor_16qam":
+        modulation = 2
     elif case == "classes":
         modulation = number // len(LENGTH_CLASSES)
         cls = LENGTH_CLASSES[number % len(LENGTH_CLASSES)]
@@ -286,7 +290,7 @@ def main():
             est_amp = amp
         if args.case == "timing_edges":
             est_offset = offset + TIMING_OFFSET_ERROR * (1 if number % 2 == 0 else -1)
-        if args.case == "floor":
+        if args.case in ("floor", "floor_16qam"):
             drift = 0.0
             est_phase = phase
             est_freq = freq
