@@ -574,176 +574,183 @@ matches the engine on every sample (``make test-loops_timing_model``).
 
 Each rounding, truncation and table of the path was then made exact in
 turn, and the loop's error delay and shifts were changed, on the eight
-bursts of the floor case with its gains row ``0x1107_0904`` (timing shifts
-7 and 17 in stage 0). The lateness of the on-time samples is fitted against
+QPSK bursts of the floor case and the eight 16QAM bursts of its 16QAM
+variant, both with the gains row ``0x1107_0904`` (timing shifts 7 and 17 in
+stage 0). The lateness of the on-time samples is fitted against
 the sent symbols through a raised cosine, and the MER compares them with the
 sent points after one complex gain per burst, so the carrier and gain loops
-are taken as ideal. Both are taken from data symbol 150 on, and the timing
+are taken as ideal. Every variant keeps the gain words of the trace, so
+the gain loop's answer to a changed timing is left out. Both are taken from data symbol 150 on, and the timing
 RMS is the spread of the timing state about its mean over the same symbols.
-The fitted lateness of the matched filter's outputs lies within 0.00023
+The fitted lateness of the matched filter's outputs lies within 0.00024
 symbol of the position that the generator gave each burst, so the fit is
-good to about that figure (``make loops-timing-bisect``):
+good to about that figure (``make loops-timing-bisect``, and
+``make loops-timing-bisect LOOPS_TIMING_CASE=floor_16qam``):
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 10 18 10 8 8 6
+   :widths: 34 11 11 7 11 11 7
 
    * - Path
-     - Mean lateness (symbol)
-     - Range over the bursts
-     - Timing RMS (symbol)
-     - Mean MER (dB)
-     - Worst MER (dB)
-     - Under 45 dB
+     - QPSK mean lateness (symbol)
+     - QPSK mean (worst) MER, dB
+     - QPSK bursts under 45 dB
+     - 16QAM mean lateness (symbol)
+     - 16QAM mean (worst) MER, dB
+     - 16QAM bursts under 45 dB
    * - Matched filter's on-time outputs, no engine
      - -0.00063
-     - -0.00128 to +0.00044
+     - 51.92 (50.67)
      - 0
-     - 51.92
-     - 50.67
+     - -0.00023
+     - 51.90 (49.44)
      - 0
    * - Interpolator held at each burst's own Gardner zero, no loop
      - -0.00063
-     - -0.00200 to +0.00139
+     - 51.26 (48.68)
      - 0
-     - 51.26
-     - 48.68
-     - 0
+     - +0.00025
+     - 49.99 (42.62)
+     - 1
    * - Engine, bit-true
      - -0.00166
-     - -0.00330 to +0.00066
-     - 0.00276
-     - 44.80
-     - 42.80
+     - 44.80 (42.80)
      - 4
+     - -0.00313
+     - 41.32 (36.61)
+     - 8
    * - Interpolator phase exact instead of 256 phases
      - -0.00161
-     - -0.00315 to +0.00075
-     - 0.00275
-     - 44.97
-     - 43.08
+     - 44.97 (43.08)
      - 4
+     - -0.00307
+     - 41.39 (36.65)
+     - 8
    * - Interpolator taps unrounded
      - -0.00165
-     - -0.00318 to +0.00062
-     - 0.00276
-     - 44.87
-     - 42.89
+     - 44.87 (42.89)
      - 4
+     - -0.00311
+     - 41.35 (36.61)
+     - 8
    * - 64-tap windowed sinc instead of the 8-tap table
      - -0.00160
-     - -0.00314 to +0.00076
-     - 0.00276
-     - 45.00
-     - 43.12
+     - 45.00 (43.12)
      - 4
+     - -0.00306
+     - 41.40 (36.68)
+     - 8
    * - Interpolator output unrounded
      - -0.00165
-     - -0.00320 to +0.00063
-     - 0.00277
-     - 44.83
-     - 42.85
+     - 44.83 (42.85)
      - 5
+     - -0.00313
+     - 41.32 (36.61)
+     - 8
    * - Gardner normalization shift exact
      - -0.00167
-     - -0.00323 to +0.00066
-     - 0.00276
-     - 44.81
-     - 42.84
+     - 44.81 (42.84)
      - 4
+     - -0.00312
+     - 41.32 (36.61)
+     - 8
    * - Gain square exact
      - -0.00168
-     - -0.00330 to +0.00066
-     - 0.00276
-     - 44.80
-     - 42.82
+     - 44.80 (42.82)
      - 5
+     - -0.00313
+     - 41.32 (36.61)
+     - 8
    * - Gardner error times gain square exact
      - -0.00166
-     - -0.00330 to +0.00066
-     - 0.00276
-     - 44.80
-     - 42.80
+     - 44.80 (42.80)
      - 4
+     - -0.00313
+     - 41.32 (36.61)
+     - 8
    * - Proportional term exact
      - -0.00166
-     - -0.00330 to +0.00066
-     - 0.00276
-     - 44.80
-     - 42.80
+     - 44.80 (42.80)
      - 4
+     - -0.00313
+     - 41.32 (36.61)
+     - 8
    * - Integral term exact
      - -0.00170
-     - -0.00330 to +0.00066
-     - 0.00276
-     - 44.78
-     - 42.81
+     - 44.78 (42.81)
      - 5
+     - -0.00313
+     - 41.32 (36.61)
+     - 8
    * - All of the above exact
      - -0.00159
-     - -0.00309 to +0.00076
-     - 0.00276
-     - 45.00
-     - 43.15
+     - 45.00 (43.15)
      - 4
+     - -0.00306
+     - 41.41 (36.68)
+     - 8
    * - Error applied in its own symbol
      - +0.00638
-     - +0.00478 to +0.00850
-     - 0.00278
-     - 39.31
-     - 36.50
+     - 39.31 (36.50)
+     - 8
+     - +0.00915
+     - 36.31 (33.55)
      - 8
    * - Error applied two symbols late
      - -0.00182
-     - -0.00456 to +0.00034
-     - 0.00274
-     - 44.31
-     - 40.82
+     - 44.31 (40.82)
      - 4
+     - -0.00093
+     - 42.97 (41.50)
+     - 8
    * - Timing proportional shift one larger
      - -0.00153
-     - -0.00347 to +0.00064
-     - 0.00142
-     - 47.37
-     - 44.24
+     - 47.37 (44.24)
      - 2
+     - -0.00245
+     - 45.06 (38.92)
+     - 3
    * - Timing proportional shift two larger
      - -0.00161
-     - -0.00389 to +0.00060
-     - 0.00075
-     - 48.35
-     - 44.00
+     - 48.35 (44.00)
      - 1
+     - -0.00199
+     - 47.19 (40.50)
+     - 2
    * - Timing integral path off
      - -0.00145
-     - -0.00288 to +0.00055
-     - 0.00272
-     - 45.17
-     - 43.39
+     - 45.17 (43.39)
      - 4
-   * - Timing shifts of the reset row of the bursts' class (9 and 18)
+     - -0.00278
+     - 41.64 (37.34)
+     - 8
+   * - Timing shifts of the reset row of the bursts' class
      - -0.00143
-     - -0.00319 to +0.00054
-     - 0.00070
-     - 48.79
-     - 45.31
+     - 48.79 (45.31)
      - 0
+     - -0.00199
+     - 45.76 (40.22)
+     - 2
 
 No rounding, truncation or table of the path moves the mean lock point by
-more than 0.00007 symbol or the MER by more than 0.2 dB, and all of them
-made exact together do neither, so the RTL was left as it is. The loss is
-in the loop itself:
+more than 0.00007 symbol or the MER by more than 0.2 dB in either
+modulation, and all of them made exact together do neither, so the RTL was
+left as it is. The loss is in the loop itself:
 
 * Held at each burst's own Gardner zero, the interpolator's samples reach
-  51.26 dB. The closed loop loses 6.5 dB of that, from a timing spread of
-  0.0028 symbol RMS at these shifts and a mean lock 0.0010 symbol earlier
-  than the Gardner zero, which wanders by burst.
+  51.26 dB at QPSK and 49.99 dB at 16QAM. The closed loop loses 6.5 and
+  8.7 dB of that. Its timing state spreads by 0.0028 symbol RMS at QPSK and
+  0.0041 at 16QAM after symbol 150, and its mean lock lies 0.0010 and
+  0.0034 symbol earlier than the Gardner zero. At 16QAM all eight bursts
+  lock early.
 * Each proportional shift step halves the spread. The class 9 row, which
-  these 800-symbol bursts take at reset, gives 48.79 dB here and 47.69 dB
-  in the engine (``make test-loops_floor_reset_rows``).
-* The delay of the Gardner error moves the lock point. Applied in its own
+  these 800-symbol bursts take at reset, gives 48.79 dB at QPSK in the
+  model and 47.69 dB in the engine (``make test-loops_floor_reset_rows``).
+* The delay of the Gardner error sets the early bias. Applied in its own
   symbol, the error would share the on-time sample that the update moved,
-  and the lock would be 0.0080 symbol later than the engine's.
+  and the lock would be 0.0080 (QPSK) and 0.0123 symbol (16QAM) later than
+  the engine's. Two symbols late, it leaves 16QAM 0.0022 symbol later and
+  1.7 dB better, and QPSK 0.0002 symbol earlier and 0.5 dB worse.
 
 Demapper
 --------

@@ -1821,7 +1821,8 @@ floor. The case places the floor in the loop engine without the channel
 path in front of it. It fails as a known issue (``loops_floor``).
 ``make test-loops_floor_reset_rows`` runs the same bursts with the rows at
 their reset values, which for these bursts is the class 9 QPSK row, and
-fails as a known issue too (``loops_floor_reset_rows``).
+``make test-loops_floor_16qam`` eight such bursts at 16QAM. Both fail as
+known issues too (``loops_floor_reset_rows``, ``loops_floor_16qam``).
 
 ``make test-loops_timing_model`` runs the floor case again with the
 testbench's timing trace, which records every engine sample's arrival,
@@ -1834,7 +1835,8 @@ changed by one in the model's interpolator, its proportional and integral
 rounding removed, or a rounding added to its gain square each gave
 hundreds to tens of thousands of differences. ``make loops-timing-bisect``
 uses the model to measure the lock point with each rounding of the path
-made exact in turn (Unit interfaces, Loops).
+made exact in turn, on the 16QAM bursts with
+``LOOPS_TIMING_CASE=floor_16qam`` (Unit interfaces, Loops).
 
 Host and generator unit tests
 -----------------------------
