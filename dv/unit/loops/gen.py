@@ -33,6 +33,8 @@ CASES = {
     "stage_edges": dict(contexts=[(1, 3), (4, 6)], rounds=9, length=256, seed=23),
     # noiseless bursts over the full offset with exact acquisition results, for the symbol floor
     "floor": dict(contexts=[(7, s) for s in range(8)], rounds=1, length=800, seed=45),
+    # the same at 16QAM
+    "floor_16qam": dict(contexts=[(6, s) for s in range(8)], rounds=1, length=800, seed=47),
     # 20 dB bursts with a timing error from acquisition, one length a round
     "timing_edges": dict(contexts=[(2, 5), (6, 0)], rounds=6, length=256, seed=31),
     # every modulation at every rate, at plus and minus 10 percent offset
@@ -199,7 +201,7 @@ def draw(case, number, count, rng):
         esn0 = 20.0
         freq = rng.uniform(-0.02, 0.02)
         cls = 8
-    elif case in ("stage_edges", "floor"):
+    elif case in ("stage_edges", "floor", "floor_16qam"):
         pull_in = False
         esn0 = math.inf
         freq = rng.uniform(-0.1, 0.1)
@@ -224,6 +226,8 @@ def burst_setup(case, number, count, length, rng):
         # second 30 dB below the first
         modulation = 0 if number < count else 2
         scale = 4.0 if number < count else 4.0 / 10 ** (30 / 20)
+    elif case == "floor_16qam":
+        modulation = 2
     elif case == "classes":
         modulation = number // len(LENGTH_CLASSES)
         cls = LENGTH_CLASSES[number % len(LENGTH_CLASSES)]
@@ -242,6 +246,7 @@ def main():
     count = len(setup["contexts"])
     signs = np.array([-1.0 if (PREAMBLE >> k) & 1 else 1.0 for k in range(PREAMBLE_LEN)])
     lines = [f"{len(contexts):x} {count:x}"]
+    truth = []  # true symbol position past the matched filter's grid, in output samples
     lengths = []
     shared_start = int(rng.integers(200, 400))
     shared_offset = rng.uniform(-1.0, 1.0)
@@ -285,13 +290,14 @@ def main():
             est_amp = amp
         if args.case == "timing_edges":
             est_offset = offset + TIMING_OFFSET_ERROR * (1 if number % 2 == 0 else -1)
-        if args.case == "floor":
+        if args.case in ("floor", "floor_16qam"):
             drift = 0.0
             est_phase = phase
             est_freq = freq
             est_offset = offset
             est_amp = amp
         tau = int(round(est_offset * 128))
+        truth.append(f"{pipe * 8 + slot} {offset - tau / 128:.9f}")
 
         # wideband samples the hold gives, from the first one the filter needs
         first = (start + 2 * PREAMBLE_LEN - HOLD_HISTORY) * 125 // 96 - MF_HISTORY
@@ -340,6 +346,8 @@ def main():
         lines.append(" ".join(f"{b:x}" for b in labels))
     with open(f"{args.outdir}/bursts.txt", "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    with open(f"{args.outdir}/truth.txt", "w") as handle:
+        handle.write("\n".join(truth) + "\n")
     if args.case == "stage_edges":
         with open(f"{args.outdir}/stages.txt", "w") as handle:
             handle.write("\n".join(stage_rounds(lengths)) + "\n")

@@ -251,6 +251,7 @@ module tb_loops;
   int trace_fd;
   bit quality;  // MER and low Es/N0 SER limits
   bit floor_limit;  // MER of noiseless bursts
+  bit reset_rows;  // LOOP_GAINS rows left at their reset values
   int symbols[MAX_BURSTS];
   int lasts[MAX_BURSTS];
   int reports[MAX_BURSTS];
@@ -559,6 +560,76 @@ module tb_loops;
       probe_sample_slot[p] = u_dut.g_pipe[p].u_engine.tag_q[0].slot;
       probe_sample_tau[p] = longint'(u_dut.g_pipe[p].u_engine.u_update.tau_s0);
       probe_sample_drift[p] = longint'(u_dut.g_pipe[p].u_engine.u_update.drift_s0);
+    end
+  end
+
+  // TIMING PATH TRACE
+  // With +timing_trace every engine sample's arrival, interpolated sample and timing state,
+  // its Gardner error and gain squared, and its timing loop terms go to timing.txt, for the
+  // bit-true model of the timing path (dv/unit/loops/timing_model.py).
+  int timing_trace_fd;
+
+  initial begin
+    string trace_dir;
+    timing_trace_fd = 0;
+    if ($test$plusargs("timing_trace")) begin
+      if (!$value$plusargs("outdir=%s", trace_dir)) trace_dir = ".";
+      timing_trace_fd = $fopen({trace_dir, "/timing.txt"}, "w");
+      if (timing_trace_fd == 0) $fatal(1, "cannot open the timing trace");
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_timing_trace
+    logic [4:0] kp_held;
+    logic [4:0] ki_held;
+
+    always @(posedge clk) begin
+      if (u_dut.g_pipe[p].u_engine.valid_q[7]) begin
+        kp_held <= u_dut.g_pipe[p].u_engine.u_update.timing_kp_s7;
+        ki_held <= u_dut.g_pipe[p].u_engine.u_update.timing_ki_s7;
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n && timing_trace_fd != 0) begin
+        if (u_dut.g_pipe[p].u_engine.valid_q[1]) begin
+          $fdisplay(timing_trace_fd, "A %0d %0d %0d %0d %0d %0d %0d %0d %0d", p,
+                    u_dut.g_pipe[p].u_engine.tag_q[1].slot,
+                    u_dut.g_pipe[p].u_engine.tag_q[1].index, u_dut.g_pipe[p].u_engine.tag_q[1].pad,
+                    int'(u_dut.g_pipe[p].u_engine.arrival.re),
+                    int'(u_dut.g_pipe[p].u_engine.arrival.im),
+                    longint'(u_dut.g_pipe[p].u_engine.u_update.tau_d[1]),
+                    int'(u_dut.g_pipe[p].u_engine.u_update.gm_d[1]),
+                    int'(u_dut.g_pipe[p].u_engine.u_update.gexp_d[1]));
+        end
+        if (u_dut.g_pipe[p].u_engine.valid_q[2]) begin
+          $fdisplay(timing_trace_fd, "Y %0d %0d %0d %0d %0d", p,
+                    u_dut.g_pipe[p].u_engine.tag_q[2].slot, u_dut.g_pipe[p].u_engine.tag_q[2].index,
+                    int'(u_dut.g_pipe[p].u_engine.interp_detect_sample.re),
+                    int'(u_dut.g_pipe[p].u_engine.interp_detect_sample.im));
+        end
+        if (u_dut.g_pipe[p].u_engine.valid_q[7]) begin
+          $fdisplay(timing_trace_fd, "G %0d %0d %0d %0d %0d", p,
+                    u_dut.g_pipe[p].u_engine.tag_q[7].slot, u_dut.g_pipe[p].u_engine.tag_q[7].index,
+                    longint'(u_dut.g_pipe[p].u_engine.detect_update_error_s7.gardner),
+                    longint'(u_dut.g_pipe[p].u_engine.u_update.gm2_d[7]));
+        end
+        if (u_dut.g_pipe[p].u_engine.valid_q[8]) begin
+          $fdisplay(
+              timing_trace_fd, "U %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", p,
+              u_dut.g_pipe[p].u_engine.tag_q[8].slot, u_dut.g_pipe[p].u_engine.tag_q[8].index,
+              u_dut.g_pipe[p].u_engine.tag_q[8].update && !u_dut.g_pipe[p].u_engine.tag_q[8].pad,
+              longint'(u_dut.g_pipe[p].u_engine.u_update.tau_d[8]),
+              longint'(u_dut.g_pipe[p].u_engine.u_update.drift_d[8]),
+              longint'(u_dut.g_pipe[p].u_engine.u_update.terr_prop_s8),
+              longint'(u_dut.g_pipe[p].u_engine.u_update.terr_integ_s8), kp_held, ki_held);
+        end
+        if (u_dut.g_pipe[p].u_engine.valid_q[9]) begin
+          $fdisplay(timing_trace_fd, "E %0d %0d %0d %0d", p, u_dut.g_pipe[p].u_engine.tag_q[9].slot,
+                    u_dut.g_pipe[p].u_engine.tag_q[9].index,
+                    longint'(u_dut.g_pipe[p].u_engine.u_update.gard_err));
+        end
+      end
     end
   end
 
@@ -1003,6 +1074,7 @@ module tb_loops;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     quality = $test$plusargs("quality");
     floor_limit = $test$plusargs("floor");
+    reset_rows = $test$plusargs("reset_rows");
     reset_round = $test$plusargs("reset_round");
     short_feeds = $test$plusargs("short");
     common_start = $test$plusargs("common_start");
@@ -1066,6 +1138,13 @@ module tb_loops;
     plan_all_release_ctx = '0;
     host_loops_cfg = '0;
     set_all_rows(LOOP_GAINS_ROW, LOOP_MISC_RESET);
+    if (reset_rows) begin
+      logic [31:0] reset_words[GAIN_ROWS];
+      for (int r = 0; r < GAIN_ROWS; r++) begin
+        reset_words[r] = LOOP_GAINS_RESET[r/LOOP_CLASSES][r%LOOP_CLASSES];
+      end
+      set_loop_registers(reset_words, LOOP_MISC_RESET);
+    end
     if (classes) set_loop_registers(class_rows, stage_misc_word[0]);
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
