@@ -174,7 +174,7 @@ preamble and equiprobable unknown data of the burst's modulation).
 | Line and branch coverage of 90%, with the test plan's cover points | lines 98.5%, branches 98.3% over the 162 passing tests that simulate; all 24 cover points hit, among them packets of 8PSK and 16QAM | `make coverage` |
 | 30 one-line faults caught, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent (`M05`, `M16`, by `make mutants-eqy` on the files as they stand, their hashes checked in CI), 2 waived (`M39`, `M41`), no survivor; `M43` replaced `M34`, whose line is gone | `make mutants` |
 | 333 MHz in ASAP7 | missed. The whole build was not synthesized again after 8PSK and 16QAM; on the release 1.0 revision it missed by 146.8 ps on ideal clocks before repair and met the clock with 14 ps by the synthesis layout estimate (4,795,069 cells). Alone, after 8PSK and 16QAM: loops -203.8 ps (layout estimate +13 ps), generator -8.4 ps (+60 ps), demapper +125.0 ps (+4 ps) (see `tools/README.rst`) | `make synth`, `make synth-unit` |
-| Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | on earlier revisions every unit was laid out, five at a reduced size (select, sob, loops and hold at one pipe of eight, out at 128 of 1,024 pages; see `tools/README.rst`), met for report, select and hold, and for host, tbg, plan, demap and acq; out missed hold at WC by 6.6 ps, and the equivalence checks of chan and sob gave no answer within their budgets. The front, search, loops, demapper, generator, host, plan and soft-bit buffer changed since and were not laid out again | `make pnr` |
+| Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | met on this revision for the units that changed for 8PSK and 16QAM: host, tbg, plan, demap, out (128 of 1,024 pages, hold at WC met by 2.5 ps) and loops (one pipe of eight). On earlier revisions the other units were laid out, select, sob and hold at one pipe (see `tools/README.rst`): met for report, select, hold, front and acq, and the equivalence checks of chan and sob gave no answer within their budgets. The front and the search changed since and were not laid out again | `make pnr-unit` |
 | One top-level test on the synthesized netlist, from unknown state | on the release 1.0 revision `rate3` and `swap` passed on the netlist of the top at one pipe of eight contexts (`PIPES=1`); not run again on this revision | `make gl-top` |
 
 The test, coverage, proof and mutant figures come from one `.ci/run` on a
