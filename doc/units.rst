@@ -510,7 +510,8 @@ written, so the context's next sample reads it with no bypass:
    * - 4
      - derotation partial products, Gardner difference
    * - 5
-     - derotated sample, Gardner partial products
+     - derotated sample, Gardner products of both rails reduced to one
+       carry-save pair
    * - 6
      - normalized sample ``y`` (shifted by the gain exponent and
        saturated), and from it the slicer's decision, the multiples of

@@ -83,39 +83,88 @@ module jh_loops_detect
     end
   end
 
-  // STAGE 5: GARDNER PARTIAL PRODUCTS
-  localparam int MID_LOW = 9;
-  localparam int GARD_PART_W = 2 * Y_W - MID_LOW + 2;
+  // STAGE 5: GARDNER PRODUCTS IN CARRY-SAVE FORM
+  // Both products diff mid are written as rows of AND gates, one per bit of mid, and reduced
+  // to one carry-save pair at the width of the sum, so stage 5 holds no carry chain. The sign
+  // bit of mid weighs minus 2^18, so its row is inverted. No row is sign-extended: the top bit
+  // of each row is inverted in place, and one constant row takes back what those bits and the
+  // inverted rows add for both rails. The pair sums to the exact value, which the width holds.
+  localparam int GARD_W = 2 * Y_W + 3;
+  localparam int RAILS = 2;  // in-phase, quadrature
+  localparam int GROUP_ROWS = 5;  // rows of mid reduced in a chain
+  localparam int GROUPS = 4;  // groups of each rail
 
-  typedef logic signed [GARD_PART_W-1:0] gard_part_t;
+  typedef logic signed [GARD_W-1:0] gard_t;
 
-  gard_part_t gard_re_high_s5;
-  gard_part_t gard_re_low_s5;
-  gard_part_t gard_im_high_s5;
-  gard_part_t gard_im_low_s5;
-  y_t mid_re;
-  y_t mid_im;
+  localparam gard_t GARD_CONSTANT = 41'sh180_0018_0000;
 
-  assign mid_re = y_t'(ymid_d[4][Y_W-1:0]);
-  assign mid_im = y_t'(ymid_d[4][2*Y_W-1:Y_W]);
+  typedef struct packed {
+    gard_t sum;
+    gard_t carry;
+  } gard_pair_t;
+
+  function automatic gard_pair_t gard_add(gard_pair_t p, gard_t row);
+    gard_pair_t next;
+    next.sum   = p.sum ^ p.carry ^ row;
+    next.carry = ((p.sum & p.carry) | (p.sum & row) | (p.carry & row)) <<< 1;
+    return next;
+  endfunction
+
+  function automatic gard_pair_t gard_merge(gard_pair_t a, gard_pair_t b);
+    return gard_add(gard_add(a, b.sum), b.carry);
+  endfunction
+
+  function automatic gard_t gard_row(logic [Y_W:0] diff, logic [Y_W-1:0] mid, int bit_index);
+    logic [Y_W:0] part;
+    part = mid[bit_index] ? diff : '0;
+    if (bit_index == Y_W - 1) return gard_t'({part[Y_W], ~part[Y_W-1:0]}) << bit_index;
+    return gard_t'({~part[Y_W], part[Y_W-1:0]}) << bit_index;
+  endfunction
+
+  logic [RAILS-1:0][Y_W:0] diff_s4;
+  logic [RAILS-1:0][Y_W-1:0] mid_s4;
+  gard_t gard_rows[RAILS][Y_W];
+  gard_pair_t gard_groups[RAILS*GROUPS];
+  gard_pair_t gard_halves[RAILS*GROUPS/2];
+  gard_pair_t gard_pair_s5;
+
+  assign diff_s4   = {diff_im_s4, diff_re_s4};
+  assign mid_s4[0] = ymid_d[4][Y_W-1:0];
+  assign mid_s4[1] = ymid_d[4][2*Y_W-1:Y_W];
+
+  always_comb begin
+    for (int r = 0; r < RAILS; r++) begin
+      for (int j = 0; j < Y_W; j++) gard_rows[r][j] = gard_row(diff_s4[r], mid_s4[r], j);
+    end
+
+    for (int r = 0; r < RAILS; r++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        gard_groups[r*GROUPS+g].sum   = gard_rows[r][g*GROUP_ROWS];
+        gard_groups[r*GROUPS+g].carry = gard_rows[r][g*GROUP_ROWS+1];
+        for (int j = g * GROUP_ROWS + 2; j < (g + 1) * GROUP_ROWS && j < Y_W; j++) begin
+          gard_groups[r*GROUPS+g] = gard_add(gard_groups[r*GROUPS+g], gard_rows[r][j]);
+        end
+      end
+    end
+    gard_groups[RAILS*GROUPS-1] = gard_add(gard_groups[RAILS*GROUPS-1], GARD_CONSTANT);
+
+    for (int h = 0; h < RAILS * GROUPS / 2; h++) begin
+      gard_halves[h] = gard_merge(gard_groups[2*h], gard_groups[2*h+1]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
-      gard_re_high_s5 <= gard_part_t'(diff_re_s4) * gard_part_t'(signed'(mid_re[Y_W-1:MID_LOW]));
-      gard_re_low_s5 <= gard_part_t'(diff_re_s4) * gard_part_t'(signed'({1'b0, mid_re[MID_LOW-1:0]}));
-      gard_im_high_s5 <= gard_part_t'(diff_im_s4) * gard_part_t'(signed'(mid_im[Y_W-1:MID_LOW]));
-      gard_im_low_s5 <= gard_part_t'(diff_im_s4) * gard_part_t'(signed'({1'b0, mid_im[MID_LOW-1:0]}));
+      gard_pair_s5 <= gard_merge(gard_merge(gard_halves[0], gard_halves[1]),
+                                 gard_merge(gard_halves[2], gard_halves[3]));
     end
   end
 
   // STAGE 6: GARDNER SUM
-  logic signed [2*Y_W+2:0] gard_sum_s6;
+  logic signed [GARD_W-1:0] gard_sum_s6;
 
   always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      gard_sum_s6 <= (((2 * Y_W + 3)'(gard_re_high_s5) + (2 * Y_W + 3)'(gard_im_high_s5)) <<< MID_LOW) +
-          ((2 * Y_W + 3)'(gard_re_low_s5) + (2 * Y_W + 3)'(gard_im_low_s5));
-    end
+    if (valid_q[5]) gard_sum_s6 <= gard_pair_s5.sum + gard_pair_s5.carry;
   end
 
   // The Gardner shift, 2 exponent - 4, is split into its direction and a magnitude for each
@@ -229,8 +278,8 @@ module jh_loops_detect
   // signed powers of two, kept in carry-save form, so stage 6 carries no carry chain behind the
   // normalization. Every multiple is registered, and stage 7 selects by the registered decision,
   // because the decision drives several hundred selects and its fan-out would otherwise follow
-  // the slicer's compares in the same stage. Stage 7 drops the ten fraction bits of each vector
-  // before the sum, which is exact for the QPSK multiple. A constant per sum takes in the gain
+  // the slicer's compares in the same stage. Each vector drops its ten fraction bits as it is
+  // registered, which is exact for the QPSK multiple. A constant per sum takes in the gain
   // target, two for every inverted QPSK pair and one for every other pair, the mean of what its
   // two vectors drop.
   localparam int PROD_W = S_W + POINT_W;
@@ -247,6 +296,11 @@ module jh_loops_detect
     sum_t carry;
   } pair_t;
 
+  typedef struct packed {
+    error_t sum;
+    error_t carry;
+  } scaled_pair_t;
+
   function automatic pair_t compress(sum_t a, sum_t b, sum_t c);
     pair_t p;
     p.sum   = a ^ b ^ c;
@@ -254,14 +308,18 @@ module jh_loops_detect
     return p;
   endfunction
 
+  function automatic scaled_pair_t scaled(pair_t p);
+    return '{sum: error_t'(p.sum >>> POINT_FRAC), carry: error_t'(p.carry >>> POINT_FRAC)};
+  endfunction
+
   // A pair sums to its multiple less the count of its negative terms, each taken as the
-  // inverted term.
+  // inverted term, before its vectors are truncated.
   typedef struct packed {
-    pair_t major;  // 1,338 = 1,024 + 256 + 64 - 8 + 2
-    pair_t minor;  // 554 = 512 + 32 + 8 + 2
-    pair_t inner;  // 458 = 512 - 64 + 8 + 2
-    pair_t outer;  // 1,374 = 1,024 + 256 + 64 + 32 - 2
-    pair_t unit;
+    scaled_pair_t major;  // 1,338 = 1,024 + 256 + 64 - 8 + 2
+    scaled_pair_t minor;  // 554 = 512 + 32 + 8 + 2
+    scaled_pair_t inner;  // 458 = 512 - 64 + 8 + 2
+    scaled_pair_t outer;  // 1,374 = 1,024 + 256 + 64 + 32 - 2
+    error_t unit;  // the QPSK multiple, with no carry vector
   } multiples_t;
 
   function automatic multiples_t multiples_of(sum_t x);
@@ -269,32 +327,31 @@ module jh_loops_detect
     pair_t p;
     p = compress(x <<< 10, x <<< 8, x <<< 6);
     p = compress(p.sum, p.carry, ~(x <<< 3));
-    m.major = compress(p.sum, p.carry, x <<< 1);
+    m.major = scaled(compress(p.sum, p.carry, x <<< 1));
     p = compress(x <<< 9, x <<< 5, x <<< 3);
-    m.minor = compress(p.sum, p.carry, x <<< 1);
+    m.minor = scaled(compress(p.sum, p.carry, x <<< 1));
     p = compress(x <<< 9, ~(x <<< 6), x <<< 3);
-    m.inner = compress(p.sum, p.carry, x <<< 1);
+    m.inner = scaled(compress(p.sum, p.carry, x <<< 1));
     p = compress(x <<< 10, x <<< 8, x <<< 6);
     p = compress(p.sum, p.carry, x <<< 5);
-    m.outer = compress(p.sum, p.carry, ~(x <<< 1));
-    m.unit.sum = x <<< POINT_FRAC;
-    m.unit.carry = '0;
+    m.outer = scaled(compress(p.sum, p.carry, ~(x <<< 1)));
+    m.unit = error_t'(x);
     return m;
   endfunction
 
-  function automatic pair_t pick(multiples_t m, point_e point);
+  function automatic scaled_pair_t pick(multiples_t m, point_e point);
     case (point)
       POINT_IS_MAJOR: return m.major;
       POINT_IS_MINOR: return m.minor;
       POINT_IS_INNER: return m.inner;
       POINT_IS_OUTER: return m.outer;
-      POINT_IS_QPSK: return m.unit;
-      default: return m.unit;
+      POINT_IS_QPSK: return '{sum: m.unit, carry: '0};
+      default: return '{sum: m.unit, carry: '0};
     endcase
   endfunction
 
   // the pair of a product, inverted where the sum takes its negative, and the constant it owes
-  function automatic pair_t operand(pair_t p, logic invert);
+  function automatic scaled_pair_t operand(scaled_pair_t p, logic invert);
     return invert ? '{sum: ~p.sum, carry: ~p.carry} : p;
   endfunction
 
@@ -303,30 +360,31 @@ module jh_loops_detect
     return error_t'(1);
   endfunction
 
+  // The multiples, the decision and the inversions are kept as written, one copy of the last
+  // two for each sum. Synthesis would otherwise merge the equal sign bits of the multiples and
+  // the copies into registers of 50 and more loads ahead of the selects.
   logic negative_re;
   logic negative_im;
-  multiples_t re_multiples;
-  multiples_t im_multiples;
-  multiples_t re_multiples_s6;
-  multiples_t im_multiples_s6;
-  decision_t decision_s6;
-  logic negative_re_s6;
-  logic negative_im_s6;
+  (* keep *) multiples_t re_multiples_s6;
+  (* keep *) multiples_t im_multiples_s6;
+  (* keep *) decision_t carrier_decision_s6;
+  (* keep *) decision_t gain_decision_s6;
+  (* keep *) logic [1:0] carrier_invert_s6;
+  (* keep *) logic [1:0] gain_invert_s6;
   error_t carrier_constant_s6;
   error_t gain_constant_s6;
 
-  assign negative_re  = s_re_next[S_W-1];
-  assign negative_im  = s_im_next[S_W-1];
-  assign re_multiples = multiples_of(sum_t'(s_re_next));
-  assign im_multiples = multiples_of(sum_t'(s_im_next));
+  assign negative_re = s_re_next[S_W-1];
+  assign negative_im = s_im_next[S_W-1];
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
-      re_multiples_s6 <= re_multiples;
-      im_multiples_s6 <= im_multiples;
-      decision_s6 <= decision;
-      negative_re_s6 <= negative_re;
-      negative_im_s6 <= negative_im;
+      re_multiples_s6 <= multiples_of(sum_t'(s_re_next));
+      im_multiples_s6 <= multiples_of(sum_t'(s_im_next));
+      carrier_decision_s6 <= decision;
+      gain_decision_s6 <= decision;
+      carrier_invert_s6 <= {!negative_im, negative_re};
+      gain_invert_s6 <= {!negative_im, !negative_re};
       carrier_constant_s6 <= owed(decision.re, negative_re) + owed(decision.im, !negative_im);
       gain_constant_s6 <= error_t'(target) + owed(
           decision.re, !negative_re
@@ -352,21 +410,19 @@ module jh_loops_detect
   error_t gain;
   logic signed [EN_W-1:0] gard_norm;
 
-  pair_t [1:0] carrier_pairs;
-  pair_t [1:0] gain_pairs;
-
-  function automatic error_t scaled(pair_t p);
-    return error_t'(p.sum >>> POINT_FRAC) + error_t'(p.carry >>> POINT_FRAC);
-  endfunction
+  scaled_pair_t [1:0] carrier_pairs;
+  scaled_pair_t [1:0] gain_pairs;
 
   // v |A_re| and u |A_im| for the carrier, u |A_re| and v |A_im| for the gain
   always_comb begin
-    carrier_pairs[0] = operand(pick(im_multiples_s6, decision_s6.re), negative_re_s6);
-    carrier_pairs[1] = operand(pick(re_multiples_s6, decision_s6.im), !negative_im_s6);
-    gain_pairs[0] = operand(pick(re_multiples_s6, decision_s6.re), !negative_re_s6);
-    gain_pairs[1] = operand(pick(im_multiples_s6, decision_s6.im), !negative_im_s6);
-    carrier = scaled(carrier_pairs[0]) + scaled(carrier_pairs[1]) + carrier_constant_s6;
-    gain = scaled(gain_pairs[0]) + scaled(gain_pairs[1]) + gain_constant_s6;
+    carrier_pairs[0] = operand(pick(im_multiples_s6, carrier_decision_s6.re), carrier_invert_s6[0]);
+    carrier_pairs[1] = operand(pick(re_multiples_s6, carrier_decision_s6.im), carrier_invert_s6[1]);
+    gain_pairs[0] = operand(pick(re_multiples_s6, gain_decision_s6.re), gain_invert_s6[0]);
+    gain_pairs[1] = operand(pick(im_multiples_s6, gain_decision_s6.im), gain_invert_s6[1]);
+    carrier = carrier_pairs[0].sum + carrier_pairs[0].carry + carrier_pairs[1].sum +
+        carrier_pairs[1].carry + carrier_constant_s6;
+    gain = gain_pairs[0].sum + gain_pairs[0].carry + gain_pairs[1].sum + gain_pairs[1].carry +
+        gain_constant_s6;
   end
 
   assign gard_norm = shift_saturate(
