@@ -118,9 +118,12 @@ module jh_tbg_shaper
   // BURST CONSTANTS
   logic [1:0] rate_log_q;  // log2 D
   logic [ACC_W-1:0] symbol_sixths_q;  // 250 D
-  logic [WEIGHT_W-1:0] weight_inner_q;
-  logic [WEIGHT_W-1:0] weight_outer_q;
-  logic [TBG_LEVEL_W-1:0] level_q;
+  // The weights and the level are kept once for each rail, because each bit drives a
+  // whole product of its rail.
+  localparam int RAILS = 2;  // in-phase, quadrature
+  (* keep *) logic [RAILS-1:0][WEIGHT_W-1:0] weight_inner_q;
+  (* keep *) logic [RAILS-1:0][WEIGHT_W-1:0] weight_outer_q;
+  (* keep *) logic [RAILS-1:0][TBG_LEVEL_W-1:0] level_q;
   logic [ACC_W-1:0] reach_lead_q;  // 250 D - 241
   logic [TICK_W-1:0] first_tick_reach;
 
@@ -185,16 +188,16 @@ module jh_tbg_shaper
             symbol_sixths_q <= ACC_W'(unsigned'(250)) << (2'd3 - 2'(tbg_shaper_burst.rate));
             reach_lead_q <= (ACC_W'(unsigned'(250)) << (2'd3 - 2'(tbg_shaper_burst.rate)))
                 - ACC_W'(unsigned'(241));
-            level_q <= tbg_shaper_burst.level;
+            level_q <= '{default: tbg_shaper_burst.level};
             if (tbg_shaper_burst.modulation == MOD_8PSK) begin
-              weight_inner_q <= WEIGHT_8PSK_INNER;
-              weight_outer_q <= WEIGHT_8PSK_OUTER;
+              weight_inner_q <= '{default: WEIGHT_8PSK_INNER};
+              weight_outer_q <= '{default: WEIGHT_8PSK_OUTER};
             end else if (tbg_shaper_burst.modulation == MOD_16QAM) begin
-              weight_inner_q <= WEIGHT_16QAM_INNER;
-              weight_outer_q <= WEIGHT_16QAM_OUTER;
+              weight_inner_q <= '{default: WEIGHT_16QAM_INNER};
+              weight_outer_q <= '{default: WEIGHT_16QAM_OUTER};
             end else begin
-              weight_inner_q <= WEIGHT_QPSK;
-              weight_outer_q <= WEIGHT_QPSK;
+              weight_inner_q <= '{default: WEIGHT_QPSK};
+              weight_outer_q <= '{default: WEIGHT_QPSK};
             end
           end
         end
@@ -449,8 +452,8 @@ module jh_tbg_shaper
   always_ff @(posedge clk) begin
     if (stage_valid_q[5]) begin
       s7_trig_q <= s6_trig_q;
-      s7_re_q   <= rail_sum(s6_re_q[0], s6_re_q[1], s6_re_q[2], weight_inner_q, weight_outer_q);
-      s7_im_q   <= rail_sum(s6_im_q[0], s6_im_q[1], s6_im_q[2], weight_inner_q, weight_outer_q);
+      s7_re_q <= rail_sum(s6_re_q[0], s6_re_q[1], s6_re_q[2], weight_inner_q[0], weight_outer_q[0]);
+      s7_im_q <= rail_sum(s6_im_q[0], s6_im_q[1], s6_im_q[2], weight_inner_q[1], weight_outer_q[1]);
     end
   end
 
@@ -459,11 +462,17 @@ module jh_tbg_shaper
   // the carrier products.
   typedef logic signed [LEVEL_PART_W-1:0] level_part_t;
 
-  logic signed [LEVEL_HALF_W:0] level_high;
-  logic signed [LEVEL_HALF_W:0] level_low;
+  typedef logic signed [LEVEL_HALF_W:0] level_half_t;
 
-  assign level_high = $signed({1'b0, level_q[TBG_LEVEL_W-1:LEVEL_HALF_W]});
-  assign level_low  = $signed({1'b0, level_q[LEVEL_HALF_W-1:0]});
+  level_half_t level_high[RAILS];
+  level_half_t level_low [RAILS];
+
+  always_comb begin
+    for (int r = 0; r < RAILS; r++) begin
+      level_high[r] = $signed({1'b0, level_q[r][TBG_LEVEL_W-1:LEVEL_HALF_W]});
+      level_low[r]  = $signed({1'b0, level_q[r][LEVEL_HALF_W-1:0]});
+    end
+  end
 
   level_part_t s8_re_high_q;
   level_part_t s8_re_low_q;
@@ -474,10 +483,10 @@ module jh_tbg_shaper
   always_ff @(posedge clk) begin
     if (stage_valid_q[6]) begin
       s8_trig_q    <= s7_trig_q;
-      s8_re_high_q <= LEVEL_PART_W'(s7_re_q) * LEVEL_PART_W'(level_high);
-      s8_re_low_q  <= LEVEL_PART_W'(s7_re_q) * LEVEL_PART_W'(level_low);
-      s8_im_high_q <= LEVEL_PART_W'(s7_im_q) * LEVEL_PART_W'(level_high);
-      s8_im_low_q  <= LEVEL_PART_W'(s7_im_q) * LEVEL_PART_W'(level_low);
+      s8_re_high_q <= LEVEL_PART_W'(s7_re_q) * LEVEL_PART_W'(level_high[0]);
+      s8_re_low_q  <= LEVEL_PART_W'(s7_re_q) * LEVEL_PART_W'(level_low[0]);
+      s8_im_high_q <= LEVEL_PART_W'(s7_im_q) * LEVEL_PART_W'(level_high[1]);
+      s8_im_low_q  <= LEVEL_PART_W'(s7_im_q) * LEVEL_PART_W'(level_low[1]);
     end
   end
 
