@@ -966,11 +966,12 @@ after the change of the RAM wrapper's macro choice and of the search's
 storage, and the search's row again after its peak and sum widths changed.
 The cells of ``jh_front`` and ``jh_chan`` come from runs after their timing
 fixes, whose register copies add 15 and 3,191 flops to the counts shown.
-The rows of ``jh_demap`` and ``jh_tbg`` come from
-``make synth-unit`` runs after 8PSK and 16QAM were added to them; the
-``jh_loops`` row predates that change, after which the unit gave 1,014,845
-cells. The last run of the whole build, on earlier RTL, is given in
-``tools/README.rst`` (Synthesis).
+The rows of ``jh_loops``, ``jh_demap``, ``jh_out`` and ``jh_tbg`` are
+newer, from after 8PSK and 16QAM were added and after the timing changes of
+the loops' detectors and the generator: their flops come from the last
+``make synth`` of the whole build (4,911,851 cells, 898,696 registers, given
+in ``tools/README.rst``, Synthesis), and their cells from ``make synth-unit``
+runs on the same revision.
 The rows of
 ``jh_plan`` and ``jh_report`` come from ``make synth-unit SYNTH_UNIT=plan``
 and ``make synth-unit SYNTH_UNIT=report`` with the arm
@@ -1023,23 +1024,23 @@ the unit's own registers in the Flops column.
      - 0
      - not run alone
    * - ``jh_loops``
-     - 148,766
+     - 173,791
      - 0
      - 0
      - 200
-     - 853,918
+     - 1,020,778
    * - ``jh_demap``
-     - 26,233
+     - 26,034
      - 0
      - 0
      - 0
      - 147,598
    * - ``jh_out``
-     - 24,246
+     - 24,992
      - 128
      - 34
      - 0
-     - 92,551
+     - 92,989
    * - ``jh_plan``
      - 6,209
      - 16
@@ -1059,11 +1060,11 @@ the unit's own registers in the Flops column.
      - 0
      - not run alone
    * - ``jh_tbg``
-     - 2,811
+     - 2,864
      - 0
      - 0
      - 0
-     - 17,884
+     - 18,342
 
 Each array against the bits its job needs:
 

@@ -173,7 +173,7 @@ preamble and equiprobable unknown data of the burst's modulation).
 | Control proofs | `context_once` (depth 24) and `atomic_swap` (16) with all four rate codes, `record_order` (20, rate codes 0 and 3), each with the arm queues, the record store and the drain-time release, and the unbounded soft-bit reader proof, whose bursts take 2, 3 and 4 bits per symbol within one page, pass | `make formal` |
 | Line and branch coverage of 90%, with the test plan's cover points | lines 98.5%, branches 98.3% over the 162 passing tests that simulate; all 24 cover points hit, among them packets of 8PSK and 16QAM | `make coverage` |
 | 30 one-line faults caught, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent (`M05`, `M16`, by `make mutants-eqy` on the files as they stand, their hashes checked in CI), 2 waived (`M39`, `M41`), no survivor; `M43` replaced `M34`, whose line is gone | `make mutants` |
-| 333 MHz in ASAP7 | missed. The whole build was not synthesized again after 8PSK and 16QAM; on the release 1.0 revision it missed by 146.8 ps on ideal clocks before repair and met the clock with 14 ps by the synthesis layout estimate (4,795,069 cells). Alone, after 8PSK and 16QAM: loops -203.8 ps (layout estimate +13 ps), generator -8.4 ps (+60 ps), demapper +125.0 ps (+4 ps) (see `tools/README.rst`) | `make synth`, `make synth-unit` |
+| 333 MHz in ASAP7 | missed. The whole build after 8PSK and 16QAM misses by 72.8 ps on ideal clocks before repair over 47 endpoints and meets the clock with 81 ps by the synthesis layout estimate (4,911,851 cells); release 1.0 missed by 146.8 ps. Alone: loops -159.3 ps (layout estimate +20 ps) on interpolator and loop-filter paths, generator +252.1 ps (+406 ps), demapper +125.0 ps (+4 ps), soft-bit buffer +335.0 ps (see `tools/README.rst`) | `make synth`, `make synth-unit` |
 | Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | on earlier revisions every unit was laid out, five at a reduced size (select, sob, loops and hold at one pipe of eight, out at 128 of 1,024 pages; see `tools/README.rst`), met for report, select and hold, and for host, tbg, plan, demap and acq; out missed hold at WC by 6.6 ps, and the equivalence checks of chan and sob gave no answer within their budgets. The front, search, loops, demapper, generator, host, plan and soft-bit buffer changed since and were not laid out again | `make pnr` |
 | One top-level test on the synthesized netlist, from unknown state | on the release 1.0 revision `rate3` and `swap` passed on the netlist of the top at one pipe of eight contexts (`PIPES=1`); not run again on this revision | `make gl-top` |
 
