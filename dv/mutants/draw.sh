@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Draw one-line RTL faults and append them to the mutant table.
 # Usage: draw.sh COUNT SEED UNIT... (control units are plan, report, out and host)
+# With SINCE=REV in the environment only lines added or changed since REV are candidates.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -23,9 +24,23 @@ candidates() {
       case "$file" in *_checker.sv) continue ;; esac
       grep -nE '(==|!=|&&|\|\||[^<>=!]<[^<=]|[^<>=-]>[^>=]|>=| \+ | - |1'"'"'b[01]|[^<>=!]= *!)' "$file" |
         grep -vE '^[0-9]+: *(//|localparam|parameter|input|output|logic|typedef|assert|assume|cover|`)' |
+        since_filter "$file" |
         sed "s|^|$unit $file:|" || true
     done
   done
+}
+
+# Keeps the grep lines whose number lies in a hunk that git diff shows as added since SINCE.
+since_filter() {
+  if [ -z "${SINCE:-}" ]; then
+    cat
+    return
+  fi
+  awk -F: -v added="$(git diff -U0 "$SINCE" -- "$1" |
+    sed -nE 's/^@@ [^+]*\+([0-9]+)(,([0-9]+))? @@.*/\1 \3/p' |
+    awk '{ n = ($2 == "") ? 1 : $2; for (i = 0; i < n; i++) printf "%d ", $1 + i }')" '
+    BEGIN { n = split(added, list, " "); for (i = 1; i <= n; i++) keep[list[i]] = 1 }
+    $1 in keep'
 }
 
 control=()
@@ -34,8 +49,14 @@ for unit in "$@"; do
   if [[ "$control_units" == *" $unit "* ]]; then control+=("$unit"); else datapath+=("$unit"); fi
 done
 
+# A draw from one class alone takes the whole count from it.
 half=$((count / 2))
+[ ${#datapath[@]} -eq 0 ] && half=$count
 {
-  [ ${#control[@]} -gt 0 ] && candidates "${control[@]}" | shuf -n "$half" --random-source=<(random_source "$seed-control")
-  [ ${#datapath[@]} -gt 0 ] && candidates "${datapath[@]}" | shuf -n "$((count - half))" --random-source=<(random_source "$seed-datapath")
+  if [ ${#control[@]} -gt 0 ]; then
+    candidates "${control[@]}" | shuf -n "$half" --random-source=<(random_source "$seed-control")
+  fi
+  if [ ${#datapath[@]} -gt 0 ]; then
+    candidates "${datapath[@]}" | shuf -n "$((count - half))" --random-source=<(random_source "$seed-datapath")
+  fi
 } | python3 dv/mutants/pick.py >>"$table"
