@@ -51,6 +51,7 @@ done
 
 # A draw from one class alone takes the whole count from it.
 half=$((count / 2))
+[ ${#control[@]} -eq 0 ] && half=0
 [ ${#datapath[@]} -eq 0 ] && half=$count
 {
   if [ ${#control[@]} -gt 0 ]; then
