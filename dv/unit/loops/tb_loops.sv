@@ -978,6 +978,87 @@ module tb_loops;
     end
   end
 
+  // DETECTOR ERRORS
+  // With +detector_errors the carrier and gain errors of every sample are formed again from its
+  // normalized sample by the slicer and detector table of the loops' description. QPSK must
+  // match exactly. 8PSK and 16QAM must lie within two steps of 1/4,096 of the table constants'
+  // exact products, four once the carrier error is doubled. Both are held to their limits.
+  bit detector_errors;
+  int detector_checked[3] = '{0, 0, 0};
+
+  function automatic longint held(longint value, longint limit);
+    return value > limit ? limit : value < -limit ? -limit : value;
+  endfunction
+
+  function automatic longint carrier_held(longint value);
+    return value > 16383 ? 32767 : value < -16383 ? -32767 : 2 * value;
+  endfunction
+
+  task automatic check_detector(int p, longint u, longint v, int modulation, longint costas,
+                                longint gain);
+    automatic longint magnitude_u = u < 0 ? -u - 1 : u;  // ones' complement, as the slicer
+    automatic longint magnitude_v = v < 0 ? -v - 1 : v;
+    automatic longint point_re = 1024, point_im = 1024, target = 5793;
+    automatic longint sign_re = u < 0 ? -1 : 1;
+    automatic longint sign_im = v < 0 ? -1 : 1;
+    automatic real carrier_exact, gain_exact, slack;
+    if (modulation == 1) begin
+      point_re = magnitude_v > magnitude_u ? 554 : 1338;
+      point_im = magnitude_v > magnitude_u ? 1338 : 554;
+    end else if (modulation == 2) begin
+      automatic bit outer_re = u > 2590 || u < -2590;
+      automatic bit outer_im = v > 2590 || v < -2590;
+      point_re = outer_re ? 1374 : 458;
+      point_im = outer_im ? 1374 : 458;
+      target = outer_re && outer_im ? 10427 : outer_re || outer_im ? 5793 : 1159;
+    end
+    carrier_exact = real'(v * sign_re * point_re - u * sign_im * point_im) / 1024.0;
+    gain_exact = real'(target) - real'(u * sign_re * point_re + v * sign_im * point_im) / 1024.0;
+    slack = modulation == 0 ? 0.0 : 2.0;
+    if (costas < carrier_held(longint'($ceil(carrier_exact - slack))) ||
+        costas > carrier_held(longint'($floor(carrier_exact + slack)))) begin
+      $error("pipe %0d modulation %0d sample (%0d, %0d): carrier error %0d, exactly %0.3f doubled",
+             p, modulation, u, v, costas, carrier_exact);
+      errors++;
+    end
+    if (gain < held(longint'($ceil(gain_exact - slack)), 131071) ||
+        gain > held(longint'($floor(gain_exact + slack)), 131071)) begin
+      $error("pipe %0d modulation %0d sample (%0d, %0d): gain error %0d, exactly %0.3f", p,
+             modulation, u, v, gain, gain_exact);
+      errors++;
+    end
+    detector_checked[modulation]++;
+  endtask
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_detector_probe
+    logic signed [jh_loops_pkg::ENGINE_S_W-1:0] u_s6;
+    logic signed [jh_loops_pkg::ENGINE_S_W-1:0] v_s6;
+    logic signed [jh_loops_pkg::ENGINE_S_W-1:0] u_s7;
+    logic signed [jh_loops_pkg::ENGINE_S_W-1:0] v_s7;
+    jh_mod_e modulation_s6;
+    jh_mod_e modulation_s7;
+
+    always @(posedge clk) begin
+      if (u_dut.g_pipe[p].u_engine.valid_q[5]) begin
+        u_s6 <= u_dut.g_pipe[p].u_engine.u_detect.norm_next.re;
+        v_s6 <= u_dut.g_pipe[p].u_engine.u_detect.norm_next.im;
+        modulation_s6 <= u_dut.g_pipe[p].u_engine.tag_q[5].modulation;
+      end
+      if (u_dut.g_pipe[p].u_engine.valid_q[6]) begin
+        u_s7 <= u_s6;
+        v_s7 <= v_s6;
+        modulation_s7 <= modulation_s6;
+      end
+    end
+
+    always @(negedge clk) begin
+      if (rst_n && detector_errors && u_dut.g_pipe[p].u_engine.valid_q[7])
+        check_detector(p, longint'(u_s7), longint'(v_s7), int'(modulation_s7),
+                       longint'(u_dut.g_pipe[p].u_engine.u_detect.costas_s7),
+                       longint'(u_dut.g_pipe[p].u_engine.u_detect.amp_err_s7));
+    end
+  end
+
   // SEQUENCE
   // +reset_round cuts the second round with a reset and runs it again, +short ends two feeds
   // early, +common_start starts every feed of a round in one cycle, +offset_limit applies the
@@ -1013,6 +1094,7 @@ module tb_loops;
     carrier_terms = $test$plusargs("carrier_terms") || classes;
     modulation_limit = $test$plusargs("modulations");
     strong_before = $test$plusargs("strong_before");
+    detector_errors = $test$plusargs("detector_errors");
     for (int i = 0; i < NUM_CTX; i++) burst_of_ctx[i] = 0;
     read_bursts({outdir, "/bursts.txt"});
     if (classes) begin
@@ -1179,6 +1261,17 @@ module tb_loops;
           $error("modulation %0d: pooled MER %0.2f dB at Es/N0 20 dB, below %0.1f dB", m, pooled,
                  MER_MIN_OFFSET);
           errors++;
+        end
+      end
+    end
+    if (detector_errors) begin
+      $display("detector errors checked: %0d QPSK, %0d 8PSK, %0d 16QAM samples",
+               detector_checked[0], detector_checked[1], detector_checked[2]);
+      for (int b = 0; b < num_bursts; b++) begin
+        if (detector_checked[burst_mod[b]] == 0) begin
+          $error("no detector error of modulation %0d checked", burst_mod[b]);
+          errors++;
+          break;
         end
       end
     end

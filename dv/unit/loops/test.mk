@@ -1,4 +1,4 @@
-$(eval $(call sim_test,loops,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +reset_round +short,$(PYTHON) dv/unit/loops/gen.py --case mixed))
+$(eval $(call sim_test,loops,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +reset_round +short +detector_errors,$(PYTHON) dv/unit/loops/gen.py --case mixed))
 $(eval $(call sim_test,loops_quality,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +quality,$(PYTHON) dv/unit/loops/gen.py --case mixed))
 $(eval $(call sim_test,loops_offset,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +offset_limit,$(PYTHON) dv/unit/loops/gen.py --case offset))
 $(eval $(call sim_test,loops_peak,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +common_start,$(PYTHON) dv/unit/loops/gen.py --case peak))
@@ -6,6 +6,6 @@ $(eval $(call sim_test,loops_stage_edges,tb_loops,dv/unit/loops/tb.f,+verilator+
 $(eval $(call sim_test,loops_stage_integral,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +carrier_terms,$(PYTHON) dv/unit/loops/gen_integral.py))
 $(eval $(call sim_test,loops_floor,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +floor,$(PYTHON) dv/unit/loops/gen.py --case floor))
 $(eval $(call sim_test,loops_timing_edges,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +timing_edges,$(PYTHON) dv/unit/loops/gen.py --case timing_edges))
-$(eval $(call sim_test,loops_modulations,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +modulations,$(PYTHON) dv/unit/loops/gen.py --case modulations))
+$(eval $(call sim_test,loops_modulations,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +modulations +detector_errors,$(PYTHON) dv/unit/loops/gen.py --case modulations))
 $(eval $(call sim_test,loops_strong_before,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +strong_before,$(PYTHON) dv/unit/loops/gen.py --case strong_before))
 $(eval $(call sim_test,loops_classes,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +classes,$(PYTHON) dv/unit/loops/gen.py --case classes))
