@@ -1811,6 +1811,18 @@ on the strong round. The strong bursts sit 12 dB above the usual level and
 the weak ones 18 dB below it, because at 30 dB above the usual level the
 strong bursts pass the matched filter's range.
 
+``make test-loops`` and ``make test-loops_modulations`` also form the
+carrier and gain errors of every sample again from its normalized sample,
+by the slicer and the detector table of the loops' description, and compare
+them with the detector's outputs. QPSK must match exactly. 8PSK and 16QAM
+must lie within two steps of 1/4,096 of the exact products of the table's
+constants, or four steps for the doubled carrier error, each held to its
+limits. The two cases check 25,203 QPSK samples and 5,472 samples of each
+modulation. On copies of the tree, a 16QAM gain target of the outer level
+for every point with one outer component and a gain constant that takes
+the ones owed to the imaginary product off instead of adding them each
+failed the check.
+
 ``make test-loops_floor`` runs eight noiseless 800-symbol bursts of one pipe
 over the full offset, with acquisition's results exact apart from the
 timing's rounding to 1/128 sample, no clock drift and the reset gains. Each
