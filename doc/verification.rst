@@ -1852,6 +1852,9 @@ register, plan-window and host-time checks it covers:
   corrected by one pass, with ``REFRESH_LAST`` giving the row's address;
 * 60 host writes under back-to-back passes, with no mismatch counted and one
   extra copy-write cycle per host write;
+* 40 writes to ``REFRESH_PERIOD`` and ``IRQ_ENABLE``, which have no
+  operational copy, under passes 3 cycles apart, with every pass still 35
+  visits in consecutive cycles;
 * the refresh under ``DATAPATH_RESET``;
 * every interrupt source raised, masked, unmasked and cleared, with another
   source raised while it is the only one enabled;

@@ -557,6 +557,7 @@ module tb_host;
 
   bit monitor_on = 0;
   bit monitor_strict = 0;
+  bit monitor_gaps = 1;  // a REFRESH_PERIOD write in an idle gap restarts its count
   int monitor_period;
   int run_len = 0, gap_len = 0, runs_seen = 0, copy_write_cycles = 0;
   always @(negedge clk) begin
@@ -570,7 +571,8 @@ module tb_host;
       if (writes > 1) fail("two copies written in one cycle");
       if (writes != 0) begin
         copy_write_cycles++;
-        if (monitor_strict && run_len == 0 && runs_seen > 0 && gap_len != monitor_period)
+        if (monitor_strict && monitor_gaps && run_len == 0 && runs_seen > 0 &&
+            gap_len != monitor_period)
           fail($sformatf("refresh passes %0d cycles apart, expected %0d", gap_len, monitor_period));
         if (monitor_strict && (run_len >= PASS_VISITS || group != GROUP_ORDER.substr(
                 run_len, run_len
@@ -599,8 +601,13 @@ module tb_host;
   end
 
   int write_meets_visit = 0;
+  bit host_only_phase = 0;
+  int host_only_meets = 0;
   always @(negedge clk) begin
-    if (rst_n && dut.axil_all_write && dut.u_refresh.refresh_active_q) write_meets_visit++;
+    if (rst_n && dut.axil_all_write && dut.u_refresh.refresh_active_q) begin
+      write_meets_visit++;
+      if (host_only_phase) host_only_meets++;
+    end
   end
 
   // HOST TO GENERATOR PULSES
@@ -1090,6 +1097,24 @@ module tb_host;
              ));
       if (write_meets_visit == 0) fail("no host write met a refresh visit");
       check_readback();
+
+      // writes to registers without an operational copy hold off no visit
+      monitor_strict = 1;
+      monitor_gaps = 0;
+      monitor_on = 1;
+      set_refresh_period(3);
+      host_only_phase = 1;
+      for (int k = 0; k < 40; k++) begin
+        a = addr_of(k % 2 == 0 ? "REFRESH_PERIOD" : "IRQ_ENABLE");
+        write_rw(a, expected[a], 4'hF);
+      end
+      host_only_phase = 0;
+      set_refresh_period(0);
+      repeat (10) @(negedge clk);
+      monitor_on = 0;
+      monitor_strict = 0;
+      monitor_gaps = 1;
+      if (host_only_meets == 0) fail("no write to a register without a copy met a refresh visit");
 
       // the refresh runs on while the datapath reset is set
       write_expect(18'(addr_of("CTRL")), expected[addr_of("CTRL")] | 32'h1, 4'hF, OKAY);
