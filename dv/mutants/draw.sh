@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Draw one-line RTL faults and append them to the mutant table.
 # Usage: draw.sh COUNT SEED UNIT... (control units are plan, report, out and host)
-# With SINCE=REV in the environment only lines added or changed since REV are candidates.
+# With SINCE=REV in the environment only lines added or changed since REV are candidates,
+# and with MATCH=REGEX only lines that also match REGEX (for example the lines of one table).
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -25,6 +26,7 @@ candidates() {
       grep -nE '(==|!=|&&|\|\||[^<>=!]<[^<=]|[^<>=-]>[^>=]|>=| \+ | - |1'"'"'b[01]|[^<>=!]= *!)' "$file" |
         grep -vE '^[0-9]+: *(//|localparam|parameter|input|output|logic|typedef|assert|assume|cover|`)' |
         since_filter "$file" |
+        { grep -E -- "${MATCH:-.}" || true; } |
         sed "s|^|$unit $file:|" || true
     done
   done
