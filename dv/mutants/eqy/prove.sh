@@ -4,6 +4,7 @@
 # A file ID.eqy here replaces the default match, collect and strategy sections.
 # A file ID.args here gives one line of extra reader options per build of the module,
 # such as a parameter set of another instance; the row is proved when every build is.
+# A file ID.top here names the module to prove when the line lies in a package.
 set -uo pipefail
 cd "$(dirname "$0")/../../.."
 
@@ -63,6 +64,7 @@ for id in "${ids[@]}"; do
   IFS=$'\t' read -r _ file line old new _ <<<"$row"
   unit=$(echo "$file" | cut -d/ -f2)
   module=$(basename "$file" .sv)
+  [ -f "$here/$id.top" ] && module=$(awk 'NF { print $1; exit }' "$here/$id.top")
   dir=$work/$id
   rm -rf "$dir"
   mkdir -p "$dir/gate"
