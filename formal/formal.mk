@@ -14,11 +14,12 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 		if [ $$rc -eq 0 ] && [ $$passed -eq 2 ]; then echo "PASS formal $*"; \
 		else echo "FAIL formal $* (see $(BUILD)/formal/$*.log)"; exit 1; fi
 
-# The soft-bit reader proof is unbounded and has no cover task.
+# The soft-bit reader proof is unbounded, by induction, beside its cover task.
 .PHONY: formal-out_reader
 formal-out_reader:
 	@mkdir -p $(BUILD)/formal
 	@cd formal/out && $(SBY) -f --prefix $(abspath $(BUILD))/formal/out_reader out_reader.sby \
 		> $(abspath $(BUILD))/formal/out_reader.log 2>&1; rc=$$?; \
-		if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $(abspath $(BUILD))/formal/out_reader.log; then echo "PASS formal out_reader"; \
+		passed=$$(grep -c 'DONE (PASS' $(abspath $(BUILD))/formal/out_reader.log); \
+		if [ $$rc -eq 0 ] && [ $$passed -eq 2 ]; then echo "PASS formal out_reader"; \
 		else echo "FAIL formal out_reader (see $(BUILD)/formal/out_reader.log)"; exit 1; fi

@@ -1,8 +1,16 @@
+[tasks]
+prove
+reach
+
 [options]
-mode prove
+prove: mode prove
+prove: depth 1
+reach: mode cover
+reach: depth 8
+vcd_sim on
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang --top out_reader_harness jh_pkg.sv jh_out_pkg.sv jh_out_reader.sv out_reader_harness.sv

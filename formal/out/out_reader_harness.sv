@@ -12,7 +12,22 @@ module out_reader_harness
     input logic m_axis_llr_tready
 );
 
-  localparam int MAX_LLRS = 64;  // four beats, within one page
+  localparam int MAX_LEN = 4096;
+  localparam int PAGE_LLRS = OUT_PAGE_WORDS * AXIS_KEEP_W;
+  localparam int PAGE_SHIFT = $clog2(PAGE_LLRS);
+  localparam int MAX_PAGES = 16;  // 4,096 symbols of 16QAM
+
+  // (length - 64) x m as shifts and an add, which the solvers take far more easily than a product
+  function automatic logic [LLR_COUNT_W-1:0] llrs_of(logic [LEN_W-1:0] length, jh_mod_e modulation);
+    logic [LLR_COUNT_W-1:0] symbols;
+    symbols = LLR_COUNT_W'(length - LEN_W'(PREAMBLE_LEN));
+    case (modulation)
+      MOD_QPSK:  return symbols << 1;
+      MOD_8PSK:  return (symbols << 1) + symbols;
+      MOD_16QAM: return symbols << 2;
+      default:   return '0;
+    endcase
+  endfunction
 
   // RESET FOR THE FIRST CYCLE
   logic rst_n = 1'b0;
@@ -59,11 +74,11 @@ module out_reader_harness
   );
 
   // INPUT RULES
-  // The completed-burst queue holds its head until it is taken, a burst
+  // The completed-burst queue holds its head until it is taken. A burst
   // without dropped soft bits carries the (length - 64) x m LLRs of its own
-  // modulation and the pages of its reservation, and a dropped one carries
-  // no LLR count. Lengths stay below 128 here, a scaled stand-in that keeps
-  // every burst within MAX_LLRS.
+  // modulation and every page of its reservation, and a dropped one carries
+  // no LLR count and at most the largest reservation. Lengths run from the
+  // preamble alone up to 4,096, which holds the plan's 128 to 4,096.
   out_done_t entry_prev;
   logic held_prev;
   always_ff @(posedge clk) begin
@@ -71,11 +86,10 @@ module out_reader_harness
     held_prev  <= rst_n && done_valid && !done_pop;
   end
 
-  logic [2:0] entry_bits;
   logic [LLR_COUNT_W-1:0] entry_llrs;
-  assign entry_bits = bits_per_symbol(done_entry.modulation);
-  assign entry_llrs = LLR_COUNT_W'(done_entry.length - LEN_W'(PREAMBLE_LEN))
-      * LLR_COUNT_W'(entry_bits);
+  logic [USED_W-1:0] entry_pages;
+  assign entry_llrs = llrs_of(done_entry.length, done_entry.modulation);
+  assign entry_pages = USED_W'(({1'b0, entry_llrs} + (LLR_COUNT_W + 1)'(PAGE_LLRS - 1)) >> PAGE_SHIFT);
 
   always_comb begin
     if (held_prev) begin
@@ -84,14 +98,13 @@ module out_reader_harness
     end
     if (done_entry.dropped) begin
       assume (done_entry.llr_count == '0);
-      assume (done_entry.used <= USED_W'(2));
+      assume (done_entry.used <= USED_W'(MAX_PAGES));
     end else begin
       assume (done_entry.modulation != MOD_RSVD);
       assume (done_entry.length >= LEN_W'(PREAMBLE_LEN));
-      assume (done_entry.length <= LEN_W'(PREAMBLE_LEN + MAX_LLRS));
+      assume (done_entry.length <= LEN_W'(MAX_LEN));
       assume (done_entry.llr_count == entry_llrs);
-      assume (int'(done_entry.llr_count) <= MAX_LLRS);
-      assume (done_entry.used == USED_W'((int'(done_entry.llr_count) + 1023) / 1024));
+      assume (done_entry.used == entry_pages);
     end
   end
 
@@ -127,7 +140,6 @@ module out_reader_harness
   // The beats after a descriptor are exactly the ones it announces, and a
   // descriptor announces the LLRs of its own length and modulation.
   logic [LLR_COUNT_W-1:0] announced_beats;
-  logic [2:0] descriptor_bits;
   logic [LLR_COUNT_W-1:0] descriptor_llrs;
   logic in_packet;
   logic [LLR_COUNT_W-1:0] beats_left;
@@ -135,9 +147,7 @@ module out_reader_harness
 
   assign announced_beats = (descriptor.llr_count + LLR_COUNT_W'(15)) >> 4;
   assign beat = tvalid && m_axis_llr_tready;
-  assign descriptor_bits = bits_per_symbol(descriptor.modulation);
-  assign descriptor_llrs = LLR_COUNT_W'(descriptor.length - LEN_W'(PREAMBLE_LEN))
-      * LLR_COUNT_W'(descriptor_bits);
+  assign descriptor_llrs = llrs_of(descriptor.length, descriptor.modulation);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -166,6 +176,95 @@ module out_reader_harness
         assert (tlast == (beats_left == LLR_COUNT_W'(1)));
         if (!tlast) assert (tkeep == '1);
       end
+    end
+  end
+
+  // QUEUE INVARIANT
+  // The beats waiting in the reader's output queue, the word in flight and the
+  // words still to be read continue the stream at the port under the same
+  // rules, which makes the properties above inductive for bursts of up to
+  // 1,008 beats.
+  typedef struct packed {
+    logic [AXIS_W-1:0] data;
+    logic [AXIS_KEEP_W-1:0] keep;
+    logic last;
+    logic user;
+  } queued_t;
+
+  localparam int QUEUE_DEPTH = 4;
+
+  queued_t queued[QUEUE_DEPTH];
+  queued_t queued_beat;
+  jh_descriptor_t queued_descriptor;
+  logic [LLR_COUNT_W-1:0] queued_llrs;
+  logic [LLR_COUNT_W-1:0] owed;
+  logic open;
+  logic stream_ok;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) queued[i] = u_reader.out_mem_q[i];
+
+    open = in_packet;
+    owed = beats_left;
+    stream_ok = open || beats_left == '0;
+    queued_beat = '0;
+    queued_descriptor = '0;
+    queued_llrs = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (i < int'(u_reader.out_count_q)) begin
+        queued_beat = queued[u_reader.out_rd_q+2'(i)];
+        if (open) begin
+          stream_ok &= !queued_beat.user && owed != '0;
+          stream_ok &= queued_beat.last == (owed == LLR_COUNT_W'(1));
+          stream_ok &= queued_beat.last || queued_beat.keep == '1;
+          owed = owed - 1'b1;
+        end else begin
+          queued_descriptor = queued_beat.data[$bits(jh_descriptor_t)-1:0];
+          queued_llrs = llrs_of(queued_descriptor.length, queued_descriptor.modulation);
+          owed = (queued_descriptor.llr_count + LLR_COUNT_W'(15)) >> 4;
+          stream_ok &= queued_beat.user && queued_beat.last == (owed == '0);
+          stream_ok &= queued_descriptor.dropped ? queued_descriptor.llr_count == '0
+              : queued_descriptor.llr_count == queued_llrs;
+        end
+        open = !queued_beat.last;
+      end
+    end
+
+    if (u_reader.inflight_q) begin
+      stream_ok &= open && owed != '0;
+      stream_ok &= u_reader.inflight_last_q == (owed == LLR_COUNT_W'(1));
+      stream_ok &= u_reader.inflight_last_q || u_reader.inflight_keep_q == '1;
+      stream_ok &= u_reader.state_q == (u_reader.inflight_last_q ? 2'd0 : 2'd1);
+      owed = owed - 1'b1;
+      open = !u_reader.inflight_last_q;
+    end
+
+    if (u_reader.state_q == 2'd1) begin
+      stream_ok &= open && LLR_COUNT_W'(u_reader.words_left_q) == owed && owed != '0;
+    end else begin
+      stream_ok &= !open;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (int'(u_reader.out_count_q) + int'(u_reader.inflight_q) <= QUEUE_DEPTH);
+      assert (u_reader.out_wr_q == u_reader.out_rd_q + u_reader.out_count_q[1:0]);
+      assert (stream_ok);
+    end
+  end
+
+  // LONG BURSTS REACHED
+  always_comb begin
+    if (rst_n && tvalid) begin
+      cover (tuser && !descriptor.dropped && descriptor.modulation == MOD_16QAM
+          && descriptor.length == LEN_W'(MAX_LEN));
+      cover (tuser && !descriptor.dropped && descriptor.modulation == MOD_8PSK
+          && descriptor.llr_count > LLR_COUNT_W'(PAGE_LLRS));
+      cover (tuser && !descriptor.dropped && descriptor.modulation == MOD_QPSK
+          && descriptor.llr_count > LLR_COUNT_W'(PAGE_LLRS));
+      cover (tuser && descriptor.dropped && u_reader.pages_left_q == USED_W'(MAX_PAGES));
+      cover (!tuser && beats_left == LLR_COUNT_W'(1000));
     end
   end
 

@@ -170,7 +170,7 @@ preamble and equiprobable unknown data of the burst's modulation).
 | Record departure depends on the plan alone | every departure cycle and context number equal the control model's in every top-level case that ran with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: `capacity_min`, `capacity_min_guard` (1,260 ticks of guard) and `capacity_short` (1,261 ticks, two no-free-context records) pass | `make test-capacity_min` |
 | Test list | one `.ci/run` on a clean clone of the revision before the last test-rule and model-check changes: 163 of 171 passed and 5 failed as known issues (`loops_floor`, `symbol_floor`, `throughput_8psk_128`, `accuracy_8psk_240`, `accuracy_16qam_240`); `drops_backpressure` and `drops_dpreset` ran past the 600 s wall-clock limit while three more simulations shared the machine (their limit is now 1,800 s; run again alone they pass in 129 and 136 s), and `model` failed on two checks that still held 8PSK and 16QAM invalid (mended; the reject and cycle-stepped walk checks pass when run alone) and on its checks of cases the known issues list (now reported as known). The whole `make check` was not run again after those changes | `make test` |
-| Control proofs | `context_once` (depth 24) and `atomic_swap` (16) with all four rate codes, `record_order` (20, rate codes 0 and 3), each with the arm queues, the record store and the drain-time release, and the unbounded soft-bit reader proof, whose bursts take 2, 3 and 4 bits per symbol within one page, pass | `make formal` |
+| Control proofs | `context_once` (depth 24) and `atomic_swap` (16) with all four rate codes, `record_order` (20, rate codes 0 and 3), each with the arm queues, the record store and the drain-time release, and the unbounded soft-bit reader proof, whose bursts take 2, 3 and 4 bits per symbol at every length up to 4,096 symbols (1 to 16 pages), pass | `make formal` |
 | Line and branch coverage of 90%, with the test plan's cover points | lines 98.5%, branches 98.3% over the 162 passing tests that simulate; all 24 cover points hit, among them packets of 8PSK and 16QAM | `make coverage` |
 | 30 one-line faults caught, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent (`M05`, `M16`, by `make mutants-eqy` on the files as they stand, their hashes checked in CI), 2 waived (`M39`, `M41`), no survivor; `M43` replaced `M34`, whose line is gone | `make mutants` |
 | 333 MHz in ASAP7 | missed. The whole build was not synthesized again after 8PSK and 16QAM; on the release 1.0 revision it missed by 146.8 ps on ideal clocks before repair and met the clock with 14 ps by the synthesis layout estimate (4,795,069 cells). Alone, after 8PSK and 16QAM: loops -203.8 ps (layout estimate +13 ps), generator -8.4 ps (+60 ps), demapper +125.0 ps (+4 ps) (see `tools/README.rst`) | `make synth`, `make synth-unit` |
