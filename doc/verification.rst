@@ -1685,6 +1685,37 @@ into ``build/tb_coverage``, and each run writes ``coverage.dat`` into its
 folder. A unit testbench is built once per top module and file list into
 ``build/unit`` and shared by the unit tests that use it.
 
+Model checks
+------------
+
+The ``model`` test (``make test-model``, in the test list) runs
+``dv/model/check_model.py`` and passes when it reports no failed check.
+It checks the model against the specification and against itself:
+
+* the control model's walk, due ticks, rejects, contexts, drain table,
+  release queue, record store and order, swap, early strobe and datapath
+  reset, and on ten cases its event-driven walk against a cycle-stepped one;
+* the signal model's waveform, search metric, offset pulse and MER,
+  channelizer, constellations, stepped gains and Es/N0 reading;
+* its estimators against the Cramér-Rao bounds, per modulation, and its
+  data bounds against sampled ones.
+
+It then regenerates every case of the test list that has signal model
+results and runs the model on it. A committed case must come out byte for
+byte as committed. Every planned burst must be detected by the model
+exactly when the case expects a detected record, the model's arrival,
+frequency, power and Es/N0 must lie within the case's tolerances of the
+expected record, and where the case checks hard decisions the model's must
+all be right. The detection shards and the capacity, reset and host cases
+have no model results and are judged on the block alone.
+
+The measurement cases outside the test list (the accuracy cases at 128,
+512 and 4,096 symbols and the 8PSK and 16QAM throughput cases at 4,096
+symbols) get the same case checks from ``make test-model-measure``, which
+``make test-measure`` includes. The model test leaves them out to keep
+within CI's time: with them it took 51 minutes of wall time on a loaded
+machine.
+
 Plan and report unit tests
 --------------------------
 

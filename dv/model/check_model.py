@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 
+import argparse
 import os
 import sys
 import traceback
@@ -1009,10 +1010,12 @@ def check_case(name, outdir):
 
 
 def main():
-    if len(sys.argv) < 2:
-        print("usage: check_model.py OUTDIR", file=sys.stderr)
-        return 2
-    outdir = sys.argv[1]
+    parser = argparse.ArgumentParser(description="The model's own checks and its checks on the modelled cases.")
+    parser.add_argument("outdir")
+    parser.add_argument("--cases", help="space-separated names; only the modelled cases among them are run")
+    parser.add_argument("--cases-only", action="store_true", help="leave out the model's own checks")
+    args = parser.parse_args()
+    outdir = args.outdir
     os.makedirs(outdir, exist_ok=True)
     steps = [check_walk_and_due, check_rejects, check_contexts, check_drain_table, check_release_queue,
              check_search_drain, check_record_store, check_record_order, check_swap,
@@ -1020,11 +1023,21 @@ def main():
              check_offset_pulse, check_channelizer, check_offset_mer, check_bounds, check_constellations,
              check_stepped_gains, check_esn0_reading, check_modulated_bursts, check_data_bounds,
              check_modulation_bounds]
+    if args.cases_only:
+        steps = []
     # Cases without signal model results are only run on the block; the detection shards and the
     # capacity and reset cases are judged by status and hard decisions there.
     modelled = [name for name in generate.CASES if generate.CASES[name]().model_results]
     skipped = sorted(set(generate.CASES) - set(modelled))
     print("cases without signal model results, not run through the model: %s" % " ".join(skipped))
+    if args.cases is not None:
+        chosen = set(args.cases.split())
+        unknown = sorted(chosen - set(generate.CASES))
+        left = sorted(set(modelled) - chosen)
+        modelled = [name for name in modelled if name in chosen]
+        print("modelled cases left out of this run: %s" % " ".join(left))
+        if unknown and args.cases_only:
+            check("cases named to the model check exist", False, " ".join(unknown))
     steps += [lambda name=name: check_case(name, outdir) for name in modelled]
     for step in steps:
         try:
@@ -1039,7 +1052,7 @@ def main():
             f.write("%s %s %s\n" % (verdict(name, passed), name, detail if not passed else ""))
     for name, passed, detail in RESULTS:
         print("%s %s %s" % (verdict(name, passed), name, "" if passed else detail))
-    return 1 if failures else 0
+    return 1 if failures or not RESULTS else 0
 
 
 if __name__ == "__main__":

@@ -170,10 +170,19 @@ endef
 $(foreach m,8psk 16qam,$(eval $(call measure_detection,$(m))))
 $(foreach m,$(MEASURE_MODULATIONS),$(eval $(call measure_group,accuracy-$(m),$(MEASURE_ACCURACY_$(m)))))
 $(foreach m,$(MEASURE_MODULATIONS),$(eval $(call measure_group,throughput-$(m),$(MEASURE_THROUGHPUT_$(m)))))
+# The model's checks on the measurement cases outside the test list, which the model test leaves out
+.PHONY: test-model-measure
+test-model-measure:
+	@mkdir -p $(BUILD)/test/model-measure
+	@$(PYTHON) dv/model/check_model.py --cases-only --cases '$(TB_OUTSIDE_CI)' $(BUILD)/test/model-measure \
+		> $(BUILD)/test/model-measure/check.log 2>&1; rc=$$?; head -1 $(BUILD)/test/model-measure/model_check.result; \
+		if [ $$rc -eq 0 ]; then echo "PASS model-measure"; \
+		else echo "FAIL model-measure (see $(BUILD)/test/model-measure/check.log)"; exit 1; fi
+
 # Every measurement of the targets for every modulation, in and outside CI
 .PHONY: test-measure
 test-measure: $(foreach m,$(MEASURE_MODULATIONS),test-accuracy-$(m) test-throughput-$(m)) \
-	test-detection test-detection-8psk test-detection-16qam
+	test-detection test-detection-8psk test-detection-16qam test-model-measure
 
 # STAGE FIGURES
 # Outside the test list: one case run with the stage probe, then its MER stage by stage

@@ -134,7 +134,10 @@ CI, by `make test-accuracy-qpsk`, `make test-accuracy-8psk`,
 `make test-accuracy-16qam`, `make test-throughput-8psk`,
 `make test-throughput-16qam`, `make test-detection-8psk` and
 `make test-detection-16qam`, or all together by `make test-measure`
-(`doc/verification.rst`, Measurement cases by modulation).
+(`doc/verification.rst`, Measurement cases by modulation). The model test
+checks the model on the cases of the test list alone, and
+`make test-model-measure` gives the measurement cases outside CI the same
+checks.
 The commands of the synthesis, layout, simulation and equivalence tools,
 their versions and which step each runs are in [tools/](tools/README.rst).
 
