@@ -18,9 +18,10 @@ MUTANT_IDS := $(shell awk -F'\t' 'NR > 1 && $$1 !~ /^\#/ && NF >= 6 { print $$1 
 # 484 and 463, symbol_floor 288, edge_shoulder 175, detection shards 98 to 169,
 # accuracy 148, tbg_no_context 138). They start as soon as their build is
 # ready, ahead of the mutant rows and the short tests. The unit tests among
-# them (model checks the signal model on every modelled case, alone on one
-# core) start right after the testbench build, with their own builds, because
-# started last they held the pool open long after every other job had ended.
+# them (model checks the signal model on every modelled case of the test
+# list, alone on one core) start right after the testbench build, with their
+# own builds, because started last they held the pool open long after every
+# other job had ended.
 CI_LONG_TESTS := model throughput_long drops_dpreset drops_backpressure symbol_floor edge_shoulder \
 	$(filter detection_r%,$(TB_DETECTION_SHARDS)) accuracy tbg_no_context \
 	$(filter detection_empty_%,$(TB_DETECTION_SHARDS)) hop_strong_2m frame_end edge_late_2m edge_early_2m \
