@@ -940,6 +940,7 @@ def case_rate0_short_guard():
 DETECTION_BURSTS = 1000  # per rate, 4,000 in all
 DETECTION_GUARD = {0: 512, 1: 256, 2: 128, 3: 64}  # ticks, about a symbol and a half
 DETECTION_LENGTH = 128
+DETECTION_EBN0 = 2.0  # dB
 DETECTION_SHARD_CYCLES = 100000  # simulated cycles of bursts per shard, about
 
 
@@ -958,33 +959,34 @@ def detection_layout(rate):
     return spacing, shards
 
 
-def case_detection(rate, shard, empty=False):
+def detection_case(name, rate, shard, empty, seed, draw_seed, modulation=0):
     """128-symbol bursts at Eb/N0 2 dB on all 32 bins at one rate, or the same plan on noise alone.
 
     Offsets are spread evenly over plus and minus 10% of the symbol rate and arrivals uniformly over
-    plus and minus half a symbol, drawn once per rate so the shards split one set of 1,000 bursts.
-    Only the status counts, and the detection target is judged over the shards.
+    plus and minus half a symbol, drawn once per rate and modulation from draw_seed, so the shards
+    split one set of 1,000 bursts. Only the status counts, and the detection target is judged over
+    the shards.
     """
-    name = "detection_%sr%d_%d" % ("empty_" if empty else "", rate, shard)
     spacing, shards = detection_layout(rate)
-    case = Case(name, seed=3000 + 100 * rate + 50 * empty + shard, guard=DETECTION_GUARD[rate])
+    case = Case(name, seed=seed, guard=DETECTION_GUARD[rate])
     case.write(REG_GUARD, case.guard)
     first_round = sum(shards[:shard])
     count_before = 32 * first_round
     count = min(32 * shards[shard], DETECTION_BURSTS - count_before)
-    entries = [entry(case.guard + 64 * (k % 32) + (k // 32) * spacing, rate, DETECTION_LENGTH, k % 32)
-               for k in range(count)]
+    entries = [entry(case.guard + 64 * (k % 32) + (k // 32) * spacing, rate, DETECTION_LENGTH, k % 32,
+                     modulation=modulation) for k in range(count)]
     case.load_plan(entries)
     case.strobe()
 
-    # the whole rate's draws, of which this shard takes its own slice
-    draws = np.random.default_rng(4000 + rate)
+    # the whole set's draws, of which this shard takes its own slice
+    draws = np.random.default_rng(draw_seed)
     offsets = draws.permutation((np.arange(DETECTION_BURSTS) + draws.uniform(size=DETECTION_BURSTS))
                                 / DETECTION_BURSTS * 0.2 - 0.1)[count_before:count_before + count]
     timings = draws.uniform(-0.5, 0.5, DETECTION_BURSTS)[count_before:count_before + count]
+    esn0 = DETECTION_EBN0 + 10 * math.log10(waveform.bits_per_symbol(modulation))
     if not empty:
         for index, e in enumerate(entries):
-            case.burst(1, index, e, esn0=2.0 + 10 * math.log10(2), timing=timings[index], freq=offsets[index])
+            case.burst(1, index, e, esn0=esn0, timing=timings[index], freq=offsets[index])
     case.llr_check = "none"
     case.unchecked = {"arrival", "freq_error", "power", "esn0"}
     case.status_check = "count"
@@ -994,6 +996,12 @@ def case_detection(rate, shard, empty=False):
                if r.status not in (control.DETECTED, control.MISSED)]
     assert not refused, "%s: entries %s not armed" % (name, refused[:8])
     return case
+
+
+def case_detection(rate, shard, empty=False):
+    name = "detection_%sr%d_%d" % ("empty_" if empty else "", rate, shard)
+    return detection_case(name, rate, shard, empty, seed=3000 + 100 * rate + 50 * empty + shard,
+                          draw_seed=4000 + rate)
 
 
 def case_capacity(name, length, seed, guard=64, short=False, rounds=6):

@@ -132,6 +132,40 @@ class TbgFlipCase(corner_cases.TbgCase):
         assert 2 * self.cursor + corner_cases.TIMEBASE_AT_CYCLE_0 < start - 6 * period - 4000, \
             "generator started too late"
 
+    def run_flipped(self, plan):
+        """Plans, sends and checks the bursts of plan, rows of (fixed pattern or None for the PRBS, length,
+        TBG_FLIP, rate, modulation); returns the departures and the first cycle after the last reads."""
+        entries = []
+        tick = 6000
+        for k, (_, length, _, rate, modulation) in enumerate(plan):
+            entries.append(entry(tick, rate, length, 3 + 5 * k, offset_word(0.25e6 * (k - 2)),
+                                 modulation=modulation))
+            tick += control.burst_ticks_ceil(length, rate) + 2 * self.guard + 2 * control.REPORT_LATENCY + 9000
+        self.load_plan(entries)
+        strobe = self.strobe()
+
+        flipped = []
+        for k, (fixed, _, flip, rate, _) in enumerate(plan):
+            e = entries[k]
+            offset = e.offset + offset_word(0.01 * waveform.symbol_rate(rate))
+            flipped.append(self.flipped_burst(1, k, e, timing=0.1 * (k % 3) - 0.1, offset=offset, level=self.level,
+                                              pattern=fixed, flip=flip))
+        departures = {r.index: r for r in control.run(self.actions, self.detector).departures()}
+
+        # Each burst starts once the one before has been checked and its counts read.
+        start_cycle = strobe + 16
+        for k, (fixed, _, flip, _, _) in enumerate(plan):
+            burst, bits, errors = flipped[k]
+            assert bits == waveform.bits_per_symbol(entries[k].modulation) * (entries[k].length - control.PREAMBLE_LEN)
+            self.start(burst, entries[k], fixed, flip, start_cycle)
+            record = departures[k]
+            assert record.status == control.DETECTED
+            self.read(corner_cases.REG_TBG_BITS, bits, cycle=record.departure + 500)
+            self.read(corner_cases.REG_TBG_ERRORS, errors)
+            self.read(corner_cases.REG_TBG_STATUS, corner_cases.tbg_status_after(record.ctx))
+            start_cycle = self.cursor + AXI_SPACING
+        return departures, start_cycle
+
 
 def case_tbg_errors():
     """Generated bursts with known bit errors, from one bit to many, on whole and partial payload words."""
@@ -139,38 +173,11 @@ def case_tbg_errors():
     case.level = 300
     case.write(REG_GUARD, case.guard)
     pattern = 0xA5C30F96
-    # (fixed pattern or None for the PRBS, length, TBG_FLIP, rate); payloads of 128, 272 and 146
-    # bits, every rate at least once
-    plan = [(None, 128, 0x00000001, 3), (None, 200, 0x81000410, 2), (None, 137, 0xFFFF0003, 1),
-            (pattern, 128, 0x00008000, 0), (pattern, 200, 0x070000E0, 3), (pattern, 137, 0x80020001, 1)]
-
-    # Each burst starts once the one before has been checked and its counts read.
-    entries = []
-    tick = 6000
-    for k, (_, length, _, rate) in enumerate(plan):
-        entries.append(entry(tick, rate, length, 3 + 5 * k, offset_word(0.25e6 * (k - 2))))
-        tick += control.burst_ticks_ceil(length, rate) + 2 * case.guard + 2 * control.REPORT_LATENCY + 9000
-    case.load_plan(entries)
-    strobe = case.strobe()
-
-    flipped = []
-    for k, (fixed, _, flip, rate) in enumerate(plan):
-        e = entries[k]
-        offset = e.offset + offset_word(0.01 * waveform.symbol_rate(rate))
-        flipped.append(case.flipped_burst(1, k, e, timing=0.1 * (k % 3) - 0.1, offset=offset, level=case.level,
-                                          pattern=fixed, flip=flip))
-    departures = {r.index: r for r in control.run(case.actions, case.detector).departures()}
-
-    start_cycle = strobe + 16
-    for k, (fixed, _, flip, _) in enumerate(plan):
-        burst, bits, errors = flipped[k]
-        case.start(burst, entries[k], fixed, flip, start_cycle)
-        record = departures[k]
-        assert record.status == control.DETECTED
-        case.read(corner_cases.REG_TBG_BITS, bits, cycle=record.departure + 500)
-        case.read(corner_cases.REG_TBG_ERRORS, errors)
-        case.read(corner_cases.REG_TBG_STATUS, corner_cases.tbg_status_after(record.ctx))
-        start_cycle = case.cursor + AXI_SPACING
+    # (fixed pattern or None for the PRBS, length, TBG_FLIP, rate, modulation); QPSK payloads of 128,
+    # 272 and 146 bits, every rate at least once
+    plan = [(None, 128, 0x00000001, 3, 0), (None, 200, 0x81000410, 2, 0), (None, 137, 0xFFFF0003, 1, 0),
+            (pattern, 128, 0x00008000, 0, 0), (pattern, 200, 0x070000E0, 3, 0), (pattern, 137, 0x80020001, 1, 0)]
+    case.run_flipped(plan)
     case.closing_reads[corner_cases.REG_IRQ_STATUS] = generate.IRQ_FRAME | corner_cases.IRQ_TBG_CHECKED
 
     # Es/N0 of a burst on a silent input is set by the arithmetic alone.
@@ -192,33 +199,7 @@ def case_tbg_modulations():
     # (fixed pattern or None for the PRBS, length, TBG_FLIP, rate, modulation)
     plan = [(None, 137, 0x00000001, 3, 1), (pattern, 200, 0x81000410, 2, 2), (None, 200, 0xFFFF0003, 1, 1),
             (pattern, 137, 0x80020001, 0, 2), (None, 128, 0x00008000, 3, 2), (pattern, 128, 0x070000E0, 1, 1)]
-    entries = []
-    tick = 6000
-    for k, (_, length, _, rate, modulation) in enumerate(plan):
-        entries.append(entry(tick, rate, length, 3 + 5 * k, offset_word(0.25e6 * (k - 2)), modulation=modulation))
-        tick += control.burst_ticks_ceil(length, rate) + 2 * case.guard + 2 * control.REPORT_LATENCY + 9000
-    case.load_plan(entries)
-    strobe = case.strobe()
-
-    flipped = []
-    for k, (fixed, _, flip, rate, _) in enumerate(plan):
-        e = entries[k]
-        offset = e.offset + offset_word(0.01 * waveform.symbol_rate(rate))
-        flipped.append(case.flipped_burst(1, k, e, timing=0.1 * (k % 3) - 0.1, offset=offset, level=case.level,
-                                          pattern=fixed, flip=flip))
-    departures = {r.index: r for r in control.run(case.actions, case.detector).departures()}
-
-    start_cycle = strobe + 16
-    for k, (fixed, _, flip, _, _) in enumerate(plan):
-        burst, bits, errors = flipped[k]
-        assert bits == waveform.bits_per_symbol(entries[k].modulation) * (entries[k].length - control.PREAMBLE_LEN)
-        case.start(burst, entries[k], fixed, flip, start_cycle)
-        record = departures[k]
-        assert record.status == control.DETECTED
-        case.read(corner_cases.REG_TBG_BITS, bits, cycle=record.departure + 500)
-        case.read(corner_cases.REG_TBG_ERRORS, errors)
-        case.read(corner_cases.REG_TBG_STATUS, corner_cases.tbg_status_after(record.ctx))
-        start_cycle = case.cursor + AXI_SPACING
+    departures, start_cycle = case.run_flipped(plan)
 
     # A refused START clears the counts and the status bits 2 to 7, sets REJECTED and arms nothing.
     last_ctx = departures[len(plan) - 1].ctx

@@ -2,8 +2,6 @@ import math
 import os
 import sys
 
-import numpy as np
-
 import constellation
 
 # The generator runs as a script or is imported by the model checks; its tables are in whichever
@@ -19,7 +17,6 @@ MODULATIONS = {"qpsk": 0, "8psk": 1, "16qam": 2}
 RATE = 3  # the measurement cases run at 16 Msym/s
 THROUGHPUT_ESN0 = 20.0  # dB
 ACCURACY_ESN0 = 10.0  # dB
-DETECTION_EBN0 = 2.0  # dB
 ACCURACY_ROUNDS = {128: 10, 240: 10, 512: 10, 4096: 4}  # rounds of 32 bursts
 THROUGHPUT_ROUNDS = 6  # rounds of 32 bursts at 128 symbols
 
@@ -166,42 +163,11 @@ def case_accuracy(modulation, length, seed):
 
 # DETECTION
 def case_detection(modulation, rate, shard, empty=False):
-    """The QPSK detection plan with 128-symbol bursts of another modulation at Eb/N0 2 dB of their own.
-
-    The shards split one set of 1,000 bursts per rate with their own draws, and the empty shards
-    plan the same entries on noise alone.
-    """
+    """The QPSK detection plan with 128-symbol bursts of another modulation at Eb/N0 2 dB of their own."""
     name = "detection_%s_%sr%d_%d" % (modulation, "empty_" if empty else "", rate, shard)
     code = MODULATIONS[modulation]
-    bursts = generate.DETECTION_BURSTS
-    spacing, shards = generate.detection_layout(rate)
-    case = generate.Case(name, seed=5000 + 1000 * code + 100 * rate + 50 * empty + shard,
-                         guard=generate.DETECTION_GUARD[rate])
-    case.write(REG_GUARD, case.guard)
-    count_before = 32 * sum(shards[:shard])
-    count = min(32 * shards[shard], bursts - count_before)
-    entries = [entry(case.guard + 64 * (k % 32) + (k // 32) * spacing, rate, generate.DETECTION_LENGTH, k % 32,
-                     modulation=code) for k in range(count)]
-    case.load_plan(entries)
-    case.strobe()
-
-    draws = np.random.default_rng(6000 + 100 * code + rate)
-    offsets = draws.permutation((np.arange(bursts) + draws.uniform(size=bursts)) / bursts * 0.2 - 0.1)
-    timings = draws.uniform(-0.5, 0.5, bursts)
-    offsets = offsets[count_before:count_before + count]
-    timings = timings[count_before:count_before + count]
-    esn0 = DETECTION_EBN0 + 10 * math.log10(waveform.bits_per_symbol(code))
-    if not empty:
-        for index, e in enumerate(entries):
-            case.burst(1, index, e, esn0=esn0, timing=timings[index], freq=offsets[index])
-    case.llr_check = "none"
-    case.unchecked = {"arrival", "freq_error", "power", "esn0"}
-    case.status_check = "count"
-    case.packet_order = "free"
-    case.model_results = False
-    refused = [r.index for r in control.run(case.actions, case.detector).records
-               if r.status not in (control.DETECTED, control.MISSED)]
-    assert not refused, "%s: entries %s not armed" % (name, refused[:8])
+    case = generate.detection_case(name, rate, shard, empty, seed=5000 + 1000 * code + 100 * rate + 50 * empty + shard,
+                                   draw_seed=6000 + 100 * code + rate, modulation=code)
     return measured(case)
 
 
