@@ -483,7 +483,10 @@ times below.
      - Six rounds (three for QPSK) of back-to-back bursts on all 32 bins at
        Es/N0 20 dB with the full offsets. Records, packets and symbol counts
        as above, MER within 0.2 dB of the model's and the mean Es/N0 reading
-       within 0.2 dB of the model's
+       within 0.2 dB of the model's. For 8PSK and 16QAM, every hard decision
+       that the block gets wrong must be wrong in the model on the same
+       samples too, and each record's Es/N0 is expected at the model's
+       reading (below)
      - ``make test-throughput-<modulation>``
      - yes
    * - ``throughput_long`` (QPSK), ``throughput_8psk_4096``,
@@ -530,6 +533,22 @@ model's reading of the same samples, not at the channel's Es/N0. At
 Es/N0 10 dB their decisions follow the noise often enough to lift the
 reading by about 1 to 2 dB (Records), which the model's reading shows as
 well.
+
+The 8PSK and 16QAM throughput cases at 128 symbols space the slots of a
+carrier by the burst's duration, 5,334 ticks or 128.01 symbols, and draw
+each arrival within half a symbol of its tick. Their plan is legal: that
+spacing is the specification's back-to-back spacing (Capacity), it meets
+the capacity rule with the default guard, and every arrival lies within
+the guard of 64 ticks (1.54 symbols). The next burst's first symbol
+therefore lies 0.01 to 2.01 symbols after a burst's last one, and its pulse
+can overlap that symbol. At Es/N0 20 dB this decides a last 8PSK or 16QAM
+symbol wrongly now and then (QPSK's points lie farther from their decision
+edges) and lowers a few Es/N0 readings by about 3 dB, in an ideal receiver
+as in the block. So these two cases hold the block to the model's receiver
+on the same samples. The judge (``--decisions-as-model``) compares the
+packets' LLR signs with the sent bits and with the model's hard decisions
+(``model_bits.txt``), and fails on any bit that the block alone gets
+wrong, and each record's Es/N0 is expected at the model's reading.
 
 Measurement results
 ^^^^^^^^^^^^^^^^^^^
@@ -639,8 +658,8 @@ model on every burst, and "simulation" the testbench's wall time.
        161, 159 against 186). The model at 1.137 and 12.383 times the
        bound
 
-With the designed reset rows of ``LOOP_GAINS`` merged, four of the cases
-were run again on this revision:
+With the designed reset rows of ``LOOP_GAINS`` merged, these cases were
+run again on this revision:
 
 .. list-table::
    :header-rows: 1
@@ -663,13 +682,20 @@ were run again on this revision:
      - Arrival 1.115 and frequency 1.061 times the model's RMS. The model
        at 1.113 and 1.575 times the bound
    * - ``make test-throughput_8psk_128``
-     - fails
+     - passes
      - MER 19.263 dB against the model's 19.306 dB over 192 bursts. 10 of
-       36,864 hard decisions wrong, all in the last data symbol. Three
-       records read Es/N0 267, 267 and 266 against 320 within 44, and the
-       model reads 268.9, 264.3 and 264.4 on the same bursts, whose loop
-       symbols have their largest error on the last symbol (0.56 to 0.78
-       squared against a mean near 0.012)
+       36,864 hard decisions wrong, all in the last data symbol, and the
+       model gets the same 10 wrong on the same samples. Three records read
+       Es/N0 267, 267 and 266, against the model's 268.9, 264.3 and 264.4 on
+       the same bursts and 320 on the channel. Before the case was judged
+       against the model it failed on those bits and readings
+   * - ``make test-throughput_16qam_128``
+     - fails
+     - MER 19.201 dB against the model's 19.246 dB over 192 bursts. 31 of
+       49,152 hard decisions wrong against the model's 30 on the same
+       samples. One, LLR 255 of frame 1 index 136 (``b3`` of the last data
+       symbol), is wrong in the block alone, at -1, where the model's LLR
+       is 0 and counts as a decision for zero (known issue)
 
 The 8PSK and 16QAM detection sets were run in part: the shards of rate
 code 3 alone (``detection_8psk_r3_0``, ``_r3_1`` and their empty shards, and

@@ -19,6 +19,9 @@ The Es/N0 reading of each burst in the case's own_symbols.txt is judged
 against the Es/N0 of that burst's loop symbols against its transmitted
 symbols, with one complex gain over the burst taken out as the reading
 does. The model's reading is printed beside it.
+With --decisions-as-model every wrong sign of the block's packets, against
+the sent bits, must also be wrong in the model's hard decisions on the same
+samples (model_bits.txt), and both counts are printed.
 With --modulation every planned entry of the runs must be of that
 modulation by the case's modulations.txt, so a target is judged on one
 modulation alone. The bound file names the bound it holds on its first
@@ -253,6 +256,57 @@ def bit_errors(run, case):
     return errors, compared
 
 
+def read_bits(path, columns):
+    """Frame and index to (count, bits) from lines of that many fields, the bits in hex last."""
+    result = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if len(fields) != columns:
+                raise ValueError(f"{path} line {number}: unreadable")
+            if fields[-1] != "-":
+                result[(int(fields[0]), int(fields[1]))] = (int(fields[2]), int(fields[-1], 16))
+    return result
+
+
+def decisions_against_model(run, case):
+    """Wrong signs of the block's and of the model's on the same samples; returns figures and failures."""
+    sent = read_bits(f"{case}/packets.txt", 5)
+    model = read_bits(f"{case}/model_bits.txt", 4)
+    failures = []
+    block_wrong = model_wrong = block_only = model_only = 0
+    seen = set()
+    with open(f"{run}/packets_out.txt") as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) != 5 or fields[4] == "-":
+                continue
+            key = (int(fields[0]), int(fields[1]))
+            if key not in sent:
+                continue
+            seen.add(key)
+            count, bits = sent[key]
+            llrs = [int(text) for text in fields[4].split(",")]
+            if key not in model or model[key][0] != count or len(llrs) != count:
+                failures.append(f"frame {key[0]} index {key[1]}: {len(llrs)} LLRs, {count} sent, "
+                                f"{model[key][0] if key in model else 'no'} model decisions")
+                continue
+            decided = model[key][1]
+            for i, llr in enumerate(llrs):
+                truth = (bits >> i) & 1
+                block_error = (llr < 0) != truth
+                model_error = ((decided >> i) & 1) != truth
+                block_wrong += block_error
+                model_wrong += model_error
+                block_only += block_error and not model_error
+                model_only += model_error and not block_error
+                if block_error and not model_error and block_only <= 5:
+                    print(f"decisions: frame {key[0]} index {key[1]} LLR {i} wrong in the block alone ({llr})")
+    for key in sorted(set(sent) - seen):
+        failures.append(f"frame {key[0]} index {key[1]}: no packet")
+    return (block_wrong, model_wrong, block_only, model_only), failures
+
+
 def own_symbols_esn0(symbols, sent):
     """Es/N0 in 1/16 dB of the symbols against the sent ones of unit power, after the common gain."""
     gain = sum(g * s.conjugate() for g, s in zip(symbols, sent)) / len(sent)
@@ -376,6 +430,9 @@ def main(arguments):
                         help="bursts of own_symbols.txt: Es/N0 reading against that of their own loop symbols")
     parser.add_argument("--first-outputs", type=int,
                         help="that many first matched-filter outputs of each context against the model's")
+    parser.add_argument("--decisions-as-model", action="store_true",
+                        help="every wrong sign of the block also wrong in the model on the same samples "
+                        "(model_bits.txt)")
     parser.add_argument("--modulation", choices=MODULATIONS,
                         help="every planned entry of the runs must be of this modulation (modulations.txt)")
     parser.add_argument("folders", nargs="+")
@@ -394,6 +451,8 @@ def main(arguments):
     mer_problems = []
     neighbour_failures = []
     own_failures = []
+    decision_figures = [0, 0, 0, 0]  # wrong in the block, in the model, in the block alone, in the model alone
+    decision_failures = []
     floor_bursts = []  # (MER, frame, index) per burst
     floor_problems = []
     unreadable = []  # files that a target needs and that are missing or unreadable
@@ -430,6 +489,13 @@ def main(arguments):
                 own_failures += check_own_symbols(run, case)
             except (OSError, ValueError) as error:
                 own_failures.append(f"not measurable: {error}")
+        if options.decisions_as_model:
+            try:
+                figures, problems = decisions_against_model(run, case)
+                decision_figures = [total + value for total, value in zip(decision_figures, figures)]
+                decision_failures += problems
+            except (OSError, ValueError) as error:
+                decision_failures.append(f"not measurable: {error}")
         if options.mer_within is not None:
             try:
                 sent = read_sent(f"{case}/symbols.txt")
@@ -599,13 +665,21 @@ def main(arguments):
                                 f"target {options.bound_at_most}")
     failures += [f"neighbour {failure}" for failure in neighbour_failures]
     failures += [f"own symbols {failure}" for failure in own_failures]
+    if options.decisions_as_model:
+        block_wrong, model_wrong, block_only, model_only = decision_figures
+        print(f"hard decisions wrong: block {block_wrong}, model {model_wrong} on the same samples, "
+              f"block alone {block_only}, model alone {model_only}")
+        failures += [f"decisions {failure}" for failure in decision_failures]
+        if block_only:
+            failures.append(f"{block_only} hard decisions wrong in the block that the model decides right")
     if missing:
         failures.append(f"{missing} expected records missing from the runs")
     for failure in failures:
         print(f"TARGET MISSED: {failure}")
     judged = [options.detected_at_least, options.false_under, options.ratio_at_most, options.bound_at_most,
               options.mer_within, options.mer_at_least, options.esn0_within]
-    if any(target is not None for target in judged) or options.neighbour or options.own_symbols or options.modulation:
+    if any(target is not None for target in judged) or options.neighbour or options.own_symbols or options.modulation \
+            or options.decisions_as_model:
         print("TARGETS MET" if not failures else "TARGETS NOT MET")
     return 1 if failures else 0
 

@@ -91,6 +91,7 @@ class Case:
         self.phases = []  # host actions and bursts before each hardware reset
         self.model_settings = None  # receiver settings of the signal model, defaults if None
         self.symbol_files = False  # transmitted data symbols and the model's symbol errors
+        self.model_decisions = False  # the model's hard decisions on every expected packet
         self.expected_fields = {}  # record measurements taken from the model, by frame and index
         self.spread_bursts = []  # (frame, index, entry) whose fields are expected at the model's mean
         self.tolerance_override = None
@@ -346,6 +347,15 @@ class Case:
                         result["power"], result["esn0"]))
         if self.symbol_files:
             self.write_symbols(out_dir, packets, estimates)
+        if self.model_decisions:
+            with open(os.path.join(out_dir, "model_bits.txt"), "w") as f:
+                for r in packets:
+                    result = estimates.get((r.frame, r.index))
+                    if result is None or "llr" not in result:
+                        continue
+                    count = len(result["llr"])
+                    value = int("".join(str(int(b)) for b in (np.asarray(result["llr"]) < 0)[::-1]), 2)
+                    f.write("%d %d %d %0*x\n" % (r.frame, r.index, count, (count + 3) // 4, value))
         return model, samples, estimates
 
     def write_symbols(self, out_dir, packets, estimates):

@@ -116,12 +116,18 @@ def case_load(name, modulation, length, esn0, rounds, seed):
 
 
 def case_throughput(modulation, seed):
-    """Six rounds of back-to-back 128-symbol bursts on all 32 bins at Es/N0 20 dB, MER measured."""
+    """Six rounds of back-to-back 128-symbol bursts on all 32 bins at Es/N0 20 dB, MER measured.
+
+    A burst drawn late and the next one on its carrier drawn early overlap by up to a symbol, which
+    the plan allows. The next burst's first pulse can then decide the last data symbol wrongly and
+    lower the burst's Es/N0 reading, in the model as in the block, so the judge holds the block's
+    hard decisions to the model's on the same samples and the records to the model's reading.
+    """
     case = case_load("throughput_%s_128" % modulation, modulation, 128, THROUGHPUT_ESN0, THROUGHPUT_ROUNDS, seed)
     case.symbol_files = True
-    if not HARD_CHECK[modulation]:
-        case.llr_check = "none"
-    return measured(case)
+    case.model_decisions = True
+    case.llr_check = "none"
+    return measured(case, model_esn0=True)
 
 
 def case_throughput_long(modulation, seed, length=4096):

@@ -168,7 +168,7 @@ preamble and equiprobable unknown data of the burst's modulation).
 | Detection, 8PSK and 16QAM: the same at Eb/N0 2 dB of their own modulation, at least 1,000 bursts each | 16 Msym/s only, on an earlier revision of this round: 8PSK and 16QAM each 1,000 of 1,000 detected, 0 false detections in 1,000 empty apertures; 2, 4 and 8 Msym/s not run | `make test-detection-8psk`, `make test-detection-16qam` |
 | Accuracy: arrival and frequency RMS at most 1.25 times the model's | QPSK: 1.082 and 0.977 at 128 symbols, 1.080 and 1.016 at 240, 1.115 and 1.061 at 512, missed at 4,096 (1.133 and 26.0); 8PSK: 1.054 and 1.040, 1.115 and 1.173, 1.098 and 1.188, 1.046 and 1.028; 16QAM: 1.113 and 1.065, 1.090 and 1.002, 1.072 and 1.036, missed at 4,096 (1.135 and 5.90) | `make test-accuracy-qpsk`, `make test-accuracy-8psk`, `make test-accuracy-16qam` (240 symbols: `accuracy`, `accuracy_8psk_240`, `accuracy_16qam_240` in `make test`) |
 | The model within 2 times its Cramér-Rao bound at Es/N0 10 dB | arrival within 1.20 everywhere; frequency: QPSK 1.311, 1.682 and 1.575 at 128, 240 and 512 symbols, missed at 4,096 (3.31); 8PSK 1.836 at 128, missed from 240 on (3.03, 10.3, 6.33); 16QAM 1.695 at 128, missed from 240 on (2.84, 7.36, 13.4) | as above |
-| Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete in every case. QPSK: 19.719 dB against the model's 19.767 dB at 240 symbols, and 19.875 against 19.873 at 4,096 on an earlier revision of this round; 8PSK: 19.263 against 19.306 at 128 symbols, 19.895 against 19.898 at 4,096; 16QAM: 19.201 against 19.246 at 128, 19.851 against 19.867 at 4,096. At 128 symbols the next burst on a carrier can overlap a burst's last symbol, and 10 of the 36,864 8PSK hard decisions are wrong there, the same 10 as the model's (`throughput_8psk_128`, a known issue) | `make test-throughput`, `make test-throughput_long`, `make test-throughput-8psk`, `make test-throughput-16qam` |
+| Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete in every case. QPSK: 19.719 dB against the model's 19.767 dB at 240 symbols, and 19.875 against 19.873 at 4,096 on an earlier revision of this round; 8PSK: 19.263 against 19.306 at 128 symbols, 19.895 against 19.898 at 4,096; 16QAM: 19.201 against 19.246 at 128, 19.851 against 19.867 at 4,096. At 128 symbols the next burst on a carrier can overlap a burst's last symbol, which the plan allows, so these cases hold the hard decisions to the model's on the same samples: 8PSK gets the same 10 of 36,864 wrong as the model and passes, 16QAM 31 of 49,152 against the model's 30, one of them wrong in the block alone (`throughput_16qam_128`, a known issue) | `make test-throughput`, `make test-throughput_long`, `make test-throughput-8psk`, `make test-throughput-16qam` |
 | The loops' symbol floor of 45 dB MER on noiseless bursts at every rate, 100 to 900 ADC steps, offsets to 10% and timing to half a symbol (specification, Signal levels and measurements) | missed: on the release 1.0 revision 30 of 32 bursts under 45 dB, 35.7 dB at worst and 47.1 dB at best (`symbol_floor`), not measured again after the gain stages moved to fractions of each burst, because its run in this round's CI ran past its wall-clock limit; on the loop engine alone 5 of 8 bursts under 45 dB after symbol 150, 42.25 to 46.15 dB (`loops_floor`) | `make test-symbol_floor`, `make test-loops_floor` |
 | Record departure depends on the plan alone | every departure cycle and context number equal the control model's in every top-level case that ran with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: `capacity_min`, `capacity_min_guard` (1,260 ticks of guard) and `capacity_short` (1,261 ticks, two no-free-context records) pass | `make test-capacity_min` |
