@@ -274,7 +274,7 @@ def decisions_against_model(run, case):
     sent = read_bits(f"{case}/packets.txt", 5)
     model = read_bits(f"{case}/model_bits.txt", 4)
     failures = []
-    block_wrong = model_wrong = block_only = model_only = 0
+    block_wrong = model_wrong = block_only = model_only = compared = 0
     seen = set()
     with open(f"{run}/packets_out.txt") as handle:
         for line in handle:
@@ -292,6 +292,7 @@ def decisions_against_model(run, case):
                                 f"{model[key][0] if key in model else 'no'} model decisions")
                 continue
             decided = model[key][1]
+            compared += count
             for i, llr in enumerate(llrs):
                 truth = (bits >> i) & 1
                 block_error = (llr < 0) != truth
@@ -304,7 +305,7 @@ def decisions_against_model(run, case):
                     print(f"decisions: frame {key[0]} index {key[1]} LLR {i} wrong in the block alone ({llr})")
     for key in sorted(set(sent) - seen):
         failures.append(f"frame {key[0]} index {key[1]}: no packet")
-    return (block_wrong, model_wrong, block_only, model_only), failures
+    return (block_wrong, model_wrong, block_only, model_only, compared), failures
 
 
 def own_symbols_esn0(symbols, sent):
@@ -451,7 +452,7 @@ def main(arguments):
     mer_problems = []
     neighbour_failures = []
     own_failures = []
-    decision_figures = [0, 0, 0, 0]  # wrong in the block, in the model, in the block alone, in the model alone
+    decision_figures = [0, 0, 0, 0, 0]  # wrong in the block, the model, the block alone, the model alone; compared
     decision_failures = []
     floor_bursts = []  # (MER, frame, index) per burst
     floor_problems = []
@@ -666,10 +667,12 @@ def main(arguments):
     failures += [f"neighbour {failure}" for failure in neighbour_failures]
     failures += [f"own symbols {failure}" for failure in own_failures]
     if options.decisions_as_model:
-        block_wrong, model_wrong, block_only, model_only = decision_figures
-        print(f"hard decisions wrong: block {block_wrong}, model {model_wrong} on the same samples, "
+        block_wrong, model_wrong, block_only, model_only, compared = decision_figures
+        print(f"hard decisions wrong of {compared}: block {block_wrong}, model {model_wrong} on the same samples, "
               f"block alone {block_only}, model alone {model_only}")
         failures += [f"decisions {failure}" for failure in decision_failures]
+        if not compared:
+            failures.append("no hard decision compared with the model's")
         if block_only:
             failures.append(f"{block_only} hard decisions wrong in the block that the model decides right")
     if missing:
