@@ -697,13 +697,27 @@ run again on this revision:
        symbol), is wrong in the block alone, at -1, where the model's LLR
        is 0 and counts as a decision for zero (known issue)
 
-The 8PSK and 16QAM detection sets were run in part: the shards of rate
-code 3 alone (``detection_8psk_r3_0``, ``_r3_1`` and their empty shards, and
-the same of 16QAM), each by its own make target, and judged by
-``summarize.py`` with the options of ``make test-detection-8psk`` on those
-shards only. 8PSK and 16QAM alike: 1,000 of 1,000 bursts detected and no
-false detection in 1,000 empty apertures. The other three rates are not
-run.
+The 8PSK and 16QAM detection sets were run whole on this revision by
+``make test-detection-8psk`` and ``make test-detection-16qam``, two jobs
+at a time, in 21 minutes of wall time for both on a machine loaded to a
+load average of about 20. Both pass, and each rate was also judged alone
+by ``summarize.py`` on its own shards:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Detected, each of 2, 4, 8 and 16 Msym/s
+     - False detections, each rate
+     - All four rates
+   * - 8PSK
+     - 1,000 of 1,000
+     - 0 in 1,000 empty apertures
+     - 4,000 of 4,000, 0 in 4,000
+   * - 16QAM
+     - 1,000 of 1,000
+     - 0 in 1,000 empty apertures
+     - 4,000 of 4,000, 0 in 4,000
 
 The simulation runs at about 1 ms of wall time per cycle with every bin
 busy (2 ms with the symbol probe of the throughput cases), and the

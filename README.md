@@ -165,7 +165,7 @@ preamble and equiprobable unknown data of the burst's modulation).
 | Target | Measured | Make target |
 | --- | --- | --- |
 | Detection, QPSK: 99.5% of 4,000 bursts at Eb/N0 2 dB with offsets to 10% of the symbol rate, under 0.1% false detections | 4,000 of 4,000 detected (1,000 at each of the four rates), 0 false detections in 4,000 empty apertures | `make test-detection` |
-| Detection, 8PSK and 16QAM: the same at Eb/N0 2 dB of their own modulation, at least 1,000 bursts each | 16 Msym/s only, on an earlier revision of this round: 8PSK and 16QAM each 1,000 of 1,000 detected, 0 false detections in 1,000 empty apertures; 2, 4 and 8 Msym/s not run | `make test-detection-8psk`, `make test-detection-16qam` |
+| Detection, 8PSK and 16QAM: the same at Eb/N0 2 dB of their own modulation, at least 1,000 bursts each | 8PSK and 16QAM each 4,000 of 4,000 detected (1,000 of 1,000 at each of 2, 4, 8 and 16 Msym/s), 0 false detections in 4,000 empty apertures (0 of 1,000 at each rate) | `make test-detection-8psk`, `make test-detection-16qam` |
 | Accuracy: arrival and frequency RMS at most 1.25 times the model's | QPSK: 1.082 and 0.977 at 128 symbols, 1.080 and 1.016 at 240, 1.115 and 1.061 at 512, missed at 4,096 (1.133 and 26.0); 8PSK: 1.054 and 1.040, 1.115 and 1.173, 1.098 and 1.188, 1.046 and 1.028; 16QAM: 1.113 and 1.065, 1.090 and 1.002, 1.072 and 1.036, missed at 4,096 (1.135 and 5.90) | `make test-accuracy-qpsk`, `make test-accuracy-8psk`, `make test-accuracy-16qam` (240 symbols: `accuracy`, `accuracy_8psk_240`, `accuracy_16qam_240` in `make test`) |
 | The model within 2 times its Cramér-Rao bound at Es/N0 10 dB | arrival within 1.20 everywhere; frequency: QPSK 1.311, 1.682 and 1.575 at 128, 240 and 512 symbols, missed at 4,096 (3.31); 8PSK 1.836 at 128, missed from 240 on (3.03, 10.3, 6.33); 16QAM 1.695 at 128, missed from 240 on (2.84, 7.36, 13.4) | as above |
 | Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete in every case. QPSK: 19.719 dB against the model's 19.767 dB at 240 symbols, and 19.875 against 19.873 at 4,096 on an earlier revision of this round; 8PSK: 19.263 against 19.306 at 128 symbols, 19.895 against 19.898 at 4,096; 16QAM: 19.201 against 19.246 at 128, 19.851 against 19.867 at 4,096. At 128 symbols the next burst on a carrier can overlap a burst's last symbol, which the plan allows, so these cases hold the hard decisions to the model's on the same samples: 8PSK gets the same 10 of 36,864 wrong as the model and passes, 16QAM 31 of 49,152 against the model's 30, one of them wrong in the block alone (`throughput_16qam_128`, a known issue) | `make test-throughput`, `make test-throughput_long`, `make test-throughput-8psk`, `make test-throughput-16qam` |
@@ -210,7 +210,6 @@ cases pass. These targets are missed, each with its best figure:
 - The block within 1.25 times the model's frequency RMS at 4,096 symbols:
   QPSK 26.0 (1.28 without its worst burst and with the stage 0
   quadricorrelator off), 16QAM 5.90.
-- 8PSK and 16QAM detection at 2, 4 and 8 Msym/s: not run.
 
 The terminal build belongs to a later release.
 
