@@ -192,6 +192,8 @@ module out_reader_harness
   } queued_t;
 
   localparam int QUEUE_DEPTH = 4;
+  localparam logic [1:0] READ_IDLE = 2'd0;  // the reader's state codes
+  localparam logic [1:0] READ_DATA = 2'd1;
 
   queued_t queued[QUEUE_DEPTH];
   queued_t queued_beat;
@@ -234,12 +236,12 @@ module out_reader_harness
       stream_ok &= open && owed != '0;
       stream_ok &= u_reader.inflight_last_q == (owed == LLR_COUNT_W'(1));
       stream_ok &= u_reader.inflight_last_q || u_reader.inflight_keep_q == '1;
-      stream_ok &= u_reader.state_q == (u_reader.inflight_last_q ? 2'd0 : 2'd1);
+      stream_ok &= u_reader.state_q == (u_reader.inflight_last_q ? READ_IDLE : READ_DATA);
       owed = owed - 1'b1;
       open = !u_reader.inflight_last_q;
     end
 
-    if (u_reader.state_q == 2'd1) begin
+    if (u_reader.state_q == READ_DATA) begin
       stream_ok &= open && LLR_COUNT_W'(u_reader.words_left_q) == owed && owed != '0;
     end else begin
       stream_ok &= !open;
