@@ -1754,7 +1754,16 @@ The measurement cases outside the test list (the accuracy cases at 128,
 symbols) get the same case checks from ``make test-model-measure``, which
 ``make test-measure`` includes. The model test leaves them out to keep
 within CI's time: with them it took 51 minutes of wall time on a loaded
-machine.
+machine. Without them it passed 10,371 checks in 620 seconds of wall time
+(618 seconds of processor time), and ``make test-model-measure`` passed
+12,224 checks in 1,460 seconds (1,457 seconds of processor time), both
+run side by side on the same loaded machine. The model test reports as
+known the two frequency-bound checks of 8PSK and 16QAM that the known
+issues list. ``make test-model-measure`` reports two checks of listed cases
+as known: the model reads Es/N0 81.5 against 160 (tolerance 13) on burst
+100 of ``accuracy_qpsk_4096``, and its frequency of burst 206 of
+``accuracy_16qam_512`` lies outside the tolerance (821,072 against
+940,989, tolerance 119,907).
 
 Plan and report unit tests
 --------------------------
