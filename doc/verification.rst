@@ -529,7 +529,10 @@ times below.
      - Six rounds (three for QPSK) of back-to-back bursts on all 32 bins at
        Es/N0 20 dB with the full offsets. Records, packets and symbol counts
        as above, MER within 0.2 dB of the model's and the mean Es/N0 reading
-       within 0.2 dB of the model's
+       within 0.2 dB of the model's. For 8PSK and 16QAM, every hard decision
+       that the block gets wrong must be wrong in the model on the same
+       samples too, and each record's Es/N0 is expected at the model's
+       reading (below)
      - ``make test-throughput-<modulation>``
      - yes
    * - ``throughput_long`` (QPSK), ``throughput_8psk_4096``,
@@ -576,6 +579,22 @@ model's reading of the same samples, not at the channel's Es/N0. At
 Es/N0 10 dB their decisions follow the noise often enough to lift the
 reading by about 1 to 2 dB (Records), which the model's reading shows as
 well.
+
+The 8PSK and 16QAM throughput cases at 128 symbols space the slots of a
+carrier by the burst's duration, 5,334 ticks or 128.01 symbols, and draw
+each arrival within half a symbol of its tick. Their plan is legal: that
+spacing is the specification's back-to-back spacing (Capacity), it meets
+the capacity rule with the default guard, and every arrival lies within
+the guard of 64 ticks (1.54 symbols). The next burst's first symbol
+therefore lies 0.01 to 2.01 symbols after a burst's last one, and its pulse
+can overlap that symbol. At Es/N0 20 dB this decides a last 8PSK or 16QAM
+symbol wrongly now and then (QPSK's points lie farther from their decision
+edges) and lowers a few Es/N0 readings by about 3 dB, in an ideal receiver
+as in the block. So these two cases hold the block to the model's receiver
+on the same samples. The judge (``--decisions-as-model``) compares the
+packets' LLR signs with the sent bits and with the model's hard decisions
+(``model_bits.txt``), and fails on any bit that the block alone gets
+wrong, and each record's Es/N0 is expected at the model's reading.
 
 Measurement results
 ^^^^^^^^^^^^^^^^^^^
@@ -685,8 +704,8 @@ model on every burst, and "simulation" the testbench's wall time.
        161, 159 against 186). The model at 1.137 and 12.383 times the
        bound
 
-With the designed reset rows of ``LOOP_GAINS`` merged, four of the cases
-were run again on this revision:
+With the designed reset rows of ``LOOP_GAINS`` merged, these cases were
+run again on this revision:
 
 .. list-table::
    :header-rows: 1
@@ -709,21 +728,42 @@ were run again on this revision:
      - Arrival 1.115 and frequency 1.061 times the model's RMS. The model
        at 1.113 and 1.575 times the bound
    * - ``make test-throughput_8psk_128``
-     - fails
+     - passes
      - MER 19.263 dB against the model's 19.306 dB over 192 bursts. 10 of
-       36,864 hard decisions wrong, all in the last data symbol. Three
-       records read Es/N0 267, 267 and 266 against 320 within 44, and the
-       model reads 268.9, 264.3 and 264.4 on the same bursts, whose loop
-       symbols have their largest error on the last symbol (0.56 to 0.78
-       squared against a mean near 0.012)
+       36,864 hard decisions wrong, all in the last data symbol, and the
+       model gets the same 10 wrong on the same samples. Three records read
+       Es/N0 267, 267 and 266, against the model's 268.9, 264.3 and 264.4 on
+       the same bursts and 320 on the channel. Before the case was judged
+       against the model it failed on those bits and readings
+   * - ``make test-throughput_16qam_128``
+     - fails
+     - MER 19.201 dB against the model's 19.246 dB over 192 bursts. 31 of
+       49,152 hard decisions wrong against the model's 30 on the same
+       samples. One, LLR 255 of frame 1 index 136 (``b3`` of the last data
+       symbol), is wrong in the block alone, at -1, where the model's LLR
+       is 0 and counts as a decision for zero (known issue)
 
-The 8PSK and 16QAM detection sets were run in part: the shards of rate
-code 3 alone (``detection_8psk_r3_0``, ``_r3_1`` and their empty shards, and
-the same of 16QAM), each by its own make target, and judged by
-``summarize.py`` with the options of ``make test-detection-8psk`` on those
-shards only. 8PSK and 16QAM alike: 1,000 of 1,000 bursts detected and no
-false detection in 1,000 empty apertures. The other three rates are not
-run.
+The 8PSK and 16QAM detection sets were run whole on this revision by
+``make test-detection-8psk`` and ``make test-detection-16qam``, two jobs
+at a time, in 21 minutes of wall time for both on a machine loaded to a
+load average of about 20. Both pass, and each rate was also judged alone
+by ``summarize.py`` on its own shards:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Detected, each of 2, 4, 8 and 16 Msym/s
+     - False detections, each rate
+     - All four rates
+   * - 8PSK
+     - 1,000 of 1,000
+     - 0 in 1,000 empty apertures
+     - 4,000 of 4,000, 0 in 4,000
+   * - 16QAM
+     - 1,000 of 1,000
+     - 0 in 1,000 empty apertures
+     - 4,000 of 4,000, 0 in 4,000
 
 The simulation runs at about 1 ms of wall time per cycle with every bin
 busy (2 ms with the symbol probe of the throughput cases), and the
@@ -1737,6 +1777,46 @@ With ``TB_COVERAGE=1`` the top is built with line, branch and user coverage
 into ``build/tb_coverage``, and each run writes ``coverage.dat`` into its
 folder. A unit testbench is built once per top module and file list into
 ``build/unit`` and shared by the unit tests that use it.
+
+Model checks
+------------
+
+The ``model`` test (``make test-model``, in the test list) runs
+``dv/model/check_model.py`` and passes when it reports no failed check.
+It checks the model against the specification and against itself:
+
+* the control model's walk, due ticks, rejects, contexts, drain table,
+  release queue, record store and order, swap, early strobe and datapath
+  reset, and on ten cases its event-driven walk against a cycle-stepped one;
+* the signal model's waveform, search metric, offset pulse and MER,
+  channelizer, constellations, stepped gains and Es/N0 reading;
+* its estimators against the Cramér-Rao bounds, per modulation, and its
+  data bounds against sampled ones.
+
+It then regenerates every case of the test list that has signal model
+results and runs the model on it. A committed case must come out byte for
+byte as committed. Every planned burst must be detected by the model
+exactly when the case expects a detected record, the model's arrival,
+frequency, power and Es/N0 must lie within the case's tolerances of the
+expected record, and where the case checks hard decisions the model's must
+all be right. The detection shards and the capacity, reset and host cases
+have no model results and are judged on the block alone.
+
+The measurement cases outside the test list (the accuracy cases at 128,
+512 and 4,096 symbols and the 8PSK and 16QAM throughput cases at 4,096
+symbols) get the same case checks from ``make test-model-measure``, which
+``make test-measure`` includes. The model test leaves them out to keep
+within CI's time: with them it took 51 minutes of wall time on a loaded
+machine. Without them it passed 10,371 checks in 620 seconds of wall time
+(618 seconds of processor time), and ``make test-model-measure`` passed
+12,224 checks in 1,460 seconds (1,457 seconds of processor time), both
+run side by side on the same loaded machine. The model test reports as
+known the two frequency-bound checks of 8PSK and 16QAM that the known
+issues list. ``make test-model-measure`` reports two checks of listed cases
+as known: the model reads Es/N0 81.5 against 160 (tolerance 13) on burst
+100 of ``accuracy_qpsk_4096``, and its frequency of burst 206 of
+``accuracy_16qam_512`` lies outside the tolerance (821,072 against
+940,989, tolerance 119,907).
 
 Plan and report unit tests
 --------------------------

@@ -90,6 +90,9 @@ $(foreach m,$(MEASURE_MODULATIONS),$(foreach n,128 240 512 4096,\
 $(foreach m,$(MEASURE_MODULATIONS),$(foreach n,128 4096,\
 	$(eval TB_TARGETS_throughput_$(m)_$(n) := --modulation $(m) --mer-within 0.2 --esn0-within 0.2)))
 TB_TARGETS_throughput_long := --modulation qpsk --mer-within 0.2 --esn0-within 0.2
+# Back-to-back bursts drawn half a symbol off their ticks overlap, and the pulse of the next burst
+# can decide a last 8PSK or 16QAM symbol wrongly, so the decisions are held to the model's.
+$(foreach m,8psk 16qam,$(eval TB_TARGETS_throughput_$(m)_128 += --decisions-as-model))
 # The cases of 4,096 symbols simulate about 180,000 to 360,000 cycles and may take longer than the
 # usual wall-clock limit on a loaded machine, which would fail them on time alone.
 $(foreach m,$(MEASURE_MODULATIONS),$(eval TB_TIMEOUT_accuracy_$(m)_4096 := 3600) \
@@ -170,10 +173,19 @@ endef
 $(foreach m,8psk 16qam,$(eval $(call measure_detection,$(m))))
 $(foreach m,$(MEASURE_MODULATIONS),$(eval $(call measure_group,accuracy-$(m),$(MEASURE_ACCURACY_$(m)))))
 $(foreach m,$(MEASURE_MODULATIONS),$(eval $(call measure_group,throughput-$(m),$(MEASURE_THROUGHPUT_$(m)))))
+# The model's checks on the measurement cases outside the test list, which the model test leaves out
+.PHONY: test-model-measure
+test-model-measure:
+	@mkdir -p $(BUILD)/test/model-measure
+	@$(PYTHON) dv/model/check_model.py --cases-only --cases '$(TB_OUTSIDE_CI)' $(BUILD)/test/model-measure \
+		> $(BUILD)/test/model-measure/check.log 2>&1; rc=$$?; head -1 $(BUILD)/test/model-measure/model_check.result; \
+		if [ $$rc -eq 0 ]; then echo "PASS model-measure"; \
+		else echo "FAIL model-measure (see $(BUILD)/test/model-measure/check.log)"; exit 1; fi
+
 # Every measurement of the targets for every modulation, in and outside CI
 .PHONY: test-measure
 test-measure: $(foreach m,$(MEASURE_MODULATIONS),test-accuracy-$(m) test-throughput-$(m)) \
-	test-detection test-detection-8psk test-detection-16qam
+	test-detection test-detection-8psk test-detection-16qam test-model-measure
 
 # STAGE FIGURES
 # Outside the test list: one case run with the stage probe, then its MER stage by stage

@@ -91,6 +91,7 @@ class Case:
         self.phases = []  # host actions and bursts before each hardware reset
         self.model_settings = None  # receiver settings of the signal model, defaults if None
         self.symbol_files = False  # transmitted data symbols and the model's symbol errors
+        self.model_decisions = False  # the model's hard decisions on every expected packet
         self.expected_fields = {}  # record measurements taken from the model, by frame and index
         self.spread_bursts = []  # (frame, index, entry) whose fields are expected at the model's mean
         self.tolerance_override = None
@@ -346,6 +347,15 @@ class Case:
                         result["power"], result["esn0"]))
         if self.symbol_files:
             self.write_symbols(out_dir, packets, estimates)
+        if self.model_decisions:
+            with open(os.path.join(out_dir, "model_bits.txt"), "w") as f:
+                for r in packets:
+                    result = estimates.get((r.frame, r.index))
+                    if result is None or "llr" not in result:
+                        continue
+                    count = len(result["llr"])
+                    value = int("".join(str(int(b)) for b in (np.asarray(result["llr"]) < 0)[::-1]), 2)
+                    f.write("%d %d %d %0*x\n" % (r.frame, r.index, count, (count + 3) // 4, value))
         return model, samples, estimates
 
     def write_symbols(self, out_dir, packets, estimates):
@@ -940,6 +950,7 @@ def case_rate0_short_guard():
 DETECTION_BURSTS = 1000  # per rate, 4,000 in all
 DETECTION_GUARD = {0: 512, 1: 256, 2: 128, 3: 64}  # ticks, about a symbol and a half
 DETECTION_LENGTH = 128
+DETECTION_EBN0 = 2.0  # dB
 DETECTION_SHARD_CYCLES = 100000  # simulated cycles of bursts per shard, about
 
 
@@ -958,33 +969,34 @@ def detection_layout(rate):
     return spacing, shards
 
 
-def case_detection(rate, shard, empty=False):
+def detection_case(name, rate, shard, empty, seed, draw_seed, modulation=0):
     """128-symbol bursts at Eb/N0 2 dB on all 32 bins at one rate, or the same plan on noise alone.
 
     Offsets are spread evenly over plus and minus 10% of the symbol rate and arrivals uniformly over
-    plus and minus half a symbol, drawn once per rate so the shards split one set of 1,000 bursts.
-    Only the status counts, and the detection target is judged over the shards.
+    plus and minus half a symbol, drawn once per rate and modulation from draw_seed, so the shards
+    split one set of 1,000 bursts. Only the status counts, and the detection target is judged over
+    the shards.
     """
-    name = "detection_%sr%d_%d" % ("empty_" if empty else "", rate, shard)
     spacing, shards = detection_layout(rate)
-    case = Case(name, seed=3000 + 100 * rate + 50 * empty + shard, guard=DETECTION_GUARD[rate])
+    case = Case(name, seed=seed, guard=DETECTION_GUARD[rate])
     case.write(REG_GUARD, case.guard)
     first_round = sum(shards[:shard])
     count_before = 32 * first_round
     count = min(32 * shards[shard], DETECTION_BURSTS - count_before)
-    entries = [entry(case.guard + 64 * (k % 32) + (k // 32) * spacing, rate, DETECTION_LENGTH, k % 32)
-               for k in range(count)]
+    entries = [entry(case.guard + 64 * (k % 32) + (k // 32) * spacing, rate, DETECTION_LENGTH, k % 32,
+                     modulation=modulation) for k in range(count)]
     case.load_plan(entries)
     case.strobe()
 
-    # the whole rate's draws, of which this shard takes its own slice
-    draws = np.random.default_rng(4000 + rate)
+    # the whole set's draws, of which this shard takes its own slice
+    draws = np.random.default_rng(draw_seed)
     offsets = draws.permutation((np.arange(DETECTION_BURSTS) + draws.uniform(size=DETECTION_BURSTS))
                                 / DETECTION_BURSTS * 0.2 - 0.1)[count_before:count_before + count]
     timings = draws.uniform(-0.5, 0.5, DETECTION_BURSTS)[count_before:count_before + count]
+    esn0 = DETECTION_EBN0 + 10 * math.log10(waveform.bits_per_symbol(modulation))
     if not empty:
         for index, e in enumerate(entries):
-            case.burst(1, index, e, esn0=2.0 + 10 * math.log10(2), timing=timings[index], freq=offsets[index])
+            case.burst(1, index, e, esn0=esn0, timing=timings[index], freq=offsets[index])
     case.llr_check = "none"
     case.unchecked = {"arrival", "freq_error", "power", "esn0"}
     case.status_check = "count"
@@ -994,6 +1006,12 @@ def case_detection(rate, shard, empty=False):
                if r.status not in (control.DETECTED, control.MISSED)]
     assert not refused, "%s: entries %s not armed" % (name, refused[:8])
     return case
+
+
+def case_detection(rate, shard, empty=False):
+    name = "detection_%sr%d_%d" % ("empty_" if empty else "", rate, shard)
+    return detection_case(name, rate, shard, empty, seed=3000 + 100 * rate + 50 * empty + shard,
+                          draw_seed=4000 + rate)
 
 
 def case_capacity(name, length, seed, guard=64, short=False, rounds=6):
