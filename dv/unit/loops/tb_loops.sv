@@ -580,16 +580,6 @@ module tb_loops;
   end
 
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_timing_trace
-    logic [4:0] kp_held;
-    logic [4:0] ki_held;
-
-    always @(posedge clk) begin
-      if (u_dut.g_pipe[p].u_engine.valid_q[7]) begin
-        kp_held <= u_dut.g_pipe[p].u_engine.u_update.timing_kp_s7;
-        ki_held <= u_dut.g_pipe[p].u_engine.u_update.timing_ki_s7;
-      end
-    end
-
     always @(posedge clk) begin
       if (rst_n && timing_trace_fd != 0) begin
         if (u_dut.g_pipe[p].u_engine.valid_q[1]) begin
@@ -622,7 +612,8 @@ module tb_loops;
               longint'(u_dut.g_pipe[p].u_engine.u_update.tau_d[8]),
               longint'(u_dut.g_pipe[p].u_engine.u_update.drift_d[8]),
               longint'(u_dut.g_pipe[p].u_engine.u_update.terr_prop_s8),
-              longint'(u_dut.g_pipe[p].u_engine.u_update.terr_integ_s8), kp_held, ki_held);
+              longint'(u_dut.g_pipe[p].u_engine.u_update.terr_integ_s8), probe_term_kp[p],
+              probe_term_ki[p]);
         end
         if (u_dut.g_pipe[p].u_engine.valid_q[9]) begin
           $fdisplay(timing_trace_fd, "E %0d %0d %0d %0d", p, u_dut.g_pipe[p].u_engine.tag_q[9].slot,

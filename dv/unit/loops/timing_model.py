@@ -11,7 +11,9 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.normpath(os.path.join(HERE, "..", "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "rtl", "loops"))
+sys.path.insert(0, HERE)
 import gen_tables  # noqa: E402
+from gen import point  # noqa: E402
 
 ROLLOFF = 0.2
 TAPS = 8
@@ -155,19 +157,6 @@ def read_trace(path):
         entry = contexts.setdefault(key, {k: {} for k in "AYGUE"})
         entry[kind][values[2]] = values[3:]
     return contexts
-
-
-def point(modulation, label):
-    b = [(label >> k) & 1 for k in range(4)]
-    if modulation == 0:
-        re_part, im_part = 1 / math.sqrt(2), 1 / math.sqrt(2)
-    elif modulation == 1:
-        major, minor = math.cos(math.pi / 8), math.sin(math.pi / 8)
-        re_part, im_part = (minor, major) if b[2] else (major, minor)
-    else:
-        re_part = (3 if b[2] else 1) / math.sqrt(10)
-        im_part = (3 if b[3] else 1) / math.sqrt(10)
-    return complex(re_part * (1 - 2 * b[0]), im_part * (1 - 2 * b[1]))
 
 
 # TIMING PATH
