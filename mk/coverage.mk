@@ -49,6 +49,8 @@ coverage-report:
 		if [ "$$r" = pass ] && [ -s $$dir/test/$$t/coverage.dat ]; then files="$$files $$dir/test/$$t/coverage.dat"; \
 			if echo " $(COVERAGE_TB_TESTS) " | grep -q " $$t "; then logs="$$logs $$dir/test/$$t/sim.log"; fi; \
 		elif [ "$$r" = pass ] && echo " $(TB_JUDGE_TESTS) " | grep -q " $$t "; then :; \
+		elif [ "$$r" = pass ] && echo " $(COVERAGE_RERUN_TESTS) " | grep -q " $$t "; then \
+			echo "left out of coverage: $$t, a rerun of a known issue's case"; \
 		elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then echo "known issue left out of coverage: $$t"; \
 		else bad="$$bad $$t"; fi; \
 	done; \

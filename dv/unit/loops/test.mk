@@ -21,6 +21,8 @@ LOOPS_TIMING_RUN := $(BUILD)/test/loops_timing_model
 LOOPS_TIMING_UNIT := $(abspath $(BUILD))/unit/$(call unit_build_name,tb_loops,dv/unit/loops/tb.f)
 TESTS += loops_timing_model
 UNIT_TESTS += loops_timing_model
+# Its simulation is the floor case, a known issue whose coverage is left out, so it adds none.
+COVERAGE_RERUN_TESTS += loops_timing_model
 
 .PHONY: test-loops_timing_model loops-timing-bisect
 test-loops_timing_model: unit-build-$(call unit_build_name,tb_loops,dv/unit/loops/tb.f)
