@@ -2147,9 +2147,10 @@ list names it as ``cover_<point>`` (spaces as underscores).
 Results
 ^^^^^^^
 
-The figures below come from the coverage step of one ``.ci/run`` on this
-revision's RTL, in which ``make check`` ran the whole test list once on the
-coverage builds and merged the 149 coverage files of the passing tests.
+The figures below come from the coverage step of one ``.ci/run`` after 8PSK
+and 16QAM and their cover points, in which ``make check`` ran the whole test
+list once on the coverage builds and merged the 166 coverage files of the
+passing tests.
 
 .. list-table::
    :header-rows: 1
@@ -2165,22 +2166,22 @@ coverage builds and merged the 149 coverage files of the passing tests.
      - 287/287 (100.0%)
      - 86/86 (100.0%)
    * - demap
-     - 200/208 (96.2%)
-     - 69/70 (98.6%)
+     - 341/341 (100.0%)
+     - 124/124 (100.0%)
    * - front
-     - 230/231 (99.6%)
-     - 55/56 (98.2%)
+     - 255/255 (100.0%)
+     - 54/54 (100.0%)
    * - host
-     - 305/305 (100.0%)
+     - 306/306 (100.0%)
      - 99/99 (100.0%)
    * - lib
      - 28/28 (100.0%)
      - 16/16 (100.0%)
    * - loops
-     - 751/770 (97.5%)
-     - 274/284 (96.5%)
+     - 900/925 (97.3%)
+     - 324/336 (96.4%)
    * - out
-     - 461/462 (99.8%)
+     - 491/492 (99.8%)
      - 161/162 (99.4%)
    * - plan
      - 519/523 (99.2%)
@@ -2192,21 +2193,24 @@ coverage builds and merged the 149 coverage files of the passing tests.
      - 446/458 (97.4%)
      - 153/156 (98.1%)
    * - sob
-     - 649/659 (98.5%)
-     - 235/236 (99.6%)
+     - 675/685 (98.5%)
+     - 241/242 (99.6%)
    * - tbg
-     - 289/298 (97.0%)
-     - 81/84 (96.4%)
+     - 375/389 (96.4%)
+     - 105/110 (95.5%)
    * - total
-     - 4812/4889 (98.4%)
-     - 1597/1625 (98.3%)
+     - 5270/5349 (98.5%)
+     - 1731/1761 (98.3%)
 
-Both figures are over the 90% target. The four failing known issues
-(``agc_step_16m``, ``agc_step_2m``, ``symbol_floor`` and ``loops_floor``)
-are left out of the merge. All 22 cover points of that revision are hit by
-passing top-level cases. The points per modulation and per row of
-``LOOP_GAINS`` came later and were not part of that run (Cover point counts
-by modulation).
+Both figures are over the 90% target. The seven failing known issues
+(``loops_floor``, ``loops_floor_16qam``, ``loops_floor_reset_rows``,
+``symbol_floor``, ``throughput_16qam_128``, ``accuracy_8psk_240`` and
+``accuracy_16qam_240``) are left out of the merge, and so is
+``loops_timing_model``, which reruns the floor case. All 68 cover points are
+hit by the 121 passing top-level cases. That run's report failed on
+``loops_timing_model`` alone, which it then counted as a test without
+coverage; the report was fixed to leave it out with its reason and run
+again on the same run's data, where it passed.
 
 An earlier run, in which every unit test still built its own testbench, took
 74 minutes on the same machine under a load average of 30 to 45. Its jobs
