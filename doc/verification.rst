@@ -727,6 +727,14 @@ run again on this revision:
      - passes
      - Arrival 1.115 and frequency 1.061 times the model's RMS. The model
        at 1.113 and 1.575 times the bound
+   * - ``make test-accuracy_qpsk_4096``
+     - fails
+     - Arrival 1.129 and frequency 0.693 times the model's RMS (1,902 against
+       2,745 record units over 128 bursts). The model at 1.116 and 55.9
+       times the bound, from burst 100 of frame 1, which the model and the
+       block both lose (31,015 and 19,779 units); without it the block is
+       at 4.98 times the model (752 against 151). The same case with the
+       stage 0 quadricorrelator off at reset, on a copy, gave 1,889 units
    * - ``make test-throughput_8psk_128``
      - passes
      - MER 19.263 dB against the model's 19.306 dB over 192 bursts. 10 of
