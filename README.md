@@ -220,7 +220,7 @@ frequency ratio (the arrival ratio is within 1.20 everywhere):
 | Same, 512 symbols | 1.575 | missed: 10.3 | missed: 7.36 | as above |
 | Same, 4,096 symbols | missed: 55.9 (3.31 on the case's earlier bursts) | missed: 6.33 | missed: 13.4 | as above |
 | Throughput MER within 0.2 dB of the model at 20 dB, no symbol lost | 19.719 against 19.767 dB (240 symbols), 19.875 against 19.873 (4,096) | 19.263 against 19.306 (128), 19.895 against 19.898 (4,096) | 19.201 against 19.246 (128), 19.851 against 19.867 (4,096) | `make test-throughput`, `make test-throughput_long`, `make test-throughput-8psk`, `make test-throughput-16qam` |
-| Loops' symbol floor of 45 dB MER on noiseless bursts | missed: 37.50 dB at worst over 32 bursts | not measured | missed: 36.51 dB at worst over 8 bursts on the loop engine | `make test-symbol_floor`, `make test-loops_floor_16qam` |
+| Loops' symbol floor of 45 dB MER on noiseless QPSK bursts (specification, Signal levels and measurements) | missed: 37.50 dB at worst over 32 bursts | no floor specified; not measured | no floor specified; the loop engine alone gives 36.51 dB at worst over 8 bursts (`loops_floor_16qam`, held to 45 dB and listed) | `make test-symbol_floor`, `make test-loops_floor_16qam` |
 
 Figures at 240 symbols and the QPSK throughput at 240 come from this
 revision's CI run. The QPSK case at 4,096 symbols was run in this round;
