@@ -172,7 +172,7 @@ preamble and equiprobable unknown data of the burst's modulation).
 | The loops' symbol floor of 45 dB MER on noiseless bursts at every rate, 100 to 900 ADC steps, offsets to 10% and timing to half a symbol (specification, Signal levels and measurements) | missed: 27 of 32 bursts under 45 dB, 37.50 dB at worst and 48.53 dB at best (`symbol_floor`; 30 of 32, 35.7 and 47.1 dB on release 1.0); on the loop engine alone 5 of 8 bursts under 45 dB after symbol 150, 42.25 to 46.15 dB (`loops_floor`), and 1 of 8, 44.81 to 49.19 dB, with the reset gain rows (`loops_floor_reset_rows`); at 16QAM 8 of 8, 36.51 to 43.45 dB (`loops_floor_16qam`); the timing path's arithmetic is ruled out as the cause | `make test-symbol_floor`, `make test-loops_floor`, `make test-loops_floor_reset_rows`, `make test-loops_floor_16qam`, `make loops-timing-bisect` |
 | Record departure depends on the plan alone | every departure cycle and context number equal the control model's in every top-level case that ran with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: `capacity_min`, `capacity_min_guard` (1,260 ticks of guard) and `capacity_short` (1,261 ticks, two no-free-context records) pass | `make test-capacity_min` |
-| Test list | one `.ci/run` on a clean clone of the revision before the last fix of the coverage report and of two loops testbench helpers: 168 of 175 passed and 7 failed as known issues (`loops_floor`, `loops_floor_16qam`, `loops_floor_reset_rows`, `symbol_floor`, `throughput_16qam_128`, `accuracy_8psk_240`, `accuracy_16qam_240`). That run failed in its coverage report alone, which counted `loops_timing_model` (a rerun of the floor case for the timing model) as a test without coverage; the report now leaves it out with its reason and passes on the same run's data | `make test` |
+| Test list | one `.ci/run` on a clean clone of this revision's RTL and tests (a14eb1c, before the last document and known-issue edits): 168 of 175 passed and 7 failed as known issues (`loops_floor`, `loops_floor_16qam`, `loops_floor_reset_rows`, `symbol_floor`, `throughput_16qam_128`, `accuracy_8psk_240`, `accuracy_16qam_240`), and the run passed. The run before it, on a61579c, failed in its coverage report alone, which counted `loops_timing_model` (a rerun of the floor case for the timing model) as a test without coverage; the report now leaves it out with its reason | `make test` |
 | Control proofs | `context_once` (depth 24) and `atomic_swap` (16) with all four rate codes, `record_order` (20, rate codes 0 and 3), each with the arm queues, the record store and the drain-time release, and the unbounded soft-bit reader proof, whose bursts take 2, 3 and 4 bits per symbol at every length up to 4,096 symbols (1 to 16 pages), pass | `make formal` |
 | Line and branch coverage of 90%, with the test plan's cover points | lines 98.5%, branches 98.3% over 166 passing tests; all 68 cover points hit over 121 passing top-level cases, among them every modulation in the loops' slicer and detectors, the demapper, the packing, the reservation and the generator, and all 18 gain-table rows | `make coverage` |
 | One-line faults caught, proved equivalent or waived (at most two) | 49 rows: 40 killed, 7 proved equivalent (`M05`, `M16`, `M21`, `M39`, `M49`, `M58`, `M59`, by `make mutants-eqy` on the files as they stand, their hashes checked in CI), 2 waived (`M30`, `M41`), no survivor. `M20`, `M21`, `M25` and `M30` came back with their own faults after leaving the table while they survived, and `M44` to `M59` were drawn from the lines of 8PSK and 16QAM (`dv/mutants/README.rst`) | `make mutants` |
@@ -180,13 +180,15 @@ preamble and equiprobable unknown data of the burst's modulation).
 | Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | met on this revision for the units that changed for 8PSK and 16QAM: host, tbg, plan, demap, out (128 of 1,024 pages, hold at WC met by 2.5 ps) and loops (one pipe of eight). On earlier revisions the other units were laid out, select, sob and hold at one pipe (see `tools/README.rst`): met for report, select, hold, front and acq, and the equivalence checks of chan and sob gave no answer within their budgets. The front and the search changed since and were not laid out again | `make pnr-unit` |
 | One top-level test on the synthesized netlist, from unknown state | on the release 1.0 revision `rate3` and `swap` passed on the netlist of the top at one pipe of eight contexts (`PIPES=1`); not run again on this revision | `make gl-top` |
 
-The test, coverage, proof and mutant figures come from one `.ci/run` on a
-clean clone with an empty HOME, on an otherwise idle machine, which took
-50.7 minutes of wall time and 312.7 minutes of processor time. The
-`record_order` proof sets the wall time (about 51 minutes), and the
-processor time misses the 150 minutes that a two-core machine needs to
-finish within CI's limit (`ci_processor_time` in the known issues). The
-details are in `doc/verification.rst` and `dv/mutants/README.rst`.
+The test, coverage, proof and mutant figures come from that `.ci/run`, on a
+clean clone with an empty HOME on an otherwise idle machine. It took 30.9
+minutes of wall time and 198.0 minutes of processor time (proofs 52.8,
+top-level cases 70.3, mutant rows 37.1). The `record_order` proof sets the
+wall time, and the processor time misses the 150 minutes that a two-core
+machine needs to finish within CI's limit (`ci_processor_time` in the
+known issues). The run before, on a61579c while a layout and unit tests
+shared the machine, took 50.7 and 312.7 minutes. The details are in
+`doc/verification.rst` and `dv/mutants/README.rst`.
 
 ## Releases
 
