@@ -998,8 +998,12 @@ Where requests meet
        Writes are served in the order their address and data complete.
    * - Commit and strobe in one cycle
      - The commit is swapped at the following strobe.
-   * - AXI read and write to one register in one cycle
+   * - AXI read and write to one register or plan-window word in one cycle
      - The read returns the value before the write.
+   * - AXI read address while an earlier read response waits
+     - Not taken (``arready`` low) until that response is taken.
+   * - Plan-window read and write ready in one cycle
+     - The read goes to the plan first.
    * - Records due in one cycle
      - Leave on consecutive cycles in order of frame and plan index.
    * - Reservation and release of soft-bit space in one cycle
@@ -1040,6 +1044,13 @@ changes nothing and a read returns zero. ``wstrb`` is honoured on RW
 registers; a write with a partial ``wstrb`` to ``TIME_HI``, ``PLAN_COMMIT``
 or ``TBG_CTRL`` acts on the bytes given, zero elsewhere. WO registers read
 as zero with OKAY.
+
+A read samples the register in the cycle after its address is taken. A
+plan-window read is sent to the plan in that cycle too, unless the merged
+word of a partial window write takes the port, and then in the next one.
+``arready`` is low while a read response waits (``rvalid`` high, ``rready``
+low) and may rise in the cycle in which that response is taken, so reads
+whose responses are taken at once are accepted every second cycle.
 
 .. list-table::
    :header-rows: 1

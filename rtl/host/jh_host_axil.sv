@@ -61,6 +61,8 @@ module jh_host_axil
   // performed in the cycle after both its address and data are held, and
   // a read in the cycle after its address is held, so a read and a write
   // accepted together meet at one edge and the read sees the old value.
+  // A read address is refused while a read response waits, because a read
+  // held behind it would be performed after later writes.
 
   // WRITE CHANNELS
   logic aw_held_q;
@@ -94,6 +96,10 @@ module jh_host_axil
   logic [PLAN_WIN_LATENCY-1:0] win_pend_valid_q;
   logic [PLAN_WIN_LATENCY-1:0][1:0] win_pend_tag_q;
 
+  // WINDOW PORT ARBITRATION
+  logic win_issue_write;
+  logic win_issue_read;
+
   // AXI HANDSHAKES
   logic aw_fire;
   logic w_fire;
@@ -104,7 +110,7 @@ module jh_host_axil
   // No channel is ready while the block is in reset.
   assign s_axil_awready = rst_n && !aw_held_q;
   assign s_axil_wready = rst_n && !w_held_q;
-  assign s_axil_arready = rst_n && !ar_held_q;
+  assign s_axil_arready = rst_n && !ar_held_q && (!r_valid_q || s_axil_rready);
   assign s_axil_bvalid = b_valid_q;
   assign s_axil_bresp = b_resp_q;
   assign s_axil_rvalid = r_valid_q;
@@ -122,6 +128,7 @@ module jh_host_axil
   logic [DATA_W-1:0] w_data_masked;
   logic wr_is_win;
   logic wr_is_commit;
+  logic wr_to_win;
   logic wr_ready;
   logic wr_do_reg;
   logic wr_do_win;
@@ -146,8 +153,9 @@ module jh_host_axil
   // A write waits while the register file holds the copy port for a new time offset.
   assign wr_ready = aw_held_q && w_held_q && !b_valid_q && (wr_state_q == WR_IDLE)
       && !regs_axil_write_hold;
-  assign wr_do_win = wr_ready && ((wr_is_win) || (wr_is_commit && !commit_too_big));
-  assign wr_do_reg = wr_ready && !wr_do_win;
+  assign wr_to_win = wr_is_win || (wr_is_commit && !commit_too_big);
+  assign wr_do_win = wr_ready && wr_to_win && !win_issue_read;
+  assign wr_do_reg = wr_ready && !wr_to_win;
 
   assign axil_all_write = wr_do_reg;
   assign axil_all_write_addr = aw_addr_q;
@@ -159,16 +167,15 @@ module jh_host_axil
   logic rd_is_win;
   logic rd_do_win;
   logic rd_do_reg;
-  logic win_issue_write;
-  logic win_issue_read;
   logic merge_issue;
 
   assign rd_ready = ar_held_q && !r_valid_q && !rd_win_wait_q;
   assign rd_is_win = ar_addr_q[AXIL_ADDR_W-1:AXIL_ADDR_W-2] == 2'b01;
 
-  // The write side owns the window port when both want it in one cycle.
+  // The read side owns the window port when both want it in one cycle, so
+  // that a window read taken with a write reads the word before it.
+  assign win_issue_read = rd_ready && rd_is_win && !merge_issue;
   assign win_issue_write = wr_do_win;
-  assign win_issue_read = rd_ready && rd_is_win && !win_issue_write && !merge_issue;
   assign rd_do_win = win_issue_read;
   assign rd_do_reg = rd_ready && !rd_is_win;
 

@@ -51,6 +51,9 @@ module jh_host_checker
   a_bresp_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10});
+  a_no_read_behind_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |-> !s_axil_arready);
   a_rresp_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_rvalid |-> s_axil_rresp inside {2'b00, 2'b10});

@@ -801,6 +801,98 @@ module tb_host;
     repeat (3) @(negedge clk);
   endtask
 
+  // READS THAT MEET WRITES
+  // Handshakes are counted at the rising edge, where the channels are sampled.
+  int bus_cycle = 0;
+  int ar_taken_cycle = -1, aw_taken_cycle = -1, w_taken_cycle = -1;
+  int ar_taken_count = 0;
+  int arready_behind_response = 0;
+  always @(posedge clk) begin
+    bus_cycle++;
+    if (rst_n) begin
+      if (arvalid && arready) begin
+        ar_taken_cycle = bus_cycle;
+        ar_taken_count++;
+      end
+      if (awvalid && awready) aw_taken_cycle = bus_cycle;
+      if (wvalid && wready) w_taken_cycle = bus_cycle;
+      if (rvalid && !rready && arready) arready_behind_response++;
+    end
+  end
+
+  // A read and a write of addr are presented in one cycle. With first_waits an earlier read of
+  // addr holds its response for 15 cycles around them, and with release_together its response
+  // is taken in that same cycle. The read must see the value before the write if both are taken
+  // in one cycle, and the written value if the write was taken first.
+  task automatic read_meets_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] old_value,
+                                  logic [31:0] write_value, logic [3:0] strb, bit first_waits,
+                                  bit release_together, string label);
+    logic [31:0] first_data, second_data, new_value;
+    logic [1:0] first_resp, second_resp, write_resp;
+    int behind_before;
+    int write_cycle;
+    new_value = (old_value & ~strb_bits(strb)) | (write_value & strb_bits(strb));
+    behind_before = arready_behind_response;
+    first_data = old_value;
+    first_resp = OKAY;
+
+    // first read, its response held
+    if (first_waits) begin
+      drive_ar(addr, 0);
+      while (!rvalid) @(negedge clk);
+      repeat (3) @(negedge clk);
+    end
+
+    fork
+      drive_ar(addr, 0);
+      drive_aw(addr, 0);
+      drive_w(write_value, strb, 0);
+      begin
+        if (first_waits) begin
+          repeat (release_together ? 0 : 12) @(negedge clk);
+          rready = 1;
+          #1 first_data = rdata;
+          first_resp = rresp;
+          @(negedge clk);
+          rready = 0;
+        end
+        take_r(second_data, second_resp);
+      end
+      take_b(write_resp);
+    join
+
+    write_cycle = aw_taken_cycle > w_taken_cycle ? aw_taken_cycle : w_taken_cycle;
+    if (first_data !== old_value || first_resp !== OKAY)
+      fail($sformatf("%s: first read returned 0x%08x, expected 0x%08x", label, first_data, old_value
+           ));
+    if (write_resp !== OKAY || second_resp !== OKAY) fail($sformatf("%s: SLVERR", label));
+    if (arready_behind_response != behind_before)
+      fail($sformatf("%s: read address taken while a read response waited", label));
+    if ((!first_waits || release_together) && ar_taken_cycle != write_cycle)
+      fail($sformatf(
+           "%s: read taken in cycle %0d and write in cycle %0d, not together",
+           label,
+           ar_taken_cycle,
+           write_cycle
+           ));
+    if (ar_taken_cycle < write_cycle) fail($sformatf("%s: read taken before the write", label));
+    if (ar_taken_cycle == write_cycle && second_data !== old_value)
+      fail($sformatf(
+           "%s: read taken with the write returned 0x%08x, expected the old 0x%08x",
+           label,
+           second_data,
+           old_value
+           ));
+    if (ar_taken_cycle > write_cycle && second_data !== new_value)
+      fail($sformatf(
+           "%s: read taken after the write returned 0x%08x, expected 0x%08x",
+           label,
+           second_data,
+           new_value
+           ));
+    read_expect(addr, new_value, OKAY);
+  endtask
+
   // TEST SEQUENCE
   logic [31:0] data, value;
   logic [1:0] resp, resp2;
@@ -987,6 +1079,49 @@ module tb_host;
       join
       if (resp !== OKAY || resp2 !== OKAY || value !== win_mem[k+100] || win_mem[k] !== data)
         fail("window read beside a window write");
+    end
+
+    // read and write of one address in one cycle, with and without a waiting read response
+    a = addr_of("TBG_PATTERN");
+    write_rw(a, 32'd190, 4'hF);
+    read_meets_write(18'(a), 32'd190, 32'd191, 4'hF, 1, 0,
+                     "register read behind a waiting response");
+    read_meets_write(18'(a), 32'd191, 32'd192, 4'hF, 1, 1, "register read as a response leaves");
+    read_meets_write(18'(a), 32'd192, 32'd193, 4'hF, 0, 0, "register read beside a write");
+    expected[a] = 32'd193 & reg_mask[a];
+    a = 4 * 20;
+    write_expect(18'h10000 + 18'(a), 32'd240, 4'hF, OKAY);
+    read_meets_write(18'h10000 + 18'(a), 32'd240, 32'd241, 4'hF, 0, 0,
+                     "window read beside a write");
+    read_meets_write(18'h10000 + 18'(a), 32'd241, 32'h0000_AA42, 4'b0001, 0, 0,
+                     "window read beside a partial write");
+    read_meets_write(18'h10000 + 18'(a), 32'd66, 32'd243, 4'hF, 1, 0,
+                     "window read behind a waiting response");
+    if (win_mem[20] !== 32'd243) fail("plan entry 5 word 0 not written");
+
+    // back-to-back reads with every response taken at once
+    begin
+      int first_count, first_cycle;
+      ar_taken_cycle = -1;
+      first_count = ar_taken_count;
+      araddr = 18'(addr_of("ID"));
+      arvalid = 1;
+      rready = 1;
+      first_cycle = -1;
+      while (ar_taken_count - first_count < 16) begin
+        @(negedge clk);
+        if (first_cycle < 0 && ar_taken_cycle >= 0) first_cycle = ar_taken_cycle;
+        if (rvalid && rdata !== 32'h4A48_0001) fail("back-to-back read returned the wrong value");
+      end
+      arvalid = 0;
+      repeat (4) begin
+        @(negedge clk);
+        if (rvalid && rdata !== 32'h4A48_0001) fail("back-to-back read returned the wrong value");
+      end
+      rready = 0;
+      $display("16 back-to-back reads taken in %0d cycles, one every %0.2f cycles",
+               ar_taken_cycle - first_cycle + 1, real'(ar_taken_cycle - first_cycle) / 15.0);
+      if (ar_taken_cycle - first_cycle > 2 * 15) fail("reads slower than one every two cycles");
     end
 
     // random channel orders and response backpressure
