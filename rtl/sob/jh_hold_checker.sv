@@ -31,6 +31,7 @@ module jh_hold_checker
   localparam logic [SINCE_W-1:0] SinceMax = '1;
   localparam logic [SINCE_W-1:0] PopSpacing = SINCE_W'(SLOTS_PER_PIPE - 1);
   localparam logic [SINCE_W-1:0] ReadLatency = SINCE_W'(HOLD_READ_LATENCY);
+  localparam logic [SAMPLE_IDX_W-1:0] IndexOne = SAMPLE_IDX_W'(1);
 
   // HANDSHAKE
   pop_needs_ready :
@@ -69,14 +70,14 @@ module jh_hold_checker
   for (genvar slot = 0; slot < SLOTS_PER_PIPE; slot++) begin : g_slot
     localparam logic [SLOT_W-1:0] SlotId = SLOT_W'(slot);
     logic [SAMPLE_IDX_W-1:0] level;
-    logic [SAMPLE_IDX_W-1:0] write_ahead;
+    logic [SAMPLE_IDX_W-1:0] newest_next;  // index after the newest write
+    logic [SAMPLE_IDX_W-1:0] pop_ahead;
     logic [SINCE_W-1:0] since_pop;
     logic pop_here;
     logic write_here;
     logic release_here;
 
     assign level = slot_write_next[slot] - slot_read_index[slot];
-    assign write_ahead = select_hold_index - slot_read_index[slot];
     assign pop_here = loops_hold_pop_valid && (loops_hold_pop_slot == SlotId);
     assign write_here = select_hold_valid && (select_hold_slot == SlotId);
     assign release_here = plan_hold_release_valid && (plan_hold_release_slot == SlotId);
@@ -92,21 +93,21 @@ module jh_hold_checker
     end
 
     // FIFO INVARIANTS
-    // A write at or after the read index must land in a word the reader has freed.
-    no_overwrite :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      write_here && slot_active[slot] && !write_ahead[SAMPLE_IDX_W-1] |-> write_ahead < Depth)
+    // A pop must find its sample not yet overwritten, a write of this cycle included. The
+    // check is made at the pop, because the loops stop popping after their last window while
+    // select writes the slot until its wideband feed ends, and that writer may lap the reader.
+    assign newest_next = write_here ? select_hold_index + IndexOne : slot_write_next[slot];
+    assign pop_ahead   = newest_next - slot_read_index[slot];
+
+    pop_not_overwritten :
+    assert property (@(posedge clk) disable iff (!rst_n) pop_here |-> pop_ahead <= Depth)
     else
       $error(
-          "slot %0d sample %0d overwrites unread sample %0d",
+          "slot %0d pops sample %0d after sample %0d overwrote it",
           slot,
-          select_hold_index,
-          select_hold_index - Depth
+          slot_read_index[slot],
+          slot_read_index[slot] + Depth
       );
-
-    no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      slot_active[slot] && !level[SAMPLE_IDX_W-1] |-> level <= Depth);
 
     reader_behind_writer :
     assert property (@(posedge clk) disable iff (!rst_n)

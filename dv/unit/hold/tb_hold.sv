@@ -70,6 +70,8 @@ module tb_hold;
   int last_pop[NUM_CTX];
   int idle_until[NUM_CTX];
   int release_at[NUM_CTX];
+  int read_stop[NUM_CTX];  // index at which the loops stop popping, -1 at the feed end
+  int stop_after[NUM_CTX];  // samples the loops read from m0, -1 for all
 
   // expected pops, one queue per pipe
   typedef struct {
@@ -77,6 +79,7 @@ module tb_hold;
     int ctx;
     int index;
     int epoch;
+    int stored;  // index of the sample in the word, -1 where a write of the pop cycle decides
   } expect_t;
   expect_t expected[NUM_PIPES][$];
 
@@ -92,6 +95,9 @@ module tb_hold;
   int max_first_level;  // writer ahead of m0 when a detection takes effect
   int total_cycles;
   int acq_free;  // next cycle the modelled acquisition takes a detection
+  int max_lap;  // writer ahead of a stopped reader
+  int resume_ctx;  // overrun: the context whose reader pops again after a lap
+  int overwritten_pops;
 
   function automatic jh_bin_cplx_t sample_data(int ctx, int index, int ep);
     jh_bin_cplx_t value;
@@ -151,13 +157,14 @@ module tb_hold;
       end
       if (expected[pipe].size() > 0 && expected[pipe][0].cycle == cycle) begin
         expect_t item = expected[pipe].pop_front();
-        jh_bin_cplx_t want = sample_data(item.ctx, item.index, item.epoch);
+        jh_bin_cplx_t want = sample_data(item.ctx, item.stored, item.epoch);
+        if (item.stored != item.index) overwritten_pops++;
         if (hold_loops_valid[pipe] !== 1'b1) begin
           fail($sformatf("pipe %0d: no sample %0d cycles after the pop", pipe, HOLD_READ_LATENCY));
         end else if (hold_loops_sample[pipe].ctx != CTX_W'(item.ctx) ||
                      hold_loops_sample[pipe].index != SAMPLE_IDX_W'(item.index) ||
-                     hold_loops_sample[pipe].data != want ||
-                     hold_loops_sample[pipe].last != (item.index == length[item.ctx] - 1)) begin
+                     (item.stored >= 0 && (hold_loops_sample[pipe].data != want ||
+                     hold_loops_sample[pipe].last != (item.stored == length[item.ctx] - 1)))) begin
           fail($sformatf(
                "pipe %0d: got ctx %0d index %0d data %h, want ctx %0d index %0d data %h",
                pipe,
@@ -195,32 +202,48 @@ module tb_hold;
       end
     end
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      int written_ctx;
+      written_ctx = -1;
       if (select_hold_valid[pipe]) begin
         int ctx = select_hold_sample[pipe].ctx;
         write_next[ctx] = select_hold_sample[pipe].index + 1;
+        written_ctx = ctx;
       end
       if (sob_all_outcome_valid[pipe]) begin
         int ctx = sob_all_outcome[pipe].ctx;
         if (sob_all_outcome[pipe].detected) begin
           load_at[ctx] = cycle + DETECT_LATENCY;
           load_index[ctx] = first_index(sob_all_outcome[pipe].start_index);
+          if (stop_after[ctx] >= 0) read_stop[ctx] = load_index[ctx] + stop_after[ctx];
         end else begin
           active[ctx] = 1'b0;
         end
       end
       if (loops_hold_pop_valid[pipe]) begin
         int ctx = pipe * SLOTS_PER_PIPE + loops_hold_pop_slot[pipe];
-        expected[pipe].push_back('{cycle + HOLD_READ_LATENCY - 1, ctx, read_index[ctx], epoch[ctx]
-                                 });
+        int index = read_index[ctx];
+        int stored = index;
+        // A lapped word holds the newest sample written to it.
+        if (write_next[ctx] - index > HOLD_DEPTH) begin
+          stored = index + HOLD_DEPTH * ((write_next[ctx] - 1 - index) / HOLD_DEPTH);
+          if (written_ctx == ctx && stored == write_next[ctx] - 1) stored = -1;
+        end
+        expected[pipe].push_back('{cycle + HOLD_READ_LATENCY - 1, ctx, index, epoch[ctx], stored});
         popped[ctx] = 1'b1;
       end
     end
     if (plan_all_release_valid) begin
       active[plan_all_release_ctx] = 1'b0;
     end
+    // The backlog counts the samples the loops will still read.
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      if (active[ctx] && write_next[ctx] - read_index[ctx] > max_level) begin
-        max_level = write_next[ctx] - read_index[ctx];
+      int read_end = write_next[ctx];
+      if (read_stop[ctx] >= 0 && read_stop[ctx] < read_end) read_end = read_stop[ctx];
+      if (active[ctx] && read_end - read_index[ctx] > max_level) begin
+        max_level = read_end - read_index[ctx];
+      end
+      if (active[ctx] && read_stop[ctx] >= 0 && write_next[ctx] - read_index[ctx] > max_lap) begin
+        max_lap = write_next[ctx] - read_index[ctx];
       end
     end
   endtask
@@ -238,6 +261,8 @@ module tb_hold;
     last_write[ctx] = -100;
     release_at[ctx] = -1;
     pop_from[ctx] = -1;
+    read_stop[ctx] = -1;
+    stop_after[ctx] = -1;
   endtask
 
   // Releases wait for the read latency of the last pop, so no sample is in flight.
@@ -348,7 +373,8 @@ module tb_hold;
         bit ready_next;
         ready_next = model_ready(ctx) && !(plan_all_release_valid && released == ctx);
         if (hold_loops_ready[pipe][slot] && ready_next && pop_from[ctx] >= 0 &&
-            cycle >= pop_from[ctx] && $urandom_range(
+            cycle >= pop_from[ctx] && (read_stop[ctx] < 0 || read_index[ctx] < read_stop[ctx]) &&
+            $urandom_range(
                 99
             ) < pop_percent) begin
           loops_hold_pop_valid[pipe] = 1'b1;
@@ -361,7 +387,7 @@ module tb_hold;
       for (int slot = 0; slot < SLOTS_PER_PIPE; slot++) begin
         int ctx = pipe * SLOTS_PER_PIPE + slot;
         if (phase[ctx] == CTX_CLOSED && decided[ctx] && release_at[ctx] < 0 &&
-            read_index[ctx] >= length[ctx] - 1) begin
+            read_index[ctx] >= (read_stop[ctx] >= 0 ? read_stop[ctx] : length[ctx] - 1)) begin
           release_at[ctx] = cycle + 20 + $urandom_range(100);
         end
       end
@@ -381,6 +407,8 @@ module tb_hold;
       last_pop[ctx] = -100;
       idle_until[ctx] = cycle;
       release_at[ctx] = -1;
+      read_stop[ctx] = -1;
+      stop_after[ctx] = -1;
     end
     acq_free = 0;
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
@@ -459,6 +487,40 @@ module tb_hold;
     if (hold_loops_ready !== '0) fail("slots still ready after their release");
   endtask
 
+  // STOPPED READERS
+  // Apertures that run far past the burst, as with a wide guard: the loops stop popping after
+  // their last window while select writes on to the feed end and laps the stopped reader. With
+  // resume set, one reader pops again once it has been lapped, which is a deliberately wrong
+  // stimulus that reads overwritten samples.
+  task automatic run_stopped_readers(bit resume);
+    int contexts = 0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx += 4) begin
+      start_context(ctx, 1400, 1'b0, 60 + $urandom_range(200));
+      stop_after[ctx] = 250 + $urandom_range(100);
+      contexts++;
+    end
+    resume_ctx = resume ? 0 : -1;
+    while (releases < contexts) begin
+      step_cycle(100, 100);
+      if (resume_ctx >= 0 && read_stop[resume_ctx] >= 0 &&
+          write_next[resume_ctx] > read_stop[resume_ctx] + HOLD_DEPTH + 16) begin
+        $display("cycle %0d: context %0d resumes its pops at sample %0d, writer at %0d", cycle,
+                 resume_ctx, read_index[resume_ctx], write_next[resume_ctx]);
+        read_stop[resume_ctx] = -1;
+        resume_ctx = -1;
+      end
+      if (cycle > total_cycles) begin
+        fail("stopped reader run did not finish");
+        break;
+      end
+    end
+    repeat (20) step_cycle(100, 100);
+    $display("writer ahead of a stopped reader by up to %0d samples", max_lap);
+    if (max_lap <= HOLD_DEPTH) fail("no writer lapped a stopped reader");
+    if (resume && overwritten_pops == 0) fail("the resumed reader popped no overwritten sample");
+    if (!resume && overwritten_pops != 0) fail("a reader popped an overwritten sample");
+  endtask
+
   initial begin
     if (!$value$plusargs("cycles=%d", total_cycles)) total_cycles = 60000;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
@@ -466,6 +528,8 @@ module tb_hold;
     cycle = 0;
     max_level = 0;
     max_first_level = 0;
+    max_lap = 0;
+    overwritten_pops = 0;
     for (int ctx = 0; ctx < NUM_CTX; ctx++) epoch[ctx] = 0;
     reset_model();
     select_hold_valid = '0;
@@ -478,13 +542,19 @@ module tb_hold;
 
     if (mode == "random") run_random();
     else if (mode == "longest") run_longest();
+    else if (mode == "stopped") run_stopped_readers(1'b0);
+    else if (mode == "overrun") run_stopped_readers(1'b1);
     else $fatal(1, "unknown mode %s", mode);
 
     $display(
         "pops checked %0d, detections %0d, misses %0d, releases %0d (%0d with unread samples), deepest backlog %0d of %0d",
         pops_checked, detections, misses, releases, releases_unread, max_level, HOLD_DEPTH);
-    if (max_level > HOLD_DEPTH) fail("backlog deeper than the buffer");
-    if (errors == 0) begin
+    // The resumed reader of the overrun stimulus is behind by more than the buffer on purpose.
+    if (max_level > HOLD_DEPTH && mode != "overrun") fail("backlog deeper than the buffer");
+    // The overrun stimulus passes only if the checker fired, which its make rule decides.
+    if (mode == "overrun" && errors == 0) begin
+      $display("OVERRUN STIMULUS DONE: %0d overwritten samples popped", overwritten_pops);
+    end else if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
       $fatal(1, "TEST FAILED with %0d errors", errors);
