@@ -45,6 +45,31 @@ since_filter() {
     $1 in keep'
 }
 
+# LINES ALREADY DRAWN
+# A row names its line by file and text, so a candidate whose text a row of the table already
+# holds in that file is left out, and so is a second line of one file with the same text.
+not_drawn() {
+  awk -v table="$table" '
+    BEGIN {
+      while ((getline row < table) > 0) {
+        if (row ~ /^#/) continue
+        split(row, field, "\t")
+        taken[field[2] "\t" field[4]] = 1
+      }
+    }
+    {
+      rest = substr($0, index($0, " ") + 1)
+      file = substr(rest, 1, index(rest, ":") - 1)
+      rest = substr(rest, index(rest, ":") + 1)
+      text = substr(rest, index(rest, ":") + 1)
+      gsub(/^[ \t\r]+|[ \t\r]+$/, "", text)
+      if (!((file "\t" text) in taken)) {
+        taken[file "\t" text] = 1
+        print
+      }
+    }'
+}
+
 control=()
 datapath=()
 for unit in "$@"; do
@@ -57,9 +82,9 @@ half=$((count / 2))
 [ ${#datapath[@]} -eq 0 ] && half=$count
 {
   if [ ${#control[@]} -gt 0 ]; then
-    candidates "${control[@]}" | shuf -n "$half" --random-source=<(random_source "$seed-control")
+    candidates "${control[@]}" | not_drawn | shuf -n "$half" --random-source=<(random_source "$seed-control")
   fi
   if [ ${#datapath[@]} -gt 0 ]; then
-    candidates "${datapath[@]}" | shuf -n "$((count - half))" --random-source=<(random_source "$seed-datapath")
+    candidates "${datapath[@]}" | not_drawn | shuf -n "$((count - half))" --random-source=<(random_source "$seed-datapath")
   fi
 } | python3 dv/mutants/pick.py >>"$table"
