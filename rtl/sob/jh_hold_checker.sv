@@ -21,7 +21,6 @@ module jh_hold_checker
     input logic                                        detect_valid_d2,
     input logic [        SLOT_W-1:0]                   detect_slot_d2,
     input logic [  SAMPLE_IDX_W-1:0]                   detect_first_d2,
-    input logic [SLOTS_PER_PIPE-1:0]                   slot_active,
     input logic [SLOTS_PER_PIPE-1:0][SAMPLE_IDX_W-1:0] slot_write_next,
     input logic [SLOTS_PER_PIPE-1:0][SAMPLE_IDX_W-1:0] slot_read_index
 );
@@ -146,7 +145,6 @@ bind jh_hold_pipe jh_hold_checker u_checker (
     .detect_valid_d2        (detect_valid_d2),
     .detect_slot_d2         (detect_slot_d2),
     .detect_first_d2        (detect_first_d2),
-    .slot_active            (slot_active),
     .slot_write_next        (slot_write_next),
     .slot_read_index        (slot_read_index)
 );
