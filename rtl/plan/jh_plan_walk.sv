@@ -1,4 +1,4 @@
-// Plan walk: the bank being walked, the draining old bank, examination and frame-ended ranges.
+// Plan walk: the frame walked, the frames waiting behind it, examination and ended ranges.
 module jh_plan_walk
   import jh_pkg::*;
   import jh_plan_pkg::*;
@@ -90,6 +90,15 @@ module jh_plan_walk
   logic [IDX_W-1:0] nxt_count_q;
   logic nxt_blocked_q;
   logic signed [REL_W-1:0] nxt_delta_q;  // F of the next walk minus F of this one
+
+  // A second frame waits when a strobe comes while the walk is still behind the one before.
+  logic later_valid_q;
+  logic later_bank_q;
+  logic [FRAME_NUM_W-1:0] later_frame_q;
+  logic [TICK_W-1:0] later_start_q;
+  logic signed [REL_W-1:0] later_rel_q;
+  logic [IDX_W-1:0] later_count_q;
+  logic later_blocked_q;
 
   // The walk's limits are kept as sums in their own registers, a cycle behind GUARD.
   logic signed [REL_W-1:0] rel_open_lead_q;  // cur_rel_q + G + A_max
@@ -243,10 +252,8 @@ module jh_plan_walk
   logic [RANGE_PTR_W-1:0] range_rd_q;
   logic [RANGE_PTR_W-1:0] range_wr_q;
   logic [RANGE_PTR_W:0] range_count_q;
-  logic range_push_a;
-  logic range_push_b;
-  plan_range_t range_a;
-  plan_range_t range_b;
+  logic range_push;
+  plan_range_t range_new;
 
   assign range_valid = range_count_q != '0;
   assign range_head  = range_q[range_rd_q];
@@ -295,46 +302,62 @@ module jh_plan_walk
   assign job_limit = (delta_full >= TICK_W'($unsigned(REL_MAX))) ?
       REL_MAX + $signed(REL_W'(guard_q)) : $signed(limit_sum + {limit_carry, 1'b1});
 
+  // Start of the walk after the next one
+  logic [TICK_W-1:0] follow_start;
+  logic [TICK_W-1:0] follow_full;
+  logic signed [REL_W-1:0] follow_delta;
+  logic signed [REL_W-1:0] follow_limit;
+  logic [REL_W-1:0] follow_sum;
+  logic [REL_W-2:0] follow_carry;
+  logic [REL_W-1:0] next_minus;  // -F - 1 of the next walk
+
+  assign follow_start = later_valid_q ? later_start_q : job_start;
+  assign follow_full = follow_start - nxt_start_q;
+  assign follow_delta = (follow_full >= TICK_W'($unsigned(
+      REL_MAX
+  ))) ? REL_MAX : $signed(
+      REL_W'(follow_full)
+  );
+  assign next_minus = ~nxt_start_q[REL_W-1:0];
+  assign follow_sum = follow_start[REL_W-1:0] ^ next_minus ^ REL_W'(guard_q);
+  assign follow_carry = (follow_start[REL_W-2:0] & next_minus[REL_W-2:0]) |
+      (follow_start[REL_W-2:0] & (REL_W - 1)'(guard_q)) |
+      (next_minus[REL_W-2:0] & (REL_W - 1)'(guard_q));
+  assign follow_limit = (follow_full >= TICK_W'($unsigned(REL_MAX))) ?
+      REL_MAX + $signed(REL_W'(guard_q)) : $signed(follow_sum + {follow_carry, 1'b1});
+
   assign cur_last = PLAN_IDX_W'(cur_count_q - 1'b1);
   assign cur_remaining = cur_valid_q && (idx_next < cur_count_q);
 
+  // WALK STEPS
+  logic walk_defer;
+  logic walk_restart;
+  logic walk_force;
+  logic walk_switch;
+  logic later_load;
+  logic signed [REL_W-1:0] cur_rel_step;
+  logic signed [REL_W-1:0] switch_rel;
+  logic signed [REL_W-1:0] later_rel_step;
+
+  assign walk_defer = strobe_accept && cur_remaining && !nxt_valid_q && !cur_blocked_q && dp_rst_n;
+  assign walk_restart = strobe_accept && !nxt_valid_q && !walk_defer;
+  // Past two waiting frames the walk moves on as if it had reached the next frame start.
+  assign walk_force = strobe_accept && later_valid_q;
+  assign walk_switch = drain_stop || walk_force;
+  assign later_load = strobe_accept && nxt_valid_q;
+  assign cur_rel_step = (cur_rel_q >= REL_MAX) ? cur_rel_q : cur_rel_q + REL_STEP;
+  assign switch_rel = nxt_rel_q + REL_STEP;
+  assign later_rel_step = (later_rel_q >= REL_MAX) ? later_rel_q : later_rel_q + REL_STEP;
+
   always_comb begin
-    range_push_a = 1'b0;
-    range_push_b = 1'b0;
-    range_a.frame = cur_frame_q;
-    range_a.first = PLAN_IDX_W'(idx_next);
-    range_a.last = cur_last;
-    range_a.due_tick = nxt_start_q + DUE_LEAD;
-    range_b.frame = nxt_frame_q;
-    range_b.first = '0;
-    range_b.last = PLAN_IDX_W'(nxt_count_q - 1'b1);
-    range_b.due_tick = job_start + DUE_LEAD;
-    if (strobe_accept) begin
-      if (nxt_valid_q) begin
-        range_push_a = cur_remaining;
-        range_push_b = nxt_count_q != '0;
-      end else if (cur_remaining && (cur_blocked_q || !dp_rst_n)) begin
-        range_push_a = 1'b1;
-        range_a.due_tick = job_start + DUE_LEAD;
-      end
-    end else if (drain_stop) begin
-      range_push_a = cur_remaining;
-    end
+    range_push = cur_remaining && (walk_switch || walk_restart);
+    range_new.frame = cur_frame_q;
+    range_new.first = PLAN_IDX_W'(idx_next);
+    range_new.last = cur_last;
+    range_new.due_tick = (walk_restart ? job_start : nxt_start_q) + DUE_LEAD;
   end
 
   // WALK LIMITS
-  logic walk_defer;
-  logic walk_restart;
-  logic walk_switch;
-  logic signed [REL_W-1:0] cur_rel_step;
-  logic signed [REL_W-1:0] switch_rel;
-
-  assign walk_defer = strobe_accept && cur_remaining && !nxt_valid_q && !cur_blocked_q && dp_rst_n;
-  assign walk_restart = strobe_accept && !walk_defer;
-  assign walk_switch = !strobe_accept && drain_stop;
-  assign cur_rel_step = (cur_rel_q >= REL_MAX) ? cur_rel_q : cur_rel_q + REL_STEP;
-  assign switch_rel = nxt_rel_q + REL_STEP;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_open_lead_q <= '0;
@@ -363,10 +386,17 @@ module jh_plan_walk
         rel_open_lead_q <= lead_step;
         rel_open_min_q  <= min_step;
       end
-      next_open_limit_q <= walk_defer ? job_limit : nxt_delta_q + $signed(REL_W'(guard_q));
+      if (walk_defer) begin
+        next_open_limit_q <= job_limit;
+      end else if (walk_switch) begin
+        next_open_limit_q <= follow_limit;
+      end else begin
+        next_open_limit_q <= nxt_delta_q + $signed(REL_W'(guard_q));
+      end
     end
   end
 
+  // WALK STATE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid_q <= 1'b0;
@@ -385,13 +415,43 @@ module jh_plan_walk
       nxt_count_q <= '0;
       nxt_blocked_q <= 1'b0;
       nxt_delta_q <= '0;
+      later_valid_q <= 1'b0;
+      later_bank_q <= 1'b0;
+      later_frame_q <= '0;
+      later_start_q <= '0;
+      later_rel_q <= '0;
+      later_count_q <= '0;
+      later_blocked_q <= 1'b0;
     end else begin
       cur_rel_q <= cur_rel_step;
       nxt_rel_q <= (nxt_rel_q >= REL_MAX) ? nxt_rel_q : nxt_rel_q + REL_STEP;
+      later_rel_q <= later_rel_step;
       cur_blocked_q <= cur_blocked_q || !dp_rst_n;
       nxt_blocked_q <= nxt_blocked_q || !dp_rst_n;
+      later_blocked_q <= later_blocked_q || !dp_rst_n;
       cur_idx_q <= idx_next;
 
+      // walk
+      if (walk_restart) begin
+        cur_valid_q <= 1'b1;
+        cur_bank_q <= job_bank;
+        cur_frame_q <= frame_q + 1'b1;
+        cur_start_q <= job_start;
+        cur_rel_q <= REL_START;
+        cur_count_q <= job_count;
+        cur_idx_q <= '0;
+        cur_blocked_q <= !dp_rst_n;
+      end else if (walk_switch) begin
+        cur_bank_q <= nxt_bank_q;
+        cur_frame_q <= nxt_frame_q;
+        cur_start_q <= nxt_start_q;
+        cur_rel_q <= switch_rel;
+        cur_count_q <= nxt_count_q;
+        cur_idx_q <= '0;
+        cur_blocked_q <= nxt_blocked_q || !dp_rst_n;
+      end
+
+      // next frame
       if (walk_defer) begin
         // The old walk drains while the new one waits.
         nxt_valid_q <= 1'b1;
@@ -402,25 +462,38 @@ module jh_plan_walk
         nxt_count_q <= job_count;
         nxt_blocked_q <= 1'b0;
         nxt_delta_q <= job_delta;
-      end else if (strobe_accept) begin
-        cur_valid_q <= 1'b1;
-        cur_bank_q <= job_bank;
-        cur_frame_q <= frame_q + 1'b1;
-        cur_start_q <= job_start;
-        cur_rel_q <= REL_START;
-        cur_count_q <= job_count;
-        cur_idx_q <= '0;
-        cur_blocked_q <= !dp_rst_n;
-        nxt_valid_q <= 1'b0;
-      end else if (drain_stop) begin
-        cur_bank_q <= nxt_bank_q;
-        cur_frame_q <= nxt_frame_q;
-        cur_start_q <= nxt_start_q;
-        cur_rel_q <= switch_rel;
-        cur_count_q <= nxt_count_q;
-        cur_idx_q <= '0;
-        cur_blocked_q <= nxt_blocked_q || !dp_rst_n;
-        nxt_valid_q <= 1'b0;
+      end else if (walk_switch) begin
+        nxt_valid_q <= later_valid_q || strobe_accept;
+        nxt_start_q <= follow_start;
+        nxt_delta_q <= follow_delta;
+        if (later_valid_q) begin
+          nxt_bank_q <= later_bank_q;
+          nxt_frame_q <= later_frame_q;
+          nxt_rel_q <= later_rel_step;
+          nxt_count_q <= later_count_q;
+          nxt_blocked_q <= later_blocked_q || !dp_rst_n;
+        end else begin
+          nxt_bank_q <= job_bank;
+          nxt_frame_q <= frame_q + 1'b1;
+          nxt_rel_q <= REL_START;
+          nxt_count_q <= job_count;
+          nxt_blocked_q <= !dp_rst_n;
+        end
+      end
+
+      // second waiting frame
+      if (walk_switch) begin
+        later_valid_q <= walk_force;
+      end else if (later_load) begin
+        later_valid_q <= 1'b1;
+      end
+      if (later_load) begin
+        later_bank_q <= job_bank;
+        later_frame_q <= frame_q + 1'b1;
+        later_start_q <= job_start;
+        later_rel_q <= REL_START;
+        later_count_q <= job_count;
+        later_blocked_q <= !dp_rst_n;
       end
     end
   end
@@ -433,18 +506,15 @@ module jh_plan_walk
       range_count_q <= '0;
     end else begin
       range_rd_q <= range_rd_q + RANGE_PTR_W'(range_pop);
-      range_wr_q <= range_wr_q + RANGE_PTR_W'(range_push_a) + RANGE_PTR_W'(range_push_b);
-      range_count_q <= range_count_q + (RANGE_PTR_W + 1)'(range_push_a) +
-          (RANGE_PTR_W + 1)'(range_push_b) - (RANGE_PTR_W + 1)'(range_pop);
+      range_wr_q <= range_wr_q + RANGE_PTR_W'(range_push);
+      range_count_q <= range_count_q + (RANGE_PTR_W + 1)'(range_push) -
+          (RANGE_PTR_W + 1)'(range_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (range_push_a) begin
-      range_q[range_wr_q] <= range_a;
-    end
-    if (range_push_b) begin
-      range_q[range_wr_q+RANGE_PTR_W'(range_push_a)] <= range_b;
+    if (range_push) begin
+      range_q[range_wr_q] <= range_new;
     end
   end
 

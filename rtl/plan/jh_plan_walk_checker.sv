@@ -1,4 +1,4 @@
-// Assertions on the plan walk: index bounds, examination and the frame-ended range queue.
+// Assertions on the plan walk: indices, examination, waiting frames and the range queue.
 module jh_plan_walk_checker
   import jh_pkg::*;
 (
@@ -9,12 +9,14 @@ module jh_plan_walk_checker
 
     input logic                    examine,
     input logic                    drain_stop,
+    input logic                    strobe_accept,
     input logic                    cur_valid_q,
+    input logic                    nxt_valid_q,
+    input logic                    later_valid_q,
     input logic [PLAN_COUNT_W-1:0] cur_idx_q,
     input logic [PLAN_COUNT_W-1:0] cur_count_q,
     input logic [             2:0] range_count_q,
-    input logic                    range_push_a,
-    input logic                    range_push_b
+    input logic                    range_push
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -30,8 +32,15 @@ module jh_plan_walk_checker
   assert property (examine |-> dp_rst_n)
   else $error("entry examined while the datapath is held");
   p_range_room :
-  assert property (range_count_q + 3'(range_push_a) + 3'(range_push_b) <= 3'd4)
+  assert property (range_count_q + 3'(range_push) <= 3'd4)
   else $error("frame-ended range queue overflow");
+  p_waiting_order :
+  assert property (later_valid_q |-> nxt_valid_q)
+  else $error("second waiting frame without a first");
+  // Holds at full size, where the walk of a frame ends within 10,945 cycles of the next strobe.
+  p_waiting_bound :
+  assert property (strobe_accept |-> !later_valid_q)
+  else $error("strobe accepted with two frames waiting behind the walk");
 
 endmodule
 

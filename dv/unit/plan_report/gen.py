@@ -334,7 +334,7 @@ def ranges():
     """Frame-ended ranges of two frames pending at once, each pair starting at different plan indices."""
     # A sweep of frames whose range leaves behind armed records due just before it, with the next
     # range announced at set offsets from its first and last departure. Then a bank still draining
-    # at the second strobe after its own, which ends two frames in one cycle.
+    # at the second strobe after its own, which is walked to its end before the next frame.
     s = Scenario()
     frame_cycles = m.FRAME_LEAD // 2
     due_after_strobe = frame_cycles + m.REPORT_LATENCY
@@ -351,7 +351,8 @@ def ranges():
     spacing = [frame_cycles]
     for k in range(1, len(sweep)):
         spacing.append(sweep[k][2] + due_after_strobe + ahead[k - 1] - 3)
-    spacing += [frame_cycles] * 3
+    # the frame walked again is 4,960 ticks longer, so its range starts at another index
+    spacing += [frame_cycles] * 2 + [frame_cycles + 2480]
     assert min(spacing) >= frame_cycles
 
     plans = []
@@ -363,7 +364,7 @@ def ranges():
         plan += [entry(close_tick + 2, length=push_length, bin_=30 + i) for i in range(2)]
         plan += [entry(ticks + 5000 + i, bin_=i % 32) for i in range(size)]
         plans.append(plan)
-    # still draining at the next strobe but one: the rest of it and the whole next frame end together
+    # still draining at the next strobe but one, and walked to its last entry
     plans.append([entry(s.guard, modulation=3, bin_=31)] +
                  [entry(2 * frame_cycles - 100 + s.guard, modulation=3, bin_=i % 32) for i in range(lump)])
     # walked again in the frame after, where its own range ends
@@ -389,6 +390,8 @@ def ranges():
         strobes.append(strobe)
         # the next bank is free once this walk's bank has stopped draining
         cycle = strobe + 20
+        if k == len(sweep) + 2:
+            cycle = strobe + lump // 2 + 200
     draining = len(sweep)
 
     def check(mdl):
@@ -417,9 +420,20 @@ def ranges():
                                      'expected %d' % (frame + 1, offset, frame, sweep[k + 1][2]))
                 print('frame %d range of %d from index %d leaves in cycles %d to %d; frame %d range announced '
                       'in cycle %d' % (frame, size, ahead[k], first, first + size - 1, frame + 1, strobes[k + 2] + 1))
-        together = [(c, f, index) for c, f, index in mdl.ranges if c == strobes[draining + 2]]
-        if [f for _, f, _ in together] != [draining + 1, draining + 2] or together[1][2] != 0:
-            raise SystemExit('the draining bank and the next frame do not end together: %s' % together)
+        lump_frame = draining + 1
+        lump_last = max(c for c, f, _ in mdl.examined if f == lump_frame)
+        after_first = min(c for c, f, _ in mdl.examined if f == lump_frame + 1)
+        if lump_last <= strobes[draining + 2]:
+            raise SystemExit('frame %d is walked to its end before the second strobe after its own'
+                             % lump_frame)
+        if any(f == lump_frame for _, f, _ in mdl.ranges) or after_first <= lump_last:
+            raise SystemExit('frame %d is not walked to its last entry before frame %d'
+                             % (lump_frame, lump_frame + 1))
+        rewalked_range = [(c, index) for c, f, index in mdl.ranges if f == lump_frame + 1]
+        if len(rewalked_range) != 1 or rewalked_range[0][1] != 6:
+            raise SystemExit('frame %d range announced as %s' % (lump_frame + 1, rewalked_range))
+        print('frame %d walked to its last entry in cycle %d, %d cycles after the second strobe '
+              'after its own' % (lump_frame, lump_last, lump_last - strobes[draining + 2]))
         for (_, _, before), (_, _, after) in zip(mdl.ranges, mdl.ranges[1:]):
             if before == after:
                 raise SystemExit('two ranges in a row start at index %d' % before)
@@ -427,6 +441,57 @@ def ranges():
 
     s.check = check
     return s, strobes[-1] + 40000
+
+def walk_behind():
+    """A cluster that keeps the walk of a frame going past the next frame's strobe and the one
+    after it, with strobes exactly FRAME_LEAD apart."""
+    s = Scenario()
+    frame_cycles = m.FRAME_LEAD // 2
+    cluster_tick = m.FRAME_LEAD - 100 + s.guard  # opens 100 ticks before the next frame start
+    first_late = 1398
+    plan = [entry(s.guard, modulation=3), entry(s.guard, modulation=3)]
+    plan += [entry(2000, rate=2, length=200, bin_=5)]
+    plan += [entry(cluster_tick, modulation=3 if i < first_late else 0, bin_=i % 32)
+             for i in range(3, 1503)]
+    c = s.write_plan(0, plan)
+    s.at(c + 1, 'C', len(plan))
+    strobes = [c + 10 + frame_cycles * k for k in range(4)]
+    for strobe in strobes:
+        s.at(strobe, 'S')
+
+    def check(mdl):
+        status = {}
+        armed = set()
+        for _, w, ctx in mdl.departures:
+            key = ((w >> 111) & 0xFFFF, (w >> 99) & 0xFFF)
+            status[key] = (w >> 89) & 0xF
+            if ctx is not None:
+                armed.add(key)
+        frames = range(1, len(strobes) + 1)
+        if len(status) != len(strobes) * len(plan):
+            raise SystemExit('%d records for %d entries' % (len(status), len(strobes) * len(plan)))
+        ended = sorted(key for key, st in status.items() if st == m.FRAME_ENDED)
+        if ended:
+            raise SystemExit('%d entries frame ended, the first %s' % (len(ended), ended[0]))
+        for frame in frames:
+            if (frame, 2) not in armed:
+                raise SystemExit('entry 2 of frame %d is not armed' % frame)
+            late = [i for i in range(3, len(plan)) if status[(frame, i)] == m.LATE]
+            if late != list(range(first_late, len(plan))):
+                raise SystemExit('frame %d: entries %s rejected as late' % (frame, late[:5]))
+        last = {f: max(c for c, g, _ in mdl.examined if g == f) for f in frames}
+        first = {f: min(c for c, g, _ in mdl.examined if g == f) for f in frames}
+        if last[1] <= strobes[2]:
+            raise SystemExit('frame 1 is walked to its end before the third strobe')
+        for f in frames[1:]:
+            if first[f] <= last[f - 1]:
+                raise SystemExit('frame %d examined before frame %d ends' % (f, f - 1))
+        print('frame 1 walked to its last entry %d cycles after the third strobe'
+              % (last[1] - strobes[2]))
+
+    s.check = check
+    return s, strobes[-1] + 40000
+
 
 def arm_order():
     """Mixed rates in tick order whose arm order differs from plan order, across a plan swap
@@ -511,7 +576,7 @@ SCENARIOS = {'lockstep': lockstep, 'drain': drain, 'reset': dp_reset, 'wrap': wr
              'random1': lambda: random_mix(1), 'random2': lambda: random_mix(2),
              'overload': overload, 'first': first_entry, 'release': release,
              'lockstep_lone': lockstep_lone, 'store_full': store_full, 'ranges': ranges,
-             'arm_order': arm_order, 'queue_full': queue_full}
+             'arm_order': arm_order, 'queue_full': queue_full, 'walk_behind': walk_behind}
 
 
 def run(name, outdir):
@@ -527,6 +592,15 @@ def run(name, outdir):
         model_end_range(walk, first, due_tick)
 
     mdl.end_range = end_range
+    # cycle, frame and plan index of every examination
+    mdl.examined = []
+    model_examine = mdl.examine
+
+    def examine(walk, e):
+        mdl.examined.append((mdl.cycle, walk.frame, walk.idx))
+        model_examine(walk, e)
+
+    mdl.examine = examine
     check = getattr(s, 'check', None)
     stim = []
     win_expect = []
@@ -537,6 +611,8 @@ def run(name, outdir):
         stim.append((b, OP_READY, 1, 0, 0, 0))
     stall_windows = list(s.stalls)
     reads = []
+    draining = []  # (cycle, STATUS bit 4) at every change, seen a cycle after the model's step
+    was_draining = False
     for cyc in range(end):
         mdl.cycle = cyc
         strobe = False
@@ -568,6 +644,9 @@ def run(name, outdir):
                 mdl.search = ev[1]
                 stim.append((cyc, OP_SEARCH, ev[1], 0, 0, 0))
         mdl.step(strobe)
+        if bool(mdl.waiting) != was_draining:
+            was_draining = bool(mdl.waiting)
+            draining.append((cyc + 1, int(was_draining)))
         # a read reaches the bank one cycle after the request
         for r in [r for r in reads if r[0] == cyc]:
             win_expect.append((cyc + 2, 0, mdl.read(r[1], r[2])))
@@ -589,6 +668,9 @@ def run(name, outdir):
             f.write('%d %d %d %d %x %x %x\n' % (cyc, ctx, frame & 0xFFFF, index,
                                                  sched % TICK_MOD, open_ % TICK_MOD,
                                                  close % TICK_MOD))
+    with open(os.path.join(outdir, 'draining.txt'), 'w') as f:
+        for row in draining:
+            f.write('%d %d\n' % row)
     with open(os.path.join(outdir, 'releases.txt'), 'w') as f:
         for cyc, ctx in mdl.releases:
             f.write('%d %d\n' % (cyc, ctx))

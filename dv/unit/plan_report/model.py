@@ -112,7 +112,7 @@ class Model:
         self.last_strobe = None
         self.strobe_early = False
         self.cur = None
-        self.nxt = None
+        self.waiting = []  # frames strobed while the walk was behind, oldest first
         self.held = [False] * NUM_CTX
         self.held_since = [0] * NUM_CTX
         self.pending_records = []  # heap of (due_cycle, frame, index, seq, payload)
@@ -270,14 +270,15 @@ class Model:
 
         # walk
         cur = self.cur
+        nxt = self.waiting[0] if self.waiting else None
         if cur is not None:
             if dp_low:
                 cur.blocked = True
             remaining = cur.idx < len(cur.entries)
-            if self.nxt is not None:
+            if nxt is not None:
                 if not remaining or cur.blocked:
                     drain_stop = True
-                elif self.open_tick(cur, cur.entries[cur.idx]) >= self.nxt.start:
+                elif self.open_tick(cur, cur.entries[cur.idx]) >= nxt.start:
                     drain_stop = True
             if not drain_stop and remaining and not cur.blocked:
                 e = cur.entries[cur.idx]
@@ -285,8 +286,8 @@ class Model:
                     self.examine(cur, e)
                     cur.idx += 1
                     examined = True
-        if self.nxt is not None and dp_low:
-            self.nxt.blocked = True
+        for w in self.waiting:
+            w.blocked = w.blocked or dp_low
 
         self.arm_stage(dp_low)
 
@@ -297,6 +298,7 @@ class Model:
                 accepted = True
             else:
                 self.strobe_early = True
+        job = None
         if accepted:
             self.last_strobe = t
             self.frame += 1
@@ -306,23 +308,25 @@ class Model:
                 self.pending = False
             entries = list(self.bank_snapshot[bank]) if self.bank_valid[bank] else []
             job = Walk(bank, self.frame, t + FRAME_LEAD, entries, dp_low)
-            remaining = cur is not None and cur.idx < len(cur.entries)
-            if self.nxt is not None:
-                if remaining:
-                    self.end_range(cur, cur.idx, self.nxt.start + 2 * REPORT_LATENCY)
-                self.end_range(self.nxt, 0, job.start + 2 * REPORT_LATENCY)
-                self.cur, self.nxt = job, None
+
+        # A strobe that finds two frames waiting moves the walk on as if it had reached the
+        # next frame start. FRAME_LEAD, A_max and banks of 4,096 entries never let that happen.
+        if job is not None and len(self.waiting) == 2:
+            drain_stop = True
+        remaining = cur is not None and cur.idx < len(cur.entries)
+        if drain_stop:
+            self.end_range(cur, cur.idx, nxt.start + 2 * REPORT_LATENCY)
+            self.cur = self.waiting.pop(0)
+        if job is not None:
+            if self.waiting or drain_stop:
+                self.waiting.append(job)
             elif remaining and (cur.blocked or dp_low):
                 self.end_range(cur, cur.idx, job.start + 2 * REPORT_LATENCY)
                 self.cur = job
             elif remaining:
-                self.nxt = job
+                self.waiting.append(job)
             else:
                 self.cur = job
-        elif drain_stop:
-            self.end_range(cur, cur.idx, self.nxt.start + 2 * REPORT_LATENCY)
-            self.nxt.blocked = self.nxt.blocked or dp_low
-            self.cur, self.nxt = self.nxt, None
 
         # commit takes effect at the end of the cycle, after the strobe's swap
         pc = self.pending_commit

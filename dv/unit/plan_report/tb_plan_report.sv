@@ -222,6 +222,10 @@ module tb_plan_report
   int arm_fd;
   int rec_fd;
   int rel_fd;
+  int drain_fd;  // cycles at which STATUS bit 4 changes
+  int drain_next_cycle;
+  int drain_next_value;
+  bit drain_expected;
 
   task automatic fail(string msg);
     errors++;
@@ -259,11 +263,12 @@ module tb_plan_report
     arm_fd  = $fopen({outdir, "/arms.txt"}, "r");
     rec_fd  = $fopen({outdir, "/records.txt"}, "r");
     rel_fd  = $fopen({outdir, "/releases.txt"}, "r");
+    drain_fd = $fopen({outdir, "/draining.txt"}, "r");
     begin
       int sum_fd;
       sum_fd = $fopen({outdir, "/summary.txt"}, "r");
       if (stim_fd == 0 || win_fd == 0 || arm_fd == 0 || rec_fd == 0 || rel_fd == 0 ||
-          sum_fd == 0) begin
+          drain_fd == 0 || sum_fd == 0) begin
         $fatal(1, "missing vector files in %s", outdir);
       end
       void'($fscanf(sum_fd, "%d %d %d", records_expected, lost_expected, early_expected));
@@ -291,6 +296,8 @@ module tb_plan_report
     out_valid = 1'b0;
     out_reserve = '0;
     read_next();
+    drain_expected = 1'b0;
+    read_draining();
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     cycle = 0;
@@ -398,8 +405,25 @@ module tb_plan_report
       check_arm();
       check_release();
       check_record();
+      check_draining();
     end
   end
+
+  task automatic read_draining();
+    if ($fscanf(drain_fd, "%d %d\n", drain_next_cycle, drain_next_value) != 2) begin
+      drain_next_cycle = -1;
+    end
+  endtask
+
+  task automatic check_draining();
+    if (drain_next_cycle == cycle) begin
+      drain_expected = drain_next_value != 0;
+      read_draining();
+    end
+    if (plan_status.draining != drain_expected) begin
+      fail($sformatf("draining %0d, expected %0d", plan_status.draining, drain_expected));
+    end
+  endtask
 
   task automatic check_window();
     int exp_cycle;
@@ -552,6 +576,9 @@ module tb_plan_report
     end
     if ($fscanf(rel_fd, "%d", dummy) == 1) begin
       fail("an expected release never came");
+    end
+    if (drain_next_cycle >= 0) begin
+      fail($sformatf("draining never changed in cycle %0d", drain_next_cycle));
     end
     if (records_seen != records_expected) begin
       fail($sformatf("%0d records, expected %0d", records_seen, records_expected));
