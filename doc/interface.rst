@@ -331,9 +331,14 @@ when it stops draining are reported as frame ended. Entries already
 examined wait in the arm queues with their own frame start and are armed
 after the swap like any other, so a burst that spans the frame boundary
 keeps its context. If no bank is pending
-at a strobe, the active bank is walked again for the new frame. After
+at a strobe, the active bank is walked again for the new frame, and the
+walk of the old frame drains in the same way. After
 ``rst_n`` neither bank is valid, and a strobe with nothing committed arms
 nothing.
+
+``STATUS`` bit 4 (draining) is set while the walk of a frame continues
+after a later strobe has been accepted, whether or not the banks swapped
+at that strobe.
 
 A commit accepted in the same cycle as an accepted strobe, or later, is
 swapped at the following strobe. A commit accepted in any earlier cycle is
@@ -342,12 +347,27 @@ swapped at this strobe.
 The walk
 ^^^^^^^^
 
-The engine examines one entry per cycle in plan order. Entry ``e`` is
-examined in cycle ``w(e)``, the later of ``w(e-1) + 1`` and the first cycle
-whose timebase reads at least ``open(e) - A_max``. The walk of a bank begins in
-the cycle after the strobe for a bank that was idle, or in the cycle after
-the old bank stops draining. The old bank stops draining at the first entry
-whose open tick is at or past the new frame start, or at its last entry.
+The engine walks the frames in the order of their strobes and examines
+one entry per cycle in plan order. Entry ``e`` is examined in cycle
+``w(e)``, the later of ``w(e-1) + 1`` and the first cycle whose timebase
+reads at least ``open(e) - A_max``. The walk of a frame begins in the cycle
+after its strobe if the walks of all earlier frames have ended or are held
+by ``DATAPATH_RESET``, or else in the cycle after the walk of the frame
+before it stops. The walk of a frame stops at the first entry
+whose open tick is at or past the start of the next frame, or at its last
+entry. Until the next strobe is accepted, only the last entry stops it.
+
+A frame whose strobe is accepted while the walk is still on an earlier
+frame waits, and up to two frames can wait. The entries that a frame's walk
+examines open before the next frame start, so they are due within 6,848
+cycles of the next strobe, and 4,096 entries take a cycle each. The walk
+of a frame therefore stops within 10,945 cycles of the next strobe.
+Accepted strobes are at least 8,192 cycles apart, so the walk may still
+run at the second strobe after its own but has stopped by the third, and a
+strobe never finds two frames waiting. If it did (at other values of
+``FRAME_LEAD``, ``A_max`` or the bank size), the walk of the current frame
+would stop in that cycle as if it had reached the next frame start, and
+its entries not yet examined would be frame ended.
 
 An examined entry is rejected in this order of precedence:
 
@@ -401,8 +421,8 @@ A rejected entry has an empty aperture at ``t(c) + A_max``, where ``c`` is
 the cycle of its rejection (``w(e)`` for a rejection at examination) and
 ``t(c)`` the timebase in that cycle. That tick is never before ``open(e)``,
 and the entry's due tick is that tick plus ``2 L``. Frame-ended entries are
-due at ``F' + 2 L``, where ``F'`` is the start of the frame that ended the
-walk. While ``DATAPATH_RESET`` is set the walk examines nothing, so every
+due at ``F' + 2 L``, where ``F'`` is the start of the frame walked after
+theirs. While ``DATAPATH_RESET`` is set the walk examines nothing, so every
 entry of the frame that is not yet examined becomes frame ended.
 
 A context is held from the cycle it is taken until the cycle before its
@@ -1065,7 +1085,8 @@ as zero with OKAY.
      - RO
      - 0
      - 0 bank 0 valid, 1 bank 1 valid, 2 active bank, 3 commit pending,
-       4 draining, 5 ``STROBE_EARLY`` (sticky), 6 ``REC_OVERFLOW`` (sticky)
+       4 draining (see Commit and swap), 5 ``STROBE_EARLY`` (sticky),
+       6 ``REC_OVERFLOW`` (sticky)
    * - 0x0010
      - ``IRQ_STATUS``
      - RW1C

@@ -1833,10 +1833,11 @@ Plan and report unit tests
 stub units behind them on a scenario of ``dv/unit/plan_report/gen.py``.
 The unit model (``dv/unit/plan_report/model.py``) gives every arm, release,
 window response and record with its departure cycle, and the testbench
-compares them exactly. Every scenario that needs an invalid entry uses
+compares them exactly, along with ``STATUS`` bit 4 (draining) in every
+cycle. Every scenario that needs an invalid entry uses
 modulation code 3, ``plan_report_lockstep`` arms one QPSK, one 8PSK and one
 16QAM burst, and the random plans cycle their valid entries through the
-three modulations. Four of the scenarios:
+three modulations. Five of the scenarios:
 
 * ``plan_report_ranges`` has frame-ended ranges of two frames pending at
   once. In 17 pairs of frames the first range leaves behind 24 to 30 armed
@@ -1844,12 +1845,23 @@ three modulations. Four of the scenarios:
   4,126 cycles before the first one's first departure, in mid-range (a
   range of 1,500), from 8 cycles before to one cycle after its last
   departure, and from 3 cycles before to one after its first. Then a bank
-  still draining at the second strobe after its own ends two frames in one
-  cycle. Consecutive ranges start at
+  still draining at the second strobe after its own is walked to its last
+  entry, 1,605 cycles after that strobe, with no range, and only then is
+  the next frame walked, whose range starts past the entries that open
+  before its next frame start. Consecutive ranges start at
   different plan indices. The generator also works out every departure of
   the sweep's ranges, and of a record of the next frame due in the same
   cycle, from the record rules and refuses the scenario if the model
   disagrees.
+* ``plan_report_walk_behind`` commits one bank of 1,503 entries once and
+  strobes exactly ``FRAME_LEAD`` apart: two invalid entries, an 8 Msym/s
+  entry at ``T`` = 2,000, then 1,500 entries opening together 100 ticks
+  before the next frame start (invalid up to index 1,397, 16 Msym/s from
+  1,398 on). The walks of frames 1 and 2 are still on that cluster when
+  the second strobe after their own is accepted (the generator checks it
+  for frame 1), so two frames wait behind them. The generator refuses the scenario unless, in every frame, no entry is frame
+  ended, entries 1,398 to 1,502 are rejected as late, entry 2 is armed, and
+  every frame is walked only after the frame before it has stopped.
 * ``plan_report_time`` runs the ``release`` scenario while
   ``tb_plan_report_time`` changes the host time offset every 40 cycles
   (host time across bit 31, bit 32 and the 48-bit wrap, behind the
@@ -1872,8 +1884,8 @@ three modulations. Four of the scenarios:
   on 64 consecutive cycles (the last 63 cycles after its arm cycle), and
   the bound checker's arming-margin assertion holds for every entry.
 
-All 15 plan and report tests pass with ``make test-plan_report_<name>``,
-the four above included. Planted faults on copies of the design were
+All 16 plan and report tests pass with ``make test-plan_report_<name>``,
+the five above included. Planted faults on copies of the design were
 seen to fail them: ties between arm queue heads going to the higher plan
 index (``plan_report_arm_order``), a queue counted full one entry early
 and entries becoming due 65 cycles late (``plan_report_queue_full``, the
