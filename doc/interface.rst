@@ -25,7 +25,8 @@ walk, the report unit and the reader side of the soft-bit buffer keep
 running. While it is asserted:
 
 * arming stops, and every entry whose context is held when it was
-  asserted is reported with status aborted at its normal due cycle;
+  asserted is reported with status aborted at its normal due cycle and
+  releases its context at its drain cycle as usual;
 * an entry waiting in an arm queue is rejected as aborted when the arm
   stage takes it;
 * entries of the current frame that are not examined by the end of the
@@ -99,8 +100,9 @@ Time
 ----
 
 A tick is one ADC sample period (1.5 ns), so a cycle holds two ticks. The
-block counts ticks on a 48-bit free-running timebase that starts at zero
-when the reset is released and is never loaded. The ADC pair presented in a
+block counts ticks on a 48-bit free-running timebase that is never
+loaded. It reads zero in the first cycle after ``rst_n`` in which an
+AXI4-Lite transfer can be accepted. The ADC pair presented in a
 cycle whose timebase reads ``t`` carries ticks ``t`` (``s0``) and ``t + 1``
 (``s1``). Every comparison of two ticks uses the sign of their 48-bit
 modular difference.
@@ -172,6 +174,9 @@ plan tick ``T`` and length ``N`` symbols (preamble included):
 * the drain tick is ``close + DRAIN(r, S)``, and the drain cycle is the
   first cycle whose timebase reads at least the drain tick.
 
+An entry takes ``G`` from the value that ``GUARD`` holds in the cycle
+before the one in which it is examined, and keeps it.
+
 The drain time covers the processing of the burst's tail after the close,
 so a context's measurements are complete and no unit holds anything of it
 by its drain cycle. With ``S`` the max-search length of ``SOB_SEARCH`` in
@@ -217,9 +222,11 @@ case, and the worst figures with their margins (``make test-drain_worst_r0``
 to ``test-drain_worst_r3``) stand beside the parts in Unit interfaces, Drain
 time.
 An entry armed 8 or more cycles after a write of ``SOB_SEARCH`` takes
-its drain from the new value. The search of a context in flight follows the
-register as it changes, so the host must change ``SOB_SEARCH`` only while
-no context is held (``CTX_BUSY_LO`` and ``CTX_BUSY_HI`` read zero).
+its drain from the new value, and one armed fewer than 8 cycles after it
+takes its drain from the old or the new value. The search of a context in
+flight follows the register as it changes, so the host must change
+``SOB_SEARCH`` only while no context is held (``CTX_BUSY_LO`` and
+``CTX_BUSY_HI`` read zero).
 
 The largest drain, 3,912 cycles at 16 Msym/s with ``S`` = 255, leaves 184
 cycles of ``L`` for the release queue and the record's formation, which
@@ -288,7 +295,7 @@ An entry takes four 32-bit words.
      - Field
    * - 0
      - 31:0
-     - ``tick``, plan tick ``T`` relative to the frame start
+     - ``tick``, plan tick ``T`` relative to the frame start, unsigned
    * - 1
      - 31:0
      - ``offset``, carrier offset from the bin centre, two's complement, in
@@ -319,8 +326,9 @@ Commit and swap
 The host writes the shadow bank and then writes ``PLAN_COMMIT`` with the
 entry count (0 to 4,096). The shadow is then pending. A pending bank is
 write protected: plan-window writes and a second commit answer SLVERR and
-change nothing. Reads of the plan window always return the shadow bank's
-words and answer OKAY.
+change nothing. Reads of the plan window answer OKAY and return the bank
+that the walk is not on. That is the shadow, except while the old bank
+drains, when it is the bank swapped in at the strobe.
 
 At the next accepted strobe the pending bank becomes the next active bank.
 The old active bank goes on being walked for the entries that open before
@@ -488,6 +496,8 @@ and ``REC_LOST`` counts it.
      - aborted
      - zero
 
+``dropped`` and the measurements are zero for every status but detected.
+
 ``power`` is the burst's mean power at the amplifier input in dB relative to
 a complex tone of amplitude 2,048 ADC steps through a 0 dB amplifier.
 ``esn0`` is measured over the data symbols ``y`` with their decisions
@@ -521,10 +531,11 @@ Each detected burst leaves as one packet: a descriptor beat with ``tuser``
 high, then its LLR beats. Packets leave in order of burst completion. An
 LLR beat holds 16 LLRs, LLR ``i`` in bits ``8i+7:8i`` sign-extended from 6
 bits. Each LLR is the max-log log-likelihood ratio ``ln P(b=0)/P(b=1)``
-in steps of 0.5, saturated at plus and minus 31. ``tkeep`` is all ones
-except on the last beat, where it marks the bytes that hold LLRs, from byte
-0 up. ``tlast`` is high on the last beat of the packet, which is the
-descriptor itself for a packet without LLRs.
+in steps of 0.5, saturated at plus and minus 31. The descriptor beat has
+``tkeep`` all ones. On LLR beats ``tkeep`` is all ones except on the last,
+where it marks the bytes that hold LLRs, from byte 0 up. ``tlast`` is high
+on the last beat of the packet, which is the descriptor itself for a packet
+without LLRs.
 
 .. list-table:: Descriptor beat
    :header-rows: 1
@@ -622,11 +633,23 @@ negative LLR read as a one.
 Signal levels and measurements
 ------------------------------
 
-The external amplifier applies gain word ``g`` as ``(g - 512) / 16`` dB
-after ``AMP_LATENCY`` cycles. The front applies the inverse of every gain
+The external amplifier applies gain word ``g`` as ``(g - 512) / 16`` dB.
+The word on ``amp_gain`` in cycle ``c`` applies to the ``adc_pair`` of
+cycle ``c + AMP_LATENCY``. The front applies the inverse of every gain
 change at the same sample, so the level after the front equals the
 amplifier input times ``10^((GAIN_REF - 512) / 320)`` in ADC steps,
 whatever the gain word. Every later stage has unity passband gain.
+
+``FRONT_POWER``, ``ATTACK`` and ``AGC_TARGET`` count the window power of
+the ADC samples in 1/16 dB below full scale. Full scale is a complex tone
+of amplitude 2,048 ADC steps, as for the record's power. With
+``AGC_ENABLE`` set, decay is considered once per decay interval of a
+free-running cycle count. It steps the word when a window power measured
+since the last gain change reads above ``AGC_TARGET``, the hold after the
+last attack has passed and no armed entry's aperture is open (open to
+close tick). Attack still acts while an aperture is open. With a 32-cycle
+interval and a 64-cycle window at the reset ``AMP_LATENCY``, for example,
+the steps come every 96 cycles.
 
 The front removes DC with a leaky average per rail, with a leak of
 ``2^-s`` per sample, where ``s`` is ``FRONT_FILTER`` bits 4:0. Values above
@@ -681,6 +704,12 @@ time, the MER of the data symbols that leave the loops, against the
 transmitted symbols over the whole burst, must be at least 45 dB (make
 test-symbol_floor). The same error bounds the ``esn0`` field of a record
 (Records).
+
+The floor holds with ``LOOP_MISC`` and ``LOOP_GAINS`` at their reset
+values. The loops apply other values of these registers as described, but
+no quality figure is given for them, and a burst at high Es/N0 is not
+promised to be free of bit errors there. The arrival and power of a
+record come from acquisition and do not depend on these registers.
 
 The start-of-burst metric of a half-symbol step is ``|C|^2 / (32 E)``,
 where ``C`` is the strongest of the 48 frequency cells of the coherent sum
@@ -961,10 +990,11 @@ burst armed or in progress when it is set stops with ``STOPPED``.
 Checker
 ^^^^^^^
 
-After ``START`` the checker follows the first context armed with bin
+The checker follows the first context armed after ``START`` with bin
 ``BIN`` whose aperture (open to close tick) contains ``S``, and shows it
-in ``CHECK_CTX``. ``CHECKING`` is set from ``START`` until the checker
-finishes or is aborted. The checker takes the LLRs of that context from
+in ``CHECK_CTX``. A context armed before ``START`` is not followed.
+``CHECKING`` is set from ``START`` until the checker finishes or is
+aborted. The checker takes the LLRs of that context from
 the demapper as one stream in order, however they are grouped, with a
 negative LLR read as bit 1 and any other as bit 0. It compares LLR ``n``
 with ``b_n``, counts the LLRs in ``TBG_BITS`` and the mismatches in
@@ -1007,6 +1037,14 @@ Where requests meet
        pages.
    * - Context release and examination in one cycle
      - The examined entry may take the context released in that cycle.
+   * - Arm queue full at an examination in a cycle in which the arm stage
+       takes from that queue
+     - The entry taken still counts, so the examined entry is rejected
+       with status no free context.
+   * - Record FIFO full at a departure in a cycle in which a record
+       leaves it
+     - The departing record is kept, because the record leaving frees its
+       place in that cycle.
    * - Contexts draining in one cycle
      - Released on consecutive cycles, lowest-numbered first.
    * - Host write and refresh visit in one cycle
@@ -1033,13 +1071,25 @@ Where requests meet
 Registers
 ---------
 
-All registers are 32 bits wide at word-aligned byte addresses. Reserved
-bits read as zero and ignore writes. An access to an address that is
-neither a register nor the plan window answers SLVERR; a write there
-changes nothing and a read returns zero. ``wstrb`` is honoured on RW
-registers; a write with a partial ``wstrb`` to ``TIME_HI``, ``PLAN_COMMIT``
-or ``TBG_CTRL`` acts on the bytes given, zero elsewhere. WO registers read
-as zero with OKAY.
+All registers are 32 bits wide at word-aligned byte addresses, and the low
+two address bits are ignored. Reserved bits read as zero and ignore writes.
+An access to an address that is neither a register nor the plan window
+answers SLVERR. A write there changes nothing and a read returns zero.
+``wstrb`` is honoured on RW registers. A write with a partial ``wstrb`` to
+``TIME_HI``, ``PLAN_COMMIT`` or ``TBG_CTRL`` acts on the bytes given, zero
+elsewhere. In a partial write to ``TIME_LO`` the bytes not written keep the
+value last written to ``TIME_LO``. WO registers read as zero with OKAY.
+
+A write, ``PLAN_COMMIT`` and the plan window included, is performed in the
+cycle after its address and data have both been taken, or later while an
+earlier write response waits or a new time offset comes into force (Time).
+A write to the plan window or ``PLAN_COMMIT`` also waits in a cycle in
+which a plan-window read takes the window port. A commit is accepted in
+the cycle in which its write is performed. A plan-window write with a
+partial ``wstrb`` reads the old word in that cycle and is performed, with
+the bytes merged, two cycles later, or later while a read takes the port.
+A read returns the register's value in the cycle after its address is
+taken.
 
 .. list-table::
    :header-rows: 1
@@ -1065,14 +1115,16 @@ as zero with OKAY.
      - RO
      - 0
      - 0 bank 0 valid, 1 bank 1 valid, 2 active bank, 3 commit pending,
-       4 draining, 5 ``STROBE_EARLY`` (sticky), 6 ``REC_OVERFLOW`` (sticky)
+       4 draining (set while a frame's walk continues after a later
+       strobe has been accepted, whether or not the banks swapped),
+       5 ``STROBE_EARLY`` (sticky), 6 ``REC_OVERFLOW`` (sticky)
    * - 0x0010
      - ``IRQ_STATUS``
      - RW1C
      - 0
      - 0 record overflow, 1 early strobe, 2 burst dropped, 3 frame
-       started, 4 configuration copy corrected, 5 test burst checked;
-       each set on the event, cleared by writing one
+       strobe accepted, 4 configuration copy corrected, 5 test burst
+       checked; each set on the event, cleared by writing one
    * - 0x0014
      - ``IRQ_ENABLE``
      - RW
@@ -1098,7 +1150,7 @@ as zero with OKAY.
      - ``STROBE_TIME_LO``
      - RO
      - 0
-     - host time of the last accepted strobe, 31:0
+     - host time of the last accepted strobe, latched at the strobe, 31:0
    * - 0x002C
      - ``STROBE_TIME_HI``
      - RO
@@ -1327,7 +1379,8 @@ as zero with OKAY.
      - plan window
      - RW
      - 
-     - entry ``e`` word ``w`` at ``0x10000 + 16 e + 4 w``, shadow bank
+     - entry ``e`` word ``w`` at ``0x10000 + 16 e + 4 w`` of the bank that
+       the walk is not on (Commit and swap)
 
 A plan-window write to the protected shadow answers SLVERR and changes
 nothing. RO registers ignore writes and answer OKAY.
