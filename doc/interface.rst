@@ -499,7 +499,13 @@ and ``REC_LOST`` counts it.
 ``dropped`` and the measurements are zero for every status but detected.
 
 ``power`` is the burst's mean power at the amplifier input in dB relative to
-a complex tone of amplitude 2,048 ADC steps through a 0 dB amplifier.
+a complex tone of amplitude 2,048 ADC steps through a 0 dB amplifier. For
+a burst without noise whose samples stay inside the ADC's range it is
+within 0.5 dB of that power, and for a burst at Es/N0 20 dB within 1 dB.
+These figures apply at every rate and modulation, over RMS levels of 100
+to 900 ADC steps (-26.2 to -7.1 dB) without noise (make
+test-symbol_floor) and 33 to 165 steps (-35.9 to -21.9 dB) at Es/N0 20 dB
+(make test-drain_worst_r0 to test-drain_worst_r3, make test-throughput).
 ``esn0`` is measured over the data symbols ``y`` with their decisions
 ``d``, the nearest points of the burst's modulation at unit mean energy.
 With ``S = sum(y d*) / sum(|d|^2)`` it is
@@ -640,9 +646,10 @@ change at the same sample, so the level after the front equals the
 amplifier input times ``10^((GAIN_REF - 512) / 320)`` in ADC steps,
 whatever the gain word. Every later stage has unity passband gain.
 
-``FRONT_POWER``, ``ATTACK`` and ``AGC_TARGET`` count the window power of
-the ADC samples in 1/16 dB below full scale. Full scale is a complex tone
-of amplitude 2,048 ADC steps, as for the record's power. With
+``FRONT_POWER``, the power threshold of ``ATTACK`` and ``AGC_TARGET``
+count the window power of the ADC samples in 1/16 dB below full scale.
+Full scale is a complex tone of amplitude 2,048 ADC steps, as for the
+record's power. With
 ``AGC_ENABLE`` set, decay is considered once per decay interval of a
 free-running cycle count. It steps the word when a window power measured
 since the last gain change reads above ``AGC_TARGET``, the hold after the
