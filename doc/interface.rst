@@ -506,6 +506,7 @@ These figures apply at every rate and modulation, over RMS levels of 100
 to 900 ADC steps (-26.2 to -7.1 dB) without noise (make
 test-symbol_floor) and 33 to 165 steps (-35.9 to -21.9 dB) at Es/N0 20 dB
 (make test-drain_worst_r0 to test-drain_worst_r3, make test-throughput).
+
 ``esn0`` is measured over the data symbols ``y`` with their decisions
 ``d``, the nearest points of the burst's modulation at unit mean energy.
 With ``S = sum(y d*) / sum(|d|^2)`` it is
@@ -649,9 +650,8 @@ whatever the gain word. Every later stage has unity passband gain.
 ``FRONT_POWER``, the power threshold of ``ATTACK`` and ``AGC_TARGET``
 count the window power of the ADC samples in 1/16 dB below full scale.
 Full scale is a complex tone of amplitude 2,048 ADC steps, as for the
-record's power. With
-``AGC_ENABLE`` set, decay is considered once per decay interval of a
-free-running cycle count. It steps the word when a window power measured
+record's power. With ``AGC_ENABLE`` set, decay is considered once per
+decay interval of a free-running cycle count. It steps the word when a window power measured
 since the last gain change reads above ``AGC_TARGET``, the hold after the
 last attack has passed and no armed entry's aperture is open (open to
 close tick). Attack still acts while an aperture is open. With a 32-cycle
