@@ -5,6 +5,8 @@ import math
 
 import numpy as np
 
+import gain_settle
+
 ROLLOFF = 0.2
 PREAMBLE = 0xF63035966FCBD51F
 PREAMBLE_LEN = 64
@@ -45,6 +47,9 @@ CASES = {
     "stage_integral": dict(contexts=[(1, 3), (4, 6)], rounds=9, length=256, seed=29),
     # every length class and modulation, gains rows that differ, the table rewritten in flight
     "classes": dict(contexts=[(p, s) for p in range(6) for s in (0, 5, 6)], rounds=1, length=0, seed=19),
+    # eight bursts of each modulation at Es/N0 8 dB near the planned carrier, for the gain loop's
+    # settle point
+    "gain_settle": dict(contexts=[(p, s) for p in range(8) for s in (1, 4, 6)], rounds=1, length=400, seed=53),
 }
 
 MODULATIONS = 3
@@ -53,6 +58,13 @@ LENGTH_CLASSES = range(7, 13)
 # lengths a round of the stage and timing edge cases, every class and several remainders of
 # 3 Nd / 16
 EDGE_LENGTHS = [128, 235, 300, 517, 1029, 2113, 151, 4096, 259]
+
+
+# GAIN SETTLE POINT
+# Acquisition's amplitude is within half a dB, so the gain loop has settled well before the
+# symbols that are measured.
+SETTLE_ESN0 = 8.0
+SETTLE_AMP_ERROR = 0.5  # dB
 
 
 def switch_symbols(length):
@@ -201,6 +213,11 @@ def draw(case, number, count, rng):
         esn0 = 20.0
         freq = rng.uniform(-0.02, 0.02)
         cls = 8
+    elif case == "gain_settle":
+        pull_in = False
+        esn0 = SETTLE_ESN0
+        freq = rng.uniform(-0.002, 0.002)
+        cls = 9
     elif case in ("stage_edges", "floor", "floor_16qam"):
         pull_in = False
         esn0 = math.inf
@@ -228,6 +245,8 @@ def burst_setup(case, number, count, length, rng):
         scale = 4.0 if number < count else 4.0 / 10 ** (30 / 20)
     elif case == "floor_16qam":
         modulation = 2
+    elif case == "gain_settle":
+        modulation = number % MODULATIONS
     elif case == "classes":
         modulation = number // len(LENGTH_CLASSES)
         cls = LENGTH_CLASSES[number % len(LENGTH_CLASSES)]
@@ -290,6 +309,11 @@ def main():
             est_amp = amp
         if args.case == "timing_edges":
             est_offset = offset + TIMING_OFFSET_ERROR * (1 if number % 2 == 0 else -1)
+        if args.case == "gain_settle":
+            est_phase = phase + rng.uniform(-0.1, 0.1)
+            est_freq = freq + rng.uniform(-0.0003, 0.0003)
+            est_offset = offset + rng.uniform(-0.05, 0.05)
+            est_amp = amp * 10 ** (rng.uniform(-SETTLE_AMP_ERROR, SETTLE_AMP_ERROR) / 20)
         if args.case in ("floor", "floor_16qam"):
             drift = 0.0
             est_phase = phase
@@ -361,6 +385,11 @@ def main():
         rows = [class_row(r) for r in range(MODULATIONS * len(LENGTH_CLASSES))]
         with open(f"{args.outdir}/stages.txt", "w") as handle:
             handle.write(" ".join(f"{w:x}" for w in rows) + f" {TIMING_MISC:x}\n")
+    if args.case == "gain_settle":
+        with open(f"{args.outdir}/settle.txt", "w") as handle:
+            for modulation in range(MODULATIONS):
+                _, energy = gain_settle.settle(modulation, SETTLE_ESN0)
+                handle.write(f"{10 * math.log10(energy):.4f}\n")
     print(f"{args.case}: {len(contexts)} bursts of {sorted(set(lengths))} symbols")
 
 

@@ -17,6 +17,7 @@ module tb_loops;
   localparam real MER_MIN_OFFSET = 19.5;  // dB, pooled, Es/N0 20 dB at up to 10 percent offset
   localparam real MER_MIN_FLOOR = 45.0;  // dB, noiseless bursts, the symbol floor
   localparam real MER_MIN_AFTER_STRONG = 23.0;  // dB, 16QAM at Es/N0 25 dB
+  localparam real SETTLE_ENERGY_TOL = 0.3;  // dB, pooled symbol energy against the settle point
   localparam int WATCHDOG = 60000;  // cycles, and 25 per wideband sample of the longest feed
   // feeds that end early, by burst and wideband samples missing from the end
   localparam int NUM_SHORT = 2;
@@ -263,6 +264,8 @@ module tb_loops;
   real mod_signal[3] = '{0.0, 0.0, 0.0};  // class 5 by modulation, pooled
   real mod_error[3] = '{0.0, 0.0, 0.0};
   real class_error[2] = '{0.0, 0.0};
+  real symbol_energy[MAX_BURSTS];  // settled symbols, in SYM_ONE squared
+  int energy_count[MAX_BURSTS];
 
   function automatic int sext(int value, int width);
     int v = value & ((1 << width) - 1);
@@ -316,6 +319,8 @@ module tb_loops;
               if (decided != data_bits[b][n]) symbol_errors[b]++;
               signal_power[b] += ideal_re * ideal_re + ideal_im * ideal_im;
               error_power[b] += (got_re - ideal_re) ** 2 + (got_im - ideal_im) ** 2;
+              symbol_energy[b] += (got_re * got_re + got_im * got_im) / (UNIT_RAIL * UNIT_RAIL);
+              energy_count[b]++;
             end
           end
           $fdisplay(trace_fd, "%0d %0d %0d %0d %0d", sym.ctx, n, int'(got_re), int'(got_im),
@@ -745,6 +750,26 @@ module tb_loops;
     $fclose(fd);
   endtask
 
+  // GAIN SETTLE POINT
+  // With +gain_settle the bursts of class 9 are at Es/N0 8 dB with the reset gain settings.
+  // settle.txt holds, for each modulation, the mean symbol energy in dB at which the
+  // specification's gain detector averages to zero over random symbols and noise. The settled
+  // symbols of each modulation, pooled, must lie within SETTLE_ENERGY_TOL of it.
+  bit gain_settle;
+  real settle_expected[3];
+
+  task automatic read_settle(string path);
+    int fd;
+    int n;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    for (int m = 0; m < 3; m++) begin
+      n = $fscanf(fd, "%f", settle_expected[m]);
+      if (n != 1) $fatal(1, "no settle point of modulation %0d in %s", m, path);
+    end
+    $fclose(fd);
+  endtask
+
   // CARRIER TERMS
   // With +carrier_terms or +classes every update's carrier shifts must be those of its symbol's
   // stage under the row the burst was armed with, its proportional and integral terms must be
@@ -914,6 +939,8 @@ module tb_loops;
       padded[b] = 0;
       signal_power[b] = 0.0;
       error_power[b] = 0.0;
+      symbol_energy[b] = 0.0;
+      energy_count[b] = 0;
       timing_checked[b] = 0;
       timing_resolved[b] = 0;
       timing_followed[b] = 0;
@@ -1158,8 +1185,10 @@ module tb_loops;
     modulation_limit = $test$plusargs("modulations");
     strong_before = $test$plusargs("strong_before");
     detector_errors = $test$plusargs("detector_errors");
+    gain_settle = $test$plusargs("gain_settle");
     for (int i = 0; i < NUM_CTX; i++) burst_of_ctx[i] = 0;
     read_bursts({outdir, "/bursts.txt"});
+    if (gain_settle) read_settle({outdir, "/settle.txt"});
     if (classes) begin
       read_class_rows({outdir, "/stages.txt"});
     end else if (stage_edges || timing_edges || carrier_terms) begin
@@ -1179,6 +1208,8 @@ module tb_loops;
       padded[b] = 0;
       signal_power[b] = 0.0;
       error_power[b] = 0.0;
+      symbol_energy[b] = 0.0;
+      energy_count[b] = 0;
       timing_checked[b] = 0;
       timing_resolved[b] = 0;
       timing_followed[b] = 0;
@@ -1244,7 +1275,7 @@ module tb_loops;
       automatic real mer = 10.0 * $log10(signal_power[b] / (error_power[b] + 1.0e-9));
       automatic real ser;
       automatic int cls = acq_fields[b][9];
-      automatic bit high = cls != 0;
+      automatic bit high = cls != 0 && cls != 9;
       for (int n = 0; n < burst_length[b] - PREAMBLE_LEN; n++) begin
         if (FIRST_DATA_SAMPLE + 2 * n < entries[b]) real_symbols++;
         else if (FIRST_DATA_SAMPLE + 2 * n > entries[b] || !marker[b]) owed_pads++;
@@ -1331,6 +1362,33 @@ module tb_loops;
           $error("modulation %0d: pooled MER %0.2f dB at Es/N0 20 dB, below %0.1f dB", m, pooled,
                  MER_MIN_OFFSET);
           errors++;
+        end
+      end
+    end
+    if (gain_settle) begin
+      for (int m = 0; m < 3; m++) begin
+        automatic real energy = 0.0;
+        automatic int count = 0;
+        automatic real energy_db;
+        for (int b = 0; b < num_bursts; b++) begin
+          if (acq_fields[b][9] == 9 && burst_mod[b] == m) begin
+            energy += symbol_energy[b];
+            count += energy_count[b];
+          end
+        end
+        if (count == 0) begin
+          $error("modulation %0d: no settled symbols at Es/N0 8 dB", m);
+          errors++;
+        end else begin
+          energy_db = 10.0 * $log10(energy / real'(count));
+          $display("modulation %0d at Es/N0 8 dB: settled symbol energy %0.3f dB, settle point %0.3f dB, %0d symbols",
+                   m, energy_db, settle_expected[m], count);
+          if (energy_db < settle_expected[m] - SETTLE_ENERGY_TOL ||
+              energy_db > settle_expected[m] + SETTLE_ENERGY_TOL) begin
+            $error("modulation %0d: settled symbol energy %0.3f dB, not within %0.1f dB of %0.3f dB",
+                   m, energy_db, SETTLE_ENERGY_TOL, settle_expected[m]);
+            errors++;
+          end
         end
       end
     end

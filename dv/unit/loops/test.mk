@@ -11,6 +11,7 @@ $(eval $(call sim_test,loops_timing_edges,tb_loops,dv/unit/loops/tb.f,+verilator
 $(eval $(call sim_test,loops_modulations,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +modulations +detector_errors,$(PYTHON) dv/unit/loops/gen.py --case modulations))
 $(eval $(call sim_test,loops_strong_before,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +strong_before,$(PYTHON) dv/unit/loops/gen.py --case strong_before))
 $(eval $(call sim_test,loops_classes,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +classes,$(PYTHON) dv/unit/loops/gen.py --case classes))
+$(eval $(call sim_test,loops_gain_settle,tb_loops,dv/unit/loops/tb.f,+verilator+error+limit+1000 +gain_settle +reset_rows +detector_errors,$(PYTHON) dv/unit/loops/gen.py --case gain_settle))
 
 # TIMING PATH MODEL
 # The floor case runs again with its timing trace, and the model must match the trace bit for
