@@ -711,8 +711,10 @@ The carrier detector is the modified Costas form for QPSK and
 ``Im(y a*)`` for 8PSK and 16QAM, ``a`` being the nearest point of the
 burst's modulation, each scaled so that its slope at lock is the same at
 unit mean energy. The gain detector is ``Re(y a*)`` against its value at
-unit gain for every modulation. Gardner and the quadricorrelator do not
-depend on the modulation. The forms and their scaling are given in Unit
+unit gain for every modulation. Its decisions follow the noise, so at low
+Es/N0 the gain loop settles with the signal below unit amplitude, by 6%
+for 16QAM at Es/N0 8 dB (Unit interfaces, Loops). Gardner and the
+quadricorrelator do not depend on the modulation. The forms and their scaling are given in Unit
 interfaces (Loops).
 
 Capacity

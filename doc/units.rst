@@ -443,10 +443,10 @@ Costas output ``sgn(u) v - sgn(v) u`` and the old magnitude-sum error
 ``sqrt(2) - abs(u) - abs(v)``, so QPSK keeps its scaling bit for bit, and
 the other two modulations get the same slope at lock, ``sqrt(2)`` per radian
 and per unit of gain, averaged over their points. The slicer compares the
-normalized symbol with constant thresholds, because the digital gain has
-already placed it at unit mean energy. It decides the magnitudes of the
-components of ``A = sqrt(2) a``, whose signs are those of ``u`` and ``v``
-(a zero component counts as positive):
+normalized symbol with constant thresholds, because the digital gain loop
+holds it near unit mean energy (Gain settle point). It decides the
+magnitudes of the components of ``A = sqrt(2) a``, whose signs are those of
+``u`` and ``v`` (a zero component counts as positive):
 
 .. list-table::
    :header-rows: 1
@@ -485,6 +485,16 @@ errors lie within two steps of 1/4,096 of the exact products' value, with no
 mean offset. The carrier error is doubled and held to plus and minus 32,767
 as before, and the gain error is held to plus and minus 131,071. Only the
 table above and the two sums would change for soft decisions.
+
+The gain loop is first order. On every data symbol the held gain error (in
+1/4,096), shifted left by two and then right by the ``LOOP_MISC`` gain shift (rounded
+down), is added to the context's gain mantissa. The mantissa has 14
+fraction bits, starts from the mantissa of acq's ``gain`` and is held
+between 8,192 and 65,535. The exponent stays at acq's for the whole burst,
+and the gain shift is the same in every stage. Since the shift rounds down,
+a shift of 20 or more still takes one step of 2^-14 off the mantissa for
+every negative gain error. A gain held this way can fall by up to 2% over a
+burst of 400 symbols and 25% over one of 4,096.
 
 An update takes ``LOOP_ISSUE_CYCLES`` (10) cycles from the issue, in which
 the context's state is read, to the cycle in which its new state is
@@ -752,6 +762,62 @@ left as it is. The loss is in the loop itself:
   and the lock would be 0.0080 (QPSK) and 0.0123 symbol (16QAM) later than
   the engine's. Two symbols late, it leaves 16QAM 0.0022 symbol later and
   1.7 dB better, and QPSK 0.0002 symbol earlier and 0.5 dB worse.
+
+Gain settle point
+^^^^^^^^^^^^^^^^^
+
+The gain loop settles where the mean gain error is zero. The decisions
+follow the noise, so at low Es/N0 that point lies below unit signal
+amplitude, most of all for 16QAM, whose outer points are taken for inner
+ones and the reverse. The symbols' total energy there is above unit by
+about the noise. We found the point by bisection over 400,000 random
+symbols with white noise and ideal carrier and timing
+(``dv/unit/loops/gain_settle.py``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Es/N0, dB
+     - Signal amplitude
+     - Symbol energy, dB
+   * - QPSK
+     - 8
+     - 0.998
+     - +0.62
+   * - 8PSK
+     - 8
+     - 0.983
+     - +0.49
+   * - 16QAM
+     - 8
+     - 0.944
+     - +0.14
+   * - QPSK
+     - 14
+     - 1.000
+     - +0.17
+   * - 8PSK
+     - 14
+     - 1.000
+     - +0.17
+   * - 16QAM
+     - 14
+     - 0.999
+     - +0.16
+
+The LLRs follow the symbol's scale, so at Es/N0 8 dB the mean 16QAM LLRs
+of a settled burst lie 6 to 7% under the ratio taken at unit signal
+amplitude (Interface specification, Modulations), and the 8PSK LLRs about
+2% under it.
+
+``make test-loops_gain_settle`` runs eight 400-symbol bursts of each
+modulation at Es/N0 8 dB with the reset ``LOOP_GAINS`` rows and
+``LOOP_MISC``, acquisition's amplitude within 0.5 dB. The mean energy of
+each modulation's symbols from data symbol 150 on, pooled over its bursts,
+must lie within 0.3 dB of the energy in the table. The bursts' own means
+scatter by about 0.35 dB at 16QAM, and the loops' phase and timing jitter
+lowers the settle point a little further.
 
 Demapper
 --------
