@@ -1964,6 +1964,18 @@ for every point with one outer component and a gain constant that takes
 the ones owed to the imaginary product off instead of adding them each
 failed the check.
 
+``make test-loops_gain_settle`` runs eight 400-symbol bursts of each
+modulation at Es/N0 8 dB with the reset ``LOOP_GAINS`` rows and
+``LOOP_MISC``, and holds the pooled energy of each modulation's symbols
+from data symbol 150 on to within 0.3 dB of the gain loop's settle point
+(Unit interfaces, Loops, Gain settle point), which the generator works out
+again by bisection over random symbols and noise. It measures 0.687, 0.464
+and -0.039 dB for QPSK, 8PSK and 16QAM against 0.623, 0.488 and 0.136 dB.
+One 16QAM and one 8PSK burst of the 24 lose carrier lock and miss the
+frequency report's tolerance, so the case fails as a known issue
+(``loops_gain_settle``). The case was not run against a copy with a faulty
+gain loop.
+
 ``make test-loops_floor`` runs eight noiseless 800-symbol bursts of one pipe
 over the full offset, with acquisition's results exact apart from the
 timing's rounding to 1/128 sample and no clock drift. Like the other cases
