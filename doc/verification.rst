@@ -1973,8 +1973,9 @@ again by bisection over random symbols and noise. It measures 0.687, 0.464
 and -0.039 dB for QPSK, 8PSK and 16QAM against 0.623, 0.488 and 0.136 dB.
 One 16QAM and one 8PSK burst of the 24 lose carrier lock and miss the
 frequency report's tolerance, so the case fails as a known issue
-(``loops_gain_settle``). The case was not run against a copy with a faulty
-gain loop.
+(``loops_gain_settle``). On a copy of the tree whose 16QAM gain target for
+two outer components was that of one (5,793), 16QAM settled at -1.514 dB
+and failed the settle check, beside the detector check.
 
 ``make test-loops_floor`` runs eight noiseless 800-symbol bursts of one pipe
 over the full offset, with acquisition's results exact apart from the
