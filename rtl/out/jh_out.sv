@@ -8,6 +8,7 @@ module jh_out
     input logic clk,
     input logic rst_n,
     input logic dp_rst_n,
+    input logic dp_hold,
 
     input logic    plan_all_arm_valid,
     input jh_arm_t plan_all_arm,
@@ -83,6 +84,7 @@ module jh_out
       .clk                    (clk),
       .rst_n                  (rst_n),
       .dp_rst_n               (dp_rst_n),
+      .dp_hold                (dp_hold),
       .reserve_writer_valid   (reserve_writer_valid),
       .reserve_writer_grant   (reserve_writer_grant),
       .sob_all_outcome_valid  (sob_all_outcome_valid),

@@ -6,6 +6,7 @@ module jh_out_writer
     input logic clk,
     input logic rst_n,
     input logic dp_rst_n,
+    input logic dp_hold,
 
     input logic       reserve_writer_valid,
     input out_grant_t reserve_writer_grant,
@@ -50,10 +51,11 @@ module jh_out_writer
   logic [NUM_PIPES-1:0] miss_now;
   logic [NUM_PIPES-1:0] detect_now;
 
+  // The outcome fields are read only under the gated valid.
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
-      miss_now[p]   = sob_all_outcome_valid[p] && !sob_all_outcome[p].detected;
-      detect_now[p] = sob_all_outcome_valid[p] && sob_all_outcome[p].detected;
+      miss_now[p]   = sob_all_outcome_valid[p] && !dp_hold && !sob_all_outcome[p].detected;
+      detect_now[p] = sob_all_outcome_valid[p] && !dp_hold && sob_all_outcome[p].detected;
     end
   end
 
@@ -69,6 +71,10 @@ module jh_out_writer
   end
 
   // WRITER STAGE 1: PAGE AND ADDRESS
+  // The word's valid comes from a flop on the datapath reset and is gated by the hold bit, so
+  // the pool pop, the context table and the completion all drop the word in the cycle the
+  // datapath reset is requested. Its fields come from flops without a reset.
+  logic w1_valid;
   logic [CTX_W-1:0] w1_ctx;
   logic w1_active;
   logic w1_writes;
@@ -81,15 +87,16 @@ module jh_out_writer
   logic [PAGE_W-1:0] w1_head_next;
   logic [LLR_COUNT_W-1:0] w1_count_next;
 
+  assign w1_valid = lanes_writer_valid && !dp_hold;
   assign w1_ctx = lanes_writer_beat.ctx;
   assign w1_active = ctx_active_q[w1_ctx];
-  assign w1_writes = lanes_writer_valid && w1_active && !ctx_dropped_q[w1_ctx]
+  assign w1_writes = w1_valid && w1_active && !ctx_dropped_q[w1_ctx]
       && (lanes_writer_beat.count != '0);
   assign w1_need_page = ctx_word_q[w1_ctx] == '0;
   assign w1_page = w1_need_page ? store_writer_pool_page : ctx_cur_q[w1_ctx];
 
   assign w1_stall = w1_writes && w1_need_page && !store_writer_pool_valid;
-  assign writer_lanes_advance = lanes_writer_valid && !w1_stall;
+  assign writer_lanes_advance = w1_valid && !w1_stall;
   assign w1_done = writer_lanes_advance && w1_active && lanes_writer_beat.last;
   assign pool_pop = w1_writes && w1_need_page && !w1_stall;
 
@@ -100,7 +107,7 @@ module jh_out_writer
       + (w1_writes ? LLR_COUNT_W'(lanes_writer_beat.count) : '0);
 
   always_comb begin
-    writer_store_write.valid     = lanes_writer_valid;
+    writer_store_write.valid     = w1_valid;
     writer_store_write.write     = w1_writes && !w1_stall;
     writer_store_write.take      = pool_pop;
     writer_store_write.link      = pool_pop && ctx_used_q[w1_ctx] != '0;
