@@ -3,12 +3,12 @@ module jh_front
   import jh_pkg::*;
 (
     input logic clk,
-    // The bound checker samples both resets, and the gain word takes the datapath reset as its
-    // enable.
+    // The bound checker samples both resets.
     /* verilator lint_off SYNCASYNCNET */
     input logic sys_rst_n,
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
+    input logic dp_hold,
 
     input jh_adc_pair_t               adc_front_pair,
     input logic          [TICK_W-1:0] plan_front_tick,
@@ -217,6 +217,7 @@ module jh_front
       .clk                (clk),
       .sys_rst_n          (sys_rst_n),
       .rst_n              (rst_n),
+      .dp_hold            (dp_hold),
       .host_front_cfg     (host_front_cfg),
       .select_front_active(select_front_active),
       .dc_valid           (dc_valid_q),

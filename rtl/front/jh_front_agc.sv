@@ -9,6 +9,7 @@ module jh_front_agc
     input logic clk,
     input logic sys_rst_n,
     input logic rst_n,
+    input logic dp_hold,
 
     // The DC and compensation fields of the configuration are used elsewhere in the front.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -282,11 +283,12 @@ module jh_front_agc
   assign gain_event  = attack || decay || (gain_steady != gain_q);
 
   // The amplifier goes on applying the word through a datapath reset, so only the system reset
-  // clears it, and it holds while the datapath is in reset.
+  // clears it. It holds from the cycle the datapath reset is requested, because gain_next is
+  // formed from flops on the datapath reset.
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       gain_q <= GAIN_W'(GAIN_UNITY);
-    end else if (rst_n) begin
+    end else if (!dp_hold) begin
       gain_q <= gain_next;
     end
   end
@@ -314,9 +316,10 @@ module jh_front_agc
     end
   end
 
+  // The host reads these on the system reset, so they show their reset values under the hold.
   assign front_host_status.gain = gain_q;
-  assign front_host_status.window_power = power_q;
-  assign front_host_status.clip_count = clip_total_q;
-  assign front_host_status.attack_count = attack_total_q;
+  assign front_host_status.window_power = dp_hold ? POWER_NONE : power_q;
+  assign front_host_status.clip_count = dp_hold ? '0 : clip_total_q;
+  assign front_host_status.attack_count = dp_hold ? '0 : attack_total_q;
 
 endmodule

@@ -7,6 +7,7 @@ module jh_front_checker
     input logic                 clk,
     input logic                 sys_rst_n,
     input logic                 rst_n,
+    input logic                 dp_hold,
     input logic                 select_front_active,
     input logic                 agc_enable,
     input logic [   GAIN_W-1:0] gain_min,
@@ -37,14 +38,14 @@ module jh_front_checker
   assert property (@(posedge clk) !sys_rst_n |=> front_amp_gain == GAIN_RESET);
 
   a_gain_held :
-  assert property (@(posedge clk) disable iff (!sys_rst_n) !rst_n |=> $stable(front_amp_gain));
+  assert property (@(posedge clk) disable iff (!sys_rst_n) dp_hold |=> $stable(front_amp_gain));
 
   // GAIN WORD
-  // Rules that look back a cycle skip the first cycle after the datapath reset, because the word
+  // Rules that look back a cycle skip the cycle after one under the hold bit, because the word
   // then still holds its value from before the reset, whatever the settings are now.
   property p_gain_limits;
-    @(posedge clk) disable iff (!rst_n) $past(
-        rst_n
+    @(posedge clk) disable iff (!rst_n) !$past(
+        dp_hold
     ) && $past(
         agc_enable
     ) && $past(
@@ -59,8 +60,8 @@ module jh_front_checker
   assert property (p_gain_limits);
 
   property p_hold;
-    @(posedge clk) disable iff (!rst_n) $past(
-        rst_n
+    @(posedge clk) disable iff (!rst_n) !$past(
+        dp_hold
     ) && $past(
         agc_enable
     ) && $past(
@@ -75,8 +76,8 @@ module jh_front_checker
   assert property (p_hold);
 
   property p_attack_step;
-    @(posedge clk) disable iff (!rst_n) $past(
-        rst_n
+    @(posedge clk) disable iff (!rst_n) !$past(
+        dp_hold
     ) && $past(
         agc_enable
     ) && $past(
@@ -93,8 +94,8 @@ module jh_front_checker
   assert property (p_attack_step);
 
   property p_manual;
-    @(posedge clk) disable iff (!rst_n) $past(
-        rst_n
+    @(posedge clk) disable iff (!rst_n) !$past(
+        dp_hold
     ) && !$past(
         agc_enable
     ) |-> front_amp_gain == $past(
@@ -137,6 +138,7 @@ bind jh_front jh_front_checker #(
     .clk                (clk),
     .sys_rst_n          (sys_rst_n),
     .rst_n              (rst_n),
+    .dp_hold            (dp_hold),
     .select_front_active(select_front_active),
     .agc_enable         (host_front_cfg.agc_enable),
     .gain_min           (host_front_cfg.gain_min),
