@@ -4,7 +4,7 @@ module jh_tbg
 (
     input logic clk,
     input logic rst_n,
-    input logic dp_rst_n,
+    input logic dp_hold,
 
     input  logic           host_tbg_start,
     input  logic           host_tbg_clear,
@@ -37,6 +37,8 @@ module jh_tbg
   logic late;
   logic late_q;
   logic [BINS_PER_CYCLE-1:0] hit;
+  logic chan_valid;
+  logic [NUM_LANES-1:0] demap_valid;
 
   logic symbols_valid;
   logic symbols_preamble;
@@ -48,8 +50,14 @@ module jh_tbg
   jh_bin_cplx_t shaper_data;
   logic shaper_pop;
 
+  // DATAPATH INPUTS
+  // The bin frame and the soft bits come from flops on the datapath reset, so their valids are
+  // gated by the hold bit before any capture here. Their other fields are read only under them.
+  assign chan_valid = chan_tbg_valid && !dp_hold;
+  assign demap_valid = dp_hold ? '0 : demap_all_valid;
+
   // A burst stops on ABORT, under the datapath reset, or when its next frame has passed.
-  assign stop = running_q && (host_tbg_abort || !dp_rst_n || late_q);
+  assign stop = running_q && (host_tbg_abort || dp_hold || late_q);
 
   // A passed frame is acted on one cycle later, which cannot add a sample because the burst's
   // bin comes round only once in eight cycles.
@@ -143,14 +151,14 @@ module jh_tbg
     end
   end
 
-  assign late = chan_tbg_valid && shaper_valid && bin_present && (frames_ahead != '0)
+  assign late = chan_valid && shaper_valid && bin_present && (frames_ahead != '0)
       && !frames_ahead[BIN_FRAME_W-1];
 
   always_comb begin
     tbg_select_valid = chan_tbg_valid;
     tbg_select_bins  = chan_tbg_bins;
     for (int lane = 0; lane < BINS_PER_CYCLE; lane++) begin
-      hit[lane] = running_q && dp_rst_n && !host_tbg_abort && chan_tbg_valid && shaper_valid
+      hit[lane] = running_q && !host_tbg_abort && chan_valid && shaper_valid
           && (chan_tbg_bins[lane].bin == host_tbg_burst.bin) && (frames_ahead == '0);
       if (hit[lane]) begin
         tbg_select_bins[lane].data.re = add_saturate(chan_tbg_bins[lane].data.re, shaper_data.re);
@@ -173,9 +181,9 @@ module jh_tbg
       .plan_all_arm          (plan_all_arm),
       .plan_all_release_valid(plan_all_release_valid),
       .plan_all_release_ctx  (plan_all_release_ctx),
-      .demap_all_valid       (demap_all_valid),
+      .demap_all_valid       (demap_valid),
       .demap_all_llr         (demap_all_llr),
-      .chan_ber_valid        (chan_tbg_valid),
+      .chan_ber_valid        (chan_valid),
       .chan_ber_frame        (chan_tbg_bins[0].frame),
       .ber_tbg_checking      (tbg_host_status.checking),
       .ber_tbg_checked       (tbg_host_status.checked),

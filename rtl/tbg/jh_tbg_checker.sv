@@ -7,7 +7,7 @@ module jh_tbg_checker
 (
     input logic                               clk,
     input logic                               rst_n,
-    input logic                               dp_rst_n,
+    input logic                               dp_hold,
     input logic          [BINS_PER_CYCLE-1:0] hit,
     input logic                               late_q,
     input logic                               running_q,
@@ -24,12 +24,12 @@ module jh_tbg_checker
 
   // NOTHING ADDED UNDER THE DATAPATH RESET
   a_quiet_in_dp_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !dp_rst_n |-> hit == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) dp_hold |-> hit == '0);
 
   // The shaper runs ahead of the channelizer, so once a burst is being added its next sample
   // is ready before its bin comes round again.
   a_never_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) running_q && added_q && dp_rst_n |-> !late_q);
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && added_q && !dp_hold |-> !late_q);
 
   // The host refuses modulation code 3, so no burst runs with it.
   a_known_modulation :
