@@ -54,7 +54,7 @@ module jh_top
   // RESETS
   logic sys_rst_n;
   logic dp_rst_n;
-  logic dp_rst_in_n;
+  logic dp_hold;  // system side ignores the datapath
   logic host_all_dp_reset;
 
   jh_rst_sync u_sys_rst_sync (
@@ -63,13 +63,17 @@ module jh_top
       .rst_out_n(sys_rst_n)
   );
 
-  assign dp_rst_in_n = rst_n && !host_all_dp_reset;
-
-  jh_rst_sync u_dp_rst_sync (
-      .clk      (clk),
-      .rst_in_n (dp_rst_in_n),
-      .rst_out_n(dp_rst_n)
+  // DATAPATH_RESET clears the synchronizer on a clock edge, so both edges of dp_rst_n leave a
+  // register. The hold bit is high from the cycle after the CTRL write until dp_rst_n is
+  // released, and every system-side capture of a datapath signal is gated by it.
+  jh_rst_sync_request u_dp_rst_sync (
+      .clk        (clk),
+      .rst_in_n   (rst_n),
+      .rst_request(host_all_dp_reset),
+      .rst_out_n  (dp_rst_n)
   );
+
+  assign dp_hold = host_all_dp_reset || !dp_rst_n;
 
   // INTER-UNIT WIRES
   logic [TICK_W-1:0] plan_all_tick;
@@ -227,7 +231,7 @@ module jh_top
       .host_plan_win_req    (host_plan_win_req),
       .plan_host_win_valid  (plan_host_win_valid),
       .plan_host_win_rsp    (plan_host_win_rsp),
-      .front_host_status    (front_host_status),
+      .front_host_status    (front_host_status),      // gated in the front, the rest system side
       .plan_host_status     (plan_host_status),
       .report_host_status   (report_host_status),
       .out_host_status      (out_host_status)
@@ -288,7 +292,7 @@ module jh_top
   ) u_plan (
       .clk                    (clk),
       .rst_n                  (sys_rst_n),
-      .dp_rst_n               (dp_rst_n),
+      .dp_hold                (dp_hold),
       .frame_plan_strobe      (frame_strobe),
       .host_plan_cfg          (plan_cfg_copy),
       .host_plan_search       (sob_cfg_copy.search_steps),
@@ -312,6 +316,7 @@ module jh_top
       .clk                (clk),
       .sys_rst_n          (sys_rst_n),
       .rst_n              (dp_rst_n),
+      .dp_hold            (dp_hold),
       .adc_front_pair     (adc_pair),
       .plan_front_tick    (plan_all_tick),
       .select_front_active(select_front_active),
@@ -334,7 +339,7 @@ module jh_top
   jh_tbg u_tbg (
       .clk                   (clk),
       .rst_n                 (sys_rst_n),
-      .dp_rst_n              (dp_rst_n),
+      .dp_hold               (dp_hold),
       .host_tbg_start        (host_tbg_start),
       .host_tbg_clear        (host_tbg_clear),
       .host_tbg_abort        (host_tbg_abort),
@@ -467,6 +472,7 @@ module jh_top
       .clk                  (clk),
       .rst_n                (sys_rst_n),
       .dp_rst_n             (dp_rst_n),
+      .dp_hold              (dp_hold),
       .plan_all_arm_valid   (plan_all_arm_valid),
       .plan_all_arm         (plan_all_arm),
       .sob_all_outcome_valid(sob_all_outcome_valid),
@@ -484,6 +490,19 @@ module jh_top
       .m_axis_llr_tuser     (m_axis_llr_tuser)
   );
 
+  // The report unit runs on the system reset. Its valids from the signal path are gated by the
+  // hold bit and the fields beside them are read only under those valids. The reservation answer
+  // is formed on the system reset and needs no gating.
+  logic [NUM_PIPES-1:0] report_outcome_valid;
+  logic report_acq_valid;
+  logic [NUM_PIPES-1:0] report_loops_valid;
+  logic [NUM_LANES-1:0] report_demap_valid;
+
+  assign report_outcome_valid = dp_hold ? '0 : sob_all_outcome_valid;
+  assign report_acq_valid     = acq_all_valid && !dp_hold;
+  assign report_loops_valid   = dp_hold ? '0 : loops_report_valid;
+  assign report_demap_valid   = dp_hold ? '0 : demap_report_valid;
+
   jh_report #(
       .NUM_CONTEXTS(CONTEXTS)
   ) u_report (
@@ -493,13 +512,13 @@ module jh_top
       .plan_report_sched_valid(plan_report_sched_valid),
       .plan_report_sched      (plan_report_sched),
       .plan_all_tick          (plan_all_tick),
-      .sob_all_outcome_valid  (sob_all_outcome_valid),
+      .sob_all_outcome_valid  (report_outcome_valid),
       .sob_all_outcome        (sob_all_outcome),
-      .acq_all_valid          (acq_all_valid),
+      .acq_all_valid          (report_acq_valid),
       .acq_all_result         (acq_all_result),
-      .loops_report_valid     (loops_report_valid),
+      .loops_report_valid     (report_loops_valid),
       .loops_report_end       (loops_report_end),
-      .demap_report_valid     (demap_report_valid),
+      .demap_report_valid     (report_demap_valid),
       .demap_report_end       (demap_report_end),
       .out_report_valid       (out_report_valid),
       .out_report_reserve     (out_report_reserve),

@@ -4,6 +4,7 @@ module jh_drain_checker
 (
     input logic clk,
     input logic dp_rst_n,
+    input logic dp_hold,
 
     input logic [TICK_W-1:0] plan_all_tick,
     input logic plan_all_arm_valid,
@@ -172,7 +173,8 @@ module jh_drain_checker
     longint now;
     longint late_768;
     int ctx;
-    if (!dp_rst_n) begin
+    // The cycle under the hold bit before the clear counts as reset, as it does in the writer.
+    if (!dp_rst_n || dp_hold) begin
       armed <= '0;
       detected <= '0;
     end else begin
