@@ -8,9 +8,10 @@ module tb_out;
   // CLOCK AND RESETS
   logic clk = 1'b0;
   logic rst_in_n = 1'b1;
-  logic dp_in_n = 1'b1;
+  logic dp_request = 1'b0;  // the CTRL bit, a register
   logic rst_n;
   logic dp_rst_n;
+  logic dp_hold;
   always #5 clk = ~clk;
 
   jh_rst_sync u_sys_sync (
@@ -19,11 +20,14 @@ module tb_out;
       .rst_out_n(rst_n)
   );
 
-  jh_rst_sync u_dp_sync (
-      .clk      (clk),
-      .rst_in_n (rst_in_n && dp_in_n),
-      .rst_out_n(dp_rst_n)
+  jh_rst_sync_request u_dp_sync (
+      .clk        (clk),
+      .rst_in_n   (rst_in_n),
+      .rst_request(dp_request),
+      .rst_out_n  (dp_rst_n)
   );
+
+  assign dp_hold = dp_request || !dp_rst_n;
 
   // DUT
   logic arm_valid = 0;
@@ -45,6 +49,7 @@ module tb_out;
       .clk                  (clk),
       .rst_n                (rst_n),
       .dp_rst_n             (dp_rst_n),
+      .dp_hold              (dp_hold),
       .plan_all_arm_valid   (arm_valid),
       .plan_all_arm         (arm),
       .sob_all_outcome_valid(outcome_valid),
@@ -89,6 +94,7 @@ module tb_out;
     bit resp_dropped;
     bit aborted_detected;
     bit received;
+    bit dropped_seen;
     int packet_end_cycle = -1;
     int llr[$];
   endclass
@@ -147,7 +153,7 @@ module tb_out;
       arm = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
       llr_group = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
 
-      if (rst_n && dp_rst_n && (!dp_reset_active || force_arm)) begin
+      if (rst_n && !dp_hold && (!dp_reset_active || force_arm)) begin
         // arm a burst on a free context
         if (!stop_arming && next_id < total_bursts && (force_arm || $urandom_range(
                 99
@@ -340,6 +346,7 @@ module tb_out;
           packets++;
           if (b.received) fail($sformatf("second packet for burst %0d", b.id));
           b.received = 1;
+          b.dropped_seen = d.dropped;
           if (!b.detect) fail($sformatf("packet for missed burst %0d", b.id));
           if (int'(d.ctx) != b.ctx || d.bin != b.entry.bin || d.rate != b.entry.rate
               || d.modulation != b.entry.modulation || d.length != b.entry.length
@@ -414,10 +421,13 @@ module tb_out;
   end
 
   // DATAPATH RESET
+  // The request changes just after a rising edge, like the register it stands for, so the
+  // stimulus sees the hold bit in the same cycle as the writer does.
   task automatic datapath_reset();
     dp_reset_active = 1;
+    @(posedge clk);
+    dp_request <= 1'b1;
     @(negedge clk);
-    dp_in_n = 0;
     dp_reset_cycle = cycle;
     foreach (ctx_owner[c]) begin
       automatic burst_c b = ctx_owner[c];
@@ -430,7 +440,9 @@ module tb_out;
     end
     // arm and reservation answers in flight still complete
     repeat (20) @(negedge clk);
-    dp_in_n = 1;
+    @(posedge clk);
+    dp_request <= 1'b0;
+    @(negedge clk);
     while (!dp_rst_n) @(negedge clk);
     force_arm = 1;
     repeat (100) @(negedge clk);
@@ -672,13 +684,136 @@ module tb_out;
     manual = 0;
   endtask
 
+  // PAGE OWNERSHIP
+  // Every page the writer takes must be free, and every page the reader frees must be held.
+  bit page_held[NUM_PAGES];
+  int pages_taken = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && cycle > 0) begin
+      if (dut.page_free) begin
+        if (!page_held[dut.page_free_num])
+          fail($sformatf("page %0d freed while not held", dut.page_free_num));
+        page_held[dut.page_free_num] = 0;
+      end
+      if (dut.writer_store_write.take) begin
+        if (page_held[dut.store_writer_pool_page])
+          fail($sformatf("page %0d given twice", dut.store_writer_pool_page));
+        page_held[dut.store_writer_pool_page] = 1;
+        pages_taken++;
+      end
+    end
+  end
+
+  function automatic int pages_still_held();
+    int held = 0;
+    foreach (page_held[p]) held += page_held[p];
+    return held;
+  endfunction
+
+  // DIRECTED HOLD
+  // The datapath reset is requested in the cycle the writer is offered a burst's last word,
+  // which also opens the burst's second page, while three longer bursts are written on the
+  // other lanes. The lanes still offer words in that cycle, as they would under a clear that
+  // arrives late, and the writer must ignore them: all four bursts leave as dropped
+  // descriptors and every page comes back.
+  task automatic directed_hold();
+    burst_c cut[NUM_LANES];
+    int lengths[NUM_LANES] = '{577, 1344, 1344, 2000};
+    int bits[NUM_LANES] = '{2, 4, 4, 3};
+    int sent[NUM_LANES];
+    bit held_now = 0;
+    int others_writing = 0;
+    manual = 1;
+    step();
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      cut[lane] = new_burst(lane * 16 + 5, lengths[lane], 1, bits[lane]);
+      cut[lane].arm_cycle = cycle;
+      drive_arm(cut[lane]);
+      for (int i = 0; i < bits[lane] * cut[lane].nsym; i++)
+        cut[lane].llr.push_back($urandom_range(62) - 31);
+      sent[lane] = 0;
+      step();
+    end
+    arm_valid = 0;
+    repeat (4) step();
+    foreach (cut[lane]) if (cut[lane].resp_dropped) fail("directed hold: reservation failed");
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      outcome_valid[cut[lane].ctx>>3] = 1;
+      outcome[cut[lane].ctx>>3].ctx = CTX_W'(cut[lane].ctx);
+      outcome[cut[lane].ctx>>3].detected = 1;
+      cut[lane].state = B_FEEDING;
+    end
+    step();
+    outcome_valid = '0;
+
+    // feed every lane until the first burst's last word reaches the writer
+    for (int k = 0; k < 5000 && !held_now; k++) begin
+      if (dut.lanes_writer_valid && dut.lanes_writer_beat.last
+          && int'(dut.lanes_writer_beat.ctx) == cut[0].ctx) begin
+        dp_request = 1'b1;
+        held_now = 1;
+        dp_reset_cycle = cycle;
+        if (!dut.u_writer.w1_need_page) fail("directed hold: the last word opens no page");
+      end
+      if (dut.lanes_writer_valid && int'(dut.lanes_writer_beat.ctx) != cut[0].ctx)
+        others_writing++;
+      llr_valid = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        burst_c b = cut[lane];
+        if (sent[lane] < b.nsym) begin
+          llr_valid[lane] = 1;
+          llr_group[lane] = '0;
+          llr_group[lane].ctx = CTX_W'(b.ctx);
+          llr_group[lane].first = sent[lane] == 0;
+          llr_group[lane].last = sent[lane] == b.nsym - 1;
+          llr_group[lane].count = 3'(b.bits);
+          for (int i = 0; i < b.bits; i++)
+            llr_group[lane].llr[i] = LLR_W'(b.llr[b.bits*sent[lane]+i]);
+          sent[lane]++;
+        end
+      end
+      step();
+    end
+    llr_valid = '0;
+    if (!held_now) fail("directed hold: the last word never reached the writer");
+    if (others_writing < 100) fail("directed hold: the other lanes were not writing");
+    foreach (cut[lane]) begin
+      if (sent[lane] >= cut[lane].nsym && lane != 0) fail("directed hold: a long burst ended");
+      cut[lane].state = B_ABORTED;
+      cut[lane].aborted_detected = 1;
+      cut[lane].last_cycle = -1;
+    end
+
+    // release, then wait for the four descriptors
+    repeat (20) step();
+    dp_request = 1'b0;
+    while (!dp_rst_n) step();
+    for (int k = 0; k < 5000; k++) begin
+      bit all_in = 1;
+      foreach (cut[lane]) if (cut[lane].packet_end_cycle < 0) all_in = 0;
+      if (all_in) break;
+      step();
+    end
+    repeat (50) step();
+    foreach (cut[lane]) begin
+      if (!cut[lane].received) fail($sformatf("directed hold: burst on lane %0d never left", lane));
+      else if (!cut[lane].dropped_seen)
+        fail($sformatf("directed hold: burst on lane %0d left whole", lane));
+    end
+    if (status.free_pages != 16'(NUM_PAGES))
+      fail($sformatf("directed hold: %0d pages free, expected %0d", status.free_pages, NUM_PAGES));
+    if (pages_still_held() != 0)
+      fail($sformatf("directed hold: %0d pages still held after the drain", pages_still_held()));
+    manual = 0;
+  endtask
+
   // SEQUENCE
   initial begin
     int phase_bursts;
     foreach (ctx_free_at[c]) ctx_free_at[c] = 0;
     // A falling edge at the start sets every reset flop before the first clock.
     #1 rst_in_n = 0;
-    dp_in_n = 0;
     if ($test$plusargs("small")) begin
       total_bursts = 1200;
       arm_percent  = 20;
@@ -687,7 +822,6 @@ module tb_out;
     repeat (3) @(negedge clk);
     if (tvalid) fail("stream valid in reset");
     rst_in_n = 1;
-    dp_in_n  = 1;
     while (!rst_n) @(negedge clk);
     if (status.free_pages != 16'(NUM_PAGES)) fail("free pages after reset");
 
@@ -710,6 +844,8 @@ module tb_out;
     end
     if (planned.size() != 12 || planned_bits.size() != 0) fail("planned bursts not all armed");
     directed_reservation();
+    directed_hold();
+    if (pages_still_held() != 0) fail("pages still held after the directed phases");
     if ($test$plusargs("small")) begin
       directed_drop();
       directed_release();
