@@ -30,7 +30,12 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 # RESET
 # rst_n is asserted asynchronously and reaches only the clear pins of the two
 # reset synchronizers, which release it two clock edges later. Its own path
-# is cut, so only the synchronized resets are timed.
+# is cut, so only the synchronized resets are timed. DATAPATH_RESET clears
+# the datapath synchronizer on a clock edge as a synchronous request, so both
+# edges of the datapath reset leave a register and need no exception. Clear
+# arcs are not timed, so every system-side capture of a datapath signal is
+# qualified by the registered hold bit (dp_hold) instead of relying on when
+# the clear arrives.
 set_input_delay -max $input_delay_max -clock clk $reset_port
 set_input_delay -min $input_delay_min -clock clk $reset_port
 set_false_path -from $reset_port

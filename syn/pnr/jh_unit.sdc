@@ -22,6 +22,11 @@ set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
 
 # The resets of a unit leave the top's reset synchronizers on a clock edge,
 # so they are timed as data, and their recovery and removal checks count.
+# Both edges of the datapath reset leave a register: DATAPATH_RESET enters
+# its synchronizer as a synchronous request rather than as the clear. Clear
+# arcs stay untimed, so every capture on the system reset of a signal from
+# the datapath side is qualified by dp_hold, which is formed from registers
+# and is high from the cycle before the datapath reset falls until it rises.
 set_input_delay -max $input_delay_max -clock clk $data_inputs
 set_input_delay -min $input_delay_min -clock clk $data_inputs
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
