@@ -24,8 +24,9 @@ SCHEDULE = {
     "burst_down": 9300,
     "decay_check": 11900,
     "level_up": 11950,  # 15 dB up, so the word held through the reset is off unity
-    "reset_on": 12300,  # datapath reset alone
-    "limit_write": 12302,  # gain_max below the held word, written during the reset
+    "hold_on": 12299,  # hold bit, a cycle ahead of the datapath reset alone
+    "reset_on": 12300,
+    "limit_write": 12299,  # gain_max below the held word, written as the hold bit rises
     "reset_off": 12310,
     "system_reset_on": 13600,  # system and datapath reset together
     "system_reset_off": 13610,

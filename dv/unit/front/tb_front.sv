@@ -19,6 +19,7 @@ module tb_front;
   logic clk = 1'b0;
   logic sys_rst_n;
   logic rst_n;
+  logic dp_hold;
   jh_adc_pair_t adc_front_pair;
   logic [TICK_W-1:0] plan_front_tick;
   logic select_front_active;
@@ -34,6 +35,7 @@ module tb_front;
       .clk                (clk),
       .sys_rst_n          (sys_rst_n),
       .rst_n              (rst_n),
+      .dp_hold            (dp_hold),
       .adc_front_pair     (adc_front_pair),
       .plan_front_tick    (plan_front_tick),
       .select_front_active(select_front_active),
@@ -126,6 +128,7 @@ module tb_front;
   initial begin
     sys_rst_n = 1'b0;
     rst_n = 1'b0;
+    dp_hold = 1'b1;
     select_front_active = 1'b0;
     adc_front_pair = '0;
     plan_front_tick = '0;
@@ -161,6 +164,7 @@ module tb_front;
       system_reset = in_window(cycle, "system_reset_on", "system_reset_off");
       sys_rst_n <= !(cycle < 4 || system_reset);
       rst_n <= !(cycle < 4 || system_reset || in_window(cycle, "reset_on", "reset_off"));
+      dp_hold <= cycle < 4 || system_reset || in_window(cycle, "hold_on", "reset_off");
       if (cycle == schedule["limit_write"]) cfg.gain_max <= 10'd400;
       if (cycle == schedule["manual_step"]) cfg.gain_manual <= 10'd608;
       if (cycle == schedule["manual_step"] + 700) cfg.gain_manual <= 10'd560;
@@ -347,16 +351,17 @@ module tb_front;
   int   decays = 0;
 
   // Signals driven at a falling edge are read here before they change, so they hold the values
-  // the front saw at the rising edge that made the gain word of this cycle.
-  logic rst_prev = 1'b0;
-  int   running_gain = -1;  // word in the last cycle out of the datapath reset
+  // the front saw at the rising edge that made the gain word of this cycle. The word must hold
+  // from the first edge under the hold bit, a cycle before the datapath reset itself.
+  logic hold_prev = 1'b1;
+  int   running_gain = -1;  // word in the last cycle out of the hold
   int   held_gain = -1;  // word before the datapath reset alone
   int   system_reset_from = -1;  // word before the system reset
   int   hold_checks = 0;
   int   unity_checks = 0;
 
   always @(negedge clk) begin
-    if (cycle > 0 && cycle < cycles && rst_n && rst_prev) begin
+    if (cycle > 0 && cycle < cycles && !dp_hold && !hold_prev) begin
       int previous;
       int now;
       previous = int'(port_gain[cycle-1]);
@@ -406,7 +411,7 @@ module tb_front;
       if (front_amp_gain != 10'(GAIN_UNITY)) begin
         fail($sformatf("cycle %0d: gain %0d in the system reset", cycle, front_amp_gain));
       end
-    end else if (!rst_n && running_gain >= 0) begin
+    end else if (dp_hold && running_gain >= 0) begin
       hold_checks++;
       if (held_gain < 0) held_gain = running_gain;
       if (int'(front_amp_gain) != running_gain) begin
@@ -419,8 +424,8 @@ module tb_front;
       end
     end
     if (cycle == schedule["system_reset_on"]) system_reset_from = int'(front_amp_gain);
-    if (rst_n) running_gain = int'(front_amp_gain);
-    rst_prev <= rst_n;
+    if (!dp_hold) running_gain = int'(front_amp_gain);
+    hold_prev <= dp_hold;
   end
 
   // CLIP COUNT
@@ -432,7 +437,7 @@ module tb_front;
 
   always @(posedge clk) begin
     automatic int count = int'(front_host_status.clip_count);
-    if (!rst_n) begin
+    if (dp_hold) begin
       if (cycle > 4 && count != 0) fail($sformatf("cycle %0d: clip count %0d in reset", cycle, count));
       clip_rails = 0;
     end else begin

@@ -28,6 +28,7 @@ module tb_front_limits;
       .clk                (clk),
       .sys_rst_n          (sys_rst_n),
       .rst_n              (rst_n),
+      .dp_hold            (!rst_n),
       .adc_front_pair     (adc_front_pair),
       .plan_front_tick    (plan_front_tick),
       .select_front_active(select_front_active),
