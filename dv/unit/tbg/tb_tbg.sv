@@ -15,7 +15,7 @@ module tb_tbg;
   logic clk = 1'b0;
   logic rst_in_n = 1'b1;
   logic rst_n;
-  logic dp_rst_n = 1'b1;
+  logic dp_hold = 1'b0;
   always #5 clk = ~clk;
 
   jh_rst_sync u_rst_sync (
@@ -42,7 +42,7 @@ module tb_tbg;
   jh_tbg dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .dp_rst_n              (dp_rst_n),
+      .dp_hold               (dp_hold),
       .host_tbg_start        (start),
       .host_tbg_clear        (clear),
       .host_tbg_abort        (abort),
@@ -452,9 +452,9 @@ module tb_tbg;
             @(negedge clk);
             abort = 0;
           end else begin
-            dp_rst_n = 0;
+            dp_hold = 1;
             repeat (20) @(negedge clk);
-            dp_rst_n = 1;
+            dp_hold = 0;
           end
           repeat (200) @(negedge clk);
           if (!status.stopped || status.sending || status.sent) fail("burst not stopped");
