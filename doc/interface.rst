@@ -18,7 +18,10 @@ block arms nothing until a bank has been committed and a frame strobe has
 come.
 
 The host can hold the signal path in reset with the ``DATAPATH_RESET`` bit of
-``CTRL``. It covers the front, channelizer, select, start-of-burst search,
+``CTRL``. Setting the bit takes effect in the cycle after the ``CTRL`` write
+is performed, in which the units that keep running already ignore the signal
+path, and the signal path is cleared on the clock edge that ends that cycle.
+It covers the front, channelizer, select, start-of-burst search,
 hold buffers, acquisition, loops, demapper and the writer side of the
 soft-bit buffer. The register file, the plan banks, the timebase, the plan
 walk, the report unit and the reader side of the soft-bit buffer keep
