@@ -35,6 +35,29 @@ at the top's port in the same cycle. It advances by two every cycle.
 The plan shows host time on ``plan_host_status.time_now``: ``plan_all_tick``
 plus the time offset of its configuration copy, both of the same cycle.
 
+Resets
+------
+
+Each unit takes the system reset, the datapath reset (``dp_rst_n``) or
+both, and both leave synchronizers in the top on a clock edge. The
+``DATAPATH_RESET`` bit enters the datapath synchronizer as a synchronous
+request, so ``dp_rst_n`` falls on the edge one cycle after the bit is set
+and rises two edges after it clears. The top also forms ``dp_hold``, the
+bit or the inverse of ``dp_rst_n``, which is high from the cycle after the
+``CTRL`` write until ``dp_rst_n`` rises.
+
+Clear arcs are not timed, so we never let a flop on the system reset
+depend on when a datapath flop is cleared. Every valid that such a flop
+captures from the datapath side is gated with ``dp_hold``, and the fields
+beside it are read only under the gated valid. The units concerned are:
+
+* the plan's arm stage and walk, which take ``dp_hold`` as data;
+* the generator's stop, adder and bit-error checker;
+* the soft-bit writer's word from the lanes and its search outcomes;
+* the front's gain word and its status fields for the host;
+* the report unit, whose outcome and measurement valids are gated in the
+  top.
+
 Front to channelizer
 --------------------
 
