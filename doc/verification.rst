@@ -1895,7 +1895,15 @@ tests cover:
   packer: 8PSK symbols straddling words, a last 8PSK group spilling into a
   second word, and every partial last beat of 16QAM and QPSK;
 * reservations of each modulation on both sides of a page edge and at
-  4,096 symbols (8, 12 and 16 pages), each armed alone and returned.
+  4,096 symbols (8, 12 and 16 pages), each armed alone and returned;
+* a datapath reset requested in the cycle the writer is offered a burst's
+  last word, which opens the burst's second page, while three other bursts
+  are written on the other lanes. The lanes still offer words in that
+  cycle, as they would under a clear that arrives late. All four bursts
+  must leave as dropped descriptors and every page must come back.
+
+A page monitor in both tests fails on a page taken by the writer while it
+is held or freed by the reader while it is free.
 
 ``test-out_small`` also arms a 4,096-symbol 8PSK burst with 10 pages free.
 It must be dropped whole and leave as a descriptor alone after it is fed in
