@@ -83,7 +83,6 @@ module jh_out
   jh_out_writer u_writer (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .dp_rst_n               (dp_rst_n),
       .dp_hold                (dp_hold),
       .reserve_writer_valid   (reserve_writer_valid),
       .reserve_writer_grant   (reserve_writer_grant),

@@ -5,7 +5,6 @@ module jh_out_writer
 (
     input logic clk,
     input logic rst_n,
-    input logic dp_rst_n,
     input logic dp_hold,
 
     input logic       reserve_writer_valid,
@@ -159,7 +158,6 @@ module jh_out_writer
     SWEEP_RUN
   } sweep_state_e;
 
-  logic dp_alive_q;
   sweep_state_e sweep_state_q;
   logic sweep_armed_q;
   logic [CTX_W-1:0] sweep_ctx_q;
@@ -171,14 +169,6 @@ module jh_out_writer
   logic [PAGE_W-1:0] sweep_push_head_q;
   logic [USED_W-1:0] sweep_push_used_q;
   logic [USED_W-1:0] sweep_return_q;
-
-  always_ff @(posedge clk or negedge dp_rst_n) begin
-    if (!dp_rst_n) begin
-      dp_alive_q <= 1'b0;
-    end else begin
-      dp_alive_q <= 1'b1;
-    end
-  end
 
   // Only bursts held when the sweep begins are closed, so a context armed
   // after the datapath reset ends is left alone.
@@ -206,7 +196,7 @@ module jh_out_writer
       end
       case (sweep_state_q)
         SWEEP_IDLE: begin
-          if (dp_alive_q) begin
+          if (!dp_hold) begin
             sweep_armed_q <= 1'b1;
           end else if (sweep_armed_q) begin
             sweep_state_q <= SWEEP_WAIT;
