@@ -152,6 +152,7 @@ module jh_out_store
     end
   end
 
+  // The lanes' data flops have no reset, and the writer's valid is already gated by the hold bit.
   always_ff @(posedge clk) begin
     if (writer_store_write.valid) begin
       write_data_q <= write_word;
