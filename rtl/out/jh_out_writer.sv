@@ -5,7 +5,7 @@ module jh_out_writer
 (
     input logic clk,
     input logic rst_n,
-    input logic dp_rst_n,
+    input logic dp_hold,
 
     input logic       reserve_writer_valid,
     input out_grant_t reserve_writer_grant,
@@ -50,10 +50,11 @@ module jh_out_writer
   logic [NUM_PIPES-1:0] miss_now;
   logic [NUM_PIPES-1:0] detect_now;
 
+  // The outcome fields are read only under the gated valid.
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
-      miss_now[p]   = sob_all_outcome_valid[p] && !sob_all_outcome[p].detected;
-      detect_now[p] = sob_all_outcome_valid[p] && sob_all_outcome[p].detected;
+      miss_now[p]   = sob_all_outcome_valid[p] && !dp_hold && !sob_all_outcome[p].detected;
+      detect_now[p] = sob_all_outcome_valid[p] && !dp_hold && sob_all_outcome[p].detected;
     end
   end
 
@@ -69,6 +70,10 @@ module jh_out_writer
   end
 
   // WRITER STAGE 1: PAGE AND ADDRESS
+  // The word's valid comes from a flop on the datapath reset and is gated by the hold bit, so
+  // the pool pop, the context table and the completion all drop the word in the cycle the
+  // datapath reset is requested. Its fields come from flops without a reset.
+  logic w1_valid;
   logic [CTX_W-1:0] w1_ctx;
   logic w1_active;
   logic w1_writes;
@@ -81,15 +86,16 @@ module jh_out_writer
   logic [PAGE_W-1:0] w1_head_next;
   logic [LLR_COUNT_W-1:0] w1_count_next;
 
+  assign w1_valid = lanes_writer_valid && !dp_hold;
   assign w1_ctx = lanes_writer_beat.ctx;
   assign w1_active = ctx_active_q[w1_ctx];
-  assign w1_writes = lanes_writer_valid && w1_active && !ctx_dropped_q[w1_ctx]
+  assign w1_writes = w1_valid && w1_active && !ctx_dropped_q[w1_ctx]
       && (lanes_writer_beat.count != '0);
   assign w1_need_page = ctx_word_q[w1_ctx] == '0;
   assign w1_page = w1_need_page ? store_writer_pool_page : ctx_cur_q[w1_ctx];
 
   assign w1_stall = w1_writes && w1_need_page && !store_writer_pool_valid;
-  assign writer_lanes_advance = lanes_writer_valid && !w1_stall;
+  assign writer_lanes_advance = w1_valid && !w1_stall;
   assign w1_done = writer_lanes_advance && w1_active && lanes_writer_beat.last;
   assign pool_pop = w1_writes && w1_need_page && !w1_stall;
 
@@ -100,7 +106,7 @@ module jh_out_writer
       + (w1_writes ? LLR_COUNT_W'(lanes_writer_beat.count) : '0);
 
   always_comb begin
-    writer_store_write.valid     = lanes_writer_valid;
+    writer_store_write.valid     = w1_valid;
     writer_store_write.write     = w1_writes && !w1_stall;
     writer_store_write.take      = pool_pop;
     writer_store_write.link      = pool_pop && ctx_used_q[w1_ctx] != '0;
@@ -152,7 +158,6 @@ module jh_out_writer
     SWEEP_RUN
   } sweep_state_e;
 
-  logic dp_alive_q;
   sweep_state_e sweep_state_q;
   logic sweep_armed_q;
   logic [CTX_W-1:0] sweep_ctx_q;
@@ -164,14 +169,6 @@ module jh_out_writer
   logic [PAGE_W-1:0] sweep_push_head_q;
   logic [USED_W-1:0] sweep_push_used_q;
   logic [USED_W-1:0] sweep_return_q;
-
-  always_ff @(posedge clk or negedge dp_rst_n) begin
-    if (!dp_rst_n) begin
-      dp_alive_q <= 1'b0;
-    end else begin
-      dp_alive_q <= 1'b1;
-    end
-  end
 
   // Only bursts held when the sweep begins are closed, so a context armed
   // after the datapath reset ends is left alone.
@@ -199,7 +196,7 @@ module jh_out_writer
       end
       case (sweep_state_q)
         SWEEP_IDLE: begin
-          if (dp_alive_q) begin
+          if (!dp_hold) begin
             sweep_armed_q <= 1'b1;
           end else if (sweep_armed_q) begin
             sweep_state_q <= SWEEP_WAIT;

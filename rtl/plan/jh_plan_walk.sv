@@ -14,7 +14,7 @@ module jh_plan_walk
 ) (
     input logic clk,
     input logic rst_n,
-    input logic dp_rst_n,
+    input logic dp_hold,
 
     input logic [     TICK_W-1:0] tick_q,
     input logic                   strobe_accept,
@@ -144,8 +144,8 @@ module jh_plan_walk
       (head.tick < PLAN_TICK_W'(guard_q));
   assign opens_past = nxt_valid_q && (head_tick >= next_open_limit);
   assign drain_stop = cur_valid_q && nxt_valid_q &&
-      (exhausted || cur_blocked_q || !dp_rst_n || (head_ok && opens_past));
-  assign examine = head_ok && !cur_blocked_q && dp_rst_n && due_now && !opens_past;
+      (exhausted || cur_blocked_q || dp_hold || (head_ok && opens_past));
+  assign examine = head_ok && !cur_blocked_q && !dp_hold && due_now && !opens_past;
   assign no_room = queue_full[head.fields.rate] || no_slot;
   assign queue_now = examine && !invalid && !late && !no_room;
   assign queue_rate = head.fields.rate;
@@ -339,7 +339,7 @@ module jh_plan_walk
   logic signed [REL_W-1:0] switch_rel;
   logic signed [REL_W-1:0] later_rel_step;
 
-  assign walk_defer = strobe_accept && cur_remaining && !nxt_valid_q && !cur_blocked_q && dp_rst_n;
+  assign walk_defer = strobe_accept && cur_remaining && !nxt_valid_q && !cur_blocked_q && !dp_hold;
   assign walk_restart = strobe_accept && !nxt_valid_q && !walk_defer;
   // Past two waiting frames the walk moves on as if it had reached the next frame start.
   assign walk_force = strobe_accept && later_valid_q;
@@ -426,9 +426,9 @@ module jh_plan_walk
       cur_rel_q <= cur_rel_step;
       nxt_rel_q <= (nxt_rel_q >= REL_MAX) ? nxt_rel_q : nxt_rel_q + REL_STEP;
       later_rel_q <= later_rel_step;
-      cur_blocked_q <= cur_blocked_q || !dp_rst_n;
-      nxt_blocked_q <= nxt_blocked_q || !dp_rst_n;
-      later_blocked_q <= later_blocked_q || !dp_rst_n;
+      cur_blocked_q <= cur_blocked_q || dp_hold;
+      nxt_blocked_q <= nxt_blocked_q || dp_hold;
+      later_blocked_q <= later_blocked_q || dp_hold;
       cur_idx_q <= idx_next;
 
       // walk
@@ -440,7 +440,7 @@ module jh_plan_walk
         cur_rel_q <= REL_START;
         cur_count_q <= job_count;
         cur_idx_q <= '0;
-        cur_blocked_q <= !dp_rst_n;
+        cur_blocked_q <= dp_hold;
       end else if (walk_switch) begin
         cur_bank_q <= nxt_bank_q;
         cur_frame_q <= nxt_frame_q;
@@ -448,7 +448,7 @@ module jh_plan_walk
         cur_rel_q <= switch_rel;
         cur_count_q <= nxt_count_q;
         cur_idx_q <= '0;
-        cur_blocked_q <= nxt_blocked_q || !dp_rst_n;
+        cur_blocked_q <= nxt_blocked_q || dp_hold;
       end
 
       // next frame
@@ -471,13 +471,13 @@ module jh_plan_walk
           nxt_frame_q <= later_frame_q;
           nxt_rel_q <= later_rel_step;
           nxt_count_q <= later_count_q;
-          nxt_blocked_q <= later_blocked_q || !dp_rst_n;
+          nxt_blocked_q <= later_blocked_q || dp_hold;
         end else begin
           nxt_bank_q <= job_bank;
           nxt_frame_q <= frame_q + 1'b1;
           nxt_rel_q <= REL_START;
           nxt_count_q <= job_count;
-          nxt_blocked_q <= !dp_rst_n;
+          nxt_blocked_q <= dp_hold;
         end
       end
 
@@ -493,7 +493,7 @@ module jh_plan_walk
         later_start_q <= job_start;
         later_rel_q <= REL_START;
         later_count_q <= job_count;
-        later_blocked_q <= !dp_rst_n;
+        later_blocked_q <= dp_hold;
       end
     end
   end
