@@ -25,6 +25,7 @@ module jh_plan_report_formal
   // SETUP
   logic init_q = 1'b1;
   logic dp_rst_n;
+  logic dp_hold;
   jh_cfg_plan_t plan_cfg;
   logic win_rsp_valid;
   jh_plan_win_rsp_t win_rsp;
@@ -82,6 +83,8 @@ module jh_plan_report_formal
       .rst_out_n(dp_rst_n)
   );
 
+  assign dp_hold = dp_reset_bit || !dp_rst_n;
+
   jh_plan #(
       .NUM_ENTRIES          (NUM_ENTRIES),
       .NUM_CONTEXTS         (NUM_CONTEXTS),
@@ -98,7 +101,7 @@ module jh_plan_report_formal
   ) u_plan (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .dp_rst_n                 (dp_rst_n),
+      .dp_hold                  (dp_hold),
       .frame_plan_strobe        (frame_strobe),
       .host_plan_cfg            (plan_cfg),
       .host_plan_search         (search),

@@ -20,7 +20,7 @@ module jh_plan
     // verilator lint_off SYNCASYNCNET
     input logic rst_n,    // also sampled by the bound checker to disable its properties
     // verilator lint_on SYNCASYNCNET
-    input logic dp_rst_n,
+    input logic dp_hold,  // DATAPATH_RESET set or the datapath still in reset
 
     input logic               frame_plan_strobe,
     input jh_cfg_plan_t       host_plan_cfg,
@@ -224,7 +224,7 @@ module jh_plan
   ) u_walk (
       .clk              (clk),
       .rst_n            (rst_n),
-      .dp_rst_n         (dp_rst_n),
+      .dp_hold          (dp_hold),
       .tick_q           (tick_q),
       .strobe_accept    (strobe_accept),
       .frame_q          (frame_q),
@@ -282,7 +282,7 @@ module jh_plan
   ) u_arm (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .dp_rst_n               (dp_rst_n),
+      .dp_hold                (dp_hold),
       .tick_q                 (tick_q),
       .queue_now              (queue_now),
       .queue_rate             (queue_rate),

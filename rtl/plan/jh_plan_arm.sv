@@ -14,7 +14,7 @@ module jh_plan_arm
 ) (
     input logic clk,
     input logic rst_n,
-    input logic dp_rst_n,
+    input logic dp_hold,
 
     input logic [TICK_W-1:0] tick_q,
 
@@ -209,7 +209,7 @@ module jh_plan_arm
   assign take = |take_pick;
   assign late = |(take_pick & head_late);
   assign no_context = &held_q;
-  assign arm_now = take && dp_rst_n && !late && !no_context;
+  assign arm_now = take && !dp_hold && !late && !no_context;
   assign arm_reject = take && !arm_now;
 
   // TAKEN ENTRY
@@ -222,7 +222,7 @@ module jh_plan_arm
   jh_status_e take_status;
 
   always_comb begin
-    if (!dp_rst_n) begin
+    if (dp_hold) begin
       take_status = STATUS_ABORTED;
     end else if (late) begin
       take_status = STATUS_LATE;

@@ -14,7 +14,7 @@ module jh_plan_walk
 ) (
     input logic clk,
     input logic rst_n,
-    input logic dp_rst_n,
+    input logic dp_hold,
 
     input logic [     TICK_W-1:0] tick_q,
     input logic                   strobe_accept,
@@ -135,8 +135,8 @@ module jh_plan_walk
       (head.tick < PLAN_TICK_W'(guard_q));
   assign opens_past = nxt_valid_q && (head_tick >= next_open_limit);
   assign drain_stop = cur_valid_q && nxt_valid_q &&
-      (exhausted || cur_blocked_q || !dp_rst_n || (head_ok && opens_past));
-  assign examine = head_ok && !cur_blocked_q && dp_rst_n && due_now && !opens_past;
+      (exhausted || cur_blocked_q || dp_hold || (head_ok && opens_past));
+  assign examine = head_ok && !cur_blocked_q && !dp_hold && due_now && !opens_past;
   assign no_room = queue_full[head.fields.rate] || no_slot;
   assign queue_now = examine && !invalid && !late && !no_room;
   assign queue_rate = head.fields.rate;
@@ -313,7 +313,7 @@ module jh_plan_walk
       if (nxt_valid_q) begin
         range_push_a = cur_remaining;
         range_push_b = nxt_count_q != '0;
-      end else if (cur_remaining && (cur_blocked_q || !dp_rst_n)) begin
+      end else if (cur_remaining && (cur_blocked_q || dp_hold)) begin
         range_push_a = 1'b1;
         range_a.due_tick = job_start + DUE_LEAD;
       end
@@ -329,7 +329,7 @@ module jh_plan_walk
   logic signed [REL_W-1:0] cur_rel_step;
   logic signed [REL_W-1:0] switch_rel;
 
-  assign walk_defer = strobe_accept && cur_remaining && !nxt_valid_q && !cur_blocked_q && dp_rst_n;
+  assign walk_defer = strobe_accept && cur_remaining && !nxt_valid_q && !cur_blocked_q && !dp_hold;
   assign walk_restart = strobe_accept && !walk_defer;
   assign walk_switch = !strobe_accept && drain_stop;
   assign cur_rel_step = (cur_rel_q >= REL_MAX) ? cur_rel_q : cur_rel_q + REL_STEP;
@@ -388,8 +388,8 @@ module jh_plan_walk
     end else begin
       cur_rel_q <= cur_rel_step;
       nxt_rel_q <= (nxt_rel_q >= REL_MAX) ? nxt_rel_q : nxt_rel_q + REL_STEP;
-      cur_blocked_q <= cur_blocked_q || !dp_rst_n;
-      nxt_blocked_q <= nxt_blocked_q || !dp_rst_n;
+      cur_blocked_q <= cur_blocked_q || dp_hold;
+      nxt_blocked_q <= nxt_blocked_q || dp_hold;
       cur_idx_q <= idx_next;
 
       if (walk_defer) begin
@@ -410,7 +410,7 @@ module jh_plan_walk
         cur_rel_q <= REL_START;
         cur_count_q <= job_count;
         cur_idx_q <= '0;
-        cur_blocked_q <= !dp_rst_n;
+        cur_blocked_q <= dp_hold;
         nxt_valid_q <= 1'b0;
       end else if (drain_stop) begin
         cur_bank_q <= nxt_bank_q;
@@ -419,7 +419,7 @@ module jh_plan_walk
         cur_rel_q <= switch_rel;
         cur_count_q <= nxt_count_q;
         cur_idx_q <= '0;
-        cur_blocked_q <= nxt_blocked_q || !dp_rst_n;
+        cur_blocked_q <= nxt_blocked_q || dp_hold;
         nxt_valid_q <= 1'b0;
       end
     end

@@ -5,7 +5,7 @@ module jh_plan_walk_checker
     // verilator lint_off UNUSEDSIGNAL
     input logic clk,
     input logic rst_n,
-    input logic dp_rst_n,
+    input logic dp_hold,
 
     input logic                    examine,
     input logic                    drain_stop,
@@ -27,7 +27,7 @@ module jh_plan_walk_checker
   assert property (!(examine && drain_stop))
   else $error("entry examined in the cycle its bank stops draining");
   p_examine_running :
-  assert property (examine |-> dp_rst_n)
+  assert property (examine |-> !dp_hold)
   else $error("entry examined while the datapath is held");
   p_range_room :
   assert property (range_count_q + 3'(range_push_a) + 3'(range_push_b) <= 3'd4)

@@ -27,6 +27,7 @@ module tb_plan_report
   // DUT SIGNALS
   logic dp_reset_bit;
   logic dp_rst_n;
+  logic dp_hold;
   logic frame_strobe;
   jh_cfg_plan_t plan_cfg;
   logic [7:0] search;
@@ -66,13 +67,16 @@ module tb_plan_report
       .rst_out_n(dp_rst_n)
   );
 
+  // formed as the top forms it
+  assign dp_hold = dp_reset_bit || !dp_rst_n;
+
   jh_plan #(
       .TICK_RESET(TICK_RESET),
       .NUM_SLOTS (NUM_SLOTS)
   ) u_plan (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .dp_rst_n               (dp_rst_n),
+      .dp_hold                (dp_hold),
       .frame_plan_strobe      (frame_strobe),
       .host_plan_cfg          (plan_cfg),
       .host_plan_search       (search),
