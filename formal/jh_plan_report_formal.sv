@@ -94,6 +94,7 @@ module jh_plan_report_formal
       .REJECT_WORDS         (8),
       .REPORT_LATENCY_CYCLES(8),
       .ARM_MIN_LEAD_TICKS   (2),
+      .RESTART_WAIT_CYCLES  (2),
       .DURATION_SHIFT       (12),
       .DRAIN_SHIFT          (12),
       .NUM_SLOTS            (NUM_SLOTS),

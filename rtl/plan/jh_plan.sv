@@ -11,6 +11,7 @@ module jh_plan
     parameter int REJECT_WORDS = 8 * ARM_QUEUE,
     parameter int REPORT_LATENCY_CYCLES = REPORT_LATENCY,
     parameter int ARM_MIN_LEAD_TICKS = ARM_MIN_LEAD,
+    parameter int RESTART_WAIT_CYCLES = RESTART_CYCLES,
     parameter int DURATION_SHIFT = 0,  // shortens bursts for proofs at small sizes
     parameter int DRAIN_SHIFT = 0,  // shortens drain times for proofs at small sizes
     parameter int NUM_SLOTS = RECORD_SLOTS,
@@ -278,6 +279,7 @@ module jh_plan
       .REJECT_WORDS         (REJECT_WORDS),
       .REPORT_LATENCY_CYCLES(REPORT_LATENCY_CYCLES),
       .ARM_MIN_LEAD_TICKS   (ARM_MIN_LEAD_TICKS),
+      .RESTART_WAIT_CYCLES  (RESTART_WAIT_CYCLES),
       .TICK_RESET           (TICK_RESET)
   ) u_arm (
       .clk                    (clk),

@@ -9,6 +9,7 @@ module jh_plan_arm
     parameter int REJECT_WORDS = 8 * QUEUE_DEPTH,  // rejects of one cycle per word
     parameter int REPORT_LATENCY_CYCLES = REPORT_LATENCY,
     parameter int ARM_MIN_LEAD_TICKS = ARM_MIN_LEAD,
+    parameter int RESTART_WAIT_CYCLES = RESTART_CYCLES,
     parameter logic [TICK_W-1:0] TICK_RESET = '0,
     localparam int OCC_W = $clog2(QUEUE_DEPTH + 1)
 ) (
@@ -206,10 +207,32 @@ module jh_plan_arm
 
   assign taken = waiting_t'(taken_bits);
 
+  // RESTART
+  // Select has no bin frame from before the end of the datapath reset, so an entry taken in the
+  // first RESTART_WAIT_CYCLES cycles after dp_hold falls is aborted rather than started late.
+  localparam int RESTART_W = $clog2(RESTART_WAIT_CYCLES + 2);
+  localparam logic RESTART_NONE = RESTART_WAIT_CYCLES == 0;
+  localparam logic [RESTART_W-1:0] RESTART_LAST = RESTART_W'($unsigned(RESTART_WAIT_CYCLES - 1));
+  logic [RESTART_W-1:0] restart_count_q;
+  logic restart_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_count_q <= '0;
+      restart_done_q <= RESTART_NONE;
+    end else if (dp_hold) begin
+      restart_count_q <= '0;
+      restart_done_q <= RESTART_NONE;
+    end else if (!restart_done_q) begin
+      restart_count_q <= restart_count_q + 1'b1;
+      restart_done_q <= restart_count_q == RESTART_LAST;
+    end
+  end
+
   assign take = |take_pick;
   assign late = |(take_pick & head_late);
   assign no_context = &held_q;
-  assign arm_now = take && !dp_hold && !late && !no_context;
+  assign arm_now = take && !dp_hold && restart_done_q && !late && !no_context;
   assign arm_reject = take && !arm_now;
 
   // TAKEN ENTRY
@@ -222,7 +245,7 @@ module jh_plan_arm
   jh_status_e take_status;
 
   always_comb begin
-    if (dp_hold) begin
+    if (dp_hold || !restart_done_q) begin
       take_status = STATUS_ABORTED;
     end else if (late) begin
       take_status = STATUS_LATE;

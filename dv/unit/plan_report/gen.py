@@ -507,11 +507,68 @@ def queue_full():
     s.check = check
     return s, strobe1 + 60000
 
+def restart():
+    """Entries waiting in their arm queues across a datapath reset, taken before, at and after the
+    end of the restart, at 16, 8 and 4 Msym/s."""
+    s = Scenario()
+    spacing = 12000
+    hold = 100  # cycles the reset bit is set
+    strobe = 60
+    takes = []  # (frame, index, take cycle, aborted)
+    plans = []
+    strobes = []
+    for k, rate in enumerate((3, 2, 1)):
+        strobes.append(strobe)
+        frame_start = 2 * strobe + m.FRAME_LEAD
+        clear = strobe + m.FRAME_LEAD // 2 + 3000
+        limit = clear + 2 + m.RESTART_CYCLES  # first cycle an entry is armed again
+        cycles = [clear + 20, clear + 120, clear + 220, limit - 8, limit - 1, limit, limit + 8]
+        if rate == 3:
+            cycles.append(limit + 1300)  # examined after the clear: frame ended
+        plan = []
+        for i, cyc in enumerate(cycles):
+            tick = 2 * cyc + m.ARM_LEAD[rate] + s.guard - frame_start
+            plan.append(entry(tick, rate=rate, length=128, bin_=(5 * i + k) % 32))
+            takes.append((k + 1, i, cyc, cyc < limit))
+        plans.append(plan)
+        s.at(clear - hold, 'D', 1)
+        s.at(clear, 'D', 0)
+        strobe += spacing
+    cycle = 0
+    for k, plan in enumerate(plans):
+        c = s.write_plan(cycle, plan)
+        assert c + 1 < strobes[k]
+        s.at(c + 1, 'C', len(plan))
+        s.at(strobes[k], 'S')
+        cycle = strobes[k] + 20
+
+    def check(mdl):
+        status = {((w >> 111) & 0xFFFF, (w >> 99) & 0xFFF): (w >> 89) & 0xF
+                  for _, w, _ in mdl.departures}
+        taken = {(frame, index): cyc for cyc, _, frame, index, _ in mdl.takes}
+        for frame, index, cyc, aborted in takes:
+            if (frame, index) not in taken:
+                if status[(frame, index)] != m.FRAME_ENDED:
+                    raise SystemExit('frame %d entry %d never taken' % (frame, index))
+                continue
+            if taken[(frame, index)] != cyc:
+                raise SystemExit('frame %d entry %d taken in cycle %d, meant for %d'
+                                 % (frame, index, taken[(frame, index)], cyc))
+            armed = status[(frame, index)] in (m.DETECTED, m.MISSED)
+            if armed == aborted or (aborted and status[(frame, index)] != m.ABORTED):
+                raise SystemExit('frame %d entry %d taken in cycle %d has status %d'
+                                 % (frame, index, cyc, status[(frame, index)]))
+        print('restart: %d entries taken across the limit' % len(takes))
+
+    s.check = check
+    return s, strobes[-1] + spacing + 20000
+
+
 SCENARIOS = {'lockstep': lockstep, 'drain': drain, 'reset': dp_reset, 'wrap': wrap,
              'random1': lambda: random_mix(1), 'random2': lambda: random_mix(2),
              'overload': overload, 'first': first_entry, 'release': release,
              'lockstep_lone': lockstep_lone, 'store_full': store_full, 'ranges': ranges,
-             'arm_order': arm_order, 'queue_full': queue_full}
+             'arm_order': arm_order, 'queue_full': queue_full, 'restart': restart}
 
 
 def run(name, outdir):

@@ -15,6 +15,7 @@ SEARCH_DEFAULT = 8
 DRAIN_BASE = (5888, 3216, 1880, 1212)
 DRAIN_CREDIT = (15145, 5772, 1086, -1257)
 DRAIN_STEP = 21
+RESTART_CYCLES = 384  # cycles after the datapath reset ends in which every entry taken is aborted
 ARM_DELAY = 2  # arm stage to arm broadcast, cycles
 QUEUE_DELAY = 2  # examination to the first cycle the arm stage may take the entry
 
@@ -138,6 +139,10 @@ class Model:
     def dp_low(self):
         return self.dp_low_from <= self.cycle <= self.dp_low_until
 
+    def restarting(self):
+        """The datapath reset is in force or ended fewer than RESTART_CYCLES cycles ago."""
+        return self.dp_low_from <= self.cycle <= self.dp_low_until + RESTART_CYCLES
+
     # HOST REQUESTS, applied in the cycle they are presented
     def protected(self):
         draining_shadow = self.cur is not None and self.cur.bank != self.active
@@ -215,7 +220,7 @@ class Model:
         self.queues[e.rate].append((arm_tick, walk.frame, index, walk.start, e, arm_cycle, open_,
                                    self.guard))
 
-    def arm_stage(self, dp_low):
+    def arm_stage(self, restarting):
         """Takes the earliest due head of the four queues, ties to the lower frame and index."""
         heads = [(q[0][0], q[0][1], q[0][2], r) for r, q in enumerate(self.queues)
                  if q and q[0][5] <= self.cycle]
@@ -226,7 +231,7 @@ class Model:
         self.takes.append((self.cycle, rate, frame, index, arm_cycle))
         t = self.tick()
         free = [c for c in range(NUM_CTX) if not self.held[c]]
-        if dp_low:
+        if restarting:
             status = ABORTED
         elif open_ - t < ARM_MIN_LEAD // 2:
             status = LATE
@@ -288,7 +293,7 @@ class Model:
         if self.nxt is not None and dp_low:
             self.nxt.blocked = True
 
-        self.arm_stage(dp_low)
+        self.arm_stage(self.restarting())
 
         # strobe
         accepted = False
