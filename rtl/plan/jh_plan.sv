@@ -265,6 +265,7 @@ module jh_plan
   // ARM QUEUES, ARM STAGE AND SCHEDULE
   logic [CTX_W-1:0] free_ctx;
   logic [NUM_CONTEXTS-1:0] held_q;
+  logic [NUM_CONTEXTS-1:0] held_now;
   logic arm_now;
   logic arm_reject;
   logic take1_ctx_q;
@@ -333,6 +334,7 @@ module jh_plan
       .arm_reject            (arm_reject),
       .free_ctx              (free_ctx),
       .held_q                (held_q),
+      .held_now              (held_now),
       .no_slot               (no_slot),
       .take1_ctx_q           (take1_ctx_q),
       .take1_ctx_id_q        (take1_ctx_id_q),
@@ -373,7 +375,7 @@ module jh_plan
     plan_host_status.frame = frame_q;
     plan_host_status.time_now = tick_q + host_plan_cfg.time_offset;
     plan_host_status.strobe_time = strobe_host_time_q;
-    plan_host_status.ctx_busy[NUM_CONTEXTS-1:0] = held_q;
+    plan_host_status.ctx_busy[NUM_CONTEXTS-1:0] = held_now;
   end
 
 endmodule

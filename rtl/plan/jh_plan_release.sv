@@ -21,6 +21,7 @@ module jh_plan_release
     input  logic                    arm_reject,
     output logic [       CTX_W-1:0] free_ctx,
     output logic [NUM_CONTEXTS-1:0] held_q,
+    output logic [NUM_CONTEXTS-1:0] held_now,    // held_q and the context taken in this cycle
     output logic                    no_slot,
 
     // CONTEXTS ON THEIR WAY TO THE ARM
@@ -160,6 +161,14 @@ module jh_plan_release
           held_q[c] <= 1'b0;
         end
       end
+    end
+  end
+
+  // A context counts as held from its take cycle, the cycle before held_q shows it.
+  always_comb begin
+    held_now = held_q;
+    if (arm_now) begin
+      held_now[free_ctx] = 1'b1;
     end
   end
 

@@ -564,11 +564,35 @@ def restart():
     return s, strobes[-1] + spacing + 20000
 
 
+def busy_reuse():
+    """Six entries on one bin, each taken in the release cycle of the one before."""
+    s = Scenario()
+    spacing = m.ARM_LEAD[3] + 2 * s.guard + m.drain_ticks(3, m.SEARCH_DEFAULT) + \
+        m.duration_ticks(128, 3)
+    plan = [entry(2000 + k * spacing, rate=3, length=128, bin_=4) for k in range(6)]
+    c = s.write_plan(0, plan)
+    s.at(c + 1, 'C', len(plan))
+    strobe1 = c + 10
+    s.at(strobe1, 'S')
+
+    def check(mdl):
+        released = [cyc for cyc, ctx in mdl.releases if ctx == 0]
+        taken = [cyc for cyc, _, _, _, _ in mdl.takes]
+        if [a[1] for a in mdl.arms] != [0] * 6 or taken[1:] != released[:5]:
+            raise SystemExit('entries taken in cycles %s, context 0 released in %s'
+                             % (taken, released))
+        print('busy_reuse: context 0 taken again in its release cycles', released[:5])
+
+    s.check = check
+    return s, strobe1 + 8192 + 6 * spacing // 2 + 20000
+
+
 SCENARIOS = {'lockstep': lockstep, 'drain': drain, 'reset': dp_reset, 'wrap': wrap,
              'random1': lambda: random_mix(1), 'random2': lambda: random_mix(2),
              'overload': overload, 'first': first_entry, 'release': release,
              'lockstep_lone': lockstep_lone, 'store_full': store_full, 'ranges': ranges,
-             'arm_order': arm_order, 'queue_full': queue_full, 'restart': restart}
+             'arm_order': arm_order, 'queue_full': queue_full, 'restart': restart,
+             'busy_reuse': busy_reuse}
 
 
 def run(name, outdir):
@@ -649,6 +673,9 @@ def run(name, outdir):
     with open(os.path.join(outdir, 'releases.txt'), 'w') as f:
         for cyc, ctx in mdl.releases:
             f.write('%d %d\n' % (cyc, ctx))
+    with open(os.path.join(outdir, 'busy.txt'), 'w') as f:
+        for cyc, mask in mdl.busy:
+            f.write('%d %016x\n' % (cyc, mask))
     kept, lost = fifo_outcome(mdl.departures, stall_windows)
     with open(os.path.join(outdir, 'records.txt'), 'w') as f:
         for cyc, word, ctx, check in kept:

@@ -116,6 +116,7 @@ class Model:
         self.nxt = None
         self.held = [False] * NUM_CTX
         self.held_since = [0] * NUM_CTX
+        self.busy = []  # (cycle, mask) whenever the contexts held change
         self.pending_records = []  # heap of (due_cycle, frame, index, seq, payload)
         self.seq = 0
         self.range_queue = []
@@ -294,6 +295,9 @@ class Model:
             self.nxt.blocked = True
 
         self.arm_stage(self.restarting())
+        mask = sum(1 << c for c in range(NUM_CTX) if self.held[c])
+        if not self.busy or self.busy[-1][1] != mask:
+            self.busy.append((self.cycle, mask))
 
         # strobe
         accepted = False

@@ -226,6 +226,7 @@ module tb_plan_report
   int arm_fd;
   int rec_fd;
   int rel_fd;
+  int busy_fd;
 
   task automatic fail(string msg);
     errors++;
@@ -263,11 +264,12 @@ module tb_plan_report
     arm_fd  = $fopen({outdir, "/arms.txt"}, "r");
     rec_fd  = $fopen({outdir, "/records.txt"}, "r");
     rel_fd  = $fopen({outdir, "/releases.txt"}, "r");
+    busy_fd = $fopen({outdir, "/busy.txt"}, "r");
     begin
       int sum_fd;
       sum_fd = $fopen({outdir, "/summary.txt"}, "r");
       if (stim_fd == 0 || win_fd == 0 || arm_fd == 0 || rec_fd == 0 || rel_fd == 0 ||
-          sum_fd == 0) begin
+          busy_fd == 0 || sum_fd == 0) begin
         $fatal(1, "missing vector files in %s", outdir);
       end
       void'($fscanf(sum_fd, "%d %d %d", records_expected, lost_expected, early_expected));
@@ -295,6 +297,7 @@ module tb_plan_report
     out_valid = 1'b0;
     out_reserve = '0;
     read_next();
+    read_busy();
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     cycle = 0;
@@ -395,6 +398,30 @@ module tb_plan_report
     end
   endtask
 
+  // CONTEXTS HELD
+  // The model's mask from each change on, compared in every cycle.
+  logic [NUM_CTX-1:0] busy_expected = '0;
+  int busy_next_cycle;
+  logic [NUM_CTX-1:0] busy_next_mask;
+  int busy_checks = 0;
+
+  task automatic read_busy();
+    if ($fscanf(busy_fd, "%d %h\n", busy_next_cycle, busy_next_mask) != 2) begin
+      busy_next_cycle = -1;
+    end
+  endtask
+
+  task automatic check_busy();
+    while (busy_next_cycle >= 0 && busy_next_cycle <= cycle) begin
+      busy_expected = busy_next_mask;
+      read_busy();
+    end
+    busy_checks++;
+    if (plan_status.ctx_busy != busy_expected) begin
+      fail($sformatf("contexts held %h, expected %h", plan_status.ctx_busy, busy_expected));
+    end
+  endtask
+
   // MONITORS
   always @(posedge clk) begin
     if (rst_n) begin
@@ -402,6 +429,7 @@ module tb_plan_report
       check_arm();
       check_release();
       check_record();
+      check_busy();
     end
   end
 
@@ -577,6 +605,9 @@ module tb_plan_report
     end
     if (plan_status.ctx_busy != '0) begin
       fail("contexts still held at the end");
+    end
+    if (busy_checks < cycle) begin
+      fail($sformatf("contexts held checked in %0d of %0d cycles", busy_checks, cycle));
     end
     if (errors == 0) begin
       $display("TEST PASSED (%0d records, %0d lost)", records_seen, report_status.lost_records);

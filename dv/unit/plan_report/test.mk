@@ -14,3 +14,4 @@ $(eval $(call sim_test,plan_report_time,tb_plan_report_time,dv/unit/plan_report/
 $(eval $(call sim_test,plan_report_arm_order,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py arm_order))
 $(eval $(call sim_test,plan_report_queue_full,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py queue_full))
 $(eval $(call sim_test,plan_report_restart,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py restart))
+$(eval $(call sim_test,plan_report_busy_reuse,tb_plan_report,dv/unit/plan_report/tb.f,,$(PYTHON) dv/unit/plan_report/gen.py busy_reuse))
