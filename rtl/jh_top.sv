@@ -288,7 +288,7 @@ module jh_top
   ) u_plan (
       .clk                    (clk),
       .rst_n                  (sys_rst_n),
-      .dp_rst_n               (dp_rst_n),
+      .dp_hold                (host_all_dp_reset || !dp_rst_n),
       .frame_plan_strobe      (frame_strobe),
       .host_plan_cfg          (plan_cfg_copy),
       .host_plan_search       (sob_cfg_copy.search_steps),
