@@ -25,7 +25,7 @@ package jh_pkg;
   localparam int REPORT_LATENCY = 4096;  // L in cycles, aperture close to record due
   // Cycles after the datapath reset ends in which the arm stage aborts every entry it takes,
   // because select would not yet have the entry's start frame.
-  localparam int RESTART_CYCLES = 384;
+  localparam int RESTART_CYCLES = 344;
   localparam int GUARD_W = 14;  // guard G in ticks
   localparam int FRAME_NUM_W = 16;
 

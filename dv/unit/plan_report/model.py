@@ -15,7 +15,7 @@ SEARCH_DEFAULT = 8
 DRAIN_BASE = (5888, 3216, 1880, 1212)
 DRAIN_CREDIT = (15145, 5772, 1086, -1257)
 DRAIN_STEP = 21
-RESTART_CYCLES = 384  # cycles after the datapath reset ends in which every entry taken is aborted
+RESTART_CYCLES = 344  # cycles after the datapath reset ends in which every entry taken is aborted
 ARM_DELAY = 2  # arm stage to arm broadcast, cycles
 QUEUE_DELAY = 2  # examination to the first cycle the arm stage may take the entry
 
