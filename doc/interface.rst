@@ -35,8 +35,29 @@ running. While it is asserted:
 * the gain word holds its last value.
 
 The walk resumes at the first accepted frame strobe after
-``DATAPATH_RESET`` is cleared, and entries still waiting in the arm queues
-when it is cleared are armed as usual. No AXI4-Lite transfer is accepted while ``rst_n`` is asserted or
+``DATAPATH_RESET`` is cleared. The signal path leaves reset in cycle ``d``,
+two cycles after the first cycle in which the bit is clear, and has to
+fill before select can start a context. With ``t(d)`` the timebase in
+cycle ``d``, the front delivers samples from tick ``t(d) + 128`` on, and
+the channelizer's first bin frame is the first whose 512 input samples
+all lie at or after that tick. This frame, numbered
+``ceil((t(d) + 624) / 16)``, leaves the channelizer 357 to 364 cycles
+after ``d``, depending on where ``t(d)`` falls in its frame.
+
+An entry still waiting in an arm queue when the bit is cleared is
+therefore armed only if the arm stage takes it ``RESTART_CYCLES`` (344)
+cycles after ``d`` or later. Every entry taken before that is rejected as
+aborted, and its record carries context zero and no measurements (Arming).
+This covers every entry whose burst falls before the first bin frame, or
+too soon after it for select to give the context its filter history.
+Select starts a context no earlier than two bin frames before the frame
+of the timebase in the cycle the arm command reaches it, two cycles after
+the take (Unit interfaces, Select outputs). So 344 is the smallest
+multiple of 8 cycles at which every entry taken then or later, at any
+rate and however late it is taken, starts at least one frame after the
+first bin frame, whatever the phase of ``t(d)``.
+
+No AXI4-Lite transfer is accepted while ``rst_n`` is asserted or
 during the two cycles of its synchronous release; the first transfer may be
 presented in the cycle after that and is accepted normally.
 
@@ -377,7 +398,8 @@ head of its queue even if its own arm cycle has come.
 
 An entry taken in cycle ``c`` is rejected in this order of precedence:
 
-* aborted: ``DATAPATH_RESET`` is set in cycle ``c``;
+* aborted: ``DATAPATH_RESET`` is set in cycle ``c`` or in any of the
+  ``RESTART_CYCLES + 2`` cycles before it (Clock and reset);
 * late: fewer than ``ARM_MIN_LEAD / 2`` ticks remain from the timebase in
   ``c`` to ``open(e)``;
 * no free context: all 64 contexts are held.
@@ -410,8 +432,10 @@ release, and is free in the release cycle. In every cycle, of the held
 contexts whose drain cycle has come, the lowest-numbered is released, so
 contexts that drain in the same cycle are released on consecutive cycles
 in context order. An entry taken by the arm stage in the release cycle or
-later may take the context. A record slot is taken in the cycle the entry
-is examined. It is returned in the cycle after its record departs, or in
+later may take the context. ``CTX_BUSY_LO`` and ``CTX_BUSY_HI`` show the
+contexts held by this rule in the cycle in which a read samples them, so a
+context taken again in its release cycle reads as held. A record slot is
+taken in the cycle the entry is examined. It is returned in the cycle after its record departs, or in
 the cycle after the arm stage rejects the entry, and an entry examined in
 that cycle or later may take the slot. The store is sized so that plans within capacity never
 find it full.
