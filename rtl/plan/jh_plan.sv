@@ -11,6 +11,7 @@ module jh_plan
     parameter int REJECT_WORDS = 8 * ARM_QUEUE,
     parameter int REPORT_LATENCY_CYCLES = REPORT_LATENCY,
     parameter int ARM_MIN_LEAD_TICKS = ARM_MIN_LEAD,
+    parameter int RESTART_WAIT_CYCLES = RESTART_CYCLES,
     parameter int DURATION_SHIFT = 0,  // shortens bursts for proofs at small sizes
     parameter int DRAIN_SHIFT = 0,  // shortens drain times for proofs at small sizes
     parameter int NUM_SLOTS = RECORD_SLOTS,
@@ -20,7 +21,7 @@ module jh_plan
     // verilator lint_off SYNCASYNCNET
     input logic rst_n,    // also sampled by the bound checker to disable its properties
     // verilator lint_on SYNCASYNCNET
-    input logic dp_hold,
+    input logic dp_hold,  // DATAPATH_RESET set or the datapath still in reset
 
     input logic               frame_plan_strobe,
     input jh_cfg_plan_t       host_plan_cfg,
@@ -264,6 +265,7 @@ module jh_plan
   // ARM QUEUES, ARM STAGE AND SCHEDULE
   logic [CTX_W-1:0] free_ctx;
   logic [NUM_CONTEXTS-1:0] held_q;
+  logic [NUM_CONTEXTS-1:0] held_now;
   logic arm_now;
   logic arm_reject;
   logic take1_ctx_q;
@@ -278,6 +280,7 @@ module jh_plan
       .REJECT_WORDS         (REJECT_WORDS),
       .REPORT_LATENCY_CYCLES(REPORT_LATENCY_CYCLES),
       .ARM_MIN_LEAD_TICKS   (ARM_MIN_LEAD_TICKS),
+      .RESTART_WAIT_CYCLES  (RESTART_WAIT_CYCLES),
       .TICK_RESET           (TICK_RESET)
   ) u_arm (
       .clk                    (clk),
@@ -331,6 +334,7 @@ module jh_plan
       .arm_reject            (arm_reject),
       .free_ctx              (free_ctx),
       .held_q                (held_q),
+      .held_now              (held_now),
       .no_slot               (no_slot),
       .take1_ctx_q           (take1_ctx_q),
       .take1_ctx_id_q        (take1_ctx_id_q),
@@ -371,7 +375,7 @@ module jh_plan
     plan_host_status.frame = frame_q;
     plan_host_status.time_now = tick_q + host_plan_cfg.time_offset;
     plan_host_status.strobe_time = strobe_host_time_q;
-    plan_host_status.ctx_busy[NUM_CONTEXTS-1:0] = held_q;
+    plan_host_status.ctx_busy[NUM_CONTEXTS-1:0] = held_now;
   end
 
 endmodule

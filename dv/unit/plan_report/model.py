@@ -15,6 +15,7 @@ SEARCH_DEFAULT = 8
 DRAIN_BASE = (5888, 3216, 1880, 1212)
 DRAIN_CREDIT = (15145, 5772, 1086, -1257)
 DRAIN_STEP = 21
+RESTART_CYCLES = 344  # cycles after the datapath reset ends in which every entry taken is aborted
 ARM_DELAY = 2  # arm stage to arm broadcast, cycles
 QUEUE_DELAY = 2  # examination to the first cycle the arm stage may take the entry
 
@@ -115,6 +116,7 @@ class Model:
         self.waiting = []  # frames strobed while the walk was behind, oldest first
         self.held = [False] * NUM_CTX
         self.held_since = [0] * NUM_CTX
+        self.busy = []  # (cycle, mask) whenever the contexts held change
         self.pending_records = []  # heap of (due_cycle, frame, index, seq, payload)
         self.seq = 0
         self.range_queue = []
@@ -137,6 +139,10 @@ class Model:
 
     def dp_low(self):
         return self.dp_low_from <= self.cycle <= self.dp_low_until
+
+    def restarting(self):
+        """The datapath reset is in force or ended fewer than RESTART_CYCLES cycles ago."""
+        return self.dp_low_from <= self.cycle <= self.dp_low_until + RESTART_CYCLES
 
     # HOST REQUESTS, applied in the cycle they are presented
     def protected(self):
@@ -215,7 +221,7 @@ class Model:
         self.queues[e.rate].append((arm_tick, walk.frame, index, walk.start, e, arm_cycle, open_,
                                    self.guard))
 
-    def arm_stage(self, dp_low):
+    def arm_stage(self, restarting):
         """Takes the earliest due head of the four queues, ties to the lower frame and index."""
         heads = [(q[0][0], q[0][1], q[0][2], r) for r, q in enumerate(self.queues)
                  if q and q[0][5] <= self.cycle]
@@ -226,7 +232,7 @@ class Model:
         self.takes.append((self.cycle, rate, frame, index, arm_cycle))
         t = self.tick()
         free = [c for c in range(NUM_CTX) if not self.held[c]]
-        if dp_low:
+        if restarting:
             status = ABORTED
         elif open_ - t < ARM_MIN_LEAD // 2:
             status = LATE
@@ -289,7 +295,10 @@ class Model:
         for w in self.waiting:
             w.blocked = w.blocked or dp_low
 
-        self.arm_stage(dp_low)
+        self.arm_stage(self.restarting())
+        mask = sum(1 << c for c in range(NUM_CTX) if self.held[c])
+        if not self.busy or self.busy[-1][1] != mask:
+            self.busy.append((self.cycle, mask))
 
         # strobe
         accepted = False

@@ -27,6 +27,7 @@ module tb_plan_report
   // DUT SIGNALS
   logic dp_reset_bit;
   logic dp_rst_n;
+  logic dp_hold;
   logic frame_strobe;
   jh_cfg_plan_t plan_cfg;
   logic [7:0] search;
@@ -66,13 +67,16 @@ module tb_plan_report
       .rst_out_n(dp_rst_n)
   );
 
+  // formed as the top forms it
+  assign dp_hold = dp_reset_bit || !dp_rst_n;
+
   jh_plan #(
       .TICK_RESET(TICK_RESET),
       .NUM_SLOTS (NUM_SLOTS)
   ) u_plan (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .dp_rst_n               (dp_rst_n),
+      .dp_hold                (dp_hold),
       .frame_plan_strobe      (frame_strobe),
       .host_plan_cfg          (plan_cfg),
       .host_plan_search       (search),
@@ -226,6 +230,7 @@ module tb_plan_report
   int drain_next_cycle;
   int drain_next_value;
   bit drain_expected;
+  int busy_fd;
 
   task automatic fail(string msg);
     errors++;
@@ -264,11 +269,12 @@ module tb_plan_report
     rec_fd  = $fopen({outdir, "/records.txt"}, "r");
     rel_fd  = $fopen({outdir, "/releases.txt"}, "r");
     drain_fd = $fopen({outdir, "/draining.txt"}, "r");
+    busy_fd = $fopen({outdir, "/busy.txt"}, "r");
     begin
       int sum_fd;
       sum_fd = $fopen({outdir, "/summary.txt"}, "r");
       if (stim_fd == 0 || win_fd == 0 || arm_fd == 0 || rec_fd == 0 || rel_fd == 0 ||
-          drain_fd == 0 || sum_fd == 0) begin
+          drain_fd == 0 || busy_fd == 0 || sum_fd == 0) begin
         $fatal(1, "missing vector files in %s", outdir);
       end
       void'($fscanf(sum_fd, "%d %d %d", records_expected, lost_expected, early_expected));
@@ -298,6 +304,7 @@ module tb_plan_report
     read_next();
     drain_expected = 1'b0;
     read_draining();
+    read_busy();
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     cycle = 0;
@@ -398,6 +405,30 @@ module tb_plan_report
     end
   endtask
 
+  // CONTEXTS HELD
+  // The model's mask from each change on, compared in every cycle.
+  logic [NUM_CTX-1:0] busy_expected = '0;
+  int busy_next_cycle;
+  logic [NUM_CTX-1:0] busy_next_mask;
+  int busy_checks = 0;
+
+  task automatic read_busy();
+    if ($fscanf(busy_fd, "%d %h\n", busy_next_cycle, busy_next_mask) != 2) begin
+      busy_next_cycle = -1;
+    end
+  endtask
+
+  task automatic check_busy();
+    while (busy_next_cycle >= 0 && busy_next_cycle <= cycle) begin
+      busy_expected = busy_next_mask;
+      read_busy();
+    end
+    busy_checks++;
+    if (plan_status.ctx_busy != busy_expected) begin
+      fail($sformatf("contexts held %h, expected %h", plan_status.ctx_busy, busy_expected));
+    end
+  endtask
+
   // MONITORS
   always @(posedge clk) begin
     if (rst_n) begin
@@ -406,6 +437,7 @@ module tb_plan_report
       check_release();
       check_record();
       check_draining();
+      check_busy();
     end
   end
 
@@ -600,6 +632,9 @@ module tb_plan_report
     end
     if (plan_status.ctx_busy != '0) begin
       fail("contexts still held at the end");
+    end
+    if (busy_checks < cycle) begin
+      fail($sformatf("contexts held checked in %0d of %0d cycles", busy_checks, cycle));
     end
     if (errors == 0) begin
       $display("TEST PASSED (%0d records, %0d lost)", records_seen, report_status.lost_records);
