@@ -8,6 +8,7 @@ module jh_tb;
   localparam int SETTLE_CYCLES = 8;  // from reset release to case cycle 0
   localparam longint CASE_ORIGIN = RESET_CYCLES + SETTLE_CYCLES;
   localparam int AXIL_TIMEOUT = 4096;  // cycles one host action may take
+  localparam int EXACT_WRITE_RESPONSE = 2;  // cycles from an exact write's address and data to its response
   localparam int STROBE_MARGIN = 64;  // cycles a host action may still take at a later strobe
   localparam int GAIN_LINE = 64;
   localparam int GAIN_WORDS = 1 << GAIN_W;
@@ -385,6 +386,17 @@ module jh_tb;
   longint r_first = -1;  // cycle the read data was first presented
   int host_done_line = 0;  // last host.txt line whose action has completed
 
+  // A meet: a read and a write of one address presented together, behind a held read if asked
+  bit meet_lead_addr = 1'b0;  // the held read's address is taken
+  longint meet_lead_cycle = -1;
+  bit meet_lead_resp = 1'b0;  // the held read's response is taken
+  bit meet_read_addr = 1'b0;
+  longint meet_read_cycle = -1;
+  logic [AXIL_DATA_W-1:0] meet_read_expect = '0;
+  bit meet_read_resp = 1'b0;
+  longint meet_write_cycle = -1;  // cycle in which the later of address and data was taken
+  bit meet_write_resp = 1'b0;
+
   // Host time as the testbench works it out from its own TIME_HI writes
   logic [AXIL_DATA_W-1:0] time_lo_written = '0;
   logic [TICK_W-1:0] time_set_value = '0;
@@ -458,13 +470,29 @@ module jh_tb;
   // HOST MASTER
   function automatic void host_sample(longint now);
     if (!axil_busy) return;
+    if (axil_now.kind == HOST_MEET) begin
+      meet_sample(now);
+      return;
+    end
+    if (axil_now.exact && now == axil_start) exact_check(now);
     if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
     if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
     if (s_axil_arvalid && s_axil_arready) begin
       addr_done = 1'b1;
       ar_cycle  = now;
     end
-    if (axil_now.kind == HOST_WRITE && s_axil_bvalid && b_first < 0) b_first = now;
+    if (axil_now.kind == HOST_WRITE && s_axil_bvalid && b_first < 0) begin
+      b_first = now;
+      // The cases place an exact write's effect at the cycle after the write's own cycle, which
+      // is the cycle before its response is first presented.
+      if (axil_now.exact && now != axil_start + EXACT_WRITE_RESPONSE)
+        tb_fail($sformatf(
+                "host.txt line %0d: write response first presented in cycle %0d, expected %0d",
+                axil_now.line,
+                now,
+                axil_start + EXACT_WRITE_RESPONSE
+                ));
+    end
     if (axil_now.kind == HOST_READ && s_axil_rvalid && r_first < 0) r_first = now;
 
     if (axil_now.kind == HOST_WRITE && s_axil_bvalid && s_axil_bready) begin
@@ -489,13 +517,14 @@ module jh_tb;
     end
     if (axil_now.kind == HOST_READ && s_axil_rvalid && s_axil_rready) begin
       if (axil_now.time_window) time_read(now, s_axil_rdata);
-      else if (s_axil_rdata !== axil_now.data)
+      else if ((s_axil_rdata & axil_now.mask) !== (axil_now.data & axil_now.mask))
         tb_fail($sformatf(
-                "host.txt line %0d: read 0x%05h returned 0x%08h, expected 0x%08h",
+                "host.txt line %0d: read 0x%05h returned 0x%08h, expected 0x%08h in bits 0x%08h",
                 axil_now.line,
                 axil_now.addr,
                 s_axil_rdata,
-                axil_now.data
+                axil_now.data,
+                axil_now.mask
                 ));
       if (axil_now.resp_given && s_axil_rresp != axil_now.resp)
         tb_fail($sformatf(
@@ -513,6 +542,107 @@ module jh_tb;
               "host.txt line %0d: no response after %0d cycles", axil_now.line, AXIL_TIMEOUT));
       axil_busy = 1'b0;
     end
+  endfunction
+
+  // An exact action must start in its own cycle and have its address and data taken there
+  function automatic void exact_check(longint now);
+    bit taken;
+    if (axil_start != axil_now.cycle)
+      tb_fail($sformatf(
+              "host.txt line %0d: started in cycle %0d, after the cycle it is due",
+              axil_now.line,
+              axil_start
+              ));
+    if (axil_now.kind == HOST_WRITE)
+      taken = s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready;
+    else taken = s_axil_arvalid && s_axil_arready;
+    if (!taken)
+      tb_fail($sformatf(
+              "host.txt line %0d: 0x%05h not taken in cycle %0d", axil_now.line, axil_now.addr, now
+              ));
+  endfunction
+
+  // The read of a meet expects the value before the write unless the write was wholly taken in an
+  // earlier cycle than the read's address.
+  function automatic void meet_sample(longint now);
+    bit write_before = aw_done && w_done;
+    if (s_axil_arvalid && s_axil_arready) begin
+      if (axil_now.hold != 0 && !meet_lead_addr) begin
+        meet_lead_addr  = 1'b1;
+        meet_lead_cycle = now;
+      end else begin
+        meet_read_addr   = 1'b1;
+        meet_read_cycle  = now;
+        meet_read_expect = write_before ? axil_now.data_new : axil_now.data;
+      end
+    end
+    if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+    if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+    if (!write_before && aw_done && w_done) meet_write_cycle = now;
+
+    if (s_axil_rvalid && s_axil_rready) begin
+      bit lead = axil_now.hold != 0 && !meet_lead_resp;
+      logic [AXIL_DATA_W-1:0] expected = lead ? axil_now.data : meet_read_expect;
+      $display(
+          "cycle %0d: meet read of 0x%05h (%s, address cycle %0d, write cycle %0d) returned 0x%08h",
+          now, axil_now.addr, string'(lead ? "held" : "paired"),
+          lead ? meet_lead_cycle : meet_read_cycle, meet_write_cycle, s_axil_rdata);
+      if (!lead && !meet_read_addr)
+        tb_fail($sformatf("host.txt line %0d: read response before its address", axil_now.line));
+      if (s_axil_rdata !== expected || s_axil_rresp != 2'b00)
+        tb_fail($sformatf(
+                "host.txt line %0d: %s read 0x%05h returned 0x%08h (%0d), expected 0x%08h (0)",
+                axil_now.line,
+                string'(lead ? "held" : "paired"),
+                axil_now.addr,
+                s_axil_rdata,
+                s_axil_rresp,
+                expected
+                ));
+      if (lead) meet_lead_resp = 1'b1;
+      else meet_read_resp = 1'b1;
+    end
+
+    if (s_axil_bvalid && s_axil_bready) begin
+      if (s_axil_bresp != 2'b00)
+        tb_fail($sformatf(
+                "host.txt line %0d: meet write 0x%05h answered %0d",
+                axil_now.line,
+                axil_now.addr,
+                s_axil_bresp
+                ));
+      else begin
+        register_written(now, axil_now.addr, axil_now.data_new);
+        time_written(axil_now.addr, axil_now.data_new);
+        scoreboard.plan.write(now, axil_now.addr, axil_now.data_new);
+      end
+      meet_write_resp = 1'b1;
+    end
+
+    if (meet_read_resp && meet_write_resp && (axil_now.hold == 0 || meet_lead_resp)) begin
+      axil_busy = 1'b0;
+      host_done_line = axil_now.line;
+    end else if (now - axil_start > AXIL_TIMEOUT) begin
+      tb_fail($sformatf(
+              "host.txt line %0d: no response after %0d cycles", axil_now.line, AXIL_TIMEOUT));
+      axil_busy = 1'b0;
+    end
+  endfunction
+
+  // The held read's address goes first, and its rready stays low for hold cycles after the address
+  // is taken. The paired read and write are presented together half way through that wait.
+  function automatic void meet_drive(longint now);
+    bit paired = axil_now.hold == 0 || (meet_lead_addr && now > meet_lead_cycle + axil_now.hold / 2);
+    bit lead_waiting = axil_now.hold != 0 && !meet_lead_resp;
+    s_axil_arvalid <= paired ? !meet_read_addr : !meet_lead_addr;
+    s_axil_araddr  <= axil_now.addr;
+    s_axil_awvalid <= paired && !aw_done;
+    s_axil_awaddr  <= axil_now.addr;
+    s_axil_wvalid  <= paired && !w_done;
+    s_axil_wdata   <= axil_now.data_new;
+    s_axil_wstrb   <= '1;
+    s_axil_bready  <= aw_done && w_done;
+    s_axil_rready  <= lead_waiting ? meet_lead_addr && now > meet_lead_cycle + axil_now.hold : 1'b1;
   endfunction
 
   // Register copies behind the port checks
@@ -656,6 +786,18 @@ module jh_tb;
       w_cycle = now;
       if (axil_random.chance(50)) aw_cycle += axil_random.range(0, 2);
       else w_cycle += axil_random.range(0, 2);
+      if (axil_now.exact || axil_now.kind == HOST_MEET) begin
+        aw_cycle = now;
+        w_cycle  = now;
+      end
+      meet_lead_addr   = 1'b0;
+      meet_lead_cycle  = -1;
+      meet_lead_resp   = 1'b0;
+      meet_read_addr   = 1'b0;
+      meet_read_cycle  = -1;
+      meet_read_resp   = 1'b0;
+      meet_write_cycle = -1;
+      meet_write_resp  = 1'b0;
     end
 
     if (axil_busy && axil_now.kind == HOST_WRITE) begin
@@ -679,6 +821,8 @@ module jh_tb;
       s_axil_arvalid <= 1'b0;
       s_axil_rready  <= 1'b0;
     end
+
+    if (axil_busy && axil_now.kind == HOST_MEET) meet_drive(now);
   endfunction
 
   function automatic void host_idle();
@@ -705,6 +849,10 @@ module jh_tb;
     read.resp_given = 1'b1;
     read.resp = 2'b00;
     read.time_window = 1'b0;
+    read.exact = 1'b0;
+    read.data_new = '0;
+    read.mask = '1;
+    read.hold = 0;
     read.line = 0;
     return read;
   endfunction

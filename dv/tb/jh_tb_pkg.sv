@@ -270,7 +270,8 @@ package jh_tb_pkg;
     HOST_WRITE,
     HOST_STROBE,
     HOST_READ,
-    HOST_RESET
+    HOST_RESET,
+    HOST_MEET
   } host_kind_e;
 
   typedef struct {
@@ -281,6 +282,10 @@ package jh_tb_pkg;
     bit resp_given;
     logic [1:0] resp;
     bit time_window;  // host time read, checked against the cycles of the read
+    bit exact;  // address and data must be taken in the action's own cycle
+    logic [AXIL_DATA_W-1:0] data_new;  // value a meet writes
+    logic [AXIL_DATA_W-1:0] mask;  // bits of a read that are checked
+    int hold;  // cycles a meet holds rready low on its leading read, 0 for none
     int line;
   } host_action_t;
 
@@ -312,6 +317,10 @@ package jh_tb_pkg;
       action.addr = '0;
       action.data = '0;
       action.time_window = 1'b0;
+      action.exact = 1'b0;
+      action.data_new = '0;
+      action.mask = '1;
+      action.hold = 0;
       good = fields.size() >= 2 && to_decimal(fields[0], action.cycle);
       if (good && fields[1] == "strobe" && fields.size() == 2) begin
         action.kind = HOST_STROBE;
@@ -333,6 +342,29 @@ package jh_tb_pkg;
           else if (fields[4] == "slverr") action.resp = 2'b10;
           else good = 1'b0;
         end
+      end else if (good && ((fields[1] == "write_at" && fields.size() == 4) ||
+                            (fields[1] == "read_at" && fields.size() inside {4, 5}))) begin
+        action.kind  = (fields[1] == "write_at") ? HOST_WRITE : HOST_READ;
+        action.exact = 1'b1;
+        good &= to_hex(fields[2], number);
+        action.addr = number[AXIL_ADDR_W-1:0];
+        good &= to_hex(fields[3], number);
+        action.data = number[AXIL_DATA_W-1:0];
+        if (fields.size() == 5) begin
+          good &= to_hex(fields[4], number);
+          action.mask = number[AXIL_DATA_W-1:0];
+        end
+      end else if (good && fields[1] == "meet" && fields.size() == 6) begin
+        longint hold;
+        action.kind = HOST_MEET;
+        good &= to_hex(fields[2], number);
+        action.addr = number[AXIL_ADDR_W-1:0];
+        good &= to_hex(fields[3], number);
+        action.data = number[AXIL_DATA_W-1:0];
+        good &= to_hex(fields[4], number);
+        action.data_new = number[AXIL_DATA_W-1:0];
+        good &= to_decimal(fields[5], hold) && hold >= 0;
+        action.hold = int'(hold);
       end else if (good && fields[1] == "expect_time" && fields.size() == 3) begin
         action.kind = HOST_READ;
         action.time_window = 1'b1;
