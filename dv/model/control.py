@@ -9,6 +9,9 @@ ARM_STAGE_MIN_LEAD = ARM_MIN_LEAD // 2  # least lead when the arm stage takes an
 ARM_QUEUE_DELAY = 2  # cycles from examination to the first cycle the arm stage may take the entry
 ARM_QUEUE = 64
 REPORT_LATENCY = 4096
+RESTART_CYCLES = 384  # cycles after the datapath hold falls before the arm stage arms again
+DP_HOLD_TAIL = 2  # cycles from a clear of DATAPATH_RESET to the fall of the datapath hold
+WRITE_IN_FORCE = 2  # a write taken in cycle c is performed in c + 1 and holds from c + 2
 NUM_CTX = 64
 RECORD_SLOTS = 512
 SEARCH_DEFAULT = 8
@@ -157,6 +160,7 @@ class ControlModel:
         self.pending_walks = []
         self.slverr = []
         self.datapath_reset = False
+        self.restart_cycle = None  # first cycle the arm stage arms again after a clear
 
     # TIME
     @staticmethod
@@ -168,10 +172,17 @@ class ControlModel:
         return ceil_div(tick, 2)
 
     # HOST ACTIONS
+    def _chain(self):
+        return ([self.walk] if self.walk is not None else []) + self.pending_walks
+
     def _protected(self):
         if self.pending is not None and self.pending[0] == self.shadow:
             return True
-        return self.walk is not None and self.walk["draining"] and self.walk["bank"] == self.shadow
+        return any(walk["draining"] and walk["bank"] == self.shadow for walk in self._chain())
+
+    def draining(self):
+        """STATUS bit 4: the engine still walks a frame whose successor's strobe was accepted."""
+        return self.walk is not None and self.walk["draining"] and not self.walk.get("stopped")
 
     def write(self, cycle, addr, data):
         if addr >= PLAN_WINDOW:
@@ -190,6 +201,8 @@ class ControlModel:
         elif addr == REG_CTRL:
             if data & 1 and not self.datapath_reset:
                 self._abort(cycle)
+            if not data & 1 and self.datapath_reset:
+                self.restart_cycle = cycle + DP_HOLD_TAIL + RESTART_CYCLES
             self.datapath_reset = bool(data & 1)
         elif addr == REG_PLAN_COMMIT:
             count = data & 0x1FFF
@@ -245,22 +258,26 @@ class ControlModel:
                         "start": cycle + 1, "last_w": None, "draining": False}
         old = self.walk
         if old is not None and old.get("stopped"):
-            for walk in [old] + self.pending_walks:
-                if walk is not None:
-                    self._end_stopped(walk, frame_start, cycle)
+            for walk in self._chain():
+                self._end_stopped(walk, frame_start, cycle)
             old = None
             self.walk = None
             self.pending_walks = []
         if new_walk is not None and self.datapath_reset:
             new_walk["stopped"] = True
-        if old is not None and old["next"] < self.bank_count[old["bank"]]:
-            old["draining"] = True
-            old["end_F"] = frame_start
-            old["end_cycle"] = cycle
-            self.pending_walks = [new_walk] if new_walk else []
-        else:
+        if old is None or (old["next"] >= self.bank_count[old["bank"]] and not self.pending_walks):
             self.walk = new_walk
             self.pending_walks = []
+            return
+
+        # The frame before this one drains up to the new frame start, behind any frame still
+        # draining ahead of it, and the new frame waits its turn.
+        last = self._chain()[-1]
+        last["draining"] = True
+        last["end_F"] = frame_start
+        last["end_cycle"] = cycle
+        if new_walk is not None:
+            self.pending_walks.append(new_walk)
 
     # WALK
     def entry_ticks(self, walk, entry):
@@ -333,11 +350,10 @@ class ControlModel:
                                        due_cycle=self.first_cycle_at(due_tick),
                                        entry=self.banks[bank][index], frame_start=walk["F"],
                                        walk_cycle=stop_cycle))
-        nxt = self.pending_walks[0] if self.pending_walks else None
+        nxt = self.pending_walks.pop(0) if self.pending_walks else None
         if nxt is not None:
-            nxt["start"] = stop_cycle + 1
+            nxt["start"] = max(nxt["start"], stop_cycle + 1)
         self.walk = nxt
-        self.pending_walks = []
 
     def _valid(self, walk, entry):
         if entry.modulation == MOD_RESERVED:
@@ -432,7 +448,7 @@ class ControlModel:
         record.take_cycle = cycle
         self._run_release(cycle)
         free = [ctx for ctx in range(NUM_CTX) if self.ctx_record[ctx] is None]
-        if self.datapath_reset:
+        if self.datapath_reset or (self.restart_cycle is not None and cycle < self.restart_cycle):
             record.status = ABORTED
         elif record.open_tick - self.tick(cycle) < ARM_STAGE_MIN_LEAD:
             record.status = LATE
@@ -455,6 +471,14 @@ class ControlModel:
             record.measurement = measurement
         self.ctx_record[ctx] = record
         self.armed.append(record)
+
+    def ctx_busy(self, cycle):
+        """CTX_BUSY_HI and CTX_BUSY_LO as one 64-bit mask of the contexts held in cycle."""
+        mask = 0
+        for record in self.armed:
+            if record.take_cycle <= cycle and (record.release_cycle is None or cycle < record.release_cycle):
+                mask |= 1 << record.ctx
+        return mask
 
     def release_all(self):
         """Run the release process until every held context is free."""
@@ -526,11 +550,16 @@ class ControlModel:
 def run(actions, detector=None, end_cycle=None):
     """Replay host.txt actions; returns the model with its records ordered by departure."""
     model = ControlModel(detector)
+    # A plain write may be taken up to two cycles after its own, which the cases keep clear of.
+    # An exact one is taken in its own cycle and applied where the register holds it.
+    actions = [(a[0] + WRITE_IN_FORCE, "write") + tuple(a[2:]) if a[1] == "write_at" else a for a in actions]
     for action in sorted(actions, key=lambda a: a[0]):
         cycle, kind = action[0], action[1]
         model.run_walk(cycle)
         if kind == "write":
             model.write(cycle, action[2], action[3])
+        elif kind == "meet":
+            model.write(cycle, action[2], action[4])
         elif kind == "strobe":
             model.strobe(cycle)
     model.run_walk(end_cycle)
