@@ -318,6 +318,60 @@ def check_datapath_reset():
           [records[(2, k)].status for k in range(3)] == [control.FRAME_ENDED] * 3)
 
 
+def check_restart():
+    """Entries taken up to the restart limit after a clear are aborted, and armed from it on."""
+    guard = 64
+    first = 100
+    frame_start = 2 * first + control.FRAME_LEAD
+    clear = first + 9000
+    limit = clear + control.WRITE_IN_FORCE + control.DP_HOLD_TAIL + control.RESTART_CYCLES
+    takes = [clear - 200, clear + 20, limit - 8, limit - 1, limit, limit + 1, limit + 8]
+    entries = [Entry(tick=2 * take + control.arm_lead(3) + guard - frame_start, length=128, rate=3, bin=k)
+               for k, take in enumerate(takes)]
+    extra = [(clear - 400, "write_at", control.REG_CTRL, 1), (clear, "write_at", control.REG_CTRL, 0)]
+    model = control.run(plan_actions(entries, [first], guard, extra=extra))
+    records = by_index(model)
+    status = [records[(1, k)].status for k in range(len(takes))]
+    taken = [records[(1, k)].take_cycle for k in range(len(takes))]
+    check("entries taken around the restart limit", taken == takes and status == [control.ABORTED] * 4
+          + [control.MISSED] * 3, (taken, status))
+
+
+def check_ctx_busy():
+    """A context released and taken again in one cycle shows held in that cycle."""
+    guard, length = 64, 128
+    spacing = control.arm_lead(3) + 2 * guard + control.drain_ticks(3) + control.burst_ticks_ceil(length, 3)
+    entries = [Entry(tick=2000 + k * spacing, length=length, rate=3) for k in range(2)]
+    model = control.run(plan_actions(entries, [100], guard))
+    first, second = sorted(model.armed, key=lambda r: r.take_cycle)
+    seam = second.take_cycle
+    check("context taken in its release cycle", seam == first.release_cycle and second.ctx == 0)
+    check("CTX_BUSY across a take, a seam and a release",
+          [model.ctx_busy(c) for c in (first.take_cycle - 1, first.take_cycle, seam - 1, seam,
+                                       second.release_cycle - 1, second.release_cycle)] == [0, 1, 1, 1, 1, 0])
+
+
+def check_walk_backlog():
+    """A strobe while one frame drains and another waits: both are walked before the new frame."""
+    guard = 64
+    entries = [Entry(tick=2000, length=256, rate=2)]
+    entries += [Entry(tick=control.FRAME_LEAD - 100, length=128, rate=3, bin=k % 32) for k in range(1500)]
+    strobes = [100, 100 + control.FRAME_LEAD // 2, 100 + control.FRAME_LEAD]
+    model = control.run(plan_actions(entries, strobes, guard, commit_cycle=10))
+    walks = {frame: [r.walk_cycle for r in model.records if r.frame == frame] for frame in (1, 2, 3)}
+    check("every entry of three frames examined", all(len(walks[f]) == len(entries) for f in walks)
+          and not any(r.status == control.FRAME_ENDED for r in model.records))
+    check("frames walked in order across a second strobe",
+          max(walks[1]) > strobes[2] and max(walks[1]) < min(walks[2]) and max(walks[2]) < min(walks[3]),
+          (min(walks[1]), max(walks[1]), min(walks[2]), max(walks[2]), min(walks[3])))
+    late = [r for r in model.records if r.frame == 1 and r.walk_cycle > strobes[2]]
+    check("frame 1 entries examined after the third strobe are late",
+          late and all(r.status == control.LATE for r in late))
+    probe = control.run(plan_actions(entries, strobes, guard, commit_cycle=10), end_cycle=strobes[2] + 20)
+    check("draining while frame 1 is walked past the third strobe",
+          probe.draining() and probe.walk["frame"] == 1 and len(probe.pending_walks) == 2)
+
+
 def cycle_by_cycle(actions, detector, end_cycle):
     """A second, cycle-stepped rendering of the walk, the arm stage and the record port, without
     datapath reset.
@@ -1019,7 +1073,8 @@ def main():
     os.makedirs(outdir, exist_ok=True)
     steps = [check_walk_and_due, check_rejects, check_contexts, check_drain_table, check_release_queue,
              check_search_drain, check_record_store, check_record_order, check_swap,
-             check_early_strobe, check_datapath_reset, check_cycle_rendering, check_waveform, check_metric_scale,
+             check_early_strobe, check_datapath_reset, check_restart, check_ctx_busy, check_walk_backlog,
+             check_cycle_rendering, check_waveform, check_metric_scale,
              check_offset_pulse, check_channelizer, check_offset_mer, check_bounds, check_constellations,
              check_stepped_gains, check_esn0_reading, check_modulated_bursts, check_data_bounds,
              check_modulation_bounds]
