@@ -133,7 +133,17 @@ case, because the constant of the block's own timebase cannot be observed.
        ``rst_n`` for that many cycles. ``<cycle> expect_time <addr>`` reads
        ``TIME_LO``, ``TIME_HI``, ``STROBE_TIME_LO`` or ``STROBE_TIME_HI``
        and checks it against host time worked out by the testbench (see
-       What is checked).
+       What is checked). ``<cycle> write_at <addr> <data>`` and
+       ``<cycle> read_at <addr> <data> [<mask>]`` fail unless the address
+       (and the data of the write) is taken in that very cycle, and a read
+       with a mask compares only the bits set in it.
+       ``<cycle> meet <addr> <old> <new> <hold>`` presents a read of the
+       address and a write of ``new`` to it together. With ``hold`` above
+       zero a read of the address goes first, expecting ``old``, with
+       ``rready`` low for ``hold`` cycles after its address is taken, and
+       the pair is presented half way through that wait. The paired read
+       expects ``old`` unless the write's address and data were both taken
+       in an earlier cycle than the read's address, and ``new`` then.
    * - ``records.txt``
      - Expected records in departure order: ``<departure cycle> <frame>
        <index> <status> <dropped> <arrival> <freq_error> <power> <esn0>

@@ -1695,6 +1695,7 @@ GENERATED += ["symbol_floor"]
 import corner_cases  # noqa: E402,F401  adds its own cases to both lists
 import modulation_cases  # noqa: E402,F401  adds its own cases to both lists
 import host_cases  # noqa: E402,F401  adds its own cases to both lists
+import control_cases  # noqa: E402,F401  adds its own cases to both lists
 import measure_cases  # noqa: E402,F401  adds its own cases and the measurement files of the QPSK ones
 
 
