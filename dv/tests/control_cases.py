@@ -89,7 +89,7 @@ def case_dp_restart():
     case.write_at(REG_CTRL, 0, clear)
     for index, plan_entry in enumerate(entries):
         period = waveform.symbol_ticks(plan_entry.rate)
-        case.burst(1, index, plan_entry, esn0=20.0, timing=RESTART_LATE_TICKS / period, freq=0.0)
+        case.burst(1, index, plan_entry, esn0=15.0, timing=RESTART_LATE_TICKS / period, freq=0.0)
 
     records = {r.index: r for r in case.model().records}
     for index, plan_entry in enumerate(entries):
