@@ -150,14 +150,16 @@ def case_host_meet():
     case.meet(REG_TBG_PATTERN, 191, 192, hold=0)
     case.read(REG_TBG_PATTERN, 192)
 
+    # the plan-window word is in the shadow bank after the swap, with no commit pending
+    case.load_plan([entry(2000, 3, 128, 7)])
+    strobe = case.strobe()
     word = control.PLAN_WINDOW + 16 * 5
-    case.write(word, 240)
+    case.write(word, 240, cycle=strobe + 16)
     case.read(word, 240)
     case.meet(word, 240, 241, hold=0)
     case.read(word, 241)
     case.meet(word, 241, 242, hold=15)
     case.read(word, 242)
-    case.strobe()
     case.model_results = False
     return case
 
