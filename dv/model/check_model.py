@@ -495,7 +495,7 @@ def cycle_by_cycle(actions, detector, end_cycle):
                 if walk["next"] >= count[walk["bank"]] and "end_F" in walk:
                     walk = queued
                     if walk is not None:
-                        walk["start"] = cycle + 1
+                        walk["start"] = max(walk["start"], cycle + 2)
 
         # record port
         ready = [item for item in waiting if item[0] <= cycle]

@@ -295,7 +295,9 @@ class ControlModel:
             earliest = walk["start"] if walk["last_w"] is None else walk["last_w"] + 1
             if walk["next"] >= count:
                 if walk["draining"]:
-                    self._finish_drain(earliest - 1)
+                    # A drain that ends at its last entry stops, as one that ends at an entry
+                    # past the new frame start, in the cycle after its last examination.
+                    self._finish_drain(max(earliest, walk["end_cycle"] + 1))
                     continue
                 return None
             entry = self.banks[walk["bank"]][walk["next"]]
