@@ -1030,6 +1030,35 @@ reviews of the plan. "In test" means the case folder exists and runs in
        and an 8 Msym/s entry among them that is armed before most of them,
        so the last 16 Msym/s entry taken finds no free context
      - in test, passes
+   * - Arming again after the datapath reset (``dp_restart``, ``dp_restart_2m``)
+     - Entries waiting in their arm queues while ``DATAPATH_RESET`` is set
+       and cleared in exact cycles. At 16 Msym/s they are taken under the
+       reset, just after the clear and at 16, 8 and 1 cycles before the
+       restart limit, at it and 1, 8, 16 and 200 cycles after it, with the
+       bound checkers on: aborted before the limit, detected with the
+       arrival of their bursts from it on. At 2 Msym/s the lead is the
+       walk's own, so an entry waits only behind entries of other rates
+       with earlier arm ticks, and 64 of them hold four 2 Msym/s entries
+       past a 16-cycle reset, to be taken after the clear and aborted. No
+       2 Msym/s entry can be taken at or past the limit after a clear, so
+       that side is not covered at 2 Msym/s
+     - in test, a known issue until the arm stage aborts before the limit
+   * - Host read and write of one address in one cycle (``host_meet``)
+     - ``TBG_PATTERN`` and a plan-window word of the shadow bank, with and
+       without an earlier read response held for 15 cycles. The paired read
+       expects the value before the write unless the write was taken first
+     - in test, a known issue until the host port gives the read the
+       value before the write
+   * - ``CTX_BUSY`` at a release seam (``ctx_busy_seam``)
+     - Six entries each taken in the release cycle of the one before on
+       context 0, with ``CTX_BUSY_LO`` sampled at the first take, at every
+       seam and at the last release
+     - in test, a known issue until ``CTX_BUSY`` shows the take cycle
+   * - A strobe while one frame drains and the next waits (``walk_backlog``)
+     - A cluster that keeps frame 1's walk going past the strobe of frame 3.
+       Every record of the three frames against the control model, and
+       ``STATUS`` bit 4 while frames 1 and 2 drain
+     - in test, a known issue until the walk queues the new frame
    * - Plan swap with mixed rates at the boundary (``swap_mixed``)
      - A 16 Msym/s burst of the old plan opening 2,000 ticks before the new
        frame start, with its arm tick after the strobe, entries of the old
