@@ -155,6 +155,7 @@ class ControlModel:
         self.search_writes = []  # (cycle, SOB_SEARCH)
         self.queues = [[] for _ in range(4)]  # arm queue of each rate, head first
         self.last_take = -1  # last cycle the arm stage took an entry
+        self.last_take_rate = None
         self.slot_holders = []  # entries that took a record slot at examination
         self.walk = None  # current walk state
         self.pending_walks = []
@@ -318,8 +319,8 @@ class ControlModel:
     def run_walk(self, until_cycle=None):
         """Run the walk and the arm stage over every cycle before until_cycle.
 
-        In a cycle the arm stage acts before the walk, so an examination sees the queues after
-        that cycle's take.
+        In a cycle the arm stage acts before the walk. An entry taken in the cycle of an
+        examination still counts towards its queue's occupancy (Where requests meet).
         """
         while True:
             step = self._next_examination()
@@ -431,7 +432,7 @@ class ControlModel:
             record.status = INVALID
         elif open_tick - t_w < ARM_MIN_LEAD:
             record.status = LATE
-        elif len(self.queues[entry.rate]) >= ARM_QUEUE or self._store_full(w):
+        elif self._queue_count(entry.rate, w) >= ARM_QUEUE or self._store_full(w):
             record.status = NO_CONTEXT
         self.records.append(record)
         if record.status is not None:
@@ -441,12 +442,18 @@ class ControlModel:
         self.queues[entry.rate].append(record)
         self.slot_holders.append(record)
 
+    def _queue_count(self, rate, cycle):
+        """Entries waiting in a rate's arm queue as an examination in cycle sees them."""
+        taken_now = self.last_take == cycle and self.last_take_rate == rate
+        return len(self.queues[rate]) + taken_now
+
     def _take(self, cycle):
         """The arm stage takes the due head with the earliest arm tick."""
         due = [queue for queue in self.queues if queue and queue[0].arm_cycle <= cycle]
         queue = min(due, key=lambda q: (q[0].open_tick - arm_lead(q[0].entry.rate), q[0].frame, q[0].index))
         record = queue.pop(0)
         self.last_take = cycle
+        self.last_take_rate = record.entry.rate
         record.take_cycle = cycle
         self._run_release(cycle)
         free = [ctx for ctx in range(NUM_CTX) if self.ctx_record[ctx] is None]
