@@ -1092,6 +1092,13 @@ reviews of the plan. "In test" means the case folder exists and runs in
        The MER of every burst's data symbols against the transmitted ones
        must reach the specification's 45 dB
      - in test, fails as a known issue
+   * - Hold buffer at a wide guard (``hold_guard_wide``)
+     - ``GUARD`` of 5,000 ticks, a noiseless 128-symbol burst at 16 Msym/s
+       4,000 ticks early in its aperture and a 200-symbol one 4,000 ticks
+       late, 3% of the symbol rate off. The early burst leaves the loops long
+       before select stops writing its slot at the close. Records and packets
+       as usual, with the bound checkers on
+     - in test, fails as a known issue
    * - Lockstep closes and a lone close (``lockstep_lone``)
      - 24 apertures closing on one tick, one closing 6 ticks later whose
        record must wait for the run, and one 800 ticks later that leaves

@@ -1696,6 +1696,7 @@ import corner_cases  # noqa: E402,F401  adds its own cases to both lists
 import modulation_cases  # noqa: E402,F401  adds its own cases to both lists
 import host_cases  # noqa: E402,F401  adds its own cases to both lists
 import measure_cases  # noqa: E402,F401  adds its own cases and the measurement files of the QPSK ones
+import signal_cases  # noqa: E402,F401  adds its own cases to both lists
 
 
 def summary(name, model):
