@@ -1099,6 +1099,17 @@ reviews of the plan. "In test" means the case folder exists and runs in
        before select stops writing its slot at the close. Records and packets
        as usual, with the bound checkers on
      - in test, fails as a known issue
+   * - LLR scale (``llr_scale``)
+     - Eight 400-symbol bursts of each modulation at 16 Msym/s and
+       Es/N0 8 dB, on their planned carriers and ticks. For every bit
+       position of every modulation the mean LLR signed by the sent bit
+       must lie within 0.85 to 1.15 of the mean of the specification's
+       max-log ratio (Modulations), worked out with the channel's N0 on the
+       symbols of an ideal receiver that knows each burst's carrier, phase,
+       timing and amplitude (``dv/tb/summarize.py --llr-scale-within``,
+       ``llr_ideal.txt``). The judge prints the model's LLRs on the same
+       samples and the amplitude of the loops' symbols beside them
+     - in test, fails as a known issue
    * - Lockstep closes and a lone close (``lockstep_lone``)
      - 24 apertures closing on one tick, one closing 6 ticks later whose
        record must wait for the run, and one 800 ticks later that leaves

@@ -15,6 +15,10 @@ transmitted symbols alone.
 Bursts listed in the case's neighbour.txt are judged on their own: Es/N0
 against the value with a stronger neighbour's leakage, and hard decisions
 (packets_out.txt) against a bound on bit errors.
+With --llr-scale-within the mean LLR of every bit position of every
+modulation, signed by the sent bit, is compared with the mean of the
+specification's LLR worked out from the ideal receiver's symbols and the
+channel's N0 in the case's llr_ideal.txt.
 The Es/N0 reading of each burst in the case's own_symbols.txt is judged
 against the Es/N0 of that burst's loop symbols against its transmitted
 symbols, with one complex gain over the burst taken out as the reading
@@ -350,6 +354,128 @@ def check_own_symbols(run, case):
     return failures
 
 
+# LLR SCALE
+# The reference is the specification's LLR, the max-log ratio over N0 in steps of 0.5 and
+# saturated at 31, worked out on the symbols of an ideal receiver that knows each burst's carrier,
+# phase, timing and amplitude, so they carry exactly the channel's noise, with the channel's N0
+# (llr_ideal.txt). The block's LLRs are signed by the sent bit and averaged per modulation and bit
+# position over the same symbols, as is the reference.
+LLR_MAX = 31
+
+
+def spec_llr(y, points, bits, n0):
+    """LLRs of one symbol in half steps, b0 first, by the specification's max-log ratio."""
+    distances = [abs(y - point) ** 2 for point in points]
+    values = []
+    for bit in range(bits):
+        ones = min(d for label, d in enumerate(distances) if (label >> bit) & 1)
+        zeros = min(d for label, d in enumerate(distances) if not (label >> bit) & 1)
+        half_steps = math.floor(2 * (ones - zeros) / n0 + 0.5)
+        values.append(max(-LLR_MAX, min(LLR_MAX, half_steps)))
+    return values
+
+
+def read_llr_lines(path):
+    """Frame and index to the LLRs of a packets_out.txt or model_llr.txt line."""
+    llrs = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if len(fields) not in (4, 5):
+                raise ValueError(f"{path} line {number}: unreadable")
+            if fields[-1] != "-":
+                llrs[(int(fields[0]), int(fields[1]))] = [int(text) for text in fields[-1].split(",")]
+    return llrs
+
+
+def llr_scale(run, case, sums):
+    """Adds the signed LLR sums of one run to sums[(modulation, bit)] = [block, reference, model, symbols];
+    returns what could not be measured."""
+    problems = []
+    sent = read_bits(f"{case}/packets.txt", 5)
+    block = read_llr_lines(f"{run}/packets_out.txt")
+    model = read_llr_lines(f"{case}/model_llr.txt") if os.path.exists(f"{case}/model_llr.txt") else {}
+    with open(f"{case}/llr_ideal.txt") as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if len(fields) < 5 or int(fields[2]) not in range(len(MODULATIONS)):
+                raise ValueError(f"{case}/llr_ideal.txt line {number}: unreadable")
+            key, modulation = (int(fields[0]), int(fields[1])), int(fields[2])
+            n0, count = float(fields[3]), int(fields[4])
+            values = [float(text) for text in fields[5:]]
+            if len(values) != 2 * count:
+                raise ValueError(f"{case}/llr_ideal.txt line {number}: {len(values) // 2} symbols for {count}")
+            bits = modulation + 2
+            name = f"frame {key[0]} index {key[1]}"
+            if key not in sent or sent[key][0] != count * bits:
+                problems.append(f"{name}: no sent bits for {count * bits} LLRs")
+                continue
+            got = block.get(key)
+            if got is None or len(got) != count * bits:
+                problems.append(f"{name}: {0 if got is None else len(got)} LLRs in its packet, {count * bits} sent")
+                continue
+            modelled = model.get(key)
+            if modelled is not None and len(modelled) != count * bits:
+                modelled = None
+            truth = sent[key][1]
+            for symbol in range(count):
+                y = complex(values[2 * symbol], values[2 * symbol + 1])
+                reference = spec_llr(y, POINTS[modulation], bits, n0)
+                for bit in range(bits):
+                    position = symbol * bits + bit
+                    sign = -1 if (truth >> position) & 1 else 1
+                    entry = sums.setdefault((modulation, bit), [0, 0, 0, 0, 0])
+                    entry[0] += sign * got[position]
+                    entry[1] += sign * reference[bit]
+                    if modelled is not None:
+                        entry[2] += sign * modelled[position]
+                        entry[4] += 1
+                    entry[3] += 1
+    return problems
+
+
+def loop_symbol_gains(run, case, gains):
+    """Adds each burst's fitted amplitude of the loops' symbols against its sent ones to gains[modulation]."""
+    sent = read_sent(f"{case}/symbols.txt")
+    probed, _ = read_probe(run)
+    codes = {}
+    with open(f"{case}/llr_ideal.txt") as handle:
+        for line in handle:
+            fields = line.split()
+            codes[(int(fields[0]), int(fields[1]))] = int(fields[2])
+    for key, symbols in sent.items():
+        got = probed.get(key)
+        if got is None or len(got) != len(symbols) or key not in codes:
+            continue
+        fit = sum(g * s.conjugate() for g, s in zip(got, symbols)) / sum(abs(s) ** 2 for s in symbols)
+        gains.setdefault(codes[key], []).append(abs(fit))
+
+
+def judge_llr_scale(sums, gains, problems, tolerance):
+    """Prints the signed LLR means against the specification's and returns the failures."""
+    failures = [f"LLR scale {problem}" for problem in problems]
+    for modulation, name in enumerate(MODULATIONS):
+        if gains.get(modulation):
+            mean = sum(gains[modulation]) / len(gains[modulation])
+            print(f"llr {name}: loop symbols at {mean:.3f} of unit amplitude ({20 * math.log10(mean):.2f} dB), "
+                  f"{min(gains[modulation]):.3f} to {max(gains[modulation]):.3f} over {len(gains[modulation])} bursts")
+        for bit in range(modulation + 2):
+            if (modulation, bit) not in sums or not sums[(modulation, bit)][3]:
+                failures.append(f"LLR scale {name} b{bit}: no symbols")
+                continue
+            block, reference, model, count, modelled = sums[(modulation, bit)]
+            ratio = block / reference if reference > 0 else float("inf")
+            text = f"llr {name} b{bit}: block {block / count:.2f} half steps, specification {reference / count:.2f}, " \
+                   f"ratio {ratio:.3f} over {count} symbols"
+            if modelled:
+                text += f" (model {model / modelled:.2f}, {model / reference:.3f} of the specification's" \
+                        f"{'' if modelled == count else f' over {modelled} symbols'})"
+            print(text)
+            if not abs(ratio - 1) <= tolerance:
+                failures.append(f"LLR scale {name} b{bit}: ratio {ratio:.3f}, allowed 1 +/- {tolerance}")
+    return failures
+
+
 def mer_db(count, error):
     return 10 * math.log10(count / error) if error > 0 else float("inf")
 
@@ -423,6 +549,9 @@ def main(arguments):
                         help="dB by which the MER of the loops' output symbols may fall below the model's")
     parser.add_argument("--mer-at-least", type=float,
                         help="dB that the MER of the loops' output symbols must reach on every burst")
+    parser.add_argument("--llr-scale-within", type=float,
+                        help="largest departure from 1 of the mean signed LLR over the specification's "
+                        "(llr_ideal.txt), per modulation and bit position")
     parser.add_argument("--esn0-within", type=float,
                         help="dB by which the mean Es/N0 reading of the records may differ from the model's")
     parser.add_argument("--neighbour", action="store_true",
@@ -456,6 +585,9 @@ def main(arguments):
     decision_failures = []
     floor_bursts = []  # (MER, frame, index) per burst
     floor_problems = []
+    llr_sums = {}  # (modulation, bit): block, reference and model sums, symbols, symbols the model has
+    llr_gains = {}  # modulation: fitted amplitude of each burst's loop symbols
+    llr_problems = []
     unreadable = []  # files that a target needs and that are missing or unreadable
     wrong_bits = compared_bits = 0
     bound_names = set()
@@ -480,6 +612,12 @@ def main(arguments):
                     continue
                 error = sum(abs(g - s) ** 2 for g, s in zip(got, symbols))
                 floor_bursts.append((mer_db(len(symbols), error), key[0], key[1]))
+        if options.llr_scale_within is not None:
+            try:
+                llr_problems += llr_scale(run, case, llr_sums)
+                loop_symbol_gains(run, case, llr_gains)
+            except (OSError, ValueError) as error:
+                llr_problems.append(f"not measurable: {error}")
         if options.neighbour:
             try:
                 neighbour_failures += check_neighbour(run, case)
@@ -664,6 +802,8 @@ def main(arguments):
             if not errors or ratio > options.bound_at_most:
                 failures.append(f"{name} model over bound ratio {ratio:.3f} over {len(errors)} bursts, "
                                 f"target {options.bound_at_most}")
+    if options.llr_scale_within is not None:
+        failures += judge_llr_scale(llr_sums, llr_gains, llr_problems, options.llr_scale_within)
     failures += [f"neighbour {failure}" for failure in neighbour_failures]
     failures += [f"own symbols {failure}" for failure in own_failures]
     if options.decisions_as_model:
@@ -680,7 +820,7 @@ def main(arguments):
     for failure in failures:
         print(f"TARGET MISSED: {failure}")
     judged = [options.detected_at_least, options.false_under, options.ratio_at_most, options.bound_at_most,
-              options.mer_within, options.mer_at_least, options.esn0_within]
+              options.mer_within, options.mer_at_least, options.esn0_within, options.llr_scale_within]
     if any(target is not None for target in judged) or options.neighbour or options.own_symbols or options.modulation \
             or options.decisions_as_model:
         print("TARGETS MET" if not failures else "TARGETS NOT MET")

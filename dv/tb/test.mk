@@ -76,6 +76,15 @@ TB_TARGETS_pipe_peak := --mer-within 0.2
 TB_TARGETS_all_detect_64 := --mer-within 0.2
 # The floor of the loops' symbols on noiseless bursts, every burst on its own
 TB_TARGETS_symbol_floor := --mer-at-least 45
+# The mean LLR of every bit position, signed by the sent bit, against the specification's max-log
+# ratio with the channel's N0 on the symbols of an ideal receiver. At Es/N0 8 dB the decision-
+# directed gain detector settles low, by our calculation over 400,000 symbols by 5.7% in amplitude
+# for 16QAM (LLR means 0.92 of the ratio for b0 and b1, 0.94 for b2 and b3), 1.7% for 8PSK and 0.2%
+# for QPSK. Acquisition's noise estimate over the preamble spreads by about 12% a burst, about 4.5%
+# on the mean of eight bursts, and 0.85 to 1.15 leaves the settled detector about two such spreads
+# of room. The margin is thin on these bursts: the signal model reads 0.853 to 0.897 of the ratio for
+# 16QAM, because the noise estimates of its eight 16QAM bursts lie 6% above the channel's on average.
+TB_TARGETS_llr_scale := --llr-scale-within 0.15
 # The weak bursts beside a stronger carrier are judged against that carrier's leakage (neighbour.txt).
 TB_TARGETS_hop_strong_16m := --neighbour
 TB_TARGETS_hop_strong_2m := --neighbour

@@ -1,11 +1,19 @@
+import os
 import sys
 
-# Loaded by generate.py after measure_cases.
+import numpy as np
+
+# Loaded by generate.py after measure_cases, whose file writer it uses.
 generate = sys.modules.get("generate") or sys.modules["__main__"]
+measure_cases = sys.modules["measure_cases"]
+control = generate.control
+receiver = generate.receiver
 waveform = generate.waveform
 entry = generate.entry
 offset_word = generate.offset_word
 REG_GUARD = generate.REG_GUARD
+
+QPSK, PSK8, QAM16 = range(3)
 
 
 # HOLD BUFFER AT A WIDE GUARD
@@ -31,9 +39,77 @@ def case_hold_guard_wide():
     return case
 
 
+# LLR SCALE
+LLR_ESN0 = 8.0  # dB, 16QAM at Eb/N0 2 dB
+LLR_BURSTS = 8  # per modulation
+LLR_LENGTH = 400
+
+
+def ideal_symbols(samples, burst):
+    """Data symbols of a receiver that knows the burst's carrier, phase, timing and amplitude.
+
+    The matched filter runs on the ADC samples at the burst's own carrier and symbol centres,
+    so each output is the sent symbol plus the channel's noise through the filter.
+    """
+    period = waveform.symbol_ticks(burst.rate)
+    first = burst.arrival + control.PREAMBLE_LEN * period
+    count = burst.length - control.PREAMBLE_LEN
+    out = receiver.select(samples, burst.carrier(), first, period, count, spacing=period)
+    return out * np.exp(-1j * burst.phase) / burst.amplitude
+
+
+def write_llr_files(case, out_dir, samples, estimates):
+    """llr_ideal.txt: the ideal receiver's symbols and the channel's N0 of every burst, and
+    model_llr.txt: the model's LLRs on the same samples, for the judge to print."""
+    with open(os.path.join(out_dir, "llr_ideal.txt"), "w") as f:
+        for (frame, index), burst in sorted(case.bursts.items()):
+            n0 = 10 ** (-waveform.esn0_db(burst, case.noise_rms) / 10)
+            symbols = ideal_symbols(samples, burst)
+            values = " ".join("%.5f %.5f" % (s.real, s.imag) for s in symbols)
+            f.write("%d %d %d %.6e %d %s\n" % (frame, index, burst.modulation, n0, len(symbols), values))
+    with open(os.path.join(out_dir, "model_llr.txt"), "w") as f:
+        for key in sorted(case.bursts):
+            result = estimates.get(key)
+            if result is None or "llr" not in result:
+                continue
+            llrs = ",".join(str(int(value)) for value in result["llr"])
+            f.write("%d %d %d %s\n" % (key[0], key[1], len(result["llr"]), llrs))
+
+
+def case_llr_scale():
+    """Eight 400-symbol bursts of each modulation at 16 Msym/s and Es/N0 8 dB on their planned
+    carriers and ticks, with the reset registers, for the scale of the LLRs."""
+    case = generate.Case("llr_scale", seed=6200, guard=64)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    modulations = [QPSK, PSK8, QAM16] * LLR_BURSTS
+    entries = [entry(3000 + 600 * (k // 8), rate, LLR_LENGTH, k, modulation=m) for k, m in enumerate(modulations)]
+    case.load_plan(entries)
+    case.strobe()
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, esn0=LLR_ESN0, timing=0.0, freq=0.0)
+
+    # Decisions at this level carry errors, and the 8PSK and 16QAM readings of Es/N0 lie above
+    # the channel's, so the records are held to the model's reading as in the accuracy cases.
+    case.llr_check = "none"
+    case.packet_order = "free"
+    case.symbol_files = True
+    case = measure_cases.measured(case, model_esn0=True)
+    finish = case.finish
+
+    def finish_llr(out_dir):
+        result = finish(out_dir)
+        write_llr_files(case, out_dir, result[1], result[2])
+        return result
+
+    case.finish = finish_llr
+    return case
+
+
 # TABLES
 SIGNAL_CASES = {
     "hold_guard_wide": case_hold_guard_wide,
+    "llr_scale": case_llr_scale,
 }
 
 generate.CASES.update(SIGNAL_CASES)
