@@ -15,6 +15,8 @@ transmitted symbols alone.
 Bursts listed in the case's neighbour.txt are judged on their own: Es/N0
 against the value with a stronger neighbour's leakage, and hard decisions
 (packets_out.txt) against a bound on bit errors.
+With --by-rate the MER floor is also given by rate, with the parameters of
+each rate's worst and best burst from the case's bursts.txt.
 With --llr-scale-within the mean LLR of every bit position of every
 modulation, signed by the sent bit, is compared with the mean of the
 specification's LLR worked out from the ideal receiver's symbols and the
@@ -476,6 +478,43 @@ def judge_llr_scale(sums, gains, problems, tolerance):
     return failures
 
 
+# SYMBOL FLOOR BY RATE
+def read_burst_details(path):
+    """Frame and index to rate, length, RMS level, offset in symbol rates and timing in symbols."""
+    details = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if len(fields) != 7 or int(fields[2]) not in range(4):
+                raise ValueError(f"{path} line {number}: unreadable")
+            details[(int(fields[0]), int(fields[1]))] = (int(fields[2]), int(fields[3]), float(fields[4]),
+                                                         float(fields[5]), float(fields[6]))
+    return details
+
+
+def describe_burst(item):
+    mer, case, key, (rate, length, level, offset, timing) = item
+    return (f"{mer:.2f} dB ({case} frame {key[0]} index {key[1]}: {2 << rate} Msym/s, {length} symbols, "
+            f"RMS {level:.0f} steps, {100 * offset:+.1f}% of the rate off, {timing:+.3f} symbol)")
+
+
+def floor_by_rate(details, target):
+    """Prints the worst, best and mean MER overall and by rate; returns the failures."""
+    failures = []
+    groups = [("all rates", details)] + [(f"{2 << rate} Msym/s", [d for d in details if d[3][0] == rate])
+                                         for rate in range(4)]
+    for name, items in groups:
+        if not items:
+            failures.append(f"no burst measured at {name}")
+            continue
+        values = [item[0] for item in items]
+        below = sum(value < target for value in values)
+        print(f"floor {name}: {len(items)} bursts, {below} under {target} dB, mean {sum(values) / len(values):.2f} dB, "
+              f"worst {describe_burst(min(items, key=lambda item: item[0]))}, "
+              f"best {describe_burst(max(items, key=lambda item: item[0]))}")
+    return failures
+
+
 def mer_db(count, error):
     return 10 * math.log10(count / error) if error > 0 else float("inf")
 
@@ -549,6 +588,9 @@ def main(arguments):
                         help="dB by which the MER of the loops' output symbols may fall below the model's")
     parser.add_argument("--mer-at-least", type=float,
                         help="dB that the MER of the loops' output symbols must reach on every burst")
+    parser.add_argument("--by-rate", action="store_true",
+                        help="with --mer-at-least, the figures by rate and the worst burst's parameters "
+                        "(the case's bursts.txt)")
     parser.add_argument("--llr-scale-within", type=float,
                         help="largest departure from 1 of the mean signed LLR over the specification's "
                         "(llr_ideal.txt), per modulation and bit position")
@@ -567,6 +609,8 @@ def main(arguments):
                         help="every planned entry of the runs must be of this modulation (modulations.txt)")
     parser.add_argument("folders", nargs="+")
     options = parser.parse_args(arguments)
+    if options.by_rate and options.mer_at_least is None:
+        parser.error("--by-rate goes with --mer-at-least")
     if len(options.folders) % 2:
         parser.error("run and case folders come in pairs")
     if options.first_outputs:
@@ -585,6 +629,7 @@ def main(arguments):
     decision_failures = []
     floor_bursts = []  # (MER, frame, index) per burst
     floor_problems = []
+    floor_details = []  # (MER, case, frame, index, bursts.txt fields) per burst, by rate
     llr_sums = {}  # (modulation, bit): block, reference and model sums, symbols, symbols the model has
     llr_gains = {}  # modulation: fitted amplitude of each burst's loop symbols
     llr_problems = []
@@ -604,6 +649,12 @@ def main(arguments):
                 floor_problems.append(f"MER not measurable: {error}")
                 sent, probed, problems = {}, {}, []
             floor_problems += problems
+            details = {}
+            if options.by_rate:
+                try:
+                    details = read_burst_details(f"{case}/bursts.txt")
+                except (OSError, ValueError) as error:
+                    floor_problems.append(f"rates not known: {error}")
             for key, symbols in sorted(sent.items()):
                 got = probed.get(key)
                 if got is None or len(got) != len(symbols):
@@ -612,6 +663,12 @@ def main(arguments):
                     continue
                 error = sum(abs(g - s) ** 2 for g, s in zip(got, symbols))
                 floor_bursts.append((mer_db(len(symbols), error), key[0], key[1]))
+                if options.by_rate:
+                    if key in details:
+                        floor_details.append((floor_bursts[-1][0], os.path.basename(case.rstrip("/")), key,
+                                              details[key]))
+                    else:
+                        floor_problems.append(f"frame {key[0]} index {key[1]}: not in bursts.txt")
         if options.llr_scale_within is not None:
             try:
                 llr_problems += llr_scale(run, case, llr_sums)
@@ -778,6 +835,9 @@ def main(arguments):
         if floor_bursts:
             worst = min(floor_bursts)
             print(f"mer floor worst {worst[0]:.2f} dB, frame {worst[1]} index {worst[2]}, over {len(floor_bursts)} bursts")
+        if options.by_rate:
+            floor_failures = floor_by_rate(floor_details, options.mer_at_least)
+            failures += floor_failures
         if floor_problems:
             failures.append(f"{len(floor_problems)} symbol problems: symbols lost or not placed")
         if not floor_bursts:

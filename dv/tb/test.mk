@@ -154,8 +154,9 @@ MEASURE_THROUGHPUT_8psk := $(filter throughput_8psk_%,$(TB_GENERATED_CASES))
 MEASURE_THROUGHPUT_16qam := $(filter throughput_16qam_%,$(TB_GENERATED_CASES))
 MEASURE_DETECTION_8psk := $(filter detection_8psk_%,$(TB_GENERATED_CASES))
 MEASURE_DETECTION_16qam := $(filter detection_16qam_%,$(TB_GENERATED_CASES))
+MEASURE_FLOOR_WIDE := $(filter symbol_floor_wide_%,$(TB_GENERATED_CASES))
 TB_OUTSIDE_CI := $(filter accuracy_%_128 accuracy_%_512 accuracy_%_4096 throughput_%_4096,$(TB_GENERATED_CASES)) \
-	$(MEASURE_DETECTION_8psk) $(MEASURE_DETECTION_16qam)
+	$(MEASURE_DETECTION_8psk) $(MEASURE_DETECTION_16qam) $(MEASURE_FLOOR_WIDE)
 TESTS := $(filter-out $(TB_OUTSIDE_CI),$(TESTS))
 
 # $(1) group, $(2) its tests; the group fails if any of them did not pass
@@ -191,10 +192,26 @@ test-model-measure:
 		if [ $$rc -eq 0 ]; then echo "PASS model-measure"; \
 		else echo "FAIL model-measure (see $(BUILD)/test/model-measure/check.log)"; exit 1; fi
 
+# SYMBOL FLOOR OVER THE WHOLE RANGE
+# The shards are ordinary cases whose records and packets are checked as usual, run JOBS at a time;
+# this target then judges the MER of all their bursts together and gives the figures by rate. A
+# shard that did not pass fails it as well, because its bursts may be missing from the figures.
+.PHONY: test-symbol_floor_wide
+test-symbol_floor_wide: $(TB_STAMP)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(MEASURE_FLOOR_WIDE)) || true
+	@mkdir -p $(BUILD)/test/symbol_floor_wide
+	@cd $(BUILD)/test/symbol_floor_wide && $(PYTHON) $(CURDIR)/dv/tb/summarize.py --mer-at-least 45 --by-rate \
+		$(foreach c,$(MEASURE_FLOOR_WIDE),$(abspath $(BUILD))/test/$(c) $(abspath $(BUILD))/cases/$(c)) > targets.log 2>&1; \
+		rc=$$?; grep -v '^mer frame' targets.log; bad=""; \
+		for t in $(MEASURE_FLOOR_WIDE); do [ "$$(cat $(abspath $(BUILD))/test/$$t/result 2>/dev/null)" = pass ] || bad="$$bad $$t"; done; \
+		if [ $$rc -eq 0 ] && [ -z "$$bad" ] && [ -n "$(MEASURE_FLOOR_WIDE)" ]; then echo "PASS symbol_floor_wide"; echo pass > result; \
+		else echo "FAIL symbol_floor_wide (shards not passed:$${bad:- none}, see $(BUILD)/test/symbol_floor_wide/targets.log)"; \
+		echo fail > result; exit 1; fi
+
 # Every measurement of the targets for every modulation, in and outside CI
 .PHONY: test-measure
 test-measure: $(foreach m,$(MEASURE_MODULATIONS),test-accuracy-$(m) test-throughput-$(m)) \
-	test-detection test-detection-8psk test-detection-16qam test-model-measure
+	test-detection test-detection-8psk test-detection-16qam test-model-measure test-symbol_floor_wide
 
 # STAGE FIGURES
 # Outside the test list: one case run with the stage probe, then its MER stage by stage

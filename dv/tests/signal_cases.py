@@ -1,3 +1,4 @@
+import math
 import os
 import sys
 
@@ -106,11 +107,108 @@ def case_llr_scale():
     return case
 
 
+# SYMBOL FLOOR OVER THE WHOLE RANGE
+FLOOR_SHARDS = 24
+FLOOR_PER_RATE = 4  # bursts of each rate in a shard, 384 in all
+FLOOR_GUARD = 200
+FLOOR_LEVELS = (100.0, 900.0)  # RMS ADC steps
+FLOOR_ON_AIR = 1000.0  # the levels of the two bursts on air add up to no more, so no sample clips
+FLOOR_LENGTHS = (128, 768)
+FLOOR_BIN_SPACING = 3  # bins between bursts on air, so neither sees the other's leakage
+BIN_HALF_WIDTH = 10.4e6  # Hz
+
+
+def floor_bursts(shard):
+    """Random noiseless QPSK bursts of one shard: rate, length, level, offset, timing, planned offset."""
+    rng = np.random.default_rng(7300 + shard)
+    bursts = []
+    for rate in range(4):
+        for _ in range(FLOOR_PER_RATE):
+            length = int(round(math.exp(rng.uniform(*np.log(FLOOR_LENGTHS)))))
+            level = math.exp(rng.uniform(*np.log(FLOOR_LEVELS)))
+
+            # The planned carrier stays far enough inside its bin for the full offset of the
+            # burst's own spectrum, and 16 Msym/s keeps close to the centre.
+            reach = max(0.5e6, 0.5 * (BIN_HALF_WIDTH - 0.7 * waveform.symbol_rate(rate)))
+            bursts.append({"rate": rate, "length": length, "level": level,
+                           "freq": rng.uniform(-0.1, 0.1), "timing": rng.uniform(-0.5, 0.5),
+                           "planned": rng.uniform(-reach, reach)})
+    order = rng.permutation(len(bursts))
+    return [bursts[k] for k in order], rng
+
+
+def place_two_lanes(bursts, rng, guard, start):
+    """Plan ticks and bins with at most two bursts on air, one on each lane.
+
+    A burst takes the lane that frees first and waits there until every burst of the other lane
+    that would overlap it leaves room under FLOOR_ON_AIR. A span covers the aperture and the
+    pulse tails on both sides.
+    """
+    lanes = [[], []]  # (first tick, last tick, level, bin) of the bursts on each lane
+    placed = []
+    for burst in bursts:
+        period = waveform.symbol_ticks(burst["rate"])
+        lead = guard + (waveform.PULSE_SPAN + 1) * period
+        span = 2 * guard + (burst["length"] + 2 * waveform.PULSE_SPAN + 2) * period
+        lane = min((0, 1), key=lambda k: lanes[k][-1][1] if lanes[k] else start)
+        first = lanes[lane][-1][1] + 1 if lanes[lane] else start
+        while True:
+            clash = [b for b in lanes[1 - lane] if b[0] <= first + span and first <= b[1]
+                     and b[2] + burst["level"] > FLOOR_ON_AIR]
+            if not clash:
+                break
+            first = max(b[1] for b in clash) + 1
+        neighbours = [b[3] for b in lanes[1 - lane] if b[0] <= first + span and first <= b[1]]
+        bins = [k for k in range(32)
+                if all(min((k - n) % 32, (n - k) % 32) >= FLOOR_BIN_SPACING for n in neighbours)]
+        bin = int(rng.choice(bins))
+        lanes[lane].append((first, first + span, burst["level"], bin))
+        placed.append((int(math.ceil(first + lead)), bin, burst))
+    return sorted(placed, key=lambda p: p[0])
+
+
+def case_symbol_floor_wide(shard):
+    """One shard of noiseless QPSK bursts over the specification's range for the symbol floor."""
+    case = generate.Case("symbol_floor_wide_%d" % shard, seed=7200 + shard, guard=FLOOR_GUARD, noise_rms=0.0)
+    case.write(REG_GUARD, case.guard)
+    bursts, rng = floor_bursts(shard)
+    placed = place_two_lanes(bursts, rng, case.guard, 2000)
+    entries = [entry(tick, b["rate"], b["length"], bin, offset_word(b["planned"])) for tick, bin, b in placed]
+    case.load_plan(entries)
+    case.strobe()
+    for index, (e, (_, _, b)) in enumerate(zip(entries, placed)):
+        case.burst(1, index, e, timing=b["timing"], freq=b["freq"], amplitude=b["level"])
+
+    # Without noise the readings of Es/N0 stop at the symbol floor, which this case measures.
+    case.unchecked = {"esn0"}
+    case.packet_order = "free"
+    case.symbol_files = True
+    case.model_results = False
+    finish = case.finish
+
+    def finish_floor(out_dir):
+        result = finish(out_dir)
+
+        # The generator writes the symbol files after the model's results, which this case leaves out.
+        case.write_symbols(out_dir, result[0].packets(), {})
+        with open(os.path.join(out_dir, "bursts.txt"), "w") as f:
+            for index, (e, (_, _, b)) in enumerate(zip(entries, placed)):
+                f.write("%d %d %d %d %.1f %.4f %.3f\n" % (1, index, e.rate, e.length, b["level"], b["freq"],
+                                                         b["timing"]))
+        return result
+
+    case.finish = finish_floor
+    return case
+
+
 # TABLES
 SIGNAL_CASES = {
     "hold_guard_wide": case_hold_guard_wide,
     "llr_scale": case_llr_scale,
 }
+FLOOR_WIDE_CASES = ["symbol_floor_wide_%d" % shard for shard in range(FLOOR_SHARDS)]
+for shard, name in enumerate(FLOOR_WIDE_CASES):
+    SIGNAL_CASES[name] = lambda shard=shard: case_symbol_floor_wide(shard)
 
 generate.CASES.update(SIGNAL_CASES)
 generate.GENERATED.extend(name for name in SIGNAL_CASES if name not in generate.GENERATED)
