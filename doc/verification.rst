@@ -575,6 +575,18 @@ times below.
      - Detection and false detections as above
      - ``make test-detection-8psk``, ``make test-detection-16qam``
      - no
+   * - ``symbol_floor_wide_0`` to ``symbol_floor_wide_23``
+     - 384 noiseless QPSK bursts over the range of the symbol floor
+       (Signal levels and measurements): 96 at each rate, RMS levels drawn
+       from 100 to 900 ADC steps, offsets within 10% of the symbol rate,
+       timing within half a symbol, 128 to 768 symbols, ``GUARD`` 200 and at
+       most two bursts on air, whose levels add up to no more than 1,000
+       steps. Records and packets as usual, and the MER of every burst's
+       data symbols from the loops against the sent ones must reach 45 dB.
+       The judge prints the worst, best and mean MER and the count under
+       45 dB, overall and by rate, with the parameters of each worst burst
+     - ``make test-symbol_floor_wide``
+     - no
 
 ``make test-measure`` runs every target above. In the QPSK and 8PSK
 throughput cases every hard decision must be right, as in the other cases at Es/N0 20 dB.
@@ -1130,6 +1142,24 @@ reviews of the plan. "In test" means the case folder exists and runs in
        up to half a symbol either way, placed so that no sample clips.
        The MER of every burst's data symbols against the transmitted ones
        must reach the specification's 45 dB
+     - in test, fails as a known issue
+   * - Hold buffer at a wide guard (``hold_guard_wide``)
+     - ``GUARD`` of 5,000 ticks, a noiseless 128-symbol burst at 16 Msym/s
+       4,000 ticks early in its aperture and a 200-symbol one 4,000 ticks
+       late, 3% of the symbol rate off. The early burst leaves the loops long
+       before select stops writing its slot at the close. Records and packets
+       as usual, with the bound checkers on
+     - in test, fails as a known issue
+   * - LLR scale (``llr_scale``)
+     - Eight 400-symbol bursts of each modulation at 16 Msym/s and
+       Es/N0 8 dB, on their planned carriers and ticks. For every bit
+       position of every modulation the mean LLR signed by the sent bit
+       must lie within 0.85 to 1.15 of the mean of the specification's
+       max-log ratio (Modulations), worked out with the channel's N0 on the
+       symbols of an ideal receiver that knows each burst's carrier, phase,
+       timing and amplitude (``dv/tb/summarize.py --llr-scale-within``,
+       ``llr_ideal.txt``). The judge prints the model's LLRs on the same
+       samples and the amplitude of the loops' symbols beside them
      - in test, fails as a known issue
    * - Lockstep closes and a lone close (``lockstep_lone``)
      - 24 apertures closing on one tick, one closing 6 ticks later whose

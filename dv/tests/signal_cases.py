@@ -1,0 +1,214 @@
+import math
+import os
+import sys
+
+import numpy as np
+
+# Loaded by generate.py after measure_cases, whose file writer it uses.
+generate = sys.modules.get("generate") or sys.modules["__main__"]
+measure_cases = sys.modules["measure_cases"]
+control = generate.control
+receiver = generate.receiver
+waveform = generate.waveform
+entry = generate.entry
+offset_word = generate.offset_word
+REG_GUARD = generate.REG_GUARD
+
+QPSK, PSK8, QAM16 = range(3)
+
+
+# HOLD BUFFER AT A WIDE GUARD
+def case_hold_guard_wide():
+    """Two noiseless 16 Msym/s bursts at GUARD 5,000, one 4,000 ticks early and one 4,000 ticks late.
+
+    The early burst is found near the start of its aperture, so the loops are done with it long
+    before select stops writing the context's wideband samples at the close.
+    """
+    case = generate.Case("hold_guard_wide", seed=6100, guard=5000, noise_rms=0.0)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    period = waveform.symbol_ticks(rate)
+    early = entry(5000, rate, 128, 10)
+    late = entry(40000, rate, 200, 21, offset_word(-0.3e6))
+    case.load_plan([early, late])
+    case.strobe()
+    case.burst(1, 0, early, timing=-4000 / period, freq=0.0, amplitude=300.0)
+    case.burst(1, 1, late, timing=4000 / period, freq=0.03, amplitude=300.0)
+
+    # Without noise the Es/N0 reading stops at the loops' symbol floor.
+    case.unchecked = {"esn0"}
+    return case
+
+
+# LLR SCALE
+LLR_ESN0 = 8.0  # dB, 16QAM at Eb/N0 2 dB
+LLR_BURSTS = 8  # per modulation
+LLR_LENGTH = 400
+
+
+def ideal_symbols(samples, burst):
+    """Data symbols of a receiver that knows the burst's carrier, phase, timing and amplitude.
+
+    The matched filter runs on the ADC samples at the burst's own carrier and symbol centres,
+    so each output is the sent symbol plus the channel's noise through the filter.
+    """
+    period = waveform.symbol_ticks(burst.rate)
+    first = burst.arrival + control.PREAMBLE_LEN * period
+    count = burst.length - control.PREAMBLE_LEN
+    out = receiver.select(samples, burst.carrier(), first, period, count, spacing=period)
+    return out * np.exp(-1j * burst.phase) / burst.amplitude
+
+
+def write_llr_files(case, out_dir, samples, estimates):
+    """llr_ideal.txt: the ideal receiver's symbols and the channel's N0 of every burst, and
+    model_llr.txt: the model's LLRs on the same samples, for the judge to print."""
+    with open(os.path.join(out_dir, "llr_ideal.txt"), "w") as f:
+        for (frame, index), burst in sorted(case.bursts.items()):
+            n0 = 10 ** (-waveform.esn0_db(burst, case.noise_rms) / 10)
+            symbols = ideal_symbols(samples, burst)
+            values = " ".join("%.5f %.5f" % (s.real, s.imag) for s in symbols)
+            f.write("%d %d %d %.6e %d %s\n" % (frame, index, burst.modulation, n0, len(symbols), values))
+    with open(os.path.join(out_dir, "model_llr.txt"), "w") as f:
+        for key in sorted(case.bursts):
+            result = estimates.get(key)
+            if result is None or "llr" not in result:
+                continue
+            llrs = ",".join(str(int(value)) for value in result["llr"])
+            f.write("%d %d %d %s\n" % (key[0], key[1], len(result["llr"]), llrs))
+
+
+def case_llr_scale():
+    """Eight 400-symbol bursts of each modulation at 16 Msym/s and Es/N0 8 dB on their planned
+    carriers and ticks, with the reset registers, for the scale of the LLRs."""
+    case = generate.Case("llr_scale", seed=6200, guard=64)
+    case.write(REG_GUARD, case.guard)
+    rate = 3
+    modulations = [QPSK, PSK8, QAM16] * LLR_BURSTS
+    entries = [entry(3000 + 600 * (k // 8), rate, LLR_LENGTH, k, modulation=m) for k, m in enumerate(modulations)]
+    case.load_plan(entries)
+    case.strobe()
+    for k, e in enumerate(entries):
+        case.burst(1, k, e, esn0=LLR_ESN0, timing=0.0, freq=0.0)
+
+    # Decisions at this level carry errors, and the 8PSK and 16QAM readings of Es/N0 lie above
+    # the channel's, so the records are held to the model's reading as in the accuracy cases.
+    case.llr_check = "none"
+    case.packet_order = "free"
+    case.symbol_files = True
+    case = measure_cases.measured(case, model_esn0=True)
+    finish = case.finish
+
+    def finish_llr(out_dir):
+        result = finish(out_dir)
+        write_llr_files(case, out_dir, result[1], result[2])
+        return result
+
+    case.finish = finish_llr
+    return case
+
+
+# SYMBOL FLOOR OVER THE WHOLE RANGE
+FLOOR_SHARDS = 24
+FLOOR_PER_RATE = 4  # bursts of each rate in a shard, 384 in all
+FLOOR_GUARD = 200
+FLOOR_LEVELS = (100.0, 900.0)  # RMS ADC steps
+FLOOR_ON_AIR = 1000.0  # the levels of the two bursts on air add up to no more, so no sample clips
+FLOOR_LENGTHS = (128, 768)
+FLOOR_BIN_SPACING = 3  # bins between bursts on air, so neither sees the other's leakage
+BIN_HALF_WIDTH = 10.4e6  # Hz
+
+
+def floor_bursts(shard):
+    """Random noiseless QPSK bursts of one shard: rate, length, level, offset, timing, planned offset."""
+    rng = np.random.default_rng(7300 + shard)
+    bursts = []
+    for rate in range(4):
+        for _ in range(FLOOR_PER_RATE):
+            length = int(round(math.exp(rng.uniform(*np.log(FLOOR_LENGTHS)))))
+            level = math.exp(rng.uniform(*np.log(FLOOR_LEVELS)))
+
+            # The planned carrier stays far enough inside its bin for the full offset of the
+            # burst's own spectrum, and 16 Msym/s keeps close to the centre.
+            reach = max(0.5e6, 0.5 * (BIN_HALF_WIDTH - 0.7 * waveform.symbol_rate(rate)))
+            bursts.append({"rate": rate, "length": length, "level": level,
+                           "freq": rng.uniform(-0.1, 0.1), "timing": rng.uniform(-0.5, 0.5),
+                           "planned": rng.uniform(-reach, reach)})
+    order = rng.permutation(len(bursts))
+    return [bursts[k] for k in order], rng
+
+
+def place_two_lanes(bursts, rng, guard, start):
+    """Plan ticks and bins with at most two bursts on air, one on each lane.
+
+    A burst takes the lane that frees first and waits there until every burst of the other lane
+    that would overlap it leaves room under FLOOR_ON_AIR. A span covers the aperture and the
+    pulse tails on both sides.
+    """
+    lanes = [[], []]  # (first tick, last tick, level, bin) of the bursts on each lane
+    placed = []
+    for burst in bursts:
+        period = waveform.symbol_ticks(burst["rate"])
+        lead = guard + (waveform.PULSE_SPAN + 1) * period
+        span = 2 * guard + (burst["length"] + 2 * waveform.PULSE_SPAN + 2) * period
+        lane = min((0, 1), key=lambda k: lanes[k][-1][1] if lanes[k] else start)
+        first = lanes[lane][-1][1] + 1 if lanes[lane] else start
+        while True:
+            clash = [b for b in lanes[1 - lane] if b[0] <= first + span and first <= b[1]
+                     and b[2] + burst["level"] > FLOOR_ON_AIR]
+            if not clash:
+                break
+            first = max(b[1] for b in clash) + 1
+        neighbours = [b[3] for b in lanes[1 - lane] if b[0] <= first + span and first <= b[1]]
+        bins = [k for k in range(32)
+                if all(min((k - n) % 32, (n - k) % 32) >= FLOOR_BIN_SPACING for n in neighbours)]
+        bin = int(rng.choice(bins))
+        lanes[lane].append((first, first + span, burst["level"], bin))
+        placed.append((int(math.ceil(first + lead)), bin, burst))
+    return sorted(placed, key=lambda p: p[0])
+
+
+def case_symbol_floor_wide(shard):
+    """One shard of noiseless QPSK bursts over the specification's range for the symbol floor."""
+    case = generate.Case("symbol_floor_wide_%d" % shard, seed=7200 + shard, guard=FLOOR_GUARD, noise_rms=0.0)
+    case.write(REG_GUARD, case.guard)
+    bursts, rng = floor_bursts(shard)
+    placed = place_two_lanes(bursts, rng, case.guard, 2000)
+    entries = [entry(tick, b["rate"], b["length"], bin, offset_word(b["planned"])) for tick, bin, b in placed]
+    case.load_plan(entries)
+    case.strobe()
+    for index, (e, (_, _, b)) in enumerate(zip(entries, placed)):
+        case.burst(1, index, e, timing=b["timing"], freq=b["freq"], amplitude=b["level"])
+
+    # Without noise the readings of Es/N0 stop at the symbol floor, which this case measures.
+    case.unchecked = {"esn0"}
+    case.packet_order = "free"
+    case.symbol_files = True
+    case.model_results = False
+    finish = case.finish
+
+    def finish_floor(out_dir):
+        result = finish(out_dir)
+
+        # The generator writes the symbol files after the model's results, which this case leaves out.
+        case.write_symbols(out_dir, result[0].packets(), {})
+        with open(os.path.join(out_dir, "bursts.txt"), "w") as f:
+            for index, (e, (_, _, b)) in enumerate(zip(entries, placed)):
+                f.write("%d %d %d %d %.1f %.4f %.3f\n" % (1, index, e.rate, e.length, b["level"], b["freq"],
+                                                         b["timing"]))
+        return result
+
+    case.finish = finish_floor
+    return case
+
+
+# TABLES
+SIGNAL_CASES = {
+    "hold_guard_wide": case_hold_guard_wide,
+    "llr_scale": case_llr_scale,
+}
+FLOOR_WIDE_CASES = ["symbol_floor_wide_%d" % shard for shard in range(FLOOR_SHARDS)]
+for shard, name in enumerate(FLOOR_WIDE_CASES):
+    SIGNAL_CASES[name] = lambda shard=shard: case_symbol_floor_wide(shard)
+
+generate.CASES.update(SIGNAL_CASES)
+generate.GENERATED.extend(name for name in SIGNAL_CASES if name not in generate.GENERATED)
