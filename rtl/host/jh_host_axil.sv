@@ -62,7 +62,9 @@ module jh_host_axil
   // a read in the cycle after its address is held, so a read and a write
   // accepted together meet at one edge and the read sees the old value.
   // A read address is refused while a read response waits, because a read
-  // held behind it would be performed after later writes.
+  // held behind it would be performed after later writes. The refusal is
+  // taken from the response register alone, so that no input reaches
+  // arready within the cycle.
 
   // WRITE CHANNELS
   logic aw_held_q;
@@ -110,7 +112,7 @@ module jh_host_axil
   // No channel is ready while the block is in reset.
   assign s_axil_awready = rst_n && !aw_held_q;
   assign s_axil_wready = rst_n && !w_held_q;
-  assign s_axil_arready = rst_n && !ar_held_q && (!r_valid_q || s_axil_rready);
+  assign s_axil_arready = rst_n && !ar_held_q && !r_valid_q;
   assign s_axil_bvalid = b_valid_q;
   assign s_axil_bresp = b_resp_q;
   assign s_axil_rvalid = r_valid_q;

@@ -9,6 +9,7 @@ module jh_host_checker
     input logic rst_n,
     input logic s_axil_awready,
     input logic s_axil_wready,
+    input logic s_axil_arvalid,
     input logic s_axil_arready,
     input logic s_axil_bvalid,
     input logic s_axil_bready,
@@ -20,6 +21,7 @@ module jh_host_checker
     input logic host_plan_win_valid,
     input logic plan_host_win_valid,
     input logic axil_all_write,
+    input logic axil_regs_read,
     input logic regs_refresh_time_apply,
     input logic [TICK_W-1:0] regs_all_time_offset,
     input logic host_tbg_clear
@@ -53,7 +55,12 @@ module jh_host_checker
       s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10});
   a_no_read_behind_response :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |-> !s_axil_arready);
+      s_axil_rvalid |-> !s_axil_arready);
+  // A read is performed in the cycle after its address is taken, unless the
+  // merged word of a partial window write holds the window port then.
+  a_read_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && s_axil_arready |=> axil_regs_read || host_plan_win_valid);
   a_rresp_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_rvalid |-> s_axil_rresp inside {2'b00, 2'b10});

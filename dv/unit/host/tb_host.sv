@@ -816,14 +816,15 @@ module tb_host;
       end
       if (awvalid && awready) aw_taken_cycle = bus_cycle;
       if (wvalid && wready) w_taken_cycle = bus_cycle;
-      if (rvalid && !rready && arready) arready_behind_response++;
+      if (rvalid && arready) arready_behind_response++;
     end
   end
 
   // A read and a write of addr are presented in one cycle. With first_waits an earlier read of
   // addr holds its response for 15 cycles around them, and with release_together its response
-  // is taken in that same cycle. The read must see the value before the write if both are taken
-  // in one cycle, and the written value if the write was taken first.
+  // is taken in that same cycle. No read address may be taken while a response is valid. The
+  // read must see the value before the write if both are taken in one cycle, and the written
+  // value if the write was taken first.
   task automatic read_meets_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] old_value,
                                   logic [31:0] write_value, logic [3:0] strb, bit first_waits,
                                   bit release_together, string label);
@@ -868,7 +869,7 @@ module tb_host;
     if (write_resp !== OKAY || second_resp !== OKAY) fail($sformatf("%s: SLVERR", label));
     if (arready_behind_response != behind_before)
       fail($sformatf("%s: read address taken while a read response waited", label));
-    if ((!first_waits || release_together) && ar_taken_cycle != write_cycle)
+    if (!first_waits && ar_taken_cycle != write_cycle)
       fail($sformatf(
            "%s: read taken in cycle %0d and write in cycle %0d, not together",
            label,
@@ -1121,7 +1122,7 @@ module tb_host;
       rready = 0;
       $display("16 back-to-back reads taken in %0d cycles, one every %0.2f cycles",
                ar_taken_cycle - first_cycle + 1, real'(ar_taken_cycle - first_cycle) / 15.0);
-      if (ar_taken_cycle - first_cycle > 2 * 15) fail("reads slower than one every two cycles");
+      if (ar_taken_cycle - first_cycle > 3 * 15) fail("reads slower than one every three cycles");
     end
 
     // random channel orders and response backpressure
