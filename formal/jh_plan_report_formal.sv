@@ -25,6 +25,7 @@ module jh_plan_report_formal
   // SETUP
   logic init_q = 1'b1;
   logic dp_rst_n;
+  logic dp_rst_data_n;
   logic dp_hold;
   jh_cfg_plan_t plan_cfg;
   logic win_rsp_valid;
@@ -77,13 +78,15 @@ module jh_plan_report_formal
   assign plan_cfg.guard = guard;
   assign plan_cfg.time_offset = '0;
 
-  jh_rst_sync u_dp_rst_sync (
-      .clk      (clk),
-      .rst_in_n (rst_n && !dp_reset_bit),
-      .rst_out_n(dp_rst_n)
+  jh_rst_sync_request u_dp_rst_sync (
+      .clk        (clk),
+      .rst_in_n   (rst_n),
+      .rst_request(dp_reset_bit),
+      .rst_out_n  (dp_rst_n),
+      .rst_data_n (dp_rst_data_n)
   );
 
-  assign dp_hold = dp_reset_bit || !dp_rst_n;
+  assign dp_hold = dp_reset_bit || !dp_rst_data_n;
 
   jh_plan #(
       .NUM_ENTRIES          (NUM_ENTRIES),

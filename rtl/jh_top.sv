@@ -54,6 +54,7 @@ module jh_top
   // RESETS
   logic sys_rst_n;
   logic dp_rst_n;
+  logic dp_rst_data_n;
   logic dp_hold;  // system side ignores the datapath
   logic host_all_dp_reset;
 
@@ -70,10 +71,11 @@ module jh_top
       .clk        (clk),
       .rst_in_n   (rst_n),
       .rst_request(host_all_dp_reset),
-      .rst_out_n  (dp_rst_n)
+      .rst_out_n  (dp_rst_n),
+      .rst_data_n (dp_rst_data_n)
   );
 
-  assign dp_hold = host_all_dp_reset || !dp_rst_n;
+  assign dp_hold = host_all_dp_reset || !dp_rst_data_n;
 
   // INTER-UNIT WIRES
   logic [TICK_W-1:0] plan_all_tick;

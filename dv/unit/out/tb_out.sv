@@ -11,6 +11,7 @@ module tb_out;
   logic dp_request = 1'b0;  // the CTRL bit, a register
   logic rst_n;
   logic dp_rst_n;
+  logic dp_rst_data_n;
   logic dp_hold;
   always #5 clk = ~clk;
 
@@ -24,10 +25,11 @@ module tb_out;
       .clk        (clk),
       .rst_in_n   (rst_in_n),
       .rst_request(dp_request),
-      .rst_out_n  (dp_rst_n)
+      .rst_out_n  (dp_rst_n),
+      .rst_data_n (dp_rst_data_n)
   );
 
-  assign dp_hold = dp_request || !dp_rst_n;
+  assign dp_hold = dp_request || !dp_rst_data_n;
 
   // DUT
   logic arm_valid = 0;
