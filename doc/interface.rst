@@ -36,7 +36,9 @@ running. While it is asserted:
   frame are reported as frame ended;
 * the packet on the soft-bit stream completes, and each burst still being
   written leaves as a descriptor-only packet with the dropped flag;
-* the gain word holds its last value.
+* the gain word holds its last value;
+* ``FRONT_POWER`` reads 0xFFFF and ``FRONT_EVENTS`` reads zero, and both
+  start from these values when the signal path leaves reset.
 
 The walk resumes at the first accepted frame strobe after
 ``DATAPATH_RESET`` is cleared. The signal path leaves reset in cycle ``d``,
@@ -483,9 +485,9 @@ still leaving. Its departure cycle depends on the plan alone and never on
 detection, backpressure or load, so software computes every departure from
 the plan. With the record stream always
 ready, a record appears on ``m_axis_rec`` with ``tvalid`` high in exactly
-its departure cycle. Records pass through a 512-entry FIFO; if it is full
-at a departure the record is lost, the sticky ``REC_OVERFLOW`` bit is set
-and ``REC_LOST`` counts it.
+its departure cycle. Records pass through a 512-entry FIFO. A record that
+departs while the FIFO is full, in a cycle in which no record leaves it, is
+lost, the sticky ``REC_OVERFLOW`` bit is set and ``REC_LOST`` counts it.
 
 .. list-table:: Record beat
    :header-rows: 1

@@ -303,7 +303,7 @@ waits on the buffer in front of the loop engine, and the 102 samples left
 16, 32 or 64 cycles and the reader catches up. ``make test-hold_longest``
 runs this case and measures a deepest backlog of 408 samples. The hold's
 checker asserts that ``m0`` is still held when a detection takes effect and
-that no write lands on an unread sample of a detected context.
+that a pop never reads a sample that has been overwritten.
 
 Each pipe keeps its eight slots in one array of 4,096 words of 37 bits
 (``last`` and the sample) behind the RAM wrapper.

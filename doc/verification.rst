@@ -1054,23 +1054,22 @@ reviews of the plan. "In test" means the case folder exists and runs in
        past a 16-cycle reset, to be taken after the clear and aborted. No
        2 Msym/s entry can be taken at or past the limit after a clear, so
        that side is not covered at 2 Msym/s
-     - in test, a known issue until the arm stage aborts before the limit
+     - in test, passes
    * - Host read and write of one address in one cycle (``host_meet``)
      - ``TBG_PATTERN`` and a plan-window word of the shadow bank, with and
        without an earlier read response held for 15 cycles. The paired read
        expects the value before the write unless the write was taken first
-     - in test, a known issue until the host port gives the read the
-       value before the write
+     - in test, passes
    * - ``CTX_BUSY`` at a release seam (``ctx_busy_seam``)
      - Six entries each taken in the release cycle of the one before on
        context 0, with ``CTX_BUSY_LO`` sampled at the first take, at every
        seam and at the last release
-     - in test, a known issue until ``CTX_BUSY`` shows the take cycle
+     - in test, passes
    * - A strobe while one frame drains and the next waits (``walk_backlog``)
      - A cluster that keeps frame 1's walk going past the strobe of frame 3.
        Every record of the three frames against the control model, and
        ``STATUS`` bit 4 while frames 1 and 2 drain
-     - in test, a known issue until the walk queues the new frame
+     - in test, passes
    * - Plan swap with mixed rates at the boundary (``swap_mixed``)
      - A 16 Msym/s burst of the old plan opening 2,000 ticks before the new
        frame start, with its arm tick after the strobe, entries of the old
@@ -1149,7 +1148,7 @@ reviews of the plan. "In test" means the case folder exists and runs in
        late, 3% of the symbol rate off. The early burst leaves the loops long
        before select stops writing its slot at the close. Records and packets
        as usual, with the bound checkers on
-     - in test, fails as a known issue
+     - in test, passes
    * - LLR scale (``llr_scale``)
      - Eight 400-symbol bursts of each modulation at 16 Msym/s and
        Es/N0 8 dB, on their planned carriers and ticks. For every bit
@@ -1928,9 +1927,10 @@ three modulations. Five of the scenarios:
   before the next frame start (invalid up to index 1,397, 16 Msym/s from
   1,398 on). The walks of frames 1 and 2 are still on that cluster when
   the second strobe after their own is accepted (the generator checks it
-  for frame 1), so two frames wait behind them. The generator refuses the scenario unless, in every frame, no entry is frame
-  ended, entries 1,398 to 1,502 are rejected as late, entry 2 is armed, and
-  every frame is walked only after the frame before it has stopped.
+  for frame 1), so two frames wait behind them. The generator refuses the
+  scenario unless, in every frame, no entry is frame ended, entries 1,398
+  to 1,502 are rejected as late, entry 2 is armed, and every frame is
+  walked only after the frame before it has stopped.
 * ``plan_report_time`` runs the ``release`` scenario while
   ``tb_plan_report_time`` changes the host time offset every 40 cycles
   (host time across bit 31, bit 32 and the 48-bit wrap, behind the
@@ -1953,7 +1953,7 @@ three modulations. Five of the scenarios:
   on 64 consecutive cycles (the last 63 cycles after its arm cycle), and
   the bound checker's arming-margin assertion holds for every entry.
 
-All 16 plan and report tests pass with ``make test-plan_report_<name>``,
+All 18 plan and report tests pass with ``make test-plan_report_<name>``,
 the five above included. Planted faults on copies of the design were
 seen to fail them: ties between arm queue heads going to the higher plan
 index (``plan_report_arm_order``), a queue counted full one entry early
