@@ -516,7 +516,7 @@ package jh_pkg;
     logic [1:0] bank_valid;
     logic active_bank;
     logic commit_pending;
-    logic draining;  // old bank still armed after the strobe
+    logic draining;  // a frame's walk goes on after a later strobe
     logic strobe_early;  // sticky
     logic [FRAME_NUM_W-1:0] frame;
     logic [TICK_W-1:0] time_now;  // host time
