@@ -1089,7 +1089,8 @@ Where requests meet
    * - AXI read and write to one register or plan-window word in one cycle
      - The read returns the value before the write.
    * - AXI read address while an earlier read response waits
-     - Not taken (``arready`` low) until that response is taken.
+     - Not taken (``arready`` low) until the cycle after that response is
+       taken.
    * - Plan-window read and write ready in one cycle
      - The read goes to the plan first.
    * - Records due in one cycle
@@ -1154,10 +1155,11 @@ the bytes merged, two cycles later, or later while a read takes the port.
 A read returns the register's value in the cycle after its address is
 taken. A plan-window read is sent to the plan in that cycle too, unless
 the merged word of a partial window write takes the port, and then in the
-next one.
-``arready`` is low while a read response waits (``rvalid`` high, ``rready``
-low) and may rise in the cycle in which that response is taken, so reads
-whose responses are taken at once are accepted every second cycle.
+next one, where it returns the merged word.
+``arready`` is low while a read is held or its response is valid, and
+rises in the cycle after that response is taken, so reads whose responses
+are taken at once are accepted every third cycle. It depends on no input
+of the port within the cycle.
 
 .. list-table::
    :header-rows: 1

@@ -34,9 +34,9 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 # the datapath synchronizer on a clock edge as a synchronous request, so both
 # edges of the datapath reset leave a register and need no exception. Clear
 # arcs are not timed, so every system-side capture of a datapath signal is
-# qualified by the hold bit (dp_hold, the OR of the CTRL bit and the
-# synchronizer's last stage, both registers) instead of relying on when the
-# clear arrives.
+# qualified by the hold bit (dp_hold, the OR of the CTRL bit and a copy of
+# the synchronizer's last stage, both registers) instead of relying on when
+# the clear arrives.
 set_input_delay -max $input_delay_max -clock clk $reset_port
 set_input_delay -min $input_delay_min -clock clk $reset_port
 set_false_path -from $reset_port
