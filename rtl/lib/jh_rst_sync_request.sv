@@ -7,7 +7,10 @@ module jh_rst_sync_request (
     output logic rst_data_n   // copy of rst_out_n from its own flop, for logic that reads it
 );
 
+  // The first stage also feeds the copy's data input.
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] stage_q;
+  /* verilator lint_on SYNCASYNCNET */
   logic copy_q;
 
   // The copy takes the last stage's input, so that data loads stay off the reset tree.
