@@ -169,16 +169,17 @@ preamble and equiprobable unknown data of the burst's modulation).
 | Accuracy: arrival and frequency RMS at most 1.25 times the model's | QPSK: 1.082 and 0.977 at 128 symbols, 1.080 and 1.016 at 240, 1.115 and 1.061 at 512, 1.129 and 0.693 at 4,096 (run again this round on the case's present bursts; 1.133 and 26.0 on its bursts before); 8PSK: 1.054 and 1.040, 1.115 and 1.173, 1.098 and 1.188, 1.046 and 1.028; 16QAM: 1.113 and 1.065, 1.090 and 1.002, 1.072 and 1.036, missed at 4,096 (1.135 and 5.90) | `make test-accuracy-qpsk`, `make test-accuracy-8psk`, `make test-accuracy-16qam` (240 symbols: `accuracy`, `accuracy_8psk_240`, `accuracy_16qam_240` in `make test`) |
 | The model within 2 times its Cramér-Rao bound at Es/N0 10 dB | arrival within 1.20 everywhere; frequency: QPSK 1.311, 1.682 and 1.575 at 128, 240 and 512 symbols, missed at 4,096 (55.9 on the present bursts, from one burst that block and model both lose, and 3.31 on the bursts before); 8PSK 1.836 at 128, missed from 240 on (3.03, 10.3, 6.33); 16QAM 1.695 at 128, missed from 240 on (2.84, 7.36, 13.4) | as above |
 | Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete in every case. QPSK: 19.719 dB against the model's 19.767 dB at 240 symbols, and 19.875 against 19.873 at 4,096 on an earlier revision of this round; 8PSK: 19.263 against 19.306 at 128 symbols, 19.895 against 19.898 at 4,096; 16QAM: 19.201 against 19.246 at 128, 19.851 against 19.867 at 4,096. At 128 symbols the next burst on a carrier can overlap a burst's last symbol, which the plan allows, so these cases hold the hard decisions to the model's on the same samples: 8PSK gets the same 10 of 36,864 wrong as the model and passes, 16QAM 31 of 49,152 against the model's 30, one of them wrong in the block alone (`throughput_16qam_128`, a known issue) | `make test-throughput`, `make test-throughput_long`, `make test-throughput-8psk`, `make test-throughput-16qam` |
-| The loops' symbol floor of 45 dB MER on noiseless bursts at every rate, 100 to 900 ADC steps, offsets to 10% and timing to half a symbol (specification, Signal levels and measurements) | missed: 27 of 32 bursts under 45 dB, 37.50 dB at worst and 48.53 dB at best (`symbol_floor`; 30 of 32, 35.7 and 47.1 dB on release 1.0); on the loop engine alone 5 of 8 bursts under 45 dB after symbol 150, 42.25 to 46.15 dB (`loops_floor`), and 1 of 8, 44.81 to 49.19 dB, with the reset gain rows (`loops_floor_reset_rows`); at 16QAM 8 of 8, 36.51 to 43.45 dB (`loops_floor_16qam`); the timing path's arithmetic is ruled out as the cause | `make test-symbol_floor`, `make test-loops_floor`, `make test-loops_floor_reset_rows`, `make test-loops_floor_16qam`, `make loops-timing-bisect` |
+| The loops' symbol floor of 45 dB MER on noiseless bursts at every rate, 100 to 900 ADC steps, offsets to 10% and timing to half a symbol (specification, Signal levels and measurements) | missed: 299 of 384 bursts over the whole specified range under 45 dB, 33.92 dB at worst (a 4 Msym/s burst), 49.74 dB at best and 42.28 dB on average, worst by rate 33.96, 33.92, 34.84 and 35.52 dB at 2, 4, 8 and 16 Msym/s (`symbol_floor_wide`, outside CI, run on ffc5742; since then the signal path changed only under the datapath reset, which the case never sets); 27 of 32, 37.50 dB at worst, in the smaller `symbol_floor` of the test list; on the loop engine alone 5 of 8 bursts under 45 dB after symbol 150, 42.25 to 46.15 dB (`loops_floor`), and 1 of 8, 44.81 to 49.19 dB, with the reset gain rows (`loops_floor_reset_rows`); at 16QAM 8 of 8, 36.51 to 43.45 dB (`loops_floor_16qam`); the timing path's arithmetic is ruled out as the cause | `make test-symbol_floor_wide`, `make test-symbol_floor`, `make test-loops_floor`, `make test-loops_floor_reset_rows`, `make test-loops_floor_16qam`, `make loops-timing-bisect` |
+| LLR scale: the max-log ratio over the burst's noise estimate (specification, Modulations), held within 15% at Es/N0 8 dB | QPSK 1.058 and 1.060 of the ratio with the channel's N0, 8PSK 0.972 to 0.985; 16QAM missed, 0.784 to 0.811, because its symbols leave the loops below unit mean energy at this Es/N0 (`llr_scale`, a known issue) | `make test-llr_scale` |
 | Record departure depends on the plan alone | every departure cycle and context number equal the control model's in every top-level case that ran with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: `capacity_min`, `capacity_min_guard` (1,260 ticks of guard) and `capacity_short` (1,261 ticks, two no-free-context records) pass | `make test-capacity_min` |
 | Test list | one `.ci/run` on a clean clone of this revision's RTL and tests (a14eb1c, before the last document and known-issue edits): 168 of 175 passed and 7 failed as known issues (`loops_floor`, `loops_floor_16qam`, `loops_floor_reset_rows`, `symbol_floor`, `throughput_16qam_128`, `accuracy_8psk_240`, `accuracy_16qam_240`), and the run passed. The run before it, on a61579c, failed in its coverage report alone, which counted `loops_timing_model` (a rerun of the floor case for the timing model) as a test without coverage; the report now leaves it out with its reason | `make test` |
 | Control proofs | `context_once` (depth 24) and `atomic_swap` (16) with all four rate codes, `record_order` (20, rate codes 0 and 3), each with the arm queues, the record store and the drain-time release, and the unbounded soft-bit reader proof, whose bursts take 2, 3 and 4 bits per symbol at every length up to 4,096 symbols (1 to 16 pages), pass | `make formal` |
 | Line and branch coverage of 90%, with the test plan's cover points | lines 98.5%, branches 98.3% over 166 passing tests; all 68 cover points hit over 121 passing top-level cases, among them every modulation in the loops' slicer and detectors, the demapper, the packing, the reservation and the generator, and all 18 gain-table rows | `make coverage` |
-| One-line faults caught, proved equivalent or waived (at most two) | 49 rows: 40 killed, 7 proved equivalent (`M05`, `M16`, `M21`, `M39`, `M49`, `M58`, `M59`, by `make mutants-eqy` on the files as they stand, their hashes checked in CI), 2 waived (`M30`, `M41`), no survivor. `M20`, `M21`, `M25` and `M30` came back with their own faults after leaving the table while they survived, and `M44` to `M59` were drawn from the lines of 8PSK and 16QAM (`dv/mutants/README.rst`) | `make mutants` |
+| One-line faults caught, proved equivalent or waived (at most two) | 48 distinct faults in 49 rows (`M09` and `M37` are one fault): 39 killed, 7 proved equivalent (`M05`, `M16`, `M21`, `M39`, `M49`, `M58`, `M59`, by `make mutants-eqy` on the files as they stand, their hashes checked in CI), 2 waived (`M30`, `M41`), no survivor. `M20`, `M21`, `M25` and `M30` came back with their own faults after leaving the table while they survived, and `M44` to `M59` were drawn from the lines of 8PSK and 16QAM (`dv/mutants/README.rst`) | `make mutants` |
 | 333 MHz in ASAP7 | missed. The whole build after 8PSK and 16QAM misses by 72.8 ps on ideal clocks before repair over 47 endpoints and meets the clock with 81 ps by the synthesis layout estimate (4,911,851 cells); release 1.0 missed by 146.8 ps. Alone: loops -159.3 ps (layout estimate +20 ps) on interpolator and loop-filter paths, generator +252.1 ps (+406 ps), demapper +125.0 ps (+4 ps), soft-bit buffer +335.0 ps (see `tools/README.rst`) | `make synth`, `make synth-unit` |
-| Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | met on this revision for the units that changed for 8PSK and 16QAM: host, tbg, plan, demap, out (128 of 1,024 pages, hold at WC met by 2.5 ps) and loops (one pipe of eight). On earlier revisions the other units were laid out, select, sob and hold at one pipe (see `tools/README.rst`): met for report, select, hold, front and acq, and the equivalence checks of chan and sob gave no answer within their budgets. The front and the search changed since and were not laid out again | `make pnr-unit` |
-| One top-level test on the synthesized netlist, from unknown state | on the release 1.0 revision `rate3` and `swap` passed on the netlist of the top at one pipe of eight contexts (`PIPES=1`); not run again on this revision | `make gl-top` |
+| Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | met for the units whose RTL this round changed, each on the revision its row names with the RTL of this one: host, tbg, front, plan and out (128 of 1,024 pages, hold at WC met by 30.1 ps); demap and loops (one pipe of eight) as laid out after 8PSK and 16QAM. On earlier revisions the other units were laid out, select, sob and hold at one pipe (see `tools/README.rst`): met for report, select, hold and acq, and the equivalence checks of chan and sob gave no answer within their budgets. The search changed since and was not laid out again, and the top and its reset synchronizers were never laid out | `make pnr-unit` |
+| One top-level test on the synthesized netlist, from unknown state | `rate3` passed on the netlist of the top at one pipe of eight contexts (`PIPES=1`) on this revision's RTL (synthesis 89 s, simulation 166 s); `swap` passed on release 1.0 and was not run again | `make gl-top` |
 
 The test, coverage, proof and mutant figures come from that `.ci/run`, on a
 clean clone with an empty HOME on an otherwise idle machine. It took 30.9
@@ -199,14 +200,22 @@ layout estimate) and three layout checks (the soft-bit buffer's hold at WC
 by 6.6 ps, and the equivalence checks of the channelizer and the search).
 
 Release 2.0, release 1.0 plus 8PSK and 16QAM with the accuracy targets at
-every modulation and length measured, is made on this revision. Every test
-of a feature's function passes, and no data corruption or hang is known.
-The tests that fail are listed in the known issues: the loops' symbol
-floor (`symbol_floor`, `loops_floor`, `loops_floor_reset_rows`,
+every modulation and length measured, was made on ffc5742. This revision
+is that release with the datapath reset asserted on a clock edge and
+every system-side capture of the datapath gated by its hold bit, entries
+taken just after a datapath reset aborted, reads that meet writes
+returning the old value, `CTX_BUSY` showing a context from its take
+cycle, the walk keeping two waiting frames, and the hold buffer's checker
+guarding only what the loops still read. Every test of a feature's
+function passes, and no data corruption or hang is known. The tests that
+fail are listed in the known issues: the loops' symbol floor
+(`symbol_floor`, `loops_floor`, `loops_floor_reset_rows`,
 `loops_floor_16qam`), the model's frequency bound at 8PSK and 16QAM
-(`accuracy_8psk_240`, `accuracy_16qam_240`), and one hard decision of
+(`accuracy_8psk_240`, `accuracy_16qam_240`), one hard decision of
 `throughput_16qam_128` that the block gets wrong where the model's
-quantized LLR is zero. The targets by modulation, with block against model
+quantized LLR is zero, the 16QAM LLR scale at Es/N0 8 dB (`llr_scale`),
+and two bursts that lose carrier lock in the gain settle case
+(`loops_gain_settle`). The targets by modulation, with block against model
 as arrival and frequency RMS ratios and the model against its bound as the
 frequency ratio (the arrival ratio is within 1.20 everywhere):
 
@@ -222,7 +231,7 @@ frequency ratio (the arrival ratio is within 1.20 everywhere):
 | Same, 512 symbols | 1.575 | missed: 10.3 | missed: 7.36 | as above |
 | Same, 4,096 symbols | missed: 55.9 (3.31 on the case's earlier bursts) | missed: 6.33 | missed: 13.4 | as above |
 | Throughput MER within 0.2 dB of the model at 20 dB, no symbol lost | 19.719 against 19.767 dB (240 symbols), 19.875 against 19.873 (4,096) | 19.263 against 19.306 (128), 19.895 against 19.898 (4,096) | 19.201 against 19.246 (128), 19.851 against 19.867 (4,096) | `make test-throughput`, `make test-throughput_long`, `make test-throughput-8psk`, `make test-throughput-16qam` |
-| Loops' symbol floor of 45 dB MER on noiseless QPSK bursts (specification, Signal levels and measurements) | missed: 37.50 dB at worst over 32 bursts | no floor specified; not measured | no floor specified; the loop engine alone gives 36.51 dB at worst over 8 bursts (`loops_floor_16qam`, held to 45 dB and listed) | `make test-symbol_floor`, `make test-loops_floor_16qam` |
+| Loops' symbol floor of 45 dB MER on noiseless QPSK bursts (specification, Signal levels and measurements) | missed: 33.92 dB at worst over 384 bursts | no floor specified; not measured | no floor specified; the loop engine alone gives 36.51 dB at worst over 8 bursts (`loops_floor_16qam`, held to 45 dB and listed) | `make test-symbol_floor_wide`, `make test-loops_floor_16qam` |
 
 Figures at 240 symbols and the QPSK throughput at 240 come from this
 revision's CI run. The QPSK case at 4,096 symbols was run in this round;
@@ -240,9 +249,15 @@ each with its best figure:
 - The block within 1.25 times the model's frequency RMS at 16QAM and 4,096
   symbols (5.90, from three bursts whose phase walks or slips; at the
   model's level without them).
-- The loops' symbol floor. The timing path's arithmetic is ruled out by a
-  bit-true model; the floor follows the timing loop's jitter at the
-  table's gains.
+- The loops' symbol floor, 33.92 dB at worst over 384 noiseless bursts.
+  The timing path's arithmetic is ruled out by a bit-true model; the
+  floor follows the timing loop's jitter at the table's gains.
+- The 16QAM LLR scale at Es/N0 8 dB, 0.784 to 0.811 of the
+  specification's ratio. The gain detector follows the specification,
+  whose own decision-directed detector settles 5.6% low in amplitude for
+  16QAM at this Es/N0 (`doc/units.rst`, Gain settle point), and
+  acquisition's noise estimate and bursts whose carrier phase slips take
+  the rest; no line of the RTL was found at fault.
 - 333 MHz in the whole build (-72.8 ps before repair, +81 ps by the layout
   estimate) and in the loops alone (-159.3 ps).
 
