@@ -264,6 +264,30 @@ module jh_plan_walk
   logic [IDX_W-1:0] job_count;
   logic [TICK_W-1:0] delta_full;
   logic signed [REL_W-1:0] job_delta;
+  logic signed [REL_W-1:0] job_limit;
+
+  // Start difference of two walks, saturated to the relative range
+  function automatic logic signed [REL_W-1:0] walk_delta(input logic [TICK_W-1:0] full);
+    return (full >= TICK_W'($unsigned(REL_MAX))) ? REL_MAX : $signed(REL_W'(full));
+  endfunction
+
+  // G plus that difference, with the frame starts and G summed in one carry-save step so
+  // that the subtract and the add do not run one after the other
+  function automatic logic signed [REL_W-1:0] walk_limit(
+      input logic [TICK_W-1:0] full, input logic [REL_W-1:0] later_start,
+      input logic [REL_W-1:0] earlier_start, input logic [GUARD_W-1:0] guard);
+    logic [REL_W-1:0] minus;  // -F - 1 of the earlier walk
+    logic [REL_W-1:0] sum;
+    logic [REL_W-2:0] carry;  // the top carry falls outside the sum
+    minus = ~earlier_start;
+    sum = later_start ^ minus ^ REL_W'(guard);
+    carry = (later_start[REL_W-2:0] & minus[REL_W-2:0]) |
+        (later_start[REL_W-2:0] & (REL_W - 1)'(guard)) |
+        (minus[REL_W-2:0] & (REL_W - 1)'(guard));
+    return (full >= TICK_W'($unsigned(REL_MAX))) ?
+        REL_MAX + $signed(REL_W'(guard)) : $signed(sum + {carry, 1'b1});
+  endfunction
+
   logic [PLAN_IDX_W-1:0] cur_last;
   logic cur_remaining;
 
@@ -282,49 +306,20 @@ module jh_plan_walk
   assign job_bank = pending_q ? !active_q : active_q;
   assign job_count = bank_valid_q[job_bank] ? bank_count_q[job_bank] : '0;
   assign delta_full = job_start - cur_start_q;
-  assign job_delta = (delta_full >= TICK_W'($unsigned(
-      REL_MAX
-  ))) ? REL_MAX : $signed(
-      REL_W'(delta_full)
-  );
-  // The limit G + job delta sums the frame starts and G in one carry-save step, so the
-  // subtract and the add do not run one after the other.
-  logic signed [REL_W-1:0] job_limit;
-  logic [REL_W-1:0] limit_sum;
-  logic [REL_W-2:0] limit_carry;  // the top carry falls outside the sum
-  logic [REL_W-1:0] start_minus;  // -F - 1 of the walk
-
-  assign start_minus = ~cur_start_q[REL_W-1:0];
-  assign limit_sum = job_start[REL_W-1:0] ^ start_minus ^ REL_W'(guard_q);
-  assign limit_carry = (job_start[REL_W-2:0] & start_minus[REL_W-2:0]) |
-      (job_start[REL_W-2:0] & (REL_W - 1)'(guard_q)) |
-      (start_minus[REL_W-2:0] & (REL_W - 1)'(guard_q));
-  assign job_limit = (delta_full >= TICK_W'($unsigned(REL_MAX))) ?
-      REL_MAX + $signed(REL_W'(guard_q)) : $signed(limit_sum + {limit_carry, 1'b1});
+  assign job_delta = walk_delta(delta_full);
+  assign job_limit = walk_limit(delta_full, job_start[REL_W-1:0], cur_start_q[REL_W-1:0], guard_q);
 
   // Start of the walk after the next one
   logic [TICK_W-1:0] follow_start;
   logic [TICK_W-1:0] follow_full;
   logic signed [REL_W-1:0] follow_delta;
   logic signed [REL_W-1:0] follow_limit;
-  logic [REL_W-1:0] follow_sum;
-  logic [REL_W-2:0] follow_carry;
-  logic [REL_W-1:0] next_minus;  // -F - 1 of the next walk
 
   assign follow_start = later_valid_q ? later_start_q : job_start;
-  assign follow_full = follow_start - nxt_start_q;
-  assign follow_delta = (follow_full >= TICK_W'($unsigned(
-      REL_MAX
-  ))) ? REL_MAX : $signed(
-      REL_W'(follow_full)
-  );
-  assign next_minus = ~nxt_start_q[REL_W-1:0];
-  assign follow_sum = follow_start[REL_W-1:0] ^ next_minus ^ REL_W'(guard_q);
-  assign follow_carry = (follow_start[REL_W-2:0] & next_minus[REL_W-2:0]) |
-      (follow_start[REL_W-2:0] & (REL_W - 1)'(guard_q)) |
-      (next_minus[REL_W-2:0] & (REL_W - 1)'(guard_q));
-  assign follow_limit = (follow_full >= TICK_W'($unsigned(REL_MAX))) ?
-      REL_MAX + $signed(REL_W'(guard_q)) : $signed(follow_sum + {follow_carry, 1'b1});
+  assign follow_full  = follow_start - nxt_start_q;
+  assign follow_delta = walk_delta(follow_full);
+  assign follow_limit = walk_limit(follow_full, follow_start[REL_W-1:0], nxt_start_q[REL_W-1:0],
+                                   guard_q);
 
   assign cur_last = PLAN_IDX_W'(cur_count_q - 1'b1);
   assign cur_remaining = cur_valid_q && (idx_next < cur_count_q);
