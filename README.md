@@ -173,22 +173,22 @@ preamble and equiprobable unknown data of the burst's modulation).
 | LLR scale: the max-log ratio over the burst's noise estimate (specification, Modulations), held within 15% at Es/N0 8 dB | QPSK 1.058 and 1.060 of the ratio with the channel's N0, 8PSK 0.972 to 0.985; 16QAM missed, 0.784 to 0.811, because its symbols leave the loops below unit mean energy at this Es/N0 (`llr_scale`, a known issue) | `make test-llr_scale` |
 | Record departure depends on the plan alone | every departure cycle and context number equal the control model's in every top-level case that ran with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: `capacity_min`, `capacity_min_guard` (1,260 ticks of guard) and `capacity_short` (1,261 ticks, two no-free-context records) pass | `make test-capacity_min` |
-| Test list | one `.ci/run` on a clean clone of this revision's RTL and tests (a14eb1c, before the last document and known-issue edits): 168 of 175 passed and 7 failed as known issues (`loops_floor`, `loops_floor_16qam`, `loops_floor_reset_rows`, `symbol_floor`, `throughput_16qam_128`, `accuracy_8psk_240`, `accuracy_16qam_240`), and the run passed. The run before it, on a61579c, failed in its coverage report alone, which counted `loops_timing_model` (a rerun of the floor case for the timing model) as a test without coverage; the report now leaves it out with its reason | `make test` |
+| Test list | one `.ci/run` on a clean clone of 2305425, this revision before the last README and known-issue edits: 179 passed and 9 failed as known issues (`loops_floor`, `loops_floor_16qam`, `loops_floor_reset_rows`, `loops_gain_settle`, `symbol_floor`, `throughput_16qam_128`, `accuracy_8psk_240`, `accuracy_16qam_240`, `llr_scale`), and the run passed | `make test` |
 | Control proofs | `context_once` (depth 24) and `atomic_swap` (16) with all four rate codes, `record_order` (20, rate codes 0 and 3), each with the arm queues, the record store and the drain-time release, and the unbounded soft-bit reader proof, whose bursts take 2, 3 and 4 bits per symbol at every length up to 4,096 symbols (1 to 16 pages), pass | `make formal` |
-| Line and branch coverage of 90%, with the test plan's cover points | lines 98.5%, branches 98.3% over 166 passing tests; all 68 cover points hit over 121 passing top-level cases, among them every modulation in the loops' slicer and detectors, the demapper, the packing, the reservation and the generator, and all 18 gain-table rows | `make coverage` |
+| Line and branch coverage of 90%, with the test plan's cover points | lines 98.6%, branches 98.4%; all 68 cover points hit over 127 passing top-level cases, among them every modulation in the loops' slicer and detectors, the demapper, the packing, the reservation and the generator, and all 18 gain-table rows | `make coverage` |
 | One-line faults caught, proved equivalent or waived (at most two) | 48 distinct faults in 49 rows (`M09` and `M37` are one fault): 39 killed, 7 proved equivalent (`M05`, `M16`, `M21`, `M39`, `M49`, `M58`, `M59`, by `make mutants-eqy` on the files as they stand, their hashes checked in CI), 2 waived (`M30`, `M41`), no survivor. `M20`, `M21`, `M25` and `M30` came back with their own faults after leaving the table while they survived, and `M44` to `M59` were drawn from the lines of 8PSK and 16QAM (`dv/mutants/README.rst`) | `make mutants` |
 | 333 MHz in ASAP7 | missed. The whole build after 8PSK and 16QAM misses by 72.8 ps on ideal clocks before repair over 47 endpoints and meets the clock with 81 ps by the synthesis layout estimate (4,911,851 cells); release 1.0 missed by 146.8 ps. Alone: loops -159.3 ps (layout estimate +20 ps) on interpolator and loop-filter paths, generator +252.1 ps (+406 ps), demapper +125.0 ps (+4 ps), soft-bit buffer +335.0 ps (see `tools/README.rst`) | `make synth`, `make synth-unit` |
 | Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | met for the units whose RTL this round changed, each on the revision its row names with the RTL of this one: host, tbg, front, plan and out (128 of 1,024 pages, hold at WC met by 30.1 ps); demap and loops (one pipe of eight) as laid out after 8PSK and 16QAM. On earlier revisions the other units were laid out, select, sob and hold at one pipe (see `tools/README.rst`): met for report, select, hold and acq, and the equivalence checks of chan and sob gave no answer within their budgets. The search changed since and was not laid out again, and the top and its reset synchronizers were never laid out | `make pnr-unit` |
 | One top-level test on the synthesized netlist, from unknown state | `rate3` passed on the netlist of the top at one pipe of eight contexts (`PIPES=1`) on this revision (synthesis 103 s, simulation 166 s); `swap` passed on release 1.0 and was not run again | `make gl-top` |
 
 The test, coverage, proof and mutant figures come from that `.ci/run`, on a
-clean clone with an empty HOME on an otherwise idle machine. It took 30.9
-minutes of wall time and 198.0 minutes of processor time (proofs 52.8,
-top-level cases 70.3, mutant rows 37.1). The `record_order` proof sets the
-wall time, and the processor time misses the 150 minutes that a two-core
-machine needs to finish within CI's limit (`ci_processor_time` in the
-known issues). The run before, on a61579c while a layout and unit tests
-shared the machine, took 50.7 and 312.7 minutes. The details are in
+clean clone with an empty HOME on an otherwise idle eight-core machine. It
+took 14.6 minutes of wall time and 113.6 minutes of processor time (proofs
+23.1, top-level cases 50.0, mutant rows 19.2, unit coverage builds 11.5),
+within the 150 minutes that a two-core machine needs to finish inside CI's
+limit. The proofs and the pool of tests each took 14.4 minutes of it. The
+same command took 198.0 minutes of processor time on a14eb1c in an earlier
+round, so the margin is not assured on every machine. The details are in
 `doc/verification.rst` and `dv/mutants/README.rst`.
 
 ## Releases
