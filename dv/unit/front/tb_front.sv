@@ -439,6 +439,10 @@ module tb_front;
     automatic int count = int'(front_host_status.clip_count);
     if (dp_hold) begin
       if (cycle > 4 && count != 0) fail($sformatf("cycle %0d: clip count %0d in reset", cycle, count));
+      if (cycle > 4 && front_host_status.window_power != 16'hFFFF)
+        fail($sformatf("cycle %0d: window power 0x%04x in reset", cycle, front_host_status.window_power));
+      if (cycle > 4 && front_host_status.attack_count != 0)
+        fail($sformatf("cycle %0d: attack count %0d in reset", cycle, front_host_status.attack_count));
       clip_rails = 0;
     end else begin
       if (count < clip_count_last) begin
