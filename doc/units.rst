@@ -1424,8 +1424,9 @@ Each array against the bits its job needs:
      - Two 64-bit macros carry the 66-bit word.
 
 At 3.0 ns, ``make synth-unit SYNTH_UNIT=plan`` gives a worst slack of
-+75.2 ps before repair and +29 ps by the layout estimate (area
-64,303 um\ :sup:`2`), and ``make synth-unit SYNTH_UNIT=report`` gives
++46.4 ps before repair and +59 ps by the layout estimate (area
+65,178 um\ :sup:`2`), on the walk's limit for the walk after the next
+one (``later_valid_q`` to ``next_open_limit_q``), and ``make synth-unit SYNTH_UNIT=report`` gives
 +111.9 ps and +16 ps (area 36,185 um\ :sup:`2`). The first plan build with
 the arm queues missed by 829 ps (total negative slack 60.6 ns), on these
 paths:
