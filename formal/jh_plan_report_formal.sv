@@ -136,6 +136,7 @@ module jh_plan_report_formal
       .clk                      (clk),
       .rst_n                    (rst_n),
       .host_report_dp_reset     (dp_reset_bit),
+      .dp_hold                  (dp_hold),
       .plan_report_sched_valid  (sched_valid),
       .plan_report_sched        (sched),
       .plan_all_tick            (tick),

@@ -492,35 +492,23 @@ module jh_top
       .m_axis_llr_tuser     (m_axis_llr_tuser)
   );
 
-  // The report unit runs on the system reset. Its valids from the signal path are gated by the
-  // hold bit and the fields beside them are read only under those valids. The reservation answer
-  // is formed on the system reset and needs no gating.
-  logic [NUM_PIPES-1:0] report_outcome_valid;
-  logic report_acq_valid;
-  logic [NUM_PIPES-1:0] report_loops_valid;
-  logic [NUM_LANES-1:0] report_demap_valid;
-
-  assign report_outcome_valid = dp_hold ? '0 : sob_all_outcome_valid;
-  assign report_acq_valid     = acq_all_valid && !dp_hold;
-  assign report_loops_valid   = dp_hold ? '0 : loops_report_valid;
-  assign report_demap_valid   = dp_hold ? '0 : demap_report_valid;
-
   jh_report #(
       .NUM_CONTEXTS(CONTEXTS)
   ) u_report (
       .clk                    (clk),
       .rst_n                  (sys_rst_n),
       .host_report_dp_reset   (host_all_dp_reset),
+      .dp_hold                (dp_hold),
       .plan_report_sched_valid(plan_report_sched_valid),
       .plan_report_sched      (plan_report_sched),
       .plan_all_tick          (plan_all_tick),
-      .sob_all_outcome_valid  (report_outcome_valid),
+      .sob_all_outcome_valid  (sob_all_outcome_valid),
       .sob_all_outcome        (sob_all_outcome),
-      .acq_all_valid          (report_acq_valid),
+      .acq_all_valid          (acq_all_valid),
       .acq_all_result         (acq_all_result),
-      .loops_report_valid     (report_loops_valid),
+      .loops_report_valid     (loops_report_valid),
       .loops_report_end       (loops_report_end),
-      .demap_report_valid     (report_demap_valid),
+      .demap_report_valid     (demap_report_valid),
       .demap_report_end       (demap_report_end),
       .out_report_valid       (out_report_valid),
       .out_report_reserve     (out_report_reserve),

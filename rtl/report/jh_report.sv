@@ -14,6 +14,7 @@ module jh_report
     input logic rst_n,  // also sampled by the bound checker to disable its properties
     // verilator lint_on SYNCASYNCNET
     input logic host_report_dp_reset,
+    input logic dp_hold,  // DATAPATH_RESET set or the datapath still in reset
 
     // SCHEDULE AND TIMEBASE
     input logic                   plan_report_sched_valid,
@@ -431,6 +432,19 @@ module jh_report
   logic dp_rise;
   logic [1:0] dp_rise_q;
 
+  // DATAPATH EVENTS
+  // The signal path's valids are ignored under the hold bit, so that no capture depends on
+  // when the datapath reset's clear arrives. The fields beside them are read only under them.
+  logic [NUM_PIPES-1:0] outcome_valid;
+  logic acq_valid;
+  logic [NUM_PIPES-1:0] loops_valid;
+  logic [NUM_LANES-1:0] demap_valid;
+
+  assign outcome_valid = dp_hold ? '0 : sob_all_outcome_valid;
+  assign acq_valid     = acq_all_valid && !dp_hold;
+  assign loops_valid   = dp_hold ? '0 : loops_report_valid;
+  assign demap_valid   = dp_hold ? '0 : demap_report_valid;
+
   // Entries examined up to three cycles before the reset rose are scheduled after it.
   assign dp_rise = host_report_dp_reset && !dp_reset_q;
 
@@ -460,7 +474,7 @@ module jh_report
         held_q[plan_all_release_ctx] <= 1'b0;
       end
       for (int p = 0; p < NUM_PIPES; p++) begin
-        if (sob_all_outcome_valid[p] && sob_all_outcome[p].detected) begin
+        if (outcome_valid[p] && sob_all_outcome[p].detected) begin
           detected_q[sob_all_outcome[p].ctx] <= 1'b1;
         end
       end
@@ -477,17 +491,17 @@ module jh_report
   end
 
   always_ff @(posedge clk) begin
-    if (acq_all_valid) begin
+    if (acq_valid) begin
       arrival_q[acq_all_result.ctx] <= acq_all_result.arrival;
       power_q[acq_all_result.ctx]   <= acq_all_result.power;
     end
     for (int p = 0; p < NUM_PIPES; p++) begin
-      if (loops_report_valid[p]) begin
+      if (loops_valid[p]) begin
         freq_q[loops_report_end[p].ctx] <= loops_report_end[p].freq_error;
       end
     end
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (demap_report_valid[l]) begin
+      if (demap_valid[l]) begin
         esn0_q[demap_report_end[l].ctx] <= demap_report_end[l].esn0;
       end
     end

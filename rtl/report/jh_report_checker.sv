@@ -37,13 +37,13 @@ module jh_report_checker
 
     input logic                           plan_all_release_valid,
     input logic           [    CTX_W-1:0] plan_all_release_ctx,
-    input logic           [NUM_PIPES-1:0] sob_all_outcome_valid,
+    input logic           [NUM_PIPES-1:0] outcome_valid,
     input jh_outcome_t    [NUM_PIPES-1:0] sob_all_outcome,
-    input logic                           acq_all_valid,
+    input logic                           acq_valid,
     input jh_acq_result_t                 acq_all_result,
-    input logic           [NUM_PIPES-1:0] loops_report_valid,
+    input logic           [NUM_PIPES-1:0] loops_valid,
     input jh_loop_end_t   [NUM_PIPES-1:0] loops_report_end,
-    input logic           [NUM_LANES-1:0] demap_report_valid,
+    input logic           [NUM_LANES-1:0] demap_valid,
     input jh_demap_end_t  [NUM_LANES-1:0] demap_report_end,
     input logic                           out_report_valid,
     input jh_reserve_t                    out_report_reserve,
@@ -66,19 +66,19 @@ module jh_report_checker
   always_comb begin
     event_on_free = 1'b0;
     for (int p = 0; p < NUM_PIPES; p++) begin
-      if (sob_all_outcome_valid[p] && not_held(sob_all_outcome[p].ctx)) begin
+      if (outcome_valid[p] && not_held(sob_all_outcome[p].ctx)) begin
         event_on_free = 1'b1;
       end
-      if (loops_report_valid[p] && not_held(loops_report_end[p].ctx)) begin
+      if (loops_valid[p] && not_held(loops_report_end[p].ctx)) begin
         event_on_free = 1'b1;
       end
     end
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (demap_report_valid[l] && not_held(demap_report_end[l].ctx)) begin
+      if (demap_valid[l] && not_held(demap_report_end[l].ctx)) begin
         event_on_free = 1'b1;
       end
     end
-    if (acq_all_valid && not_held(acq_all_result.ctx)) begin
+    if (acq_valid && not_held(acq_all_result.ctx)) begin
       event_on_free = 1'b1;
     end
     if (out_report_valid && not_held(out_report_reserve.ctx)) begin
