@@ -43,8 +43,8 @@ both, and both leave synchronizers in the top on a clock edge. The
 ``DATAPATH_RESET`` bit enters the datapath synchronizer as a synchronous
 request, so ``dp_rst_n`` falls on the edge one cycle after the bit is set
 and rises two edges after it clears. The top also forms ``dp_hold``, the
-bit or the inverse of ``dp_rst_n``, which is high from the cycle after the
-``CTRL`` write until ``dp_rst_n`` rises.
+bit or the inverse of a copy of ``dp_rst_n`` from its own flop, which is
+high from the cycle after the ``CTRL`` write until ``dp_rst_n`` rises.
 
 Clear arcs are not timed, so we never let a flop on the system reset
 depend on when a datapath flop is cleared. Every valid that such a flop
@@ -55,8 +55,7 @@ beside it are read only under the gated valid. The units concerned are:
 * the generator's stop, adder and bit-error checker;
 * the soft-bit writer's word from the lanes and its search outcomes;
 * the front's gain word and its status fields for the host;
-* the report unit, whose outcome and measurement valids are gated in the
-  top.
+* the report unit's outcome and measurement valids.
 
 Front to channelizer
 --------------------
