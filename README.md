@@ -178,8 +178,8 @@ preamble and equiprobable unknown data of the burst's modulation).
 | Line and branch coverage of 90%, with the test plan's cover points | lines 98.6%, branches 98.4%; all 68 cover points hit over 127 passing top-level cases, among them every modulation in the loops' slicer and detectors, the demapper, the packing, the reservation and the generator, and all 18 gain-table rows | `make coverage` |
 | One-line faults caught, proved equivalent or waived (at most two) | 48 distinct faults in 49 rows (`M09` and `M37` are one fault): 39 killed, 7 proved equivalent (`M05`, `M16`, `M21`, `M39`, `M49`, `M58`, `M59`, by `make mutants-eqy` on the files as they stand, their hashes checked in CI), 2 waived (`M30`, `M41`), no survivor. `M20`, `M21`, `M25` and `M30` came back with their own faults after leaving the table while they survived, and `M44` to `M59` were drawn from the lines of 8PSK and 16QAM (`dv/mutants/README.rst`) | `make mutants` |
 | 333 MHz in ASAP7 | missed. The whole build after 8PSK and 16QAM misses by 72.8 ps on ideal clocks before repair over 47 endpoints and meets the clock with 81 ps by the synthesis layout estimate (4,911,851 cells); release 1.0 missed by 146.8 ps. Alone: loops -159.3 ps (layout estimate +20 ps) on interpolator and loop-filter paths, generator +252.1 ps (+406 ps), demapper +125.0 ps (+4 ps), soft-bit buffer +335.0 ps (see `tools/README.rst`) | `make synth`, `make synth-unit` |
-| Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | met for the units whose RTL this round changed, each on the revision its row names with the RTL of this one: host, tbg, front, plan and out (128 of 1,024 pages, hold at WC met by 30.1 ps); demap and loops (one pipe of eight) as laid out after 8PSK and 16QAM. On earlier revisions the other units were laid out, select, sob and hold at one pipe (see `tools/README.rst`): met for report, select, hold and acq, and the equivalence checks of chan and sob gave no answer within their budgets. The search changed since and was not laid out again, and the top and its reset synchronizers were never laid out | `make pnr-unit` |
-| One top-level test on the synthesized netlist, from unknown state | `rate3` passed on the netlist of the top at one pipe of eight contexts (`PIPES=1`) on this revision (synthesis 103 s, simulation 166 s); `swap` passed on release 1.0 and was not run again | `make gl-top` |
+| Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | met for the units whose RTL this round changed, each on the revision its row names with the RTL of this one: host, tbg, front, plan, out (128 of 1,024 pages, hold at WC met by 30.1 ps) and report; demap and loops (one pipe of eight) as laid out after 8PSK and 16QAM. On earlier revisions the other units were laid out, select, sob and hold at one pipe (see `tools/README.rst`): met for select, hold and acq, and the equivalence checks of chan and sob gave no answer within their budgets. The search changed since and was not laid out again, and the top and its reset synchronizers were never laid out | `make pnr-unit` |
+| One top-level test on the synthesized netlist, from unknown state | `rate3` passed on the netlist of the top at one pipe of eight contexts (`PIPES=1`) on this revision (synthesis 100 s, simulation 190 s); `swap` passed on release 1.0 and was not run again | `make gl-top` |
 
 The test, coverage, proof and mutant figures come from that `.ci/run`, on a
 clean clone with an empty HOME on an otherwise idle eight-core machine. It
