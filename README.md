@@ -169,7 +169,7 @@ preamble and equiprobable unknown data of the burst's modulation).
 | Accuracy: arrival and frequency RMS at most 1.25 times the model's | QPSK: 1.082 and 0.977 at 128 symbols, 1.080 and 1.016 at 240, 1.115 and 1.061 at 512, 1.129 and 0.693 at 4,096 (run again this round on the case's present bursts; 1.133 and 26.0 on its bursts before); 8PSK: 1.054 and 1.040, 1.115 and 1.173, 1.098 and 1.188, 1.046 and 1.028; 16QAM: 1.113 and 1.065, 1.090 and 1.002, 1.072 and 1.036, missed at 4,096 (1.135 and 5.90) | `make test-accuracy-qpsk`, `make test-accuracy-8psk`, `make test-accuracy-16qam` (240 symbols: `accuracy`, `accuracy_8psk_240`, `accuracy_16qam_240` in `make test`) |
 | The model within 2 times its Cramér-Rao bound at Es/N0 10 dB | arrival within 1.20 everywhere; frequency: QPSK 1.311, 1.682 and 1.575 at 128, 240 and 512 symbols, missed at 4,096 (55.9 on the present bursts, from one burst that block and model both lose, and 3.31 on the bursts before); 8PSK 1.836 at 128, missed from 240 on (3.03, 10.3, 6.33); 16QAM 1.695 at 128, missed from 240 on (2.84, 7.36, 13.4) | as above |
 | Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete in every case. QPSK: 19.719 dB against the model's 19.767 dB at 240 symbols, and 19.875 against 19.873 at 4,096 on an earlier revision of this round; 8PSK: 19.263 against 19.306 at 128 symbols, 19.895 against 19.898 at 4,096; 16QAM: 19.201 against 19.246 at 128, 19.851 against 19.867 at 4,096. At 128 symbols the next burst on a carrier can overlap a burst's last symbol, which the plan allows, so these cases hold the hard decisions to the model's on the same samples: 8PSK gets the same 10 of 36,864 wrong as the model and passes, 16QAM 31 of 49,152 against the model's 30, one of them wrong in the block alone (`throughput_16qam_128`, a known issue) | `make test-throughput`, `make test-throughput_long`, `make test-throughput-8psk`, `make test-throughput-16qam` |
-| The loops' symbol floor of 45 dB MER on noiseless bursts at every rate, 100 to 900 ADC steps, offsets to 10% and timing to half a symbol (specification, Signal levels and measurements) | missed: 299 of 384 bursts over the whole specified range under 45 dB, 33.92 dB at worst (a 4 Msym/s burst), 49.74 dB at best and 42.28 dB on average, worst by rate 33.96, 33.92, 34.84 and 35.52 dB at 2, 4, 8 and 16 Msym/s (`symbol_floor_wide`, outside CI, run on ffc5742; since then the signal path changed only under the datapath reset, which the case never sets); 27 of 32, 37.50 dB at worst, in the smaller `symbol_floor` of the test list; on the loop engine alone 5 of 8 bursts under 45 dB after symbol 150, 42.25 to 46.15 dB (`loops_floor`), and 1 of 8, 44.81 to 49.19 dB, with the reset gain rows (`loops_floor_reset_rows`); at 16QAM 8 of 8, 36.51 to 43.45 dB (`loops_floor_16qam`); the timing path's arithmetic is ruled out as the cause | `make test-symbol_floor_wide`, `make test-symbol_floor`, `make test-loops_floor`, `make test-loops_floor_reset_rows`, `make test-loops_floor_16qam`, `make loops-timing-bisect` |
+| The loops' symbol floor of 45 dB MER on noiseless bursts at every rate, 100 to 900 ADC steps, offsets to 10% and timing to half a symbol (specification, Signal levels and measurements) | missed: 299 of 384 bursts over the whole specified range under 45 dB, 33.92 dB at worst (a 4 Msym/s burst), 49.74 dB at best and 42.28 dB on average, worst by rate 33.96, 33.92, 34.84 and 35.52 dB at 2, 4, 8 and 16 Msym/s (`symbol_floor_wide`, outside CI, the same on this revision as on ffc5742); 27 of 32, 37.50 dB at worst, in the smaller `symbol_floor` of the test list; on the loop engine alone 5 of 8 bursts under 45 dB after symbol 150, 42.25 to 46.15 dB (`loops_floor`), and 1 of 8, 44.81 to 49.19 dB, with the reset gain rows (`loops_floor_reset_rows`); at 16QAM 8 of 8, 36.51 to 43.45 dB (`loops_floor_16qam`); the timing path's arithmetic is ruled out as the cause | `make test-symbol_floor_wide`, `make test-symbol_floor`, `make test-loops_floor`, `make test-loops_floor_reset_rows`, `make test-loops_floor_16qam`, `make loops-timing-bisect` |
 | LLR scale: the max-log ratio over the burst's noise estimate (specification, Modulations), held within 15% at Es/N0 8 dB | QPSK 1.058 and 1.060 of the ratio with the channel's N0, 8PSK 0.972 to 0.985; 16QAM missed, 0.784 to 0.811, because its symbols leave the loops below unit mean energy at this Es/N0 (`llr_scale`, a known issue) | `make test-llr_scale` |
 | Record departure depends on the plan alone | every departure cycle and context number equal the control model's in every top-level case that ran with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: `capacity_min`, `capacity_min_guard` (1,260 ticks of guard) and `capacity_short` (1,261 ticks, two no-free-context records) pass | `make test-capacity_min` |
