@@ -1,5 +1,5 @@
 rtl/jh_pkg.sv
-rtl/lib/jh_rst_sync.sv
+rtl/lib/jh_rst_sync_request.sv
 rtl/lib/jh_ram_sp.sv
 rtl/lib/jh_ram_1r1w.sv
 -F rtl/plan/plan.f

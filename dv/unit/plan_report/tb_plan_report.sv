@@ -26,7 +26,7 @@ module tb_plan_report
 
   // DUT SIGNALS
   logic dp_reset_bit;
-  logic dp_rst_n;
+  logic dp_rst_data_n;
   logic dp_hold;
   logic frame_strobe;
   jh_cfg_plan_t plan_cfg;
@@ -61,14 +61,16 @@ module tb_plan_report
   logic [AXIS_W-1:0] rec_tdata;
   logic rec_tlast;
 
-  jh_rst_sync u_dp_rst_sync (
-      .clk      (clk),
-      .rst_in_n (rst_n && !dp_reset_bit),
-      .rst_out_n(dp_rst_n)
+  jh_rst_sync_request u_dp_rst_sync (
+      .clk        (clk),
+      .rst_in_n   (rst_n),
+      .rst_request(dp_reset_bit),
+      .rst_out_n  (),  // plan and report take only the hold bit
+      .rst_data_n (dp_rst_data_n)
   );
 
   // formed as the top forms it
-  assign dp_hold = dp_reset_bit || !dp_rst_n;
+  assign dp_hold = dp_reset_bit || !dp_rst_data_n;
 
   jh_plan #(
       .TICK_RESET(TICK_RESET),
