@@ -486,8 +486,9 @@ detection, backpressure or load, so software computes every departure from
 the plan. With the record stream always
 ready, a record appears on ``m_axis_rec`` with ``tvalid`` high in exactly
 its departure cycle. Records pass through a 512-entry FIFO. A record that
-departs while the FIFO is full, in a cycle in which no record leaves it, is
-lost, the sticky ``REC_OVERFLOW`` bit is set and ``REC_LOST`` counts it.
+departs while 512 records wait in the FIFO at the start of its departure
+cycle is lost, whether or not a record leaves in that cycle. The sticky
+``REC_OVERFLOW`` bit is then set and ``REC_LOST`` counts the record.
 
 .. list-table:: Record beat
    :header-rows: 1
@@ -1106,8 +1107,9 @@ Where requests meet
        with status no free context.
    * - Record FIFO full at a departure in a cycle in which a record
        leaves it
-     - The departing record is kept, because the record leaving frees its
-       place in that cycle.
+     - The departing record is lost if 512 records wait in the FIFO at the
+       start of its departure cycle. The record leaving in that cycle does
+       not free a place for it.
    * - Contexts draining in one cycle
      - Released on consecutive cycles, lowest-numbered first.
    * - Host write and refresh visit in one cycle
