@@ -390,9 +390,10 @@ def read_llr_lines(path):
     return llrs
 
 
-def llr_scale(run, case, sums):
-    """Adds the signed LLR sums of one run to sums[(modulation, bit)] = [block, reference, model, symbols];
-    returns what could not be measured."""
+def llr_scale(run, case, sums, bursts):
+    """Adds the signed LLR sums of one run to sums[(modulation, bit)] = [block, reference, model, symbols]
+    and each burst's [modulation, block, reference, wrong signs, the reference's wrong signs, LLRs] to
+    bursts; returns what could not be measured."""
     problems = []
     sent = read_bits(f"{case}/packets.txt", 5)
     block = read_llr_lines(f"{run}/packets_out.txt")
@@ -420,6 +421,8 @@ def llr_scale(run, case, sums):
             if modelled is not None and len(modelled) != count * bits:
                 modelled = None
             truth = sent[key][1]
+            burst = [modulation, 0, 0, 0, 0, count * bits]
+            bursts.append(burst)
             for symbol in range(count):
                 y = complex(values[2 * symbol], values[2 * symbol + 1])
                 reference = spec_llr(y, POINTS[modulation], bits, n0)
@@ -433,6 +436,10 @@ def llr_scale(run, case, sums):
                         entry[2] += sign * modelled[position]
                         entry[4] += 1
                     entry[3] += 1
+                    burst[1] += sign * got[position]
+                    burst[2] += sign * reference[bit]
+                    burst[3] += sign * got[position] < 0
+                    burst[4] += sign * reference[bit] < 0
     return problems
 
 
@@ -453,10 +460,35 @@ def loop_symbol_gains(run, case, gains):
         gains.setdefault(codes[key], []).append(abs(fit))
 
 
-def judge_llr_scale(sums, gains, problems, tolerance):
+# A burst keeps the sent carrier phase when its wrong signs stay within this many times the ideal
+# receiver's, plus CARRIER_KEPT_SLACK of its LLRs; one that loses it for part of the burst has LLRs
+# true to the wrong symbols.
+CARRIER_KEPT_TIMES = 1.5
+CARRIER_KEPT_SLACK = 0.01
+
+
+def print_llr_carrier(name, bursts):
+    """Prints the signed LLR ratio over the bursts that keep the carrier and over those that lose it."""
+    kept = [b for b in bursts if b[3] <= CARRIER_KEPT_TIMES * b[4] + CARRIER_KEPT_SLACK * b[5]]
+    lost = [b for b in bursts if b not in kept]
+    for label, group in (("keep", kept), ("lose", lost)):
+        if not group:
+            print(f"llr {name} carrier: no burst of {len(bursts)} {label}s it")
+            continue
+        pooled = sum(b[1] for b in group) / sum(b[2] for b in group)
+        ratios = [b[1] / b[2] for b in group if b[2] > 0]
+        wrong = [b[3] / b[5] for b in group]
+        print(f"llr {name} carrier: {len(group)} of {len(bursts)} bursts {label} it, ratio {pooled:.3f} over them, "
+              f"{min(ratios):.3f} to {max(ratios):.3f} by burst, {100 * min(wrong):.1f}% to {100 * max(wrong):.1f}% "
+              f"of signs wrong")
+
+
+def judge_llr_scale(sums, gains, bursts, problems, tolerance):
     """Prints the signed LLR means against the specification's and returns the failures."""
     failures = [f"LLR scale {problem}" for problem in problems]
     for modulation, name in enumerate(MODULATIONS):
+        if any(b[0] == modulation for b in bursts):
+            print_llr_carrier(name, [b for b in bursts if b[0] == modulation])
         if gains.get(modulation):
             mean = sum(gains[modulation]) / len(gains[modulation])
             print(f"llr {name}: loop symbols at {mean:.3f} of unit amplitude ({20 * math.log10(mean):.2f} dB), "
@@ -632,6 +664,7 @@ def main(arguments):
     floor_details = []  # (MER, case, frame, index, bursts.txt fields) per burst, by rate
     llr_sums = {}  # (modulation, bit): block, reference and model sums, symbols, symbols the model has
     llr_gains = {}  # modulation: fitted amplitude of each burst's loop symbols
+    llr_bursts = []  # per burst: modulation, signed LLR sums, wrong signs, LLRs
     llr_problems = []
     unreadable = []  # files that a target needs and that are missing or unreadable
     wrong_bits = compared_bits = 0
@@ -671,7 +704,7 @@ def main(arguments):
                         floor_problems.append(f"frame {key[0]} index {key[1]}: not in bursts.txt")
         if options.llr_scale_within is not None:
             try:
-                llr_problems += llr_scale(run, case, llr_sums)
+                llr_problems += llr_scale(run, case, llr_sums, llr_bursts)
                 loop_symbol_gains(run, case, llr_gains)
             except (OSError, ValueError) as error:
                 llr_problems.append(f"not measurable: {error}")
@@ -863,7 +896,7 @@ def main(arguments):
                 failures.append(f"{name} model over bound ratio {ratio:.3f} over {len(errors)} bursts, "
                                 f"target {options.bound_at_most}")
     if options.llr_scale_within is not None:
-        failures += judge_llr_scale(llr_sums, llr_gains, llr_problems, options.llr_scale_within)
+        failures += judge_llr_scale(llr_sums, llr_gains, llr_bursts, llr_problems, options.llr_scale_within)
     failures += [f"neighbour {failure}" for failure in neighbour_failures]
     failures += [f"own symbols {failure}" for failure in own_failures]
     if options.decisions_as_model:

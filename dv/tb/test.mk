@@ -231,3 +231,22 @@ stages: $(TB_STAMP)
 		+stage_probe +stage_bins=$(STAGE_BINS) > sim.log 2>&1; grep '^TEST' sim.log || { echo "no result in $(STAGE_DIR)/sim.log"; exit 1; }
 	@$(PYTHON) dv/tests/measure_stages.py $(STAGE_CASE) $(STAGE_DIR) > $(STAGE_DIR)/stages.txt
 	@cat $(STAGE_DIR)/stages.txt
+
+# LLR SCALE ON MORE BURSTS
+# llr_scale on ten other seeds, judged together, with the split of each modulation's bursts into
+# those that keep the carrier and those that lose it for part of the burst.
+MEASURE_LLR_WIDE := $(filter llr_scale_wide_%,$(TB_GENERATED_CASES))
+TB_OUTSIDE_CI += $(MEASURE_LLR_WIDE)
+TESTS := $(filter-out $(MEASURE_LLR_WIDE),$(TESTS))
+
+.PHONY: test-llr_scale_wide
+test-llr_scale_wide: $(TB_STAMP)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(MEASURE_LLR_WIDE)) || true
+	@mkdir -p $(BUILD)/test/llr_scale_wide
+	@cd $(BUILD)/test/llr_scale_wide && $(PYTHON) $(CURDIR)/dv/tb/summarize.py --llr-scale-within 0.15 \
+		$(foreach c,$(MEASURE_LLR_WIDE),$(abspath $(BUILD))/test/$(c) $(abspath $(BUILD))/cases/$(c)) > targets.log 2>&1; \
+		rc=$$?; grep '^llr\|TARGET' targets.log; bad=""; \
+		for t in $(MEASURE_LLR_WIDE); do [ "$$(cat $(abspath $(BUILD))/test/$$t/result 2>/dev/null)" = pass ] || bad="$$bad $$t"; done; \
+		if [ $$rc -eq 0 ] && [ -z "$$bad" ] && [ -n "$(MEASURE_LLR_WIDE)" ]; then echo "PASS llr_scale_wide"; echo pass > result; \
+		else echo "FAIL llr_scale_wide (shards not passed:$${bad:- none}, see $(BUILD)/test/llr_scale_wide/targets.log)"; \
+		echo fail > result; exit 1; fi

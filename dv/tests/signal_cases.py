@@ -44,6 +44,7 @@ def case_hold_guard_wide():
 LLR_ESN0 = 8.0  # dB, 16QAM at Eb/N0 2 dB
 LLR_BURSTS = 8  # per modulation
 LLR_LENGTH = 400
+LLR_WIDE_SHARDS = 10  # the same case on other seeds, 80 bursts of each modulation
 
 
 def ideal_symbols(samples, burst):
@@ -77,10 +78,10 @@ def write_llr_files(case, out_dir, samples, estimates):
             f.write("%d %d %d %s\n" % (key[0], key[1], len(result["llr"]), llrs))
 
 
-def case_llr_scale():
+def case_llr_scale(name="llr_scale", seed=6200):
     """Eight 400-symbol bursts of each modulation at 16 Msym/s and Es/N0 8 dB on their planned
     carriers and ticks, with the reset registers, for the scale of the LLRs."""
-    case = generate.Case("llr_scale", seed=6200, guard=64)
+    case = generate.Case(name, seed=seed, guard=64)
     case.write(REG_GUARD, case.guard)
     rate = 3
     modulations = [QPSK, PSK8, QAM16] * LLR_BURSTS
@@ -206,6 +207,9 @@ SIGNAL_CASES = {
     "hold_guard_wide": case_hold_guard_wide,
     "llr_scale": case_llr_scale,
 }
+LLR_WIDE_CASES = ["llr_scale_wide_%d" % shard for shard in range(LLR_WIDE_SHARDS)]
+for shard, name in enumerate(LLR_WIDE_CASES):
+    SIGNAL_CASES[name] = lambda shard=shard, name=name: case_llr_scale(name, 7001 + shard)
 FLOOR_WIDE_CASES = ["symbol_floor_wide_%d" % shard for shard in range(FLOOR_SHARDS)]
 for shard, name in enumerate(FLOOR_WIDE_CASES):
     SIGNAL_CASES[name] = lambda shard=shard: case_symbol_floor_wide(shard)
