@@ -587,6 +587,11 @@ times below.
        45 dB, overall and by rate, with the parameters of each worst burst
      - ``make test-symbol_floor_wide``
      - no
+   * - ``llr_scale_wide_0`` to ``llr_scale_wide_9``
+     - ``llr_scale`` on ten other seeds, 80 bursts of each modulation,
+       judged together as ``llr_scale`` is
+     - ``make test-llr_scale_wide``
+     - no
 
 ``make test-measure`` runs every target above. In the QPSK and 8PSK
 throughput cases every hard decision must be right, as in the other cases at Es/N0 20 dB.
@@ -1158,7 +1163,10 @@ reviews of the plan. "In test" means the case folder exists and runs in
        symbols of an ideal receiver that knows each burst's carrier, phase,
        timing and amplitude (``dv/tb/summarize.py --llr-scale-within``,
        ``llr_ideal.txt``). The judge prints the model's LLRs on the same
-       samples and the amplitude of the loops' symbols beside them
+       samples and the amplitude of the loops' symbols beside them, and
+       splits each modulation's bursts into those that keep the sent
+       carrier phase (wrong signs within 1.5 times the ideal receiver's
+       plus 1% of the LLRs) and those that lose it, with the ratio of each
      - in test, fails as a known issue
    * - Lockstep closes and a lone close (``lockstep_lone``)
      - 24 apertures closing on one tick, one closing 6 ticks later whose

@@ -170,7 +170,7 @@ preamble and equiprobable unknown data of the burst's modulation).
 | The model within 2 times its Cramér-Rao bound at Es/N0 10 dB | arrival within 1.20 everywhere; frequency: QPSK 1.311, 1.682 and 1.575 at 128, 240 and 512 symbols, missed at 4,096 (55.9 on the present bursts, from one burst that block and model both lose, and 3.31 on the bursts before); 8PSK 1.836 at 128, missed from 240 on (3.03, 10.3, 6.33); 16QAM 1.695 at 128, missed from 240 on (2.84, 7.36, 13.4) | as above |
 | Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete in every case. QPSK: 19.719 dB against the model's 19.767 dB at 240 symbols, and 19.875 against 19.873 at 4,096 on an earlier revision of this round; 8PSK: 19.263 against 19.306 at 128 symbols, 19.895 against 19.898 at 4,096; 16QAM: 19.201 against 19.246 at 128, 19.851 against 19.867 at 4,096. At 128 symbols the next burst on a carrier can overlap a burst's last symbol, which the plan allows, so these cases hold the hard decisions to the model's on the same samples: 8PSK gets the same 10 of 36,864 wrong as the model and passes, 16QAM 31 of 49,152 against the model's 30, one of them wrong in the block alone (`throughput_16qam_128`, a known issue) | `make test-throughput`, `make test-throughput_long`, `make test-throughput-8psk`, `make test-throughput-16qam` |
 | The loops' symbol floor of 45 dB MER on noiseless bursts at every rate, 100 to 900 ADC steps, offsets to 10% and timing to half a symbol (specification, Signal levels and measurements) | missed: 299 of 384 bursts over the whole specified range under 45 dB, 33.92 dB at worst (a 4 Msym/s burst), 49.74 dB at best and 42.28 dB on average, worst by rate 33.96, 33.92, 34.84 and 35.52 dB at 2, 4, 8 and 16 Msym/s (`symbol_floor_wide`, outside CI, the same on this revision as on ffc5742); 27 of 32, 37.50 dB at worst, in the smaller `symbol_floor` of the test list; on the loop engine alone 5 of 8 bursts under 45 dB after symbol 150, 42.25 to 46.15 dB (`loops_floor`), and 1 of 8, 44.81 to 49.19 dB, with the reset gain rows (`loops_floor_reset_rows`); at 16QAM 8 of 8, 36.51 to 43.45 dB (`loops_floor_16qam`); the timing path's arithmetic is ruled out as the cause | `make test-symbol_floor_wide`, `make test-symbol_floor`, `make test-loops_floor`, `make test-loops_floor_reset_rows`, `make test-loops_floor_16qam`, `make loops-timing-bisect` |
-| LLR scale: the max-log ratio over the burst's noise estimate (specification, Modulations), held within 15% at Es/N0 8 dB | QPSK 1.058 and 1.060 of the ratio with the channel's N0, 8PSK 0.972 to 0.985; 16QAM missed, 0.784 to 0.811, because its symbols leave the loops below unit mean energy at this Es/N0 (`llr_scale`, a known issue) | `make test-llr_scale` |
+| LLR scale: the max-log ratio over the burst's noise estimate (specification, Modulations), held within 15% at Es/N0 8 dB | QPSK 1.058 and 1.060 of the ratio with the channel's N0, 8PSK 0.972 to 0.985; 16QAM missed, 0.784 to 0.811 (`llr_scale`, a known issue). On bursts that keep the sent carrier phase the LLRs follow the ratio less the gain loop's settle point: over 80 bursts of each modulation those read 1.003 (QPSK), 1.015 (8PSK) and 0.959 (16QAM). The shortfall comes from the bursts that lose the carrier phase for part of the burst at this Es/N0 (8PSK 37 and 16QAM 23 of 80, QPSK none), whose LLRs are true to the wrong symbols and for which no figure is given; pooled over all 80, 8PSK b2 reads 0.795 and 16QAM 0.846 to 0.854 (`llr_scale_wide`, outside CI, a known issue) | `make test-llr_scale`, `make test-llr_scale_wide` |
 | Record departure depends on the plan alone | every departure cycle and context number equal the control model's in every top-level case that ran with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: `capacity_min`, `capacity_min_guard` (1,260 ticks of guard) and `capacity_short` (1,261 ticks, two no-free-context records) pass | `make test-capacity_min` |
 | Test list | one `.ci/run` on a clean clone of f7db0e8, this revision before the last README edit and the plan and report unit bench's change to the top's reset synchronizer (its 18 tests pass on it, run alone): 179 passed and 9 failed as known issues (`loops_floor`, `loops_floor_16qam`, `loops_floor_reset_rows`, `loops_gain_settle`, `symbol_floor`, `throughput_16qam_128`, `accuracy_8psk_240`, `accuracy_16qam_240`, `llr_scale`), and the run passed | `make test` |
@@ -253,11 +253,11 @@ each with its best figure:
   The timing path's arithmetic is ruled out by a bit-true model; the
   floor follows the timing loop's jitter at the table's gains.
 - The 16QAM LLR scale at Es/N0 8 dB, 0.784 to 0.811 of the
-  specification's ratio. The gain detector follows the specification,
-  whose own decision-directed detector settles 5.6% low in amplitude for
-  16QAM at this Es/N0 (`doc/units.rst`, Gain settle point), and
-  acquisition's noise estimate and bursts whose carrier phase slips take
-  the rest; no line of the RTL was found at fault.
+  specification's ratio. On bursts that keep the sent carrier phase the
+  LLRs follow the ratio less the gain loop's settle point (`doc/units.rst`,
+  Gain settle point). The shortfall comes from the bursts that lose the
+  carrier phase for part of the burst at this Es/N0, whose LLRs are true
+  to the wrong symbols and for which no figure is given.
 - 333 MHz in the whole build (-72.8 ps before repair, +81 ps by the layout
   estimate) and in the loops alone (-159.3 ps).
 
