@@ -76,6 +76,7 @@ TB_TARGETS_pipe_peak := --mer-within 0.2
 TB_TARGETS_all_detect_64 := --mer-within 0.2
 # The floor of the loops' symbols on noiseless bursts, every burst on its own
 TB_TARGETS_symbol_floor := --mer-at-least 45
+TB_TARGETS_symbol_floor_close := --mer-at-least 45
 # The mean LLR of every bit position, signed by the sent bit, against the specification's max-log
 # ratio with the channel's N0 on the symbols of an ideal receiver. At Es/N0 8 dB the decision-
 # directed gain detector settles low, by our calculation over 400,000 symbols by 5.7% in amplitude

@@ -201,10 +201,47 @@ def case_symbol_floor_wide(shard):
     return case
 
 
+# SYMBOL FLOOR BESIDE A CLOSE NEIGHBOUR
+# The neighbour's rate, level, offset and timing left the burst's MER within 0.3 dB in every trial
+# (none at all, a far bin, 100 to 850 steps, 2 and 8 Msym/s), while the data and phase drawn from
+# the seed moved it by 9 dB; the seed is the lowest of those tried.
+CLOSE_BURST = {"rate": 3, "length": 204, "bin": 2, "planned": 0.5e6, "level": 141.0, "timing": -0.306,
+               "freq": 0.0825, "tick": 2000}
+CLOSE_NEIGHBOUR = {"rate": 3, "length": 300, "bin": 0, "planned": -0.5e6, "level": 300.0, "timing": 0.2,
+                   "freq": -0.05, "tick": 2300}
+
+
+def case_symbol_floor_close(name="symbol_floor_close", seed=7408, burst=None, neighbour=None):
+    """A noiseless 16 Msym/s QPSK burst 0.306 symbol early and 8.25% of the symbol rate above its
+    planned carrier, with a noiseless burst on air two bins away, for the symbol floor.
+
+    burst and neighbour change fields of the two bursts for a study, and neighbour False leaves
+    the second burst out.
+    """
+    case = generate.Case(name, seed=seed, guard=FLOOR_GUARD, noise_rms=0.0)
+    case.write(REG_GUARD, case.guard)
+    bursts = [dict(CLOSE_BURST, **(burst or {}))]
+    if neighbour is not False:
+        bursts.append(dict(CLOSE_NEIGHBOUR, **(neighbour or {})))
+    bursts.sort(key=lambda b: b["tick"])
+    entries = [entry(b["tick"], b["rate"], b["length"], b["bin"], offset_word(b["planned"])) for b in bursts]
+    case.load_plan(entries)
+    case.strobe()
+    for index, (e, b) in enumerate(zip(entries, bursts)):
+        case.burst(1, index, e, timing=b["timing"], freq=b["freq"], amplitude=b["level"])
+
+    # Without noise the readings of Es/N0 stop at the symbol floor, which this case measures.
+    case.unchecked = {"esn0"}
+    case.packet_order = "free"
+    case.symbol_files = True
+    return case
+
+
 # TABLES
 SIGNAL_CASES = {
     "hold_guard_wide": case_hold_guard_wide,
     "llr_scale": case_llr_scale,
+    "symbol_floor_close": case_symbol_floor_close,
 }
 FLOOR_WIDE_CASES = ["symbol_floor_wide_%d" % shard for shard in range(FLOOR_SHARDS)]
 for shard, name in enumerate(FLOOR_WIDE_CASES):
