@@ -1147,6 +1147,12 @@ reviews of the plan. "In test" means the case folder exists and runs in
        The MER of every burst's data symbols against the transmitted ones
        must reach the specification's 45 dB
      - in test, fails as a known issue
+   * - Symbol floor beside a neighbour (``symbol_floor_close``)
+     - A noiseless 204-symbol burst at 16 Msym/s of 141 ADC steps, 0.306
+       symbol early and 8.25% of the symbol rate above its carrier, with a
+       noiseless 16 Msym/s burst on air two bins away. The MER of both
+       bursts' data symbols must reach the specification's 45 dB
+     - in test, fails as a known issue
    * - Hold buffer at a wide guard (``hold_guard_wide``)
      - ``GUARD`` of 5,000 ticks, a noiseless 128-symbol burst at 16 Msym/s
        4,000 ticks early in its aperture and a 200-symbol one 4,000 ticks
