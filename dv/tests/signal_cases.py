@@ -216,3 +216,69 @@ for shard, name in enumerate(FLOOR_WIDE_CASES):
 
 generate.CASES.update(SIGNAL_CASES)
 generate.GENERATED.extend(name for name in SIGNAL_CASES if name not in generate.GENERATED)
+
+
+# SYMBOL FLOOR ON THE SHORTEST BURSTS
+# The shortest bursts of the range read the lowest MER at every rate, and the spread comes mainly
+# from each burst's data and carrier phase, so this family draws many of them.
+FLOOR_SHORT_SHARDS = 26
+FLOOR_SHORT_PER_RATE = 8  # bursts of each rate in a shard, 832 in all
+FLOOR_SHORT_LENGTHS = (128, 160)
+
+
+def floor_short_bursts(shard):
+    """Noiseless QPSK bursts of 128 to 160 symbols: rate, length, level, offset, timing, planned offset."""
+    rng = np.random.default_rng(8300 + shard)
+    bursts = []
+    for rate in range(4):
+        for _ in range(FLOOR_SHORT_PER_RATE):
+            length = int(rng.integers(FLOOR_SHORT_LENGTHS[0], FLOOR_SHORT_LENGTHS[1] + 1))
+            level = math.exp(rng.uniform(*np.log(FLOOR_LEVELS)))
+            reach = max(0.5e6, 0.5 * (BIN_HALF_WIDTH - 0.7 * waveform.symbol_rate(rate)))
+            bursts.append({"rate": rate, "length": length, "level": level,
+                           "freq": rng.uniform(-0.1, 0.1), "timing": rng.uniform(-0.5, 0.5),
+                           "planned": rng.uniform(-reach, reach)})
+    order = rng.permutation(len(bursts))
+    return [bursts[k] for k in order], rng
+
+
+def case_symbol_floor_short(shard):
+    """One shard of noiseless QPSK bursts of 128 to 160 symbols for the symbol floor."""
+    name = "symbol_floor_short_%d" % shard
+    case = generate.Case(name, seed=8200 + shard, guard=FLOOR_GUARD, noise_rms=0.0)
+    case.write(REG_GUARD, case.guard)
+    bursts, rng = floor_short_bursts(shard)
+    placed = place_two_lanes(bursts, rng, case.guard, 2000)
+    entries = [entry(tick, b["rate"], b["length"], bin, offset_word(b["planned"])) for tick, bin, b in placed]
+    case.load_plan(entries)
+    case.strobe()
+
+    # Data bits and carrier phase come from the case's own generator, one draw per burst.
+    for index, (e, (_, _, b)) in enumerate(zip(entries, placed)):
+        case.burst(1, index, e, timing=b["timing"], freq=b["freq"], amplitude=b["level"])
+
+    case.unchecked = {"esn0"}
+    case.packet_order = "free"
+    case.symbol_files = True
+    case.model_results = False
+    finish = case.finish
+
+    def finish_floor(out_dir):
+        result = finish(out_dir)
+        case.write_symbols(out_dir, result[0].packets(), {})
+        with open(os.path.join(out_dir, "bursts.txt"), "w") as f:
+            for index, (e, (_, _, b)) in enumerate(zip(entries, placed)):
+                f.write("%d %d %d %d %.1f %.4f %.3f\n" % (1, index, e.rate, e.length, b["level"], b["freq"],
+                                                         b["timing"]))
+        return result
+
+    case.finish = finish_floor
+    return case
+
+
+FLOOR_SHORT_CASES = ["symbol_floor_short_%d" % shard for shard in range(FLOOR_SHORT_SHARDS)]
+FLOOR_SHORT_TABLE = {name: (lambda shard=shard: case_symbol_floor_short(shard))
+                     for shard, name in enumerate(FLOOR_SHORT_CASES)}
+SIGNAL_CASES.update(FLOOR_SHORT_TABLE)
+generate.CASES.update(FLOOR_SHORT_TABLE)
+generate.GENERATED.extend(name for name in FLOOR_SHORT_CASES if name not in generate.GENERATED)
