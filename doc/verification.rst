@@ -587,9 +587,9 @@ times below.
        45 dB, overall and by rate, with the parameters of each worst burst
      - ``make test-symbol_floor_wide``
      - no
-   * - ``symbol_floor_short_0`` to ``symbol_floor_short_25``
-     - 832 noiseless QPSK bursts of 128 to 160 symbols, where the symbol
-       floor is lowest, 208 at each rate, each with its own data and carrier
+   * - ``symbol_floor_short_0`` to ``symbol_floor_short_49``
+     - 1,600 noiseless QPSK bursts of 128 to 160 symbols, where the symbol
+       floor is lowest, 400 at each rate, each with its own data and carrier
        phase. Levels, offsets, timing, ``GUARD`` and placement as in
        ``symbol_floor_wide``, judged the same way
      - ``make test-symbol_floor_short``

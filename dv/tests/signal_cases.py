@@ -221,8 +221,8 @@ generate.GENERATED.extend(name for name in SIGNAL_CASES if name not in generate.
 # SYMBOL FLOOR ON THE SHORTEST BURSTS
 # The shortest bursts of the range read the lowest MER at every rate, and the spread comes mainly
 # from each burst's data and carrier phase, so this family draws many of them.
-FLOOR_SHORT_SHARDS = 26
-FLOOR_SHORT_PER_RATE = 8  # bursts of each rate in a shard, 832 in all
+FLOOR_SHORT_SHARDS = 50
+FLOOR_SHORT_PER_RATE = 8  # bursts of each rate in a shard, 1,600 in all
 FLOOR_SHORT_LENGTHS = (128, 160)
 
 
