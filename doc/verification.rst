@@ -575,17 +575,24 @@ times below.
      - Detection and false detections as above
      - ``make test-detection-8psk``, ``make test-detection-16qam``
      - no
-   * - ``symbol_floor_wide_0`` to ``symbol_floor_wide_23``
-     - 384 noiseless QPSK bursts over the range of the symbol floor
-       (Signal levels and measurements): 96 at each rate, RMS levels drawn
+   * - ``symbol_floor_wide_0`` to ``symbol_floor_wide_123``
+     - 1,504 noiseless QPSK bursts over the range of the symbol floor
+       (Signal levels and measurements): 376 at each rate, RMS levels drawn
        from 100 to 900 ADC steps, offsets within 10% of the symbol rate,
-       timing within half a symbol, 128 to 768 symbols, ``GUARD`` 200 and at
-       most two bursts on air, whose levels add up to no more than 1,000
+       timing within half a symbol, 1,344 of 128 to 768 symbols and 160 of
+       769 to 4,096 symbols, ``GUARD`` 200 and at most two bursts on air,
+       at least two bins apart, whose levels add up to no more than 1,000
        steps. Records and packets as usual, and the MER of every burst's
        data symbols from the loops against the sent ones must reach 45 dB.
        The judge prints the worst, best and mean MER and the count under
        45 dB, overall and by rate, with the parameters of each worst burst
      - ``make test-symbol_floor_wide``
+     - no
+   * - ``symbol_floor_search_<k>``
+     - Variants of the lowest bursts within the same range, round by round
+       (``dv/tests/floor_search.py``), each sent with the bursts that were
+       on air with it, judged as above
+     - ``make test-symbol_floor_search``
      - no
 
 ``make test-measure`` runs every target above. In the QPSK and 8PSK

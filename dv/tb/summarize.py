@@ -485,7 +485,7 @@ def read_burst_details(path):
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
-            if len(fields) != 7 or int(fields[2]) not in range(4):
+            if len(fields) not in (7, 11) or int(fields[2]) not in range(4):
                 raise ValueError(f"{path} line {number}: unreadable")
             details[(int(fields[0]), int(fields[1]))] = (int(fields[2]), int(fields[3]), float(fields[4]),
                                                          float(fields[5]), float(fields[6]))
@@ -627,7 +627,7 @@ def main(arguments):
     own_failures = []
     decision_figures = [0, 0, 0, 0, 0]  # wrong in the block, the model, the block alone, the model alone; compared
     decision_failures = []
-    floor_bursts = []  # (MER, frame, index) per burst
+    floor_bursts = []  # (MER, frame, index, case) per burst
     floor_problems = []
     floor_details = []  # (MER, case, frame, index, bursts.txt fields) per burst, by rate
     llr_sums = {}  # (modulation, bit): block, reference and model sums, symbols, symbols the model has
@@ -662,7 +662,7 @@ def main(arguments):
                                           f"symbols from the loops, {len(symbols)} sent")
                     continue
                 error = sum(abs(g - s) ** 2 for g, s in zip(got, symbols))
-                floor_bursts.append((mer_db(len(symbols), error), key[0], key[1]))
+                floor_bursts.append((mer_db(len(symbols), error), key[0], key[1], os.path.basename(case.rstrip("/"))))
                 if options.by_rate:
                     if key in details:
                         floor_details.append((floor_bursts[-1][0], os.path.basename(case.rstrip("/")), key,
@@ -830,11 +830,12 @@ def main(arguments):
     if options.mer_at_least is not None:
         for problem in floor_problems:
             print(f"symbols: {problem}")
-        for mer, frame, index in floor_bursts:
-            print(f"mer frame {frame} index {index} {mer:.2f} dB")
+        for mer, frame, index, name in floor_bursts:
+            print(f"mer frame {frame} index {index} {mer:.2f} dB in {name}")
         if floor_bursts:
             worst = min(floor_bursts)
-            print(f"mer floor worst {worst[0]:.2f} dB, frame {worst[1]} index {worst[2]}, over {len(floor_bursts)} bursts")
+            print(f"mer floor worst {worst[0]:.2f} dB, frame {worst[1]} index {worst[2]} in {worst[3]}, "
+                  f"over {len(floor_bursts)} bursts")
         if options.by_rate:
             floor_failures = floor_by_rate(floor_details, options.mer_at_least)
             failures += floor_failures
@@ -843,7 +844,7 @@ def main(arguments):
         if not floor_bursts:
             failures.append("MER not measured on any burst")
         elif min(floor_bursts)[0] < options.mer_at_least:
-            below = sum(mer < options.mer_at_least for mer, _, _ in floor_bursts)
+            below = sum(burst[0] < options.mer_at_least for burst in floor_bursts)
             failures.append(f"MER under {options.mer_at_least} dB on {below} of {len(floor_bursts)} bursts")
     if bound_names:
         print(f"bound: {', '.join(sorted(bound_names))}")

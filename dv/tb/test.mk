@@ -155,8 +155,9 @@ MEASURE_THROUGHPUT_16qam := $(filter throughput_16qam_%,$(TB_GENERATED_CASES))
 MEASURE_DETECTION_8psk := $(filter detection_8psk_%,$(TB_GENERATED_CASES))
 MEASURE_DETECTION_16qam := $(filter detection_16qam_%,$(TB_GENERATED_CASES))
 MEASURE_FLOOR_WIDE := $(filter symbol_floor_wide_%,$(TB_GENERATED_CASES))
+MEASURE_FLOOR_SEARCH := $(filter symbol_floor_search_%,$(TB_GENERATED_CASES))
 TB_OUTSIDE_CI := $(filter accuracy_%_128 accuracy_%_512 accuracy_%_4096 throughput_%_4096,$(TB_GENERATED_CASES)) \
-	$(MEASURE_DETECTION_8psk) $(MEASURE_DETECTION_16qam) $(MEASURE_FLOOR_WIDE)
+	$(MEASURE_DETECTION_8psk) $(MEASURE_DETECTION_16qam) $(MEASURE_FLOOR_WIDE) $(MEASURE_FLOOR_SEARCH)
 TESTS := $(filter-out $(TB_OUTSIDE_CI),$(TESTS))
 
 # $(1) group, $(2) its tests; the group fails if any of them did not pass
@@ -193,20 +194,30 @@ test-model-measure:
 		else echo "FAIL model-measure (see $(BUILD)/test/model-measure/check.log)"; exit 1; fi
 
 # SYMBOL FLOOR OVER THE WHOLE RANGE
-# The shards are ordinary cases whose records and packets are checked as usual, run JOBS at a time;
-# this target then judges the MER of all their bursts together and gives the figures by rate. A
-# shard that did not pass fails it as well, because its bursts may be missing from the figures.
-.PHONY: test-symbol_floor_wide
-test-symbol_floor_wide: $(TB_STAMP)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(MEASURE_FLOOR_WIDE)) || true
-	@mkdir -p $(BUILD)/test/symbol_floor_wide
-	@cd $(BUILD)/test/symbol_floor_wide && $(PYTHON) $(CURDIR)/dv/tb/summarize.py --mer-at-least 45 --by-rate \
-		$(foreach c,$(MEASURE_FLOOR_WIDE),$(abspath $(BUILD))/test/$(c) $(abspath $(BUILD))/cases/$(c)) > targets.log 2>&1; \
-		rc=$$?; grep -v '^mer frame' targets.log; bad=""; \
-		for t in $(MEASURE_FLOOR_WIDE); do [ "$$(cat $(abspath $(BUILD))/test/$$t/result 2>/dev/null)" = pass ] || bad="$$bad $$t"; done; \
-		if [ $$rc -eq 0 ] && [ -z "$$bad" ] && [ -n "$(MEASURE_FLOOR_WIDE)" ]; then echo "PASS symbol_floor_wide"; echo pass > result; \
-		else echo "FAIL symbol_floor_wide (shards not passed:$${bad:- none}, see $(BUILD)/test/symbol_floor_wide/targets.log)"; \
+# The wide shards draw noiseless QPSK bursts over the whole range of the floor, 1,344 of 128 to 768
+# symbols in 84 shards and 160 of 768 to 4,096 symbols in 40 shards of their own, with other bursts
+# on air two bins away or more. The search shards send the groups of dv/tests/cases/symbol_floor_search.txt,
+# variants of the lowest bursts written round by round by dv/tests/floor_search.py. Both are outside
+# CI. The shards are ordinary cases whose records and packets are checked as usual, run JOBS at a
+# time; the target then judges the MER of all their bursts together and gives the figures by rate.
+# A shard that did not pass fails it as well, because its bursts may be missing from the figures.
+# $(1) name, $(2) shards
+define floor_group
+.PHONY: test-$(1)
+test-$(1): $$(TB_STAMP)
+	@$$(MAKE) --no-print-directory -k -j $$(JOBS) $$(addprefix test-,$(2)) || true
+	@mkdir -p $$(BUILD)/test/$(1)
+	@cd $$(BUILD)/test/$(1) && $$(PYTHON) $$(CURDIR)/dv/tb/summarize.py --mer-at-least 45 --by-rate \
+		$$(foreach c,$(2),$$(abspath $$(BUILD))/test/$$(c) $$(abspath $$(BUILD))/cases/$$(c)) > targets.log 2>&1; \
+		rc=$$$$?; grep -v '^mer frame' targets.log; bad=""; \
+		for t in $(2); do [ "$$$$(cat $$(abspath $$(BUILD))/test/$$$$t/result 2>/dev/null)" = pass ] || bad="$$$$bad $$$$t"; done; \
+		if [ $$$$rc -eq 0 ] && [ -z "$$$$bad" ] && [ -n "$(2)" ]; then echo "PASS $(1)"; echo pass > result; \
+		else echo "FAIL $(1) (shards not passed:$$$${bad:- none}, see $$(BUILD)/test/$(1)/targets.log)"; \
 		echo fail > result; exit 1; fi
+endef
+
+$(eval $(call floor_group,symbol_floor_wide,$(MEASURE_FLOOR_WIDE)))
+$(eval $(call floor_group,symbol_floor_search,$(MEASURE_FLOOR_SEARCH)))
 
 # Every measurement of the targets for every modulation, in and outside CI
 .PHONY: test-measure

@@ -108,48 +108,58 @@ def case_llr_scale():
 
 
 # SYMBOL FLOOR OVER THE WHOLE RANGE
-FLOOR_SHARDS = 24
-FLOOR_PER_RATE = 4  # bursts of each rate in a shard, 384 in all
 FLOOR_GUARD = 200
 FLOOR_LEVELS = (100.0, 900.0)  # RMS ADC steps
 FLOOR_ON_AIR = 1000.0  # the levels of the two bursts on air add up to no more, so no sample clips
-FLOOR_LENGTHS = (128, 768)
-FLOOR_BIN_SPACING = 3  # bins between bursts on air, so neither sees the other's leakage
+FLOOR_BIN_SPACING = 2  # bins between bursts on air
 BIN_HALF_WIDTH = 10.4e6  # Hz
 
+# Length classes: lengths, bursts of each rate in a shard, shards. Long bursts get shards of their
+# own with one burst of each rate, so a shard stays near five minutes on one core.
+FLOOR_CLASSES = (((128, 768), 4, 84), ((768, 4096), 1, 40))
 
-def floor_bursts(shard):
-    """Random noiseless QPSK bursts of one shard: rate, length, level, offset, timing, planned offset."""
+
+def floor_reach(rate):
+    """Largest planned offset in Hz: the burst's spectrum stays inside its bin at the full offset,
+    and 16 Msym/s keeps close to the centre."""
+    return max(0.5e6, 0.5 * (BIN_HALF_WIDTH - 0.7 * waveform.symbol_rate(rate)))
+
+
+def floor_bursts(shard, lengths, per_rate):
+    """Random noiseless QPSK bursts of one shard: rate, length, level, offset, timing, planned offset
+    and the seed of their bits and phase."""
     rng = np.random.default_rng(7300 + shard)
     bursts = []
     for rate in range(4):
-        for _ in range(FLOOR_PER_RATE):
-            length = int(round(math.exp(rng.uniform(*np.log(FLOOR_LENGTHS)))))
+        for _ in range(per_rate):
+            length = int(round(math.exp(rng.uniform(*np.log(lengths)))))
             level = math.exp(rng.uniform(*np.log(FLOOR_LEVELS)))
-
-            # The planned carrier stays far enough inside its bin for the full offset of the
-            # burst's own spectrum, and 16 Msym/s keeps close to the centre.
-            reach = max(0.5e6, 0.5 * (BIN_HALF_WIDTH - 0.7 * waveform.symbol_rate(rate)))
             bursts.append({"rate": rate, "length": length, "level": level,
                            "freq": rng.uniform(-0.1, 0.1), "timing": rng.uniform(-0.5, 0.5),
-                           "planned": rng.uniform(-reach, reach)})
+                           "planned": rng.uniform(-floor_reach(rate), floor_reach(rate)),
+                           "seed": int(rng.integers(1 << 31))})
     order = rng.permutation(len(bursts))
     return [bursts[k] for k in order], rng
+
+
+def floor_span(burst, guard):
+    """Ticks from the first of a burst's span to its plan tick, and the whole span. A span covers
+    the aperture and the pulse tails on both sides."""
+    period = waveform.symbol_ticks(burst["rate"])
+    lead = guard + (waveform.PULSE_SPAN + 1) * period
+    return lead, 2 * guard + (burst["length"] + 2 * waveform.PULSE_SPAN + 2) * period
 
 
 def place_two_lanes(bursts, rng, guard, start):
     """Plan ticks and bins with at most two bursts on air, one on each lane.
 
     A burst takes the lane that frees first and waits there until every burst of the other lane
-    that would overlap it leaves room under FLOOR_ON_AIR. A span covers the aperture and the
-    pulse tails on both sides.
+    that would overlap it leaves room under FLOOR_ON_AIR.
     """
     lanes = [[], []]  # (first tick, last tick, level, bin) of the bursts on each lane
     placed = []
     for burst in bursts:
-        period = waveform.symbol_ticks(burst["rate"])
-        lead = guard + (waveform.PULSE_SPAN + 1) * period
-        span = 2 * guard + (burst["length"] + 2 * waveform.PULSE_SPAN + 2) * period
+        lead, span = floor_span(burst, guard)
         lane = min((0, 1), key=lambda k: lanes[k][-1][1] if lanes[k] else start)
         first = lanes[lane][-1][1] + 1 if lanes[lane] else start
         while True:
@@ -167,17 +177,38 @@ def place_two_lanes(bursts, rng, guard, start):
     return sorted(placed, key=lambda p: p[0])
 
 
-def case_symbol_floor_wide(shard):
-    """One shard of noiseless QPSK bursts over the specification's range for the symbol floor."""
-    case = generate.Case("symbol_floor_wide_%d" % shard, seed=7200 + shard, guard=FLOOR_GUARD, noise_rms=0.0)
+def check_on_air(placed, guard):
+    """Refuses a plan with more than two bursts on air, two closer than FLOOR_BIN_SPACING bins or
+    levels on air over FLOOR_ON_AIR."""
+    spans = []
+    for tick, bin, burst in placed:
+        lead, span = floor_span(burst, guard)
+        spans.append((tick - lead, tick - lead + span, bin, burst["level"]))
+    for k, (first, last, bin, level) in enumerate(spans):
+        others = [s for j, s in enumerate(spans) if j != k and s[0] <= last and first <= s[1]]
+        for other in others:
+            distance = min((bin - other[2]) % 32, (other[2] - bin) % 32)
+            assert distance >= FLOOR_BIN_SPACING, "bursts on air %d bins apart" % distance
+            assert level + other[3] <= FLOOR_ON_AIR + 1e-6, "levels on air add up to %.1f" % (level + other[3])
+            assert all(not (s[0] <= other[1] and other[0] <= s[1]) for s in others if s is not other), \
+                "three bursts on air"
+
+
+def floor_case(name, seed, placed):
+    """A case of noiseless QPSK bursts at the given plan ticks and bins, with bursts.txt."""
+    case = generate.Case(name, seed=seed, guard=FLOOR_GUARD, noise_rms=0.0)
     case.write(REG_GUARD, case.guard)
-    bursts, rng = floor_bursts(shard)
-    placed = place_two_lanes(bursts, rng, case.guard, 2000)
+    check_on_air(placed, case.guard)
     entries = [entry(tick, b["rate"], b["length"], bin, offset_word(b["planned"])) for tick, bin, b in placed]
     case.load_plan(entries)
     case.strobe()
+
+    # Every burst draws its bits and phase from its own seed, so a burst can be sent again alone.
+    case_rng = case.rng
     for index, (e, (_, _, b)) in enumerate(zip(entries, placed)):
+        case.rng = np.random.default_rng(b["seed"])
         case.burst(1, index, e, timing=b["timing"], freq=b["freq"], amplitude=b["level"])
+    case.rng = case_rng
 
     # Without noise the readings of Es/N0 stop at the symbol floor, which this case measures.
     case.unchecked = {"esn0"}
@@ -192,13 +223,75 @@ def case_symbol_floor_wide(shard):
         # The generator writes the symbol files after the model's results, which this case leaves out.
         case.write_symbols(out_dir, result[0].packets(), {})
         with open(os.path.join(out_dir, "bursts.txt"), "w") as f:
-            for index, (e, (_, _, b)) in enumerate(zip(entries, placed)):
-                f.write("%d %d %d %d %.1f %.4f %.3f\n" % (1, index, e.rate, e.length, b["level"], b["freq"],
-                                                         b["timing"]))
+            for index, (e, (tick, bin, b)) in enumerate(zip(entries, placed)):
+                f.write("%d %d %d %d %.1f %.4f %.3f %.0f %d %d %d\n" % (
+                    1, index, e.rate, e.length, b["level"], b["freq"], b["timing"], b["planned"], bin, b["seed"],
+                    tick))
         return result
 
     case.finish = finish_floor
     return case
+
+
+def case_symbol_floor_wide(shard):
+    """One shard of noiseless QPSK bursts over the specification's range for the symbol floor."""
+    first = 0
+    for lengths, per_rate, shards in FLOOR_CLASSES:
+        if shard < first + shards:
+            break
+        first += shards
+    bursts, rng = floor_bursts(shard, lengths, per_rate)
+    placed = place_two_lanes(bursts, rng, FLOOR_GUARD, 2000)
+    return floor_case("symbol_floor_wide_%d" % shard, 7200 + shard, placed)
+
+
+# SYMBOL FLOOR SEARCH
+# The list holds groups of bursts that are on air together, written by floor_search.py round by
+# round. Each round's groups fill shards of their own, so a new round leaves the earlier shards as
+# they were.
+FLOOR_SEARCH_LIST = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases", "symbol_floor_search.txt")
+FLOOR_SEARCH_GROUPS = 8  # groups in a shard
+
+
+def read_floor_search(path=FLOOR_SEARCH_LIST):
+    """Shards of the search list as (round, groups), each group a list of burst dicts with the plan
+    tick relative to the group's first burst and the burst it was varied from."""
+    rounds = {}
+    if not os.path.exists(path):
+        return []
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.split()
+            if len(fields) != 12:
+                raise ValueError("%s line %d: unreadable" % (path, number))
+            burst = {"rate": int(fields[3]), "length": int(fields[4]), "level": float(fields[5]),
+                     "freq": float(fields[6]), "timing": float(fields[7]), "planned": float(fields[8]),
+                     "bin": int(fields[9]), "seed": int(fields[10]), "start": int(fields[11]),
+                     "parent": fields[2]}
+            groups = rounds.setdefault(int(fields[0]), {})
+            groups.setdefault(int(fields[1]), []).append(burst)
+    shards = []
+    for number in sorted(rounds):
+        groups = [rounds[number][g] for g in sorted(rounds[number])]
+        shards += [(number, groups[k:k + FLOOR_SEARCH_GROUPS]) for k in range(0, len(groups), FLOOR_SEARCH_GROUPS)]
+    return shards
+
+
+def case_symbol_floor_search(shard):
+    """One shard of the search around the lowest bursts, its groups one after another."""
+    placed = []
+    cursor = 2000
+    for group in read_floor_search()[shard][1]:
+        spans = [floor_span(b, FLOOR_GUARD) for b in group]
+        base = int(math.ceil(max(cursor + lead - b["start"] for b, (lead, _) in zip(group, spans))))
+        for b, (lead, span) in zip(group, spans):
+            tick = base + b["start"]
+            placed.append((tick, b["bin"], b))
+            cursor = max(cursor, tick - lead + span + 1)
+    placed.sort(key=lambda p: p[0])
+    return floor_case("symbol_floor_search_%d" % shard, 7600 + shard, placed)
 
 
 # TABLES
@@ -206,9 +299,17 @@ SIGNAL_CASES = {
     "hold_guard_wide": case_hold_guard_wide,
     "llr_scale": case_llr_scale,
 }
-FLOOR_WIDE_CASES = ["symbol_floor_wide_%d" % shard for shard in range(FLOOR_SHARDS)]
-for shard, name in enumerate(FLOOR_WIDE_CASES):
-    SIGNAL_CASES[name] = lambda shard=shard: case_symbol_floor_wide(shard)
+
+# The long shards are spread over the first part of the list, so that a run at several jobs does
+# not end on them.
+FLOOR_SHORT_SHARDS = FLOOR_CLASSES[0][2]
+FLOOR_WIDE_SHARDS = sum(shards for _, _, shards in FLOOR_CLASSES)
+FLOOR_LONG_SHARDS = FLOOR_WIDE_SHARDS - FLOOR_SHORT_SHARDS
+for shard in sorted(range(FLOOR_WIDE_SHARDS), key=lambda k: k / FLOOR_SHORT_SHARDS if k < FLOOR_SHORT_SHARDS
+                    else 0.8 * (k - FLOOR_SHORT_SHARDS) / FLOOR_LONG_SHARDS):
+    SIGNAL_CASES["symbol_floor_wide_%d" % shard] = lambda shard=shard: case_symbol_floor_wide(shard)
+for shard in range(len(read_floor_search())):
+    SIGNAL_CASES["symbol_floor_search_%d" % shard] = lambda shard=shard: case_symbol_floor_search(shard)
 
 generate.CASES.update(SIGNAL_CASES)
 generate.GENERATED.extend(name for name in SIGNAL_CASES if name not in generate.GENERATED)
