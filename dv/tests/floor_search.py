@@ -7,8 +7,8 @@ Usage:
 
 CASES is the build's case folder, holding each shard's bursts.txt. A targets.log is written by
 dv/tb/summarize.py --mer-at-least with one "mer frame" line per burst naming its shard. --round
-appends round R to dv/tests/cases/symbol_floor_search.txt: for each of the N lowest bursts not yet
-varied, M variants that move one or two of its parameters a little and keep to the range of the
+appends round R to dv/tests/cases/symbol_floor_search.txt: for each of the N lowest bursts of each
+log not yet varied, M variants that move one or two of its parameters a little and keep to the range of the
 floor, each sent with the bursts that were on air with it. --start adds the known low bursts below
 and their variants. --report prints the figures of each log and, for the search, the lowest by
 round.
@@ -200,17 +200,21 @@ def next_round(options):
         for name, group in STARTS:
             entries.append((name, group))
             entries += [(name, variant) for variant in vary(group, rng, options.variants)]
-    bursts, shards = measured(options.cases, options.logs)
     picked = []
-    for mer, case, frame, index, fields in sorted(bursts, key=lambda item: item[0]):
-        tag = f"{case}:{index}"
-        if tag in varied:
-            continue
-        picked.append((mer, tag))
-        group = group_of(fields, list(shards[case].values()))
-        entries += [(tag, variant) for variant in vary(group, rng, options.variants)]
-        if len(picked) == options.lowest:
-            break
+    for log in options.logs:
+        bursts, shards = measured(options.cases, [log])
+        count = 0
+        for mer, case, frame, index, fields in sorted(bursts, key=lambda item: item[0]):
+            tag = f"{case}:{index}"
+            if tag in varied:
+                continue
+            varied.add(tag)
+            picked.append((mer, tag))
+            group = group_of(fields, list(shards[case].values()))
+            entries += [(tag, variant) for variant in vary(group, rng, options.variants)]
+            count += 1
+            if count == options.lowest:
+                break
     write_round(path, options.round, entries)
     for mer, tag in picked:
         print(f"varied {tag} at {mer:.2f} dB")
