@@ -580,7 +580,7 @@ times below.
        (Signal levels and measurements): 376 at each rate, RMS levels drawn
        from 100 to 900 ADC steps, offsets within 10% of the symbol rate,
        timing within half a symbol, 1,344 of 128 to 768 symbols and 160 of
-       769 to 4,096 symbols, ``GUARD`` 200 and at most two bursts on air,
+       768 to 4,096 symbols, ``GUARD`` 200 and at most two bursts on air,
        at least two bins apart, whose levels add up to no more than 1,000
        steps. Records and packets as usual, and the MER of every burst's
        data symbols from the loops against the sent ones must reach 45 dB.
