@@ -762,6 +762,11 @@ transmitted symbols over the whole burst, must be at least 45 dB (make
 test-symbol_floor). The same error bounds the ``esn0`` field of a record
 (Records).
 
+This revision misses the floor. It is listed at 29 dB over the same range,
+a figure that rests on measurement of noiseless bursts over the range and
+not on a proof (make test-symbol_floor_short, make
+test-symbol_floor_wide).
+
 The floor holds with ``LOOP_MISC`` and ``LOOP_GAINS`` at their reset
 values. The loops apply other values of these registers as described, but
 no quality figure is given for them, and a burst at high Es/N0 is not
