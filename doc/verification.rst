@@ -585,7 +585,11 @@ times below.
        steps. Records and packets as usual, and the MER of every burst's
        data symbols from the loops against the sent ones must reach 45 dB.
        The judge prints the worst, best and mean MER and the count under
-       45 dB, overall and by rate, with the parameters of each worst burst
+       45 dB, overall and by rate, with the parameters of each worst burst,
+       and over 100 bursts or more two fits to the low tail (a normal fit
+       to the lowest fifth of the MER readings, a generalized Pareto fit to
+       the error power above its 90% quantile) with the share of bursts
+       they give under 32 to 29 dB. Both are extrapolations, not bounds
      - ``make test-symbol_floor_wide``
      - no
    * - ``symbol_floor_search_<k>``

@@ -544,7 +544,42 @@ def floor_by_rate(details, target):
         print(f"floor {name}: {len(items)} bursts, {below} under {target} dB, mean {sum(values) / len(values):.2f} dB, "
               f"worst {describe_burst(min(items, key=lambda item: item[0]))}, "
               f"best {describe_burst(max(items, key=lambda item: item[0]))}")
+    if len(details) >= TAIL_MIN_BURSTS:
+        print_floor_tail([item[0] for item in details])
     return failures
+
+
+# The low tail of the floor is extrapolated two ways, to say how rare a burst under a level may be.
+# Both assume the tail keeps its form beyond the bursts measured, so neither is a bound.
+TAIL_MIN_BURSTS = 100
+TAIL_FRACTION = 0.2  # lowest share of the bursts in the normal fit of MER in dB
+TAIL_THRESHOLD = 0.9  # quantile of the error power above which the Pareto fit runs
+TAIL_LEVELS = (32.0, 31.0, 30.0, 29.0)  # dB
+
+
+def print_floor_tail(values):
+    """Prints per-burst shares under TAIL_LEVELS from a normal fit to the lowest MER readings and a
+    generalized Pareto fit to the largest error powers."""
+    import numpy as np
+    from scipy import stats
+
+    ordered = np.sort(np.array(values))
+    count = len(ordered)
+    low = int(TAIL_FRACTION * count)
+    quantiles = stats.norm.ppf((np.arange(1, low + 1) - 0.5) / count)
+    fit = stats.linregress(quantiles, ordered[:low])
+    normal = [stats.norm.cdf((level - fit.intercept) / fit.slope) for level in TAIL_LEVELS]
+    print(f"floor tail normal fit to the lowest {low} of {count}: mean {fit.intercept:.2f} dB, sd {fit.slope:.2f} dB, "
+          f"r {fit.rvalue:.4f}; per burst " + ", ".join(f"{share:.1e} under {level:.0f} dB"
+                                                       for share, level in zip(normal, TAIL_LEVELS)))
+    errors = 10 ** (-ordered / 10)
+    threshold = np.quantile(errors, TAIL_THRESHOLD)
+    excess = errors[errors > threshold] - threshold
+    shape, _, scale = stats.genpareto.fit(excess, floc=0)
+    pareto = [(1 - TAIL_THRESHOLD) * stats.genpareto.sf(10 ** (-level / 10) - threshold, shape, 0, scale)
+              for level in TAIL_LEVELS]
+    print(f"floor tail Pareto fit to the error power above its {TAIL_THRESHOLD:.0%} quantile: shape {shape:.3f}; "
+          "per burst " + ", ".join(f"{share:.1e} under {level:.0f} dB" for share, level in zip(pareto, TAIL_LEVELS)))
 
 
 def mer_db(count, error):
