@@ -270,14 +270,4 @@ MEASURE_FLOOR_SHORT := $(filter symbol_floor_short_%,$(TB_GENERATED_CASES))
 TB_OUTSIDE_CI += $(MEASURE_FLOOR_SHORT)
 TESTS := $(filter-out $(MEASURE_FLOOR_SHORT),$(TESTS))
 
-.PHONY: test-symbol_floor_short
-test-symbol_floor_short: $(TB_STAMP)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(MEASURE_FLOOR_SHORT)) || true
-	@mkdir -p $(BUILD)/test/symbol_floor_short
-	@cd $(BUILD)/test/symbol_floor_short && $(PYTHON) $(CURDIR)/dv/tb/summarize.py --mer-at-least 45 --by-rate \
-		$(foreach c,$(MEASURE_FLOOR_SHORT),$(abspath $(BUILD))/test/$(c) $(abspath $(BUILD))/cases/$(c)) > targets.log 2>&1; \
-		rc=$$?; grep -v '^mer frame' targets.log; bad=""; \
-		for t in $(MEASURE_FLOOR_SHORT); do [ "$$(cat $(abspath $(BUILD))/test/$$t/result 2>/dev/null)" = pass ] || bad="$$bad $$t"; done; \
-		if [ $$rc -eq 0 ] && [ -z "$$bad" ] && [ -n "$(MEASURE_FLOOR_SHORT)" ]; then echo "PASS symbol_floor_short"; echo pass > result; \
-		else echo "FAIL symbol_floor_short (shards not passed:$${bad:- none}, see $(BUILD)/test/symbol_floor_short/targets.log)"; \
-		echo fail > result; exit 1; fi
+$(eval $(call floor_group,symbol_floor_short,$(MEASURE_FLOOR_SHORT)))

@@ -126,14 +126,18 @@ def floor_reach(rate):
     return max(0.5e6, 0.5 * (BIN_HALF_WIDTH - 0.7 * waveform.symbol_rate(rate)))
 
 
-def floor_bursts(shard, lengths, per_rate):
+def log_uniform_length(lengths):
+    return lambda rng: int(round(math.exp(rng.uniform(*np.log(lengths)))))
+
+
+def floor_bursts(seed, per_rate, draw_length):
     """Random noiseless QPSK bursts of one shard: rate, length, level, offset, timing, planned offset
     and the seed of their bits and phase."""
-    rng = np.random.default_rng(7300 + shard)
+    rng = np.random.default_rng(seed)
     bursts = []
     for rate in range(4):
         for _ in range(per_rate):
-            length = int(round(math.exp(rng.uniform(*np.log(lengths)))))
+            length = draw_length(rng)
             level = math.exp(rng.uniform(*np.log(FLOOR_LEVELS)))
             bursts.append({"rate": rate, "length": length, "level": level,
                            "freq": rng.uniform(-0.1, 0.1), "timing": rng.uniform(-0.5, 0.5),
@@ -277,7 +281,7 @@ def case_symbol_floor_wide(shard):
         if shard < first + shards:
             break
         first += shards
-    bursts, rng = floor_bursts(shard, lengths, per_rate)
+    bursts, rng = floor_bursts(7300 + shard, per_rate, log_uniform_length(lengths))
     placed = place_two_lanes(bursts, rng, FLOOR_GUARD, 2000)
     return floor_case("symbol_floor_wide_%d" % shard, 7200 + shard, placed)
 
@@ -364,25 +368,10 @@ FLOOR_SHORT_PER_RATE = 8  # bursts of each rate in a shard, 3,200 in all
 FLOOR_SHORT_LENGTHS = (128, 160)
 
 
-def floor_short_bursts(shard):
-    """Noiseless QPSK bursts of 128 to 160 symbols, drawn as floor_bursts draws them otherwise."""
-    rng = np.random.default_rng(8300 + shard)
-    bursts = []
-    for rate in range(4):
-        for _ in range(FLOOR_SHORT_PER_RATE):
-            length = int(rng.integers(FLOOR_SHORT_LENGTHS[0], FLOOR_SHORT_LENGTHS[1] + 1))
-            level = math.exp(rng.uniform(*np.log(FLOOR_LEVELS)))
-            bursts.append({"rate": rate, "length": length, "level": level,
-                           "freq": rng.uniform(-0.1, 0.1), "timing": rng.uniform(-0.5, 0.5),
-                           "planned": rng.uniform(-floor_reach(rate), floor_reach(rate)),
-                           "seed": int(rng.integers(1 << 31))})
-    order = rng.permutation(len(bursts))
-    return [bursts[k] for k in order], rng
-
-
 def case_symbol_floor_short(shard):
     """One shard of noiseless QPSK bursts of 128 to 160 symbols for the symbol floor."""
-    bursts, rng = floor_short_bursts(shard)
+    bursts, rng = floor_bursts(8300 + shard, FLOOR_SHORT_PER_RATE,
+                               lambda rng: int(rng.integers(FLOOR_SHORT_LENGTHS[0], FLOOR_SHORT_LENGTHS[1] + 1)))
     placed = place_two_lanes(bursts, rng, FLOOR_GUARD, 2000)
     return floor_case("symbol_floor_short_%d" % shard, 8200 + shard, placed)
 
