@@ -39,7 +39,7 @@ LENGTH_CLASSES = ((128, 256), (257, 768), (769, 4096))
 # and 8.25% of the rate high with a neighbour two bins away, the second the lowest of the first
 # 384 wide bursts. The neighbour of the first is not known, so one is drawn within the range.
 STARTS = (
-    ("issue", [
+    ("close", [
         {"rate": 3, "length": 204, "level": 141.0, "freq": 0.0825, "timing": -0.306, "planned": 0.0, "bin": 2,
          "seed": 1, "start": 0},
         {"rate": 2, "length": 320, "level": 300.0, "freq": -0.04, "timing": 0.2, "planned": 0.0, "bin": 0,
