@@ -173,7 +173,7 @@ preamble and equiprobable unknown data of the burst's modulation).
 | LLR scale: the max-log ratio over the burst's noise estimate (specification, Modulations), held within 15% at Es/N0 8 dB | QPSK 1.058 and 1.060 of the ratio with the channel's N0, 8PSK 0.972 to 0.985; 16QAM missed, 0.784 to 0.811 (`llr_scale`, a known issue). On bursts that keep the sent carrier phase the LLRs follow the ratio less the gain loop's settle point: over 80 bursts of each modulation those read 1.003 (QPSK), 1.015 (8PSK) and 0.959 (16QAM). The shortfall comes from the bursts that lose the carrier phase for part of the burst at this Es/N0 (8PSK 37 and 16QAM 23 of 80, QPSK none), whose LLRs are true to the wrong symbols and for which no figure is given; pooled over all 80, 8PSK b2 reads 0.795 and 16QAM 0.846 to 0.854 (`llr_scale_wide`, outside CI, a known issue) | `make test-llr_scale`, `make test-llr_scale_wide` |
 | Record departure depends on the plan alone | every departure cycle and context number equal the control model's in every top-level case that ran with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: `capacity_min`, `capacity_min_guard` (1,260 ticks of guard) and `capacity_short` (1,261 ticks, two no-free-context records) pass | `make test-capacity_min` |
-| Test list | one `.ci/run` on a clean clone of f7db0e8, this revision before the last README edit and the plan and report unit bench's change to the top's reset synchronizer (its 18 tests pass on it, run alone): 179 passed and 9 failed as known issues (`loops_floor`, `loops_floor_16qam`, `loops_floor_reset_rows`, `loops_gain_settle`, `symbol_floor`, `throughput_16qam_128`, `accuracy_8psk_240`, `accuracy_16qam_240`, `llr_scale`), and the run passed | `make test` |
+| Test list | one `.ci/run` on a clean clone of 63d5d1b, this revision before the shared drawer of the floor families outside CI, the search list's labels and the README's last edits: 179 passed and 10 failed as known issues (`loops_floor`, `loops_floor_16qam`, `loops_floor_reset_rows`, `loops_gain_settle`, `symbol_floor`, `symbol_floor_close`, `throughput_16qam_128`, `accuracy_8psk_240`, `accuracy_16qam_240`, `llr_scale`), and the run passed | `make test` |
 | Control proofs | `context_once` (depth 24) and `atomic_swap` (16) with all four rate codes, `record_order` (20, rate codes 0 and 3), each with the arm queues, the record store and the drain-time release, and the unbounded soft-bit reader proof, whose bursts take 2, 3 and 4 bits per symbol at every length up to 4,096 symbols (1 to 16 pages), pass | `make formal` |
 | Line and branch coverage of 90%, with the test plan's cover points | lines 98.6%, branches 98.4%; all 68 cover points hit over 127 passing top-level cases, among them every modulation in the loops' slicer and detectors, the demapper, the packing, the reservation and the generator, and all 18 gain-table rows | `make coverage` |
 | One-line faults caught, proved equivalent or waived (at most two) | 48 distinct faults in 49 rows (`M09` and `M37` are one fault): 39 killed, 7 proved equivalent (`M05`, `M16`, `M21`, `M39`, `M49`, `M58`, `M59`, by `make mutants-eqy` on the files as they stand, their hashes checked in CI), 2 waived (`M30`, `M41`), no survivor. `M20`, `M21`, `M25` and `M30` came back with their own faults after leaving the table while they survived, and `M44` to `M59` were drawn from the lines of 8PSK and 16QAM (`dv/mutants/README.rst`) | `make mutants` |
@@ -183,13 +183,14 @@ preamble and equiprobable unknown data of the burst's modulation).
 
 The test, coverage, proof and mutant figures come from that `.ci/run`, on a
 clean clone with an empty HOME on an otherwise idle eight-core machine. It
-took 15.8 minutes of wall time and 122.4 minutes of processor time (proofs
-24.9, top-level cases 51.7, mutant rows 20.7, unit coverage builds 14.5),
-within the 150 minutes that a two-core machine needs to finish inside CI's
-limit. The pool of tests took 15.6 minutes of it and the proofs 15.0. The
-same command took 198.0 minutes of processor time on a14eb1c in an earlier
-round, so the margin is not assured on every machine. The details are in
-`doc/verification.rst` and `dv/mutants/README.rst`.
+took 32.7 minutes of wall time and 218.6 minutes of processor time (proofs
+52.1, top-level cases 81.4, mutant rows 39.5, unit coverage builds 21.9),
+over the 150 minutes that a two-core machine needs to finish inside CI's
+limit (`ci_processor_time`). The proofs, which this round did not change,
+took 52.1 minutes of processor time and 32.7 of wall time, against 24.9
+and 15.0 on f7db0e8, so the machine ran about half as fast in this run;
+the cause was not found. The details are in `doc/verification.rst` and
+`dv/mutants/README.rst`.
 
 ## Releases
 
