@@ -189,7 +189,9 @@ over the 150 minutes that a two-core machine needs to finish inside CI's
 limit (`ci_processor_time`). The proofs, which this round did not change,
 took 52.1 minutes of processor time and 32.7 of wall time, against 24.9
 and 15.0 on f7db0e8, so the machine ran about half as fast in this run;
-the cause was not found. The details are in `doc/verification.rst` and
+the cause was not found. A second run on e1400f0 also passed, in 32.8
+minutes of wall time and 224.9 of processor time (proofs 53.8), with the
+same test results. The details are in `doc/verification.rst` and
 `dv/mutants/README.rst`.
 
 ## Releases
