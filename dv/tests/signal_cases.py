@@ -335,6 +335,22 @@ def case_symbol_floor_search(shard):
     return floor_case("symbol_floor_search_%d" % shard, 7600 + shard, placed)
 
 
+# SYMBOL FLOOR ON THE SHORTEST BURSTS
+# The shortest bursts of the range read the lowest MER at every rate, and the spread comes mainly
+# from each burst's data and carrier phase, so this family draws many of them.
+FLOOR_SHORT_SHARDS = 100
+FLOOR_SHORT_PER_RATE = 8  # bursts of each rate in a shard, 3,200 in all
+FLOOR_SHORT_LENGTHS = (128, 160)
+
+
+def case_symbol_floor_short(shard):
+    """One shard of noiseless QPSK bursts of 128 to 160 symbols for the symbol floor."""
+    bursts, rng = floor_bursts(8300 + shard, FLOOR_SHORT_PER_RATE,
+                               lambda rng: int(rng.integers(FLOOR_SHORT_LENGTHS[0], FLOOR_SHORT_LENGTHS[1] + 1)))
+    placed = place_two_lanes(bursts, rng, FLOOR_GUARD, 2000)
+    return floor_case("symbol_floor_short_%d" % shard, 8200 + shard, placed)
+
+
 # TABLES
 SIGNAL_CASES = {
     "hold_guard_wide": case_hold_guard_wide,
@@ -355,28 +371,8 @@ for shard in sorted(range(FLOOR_WIDE_SHARDS), key=lambda k: k / FLOOR_WIDE_FIRST
     SIGNAL_CASES["symbol_floor_wide_%d" % shard] = lambda shard=shard: case_symbol_floor_wide(shard)
 for shard in range(len(read_floor_search())):
     SIGNAL_CASES["symbol_floor_search_%d" % shard] = lambda shard=shard: case_symbol_floor_search(shard)
-
-generate.CASES.update(SIGNAL_CASES)
-generate.GENERATED.extend(name for name in SIGNAL_CASES if name not in generate.GENERATED)
-
-
-# SYMBOL FLOOR ON THE SHORTEST BURSTS
-# The shortest bursts of the range read the lowest MER at every rate, and the spread comes mainly
-# from each burst's data and carrier phase, so this family draws many of them.
-FLOOR_SHORT_SHARDS = 100
-FLOOR_SHORT_PER_RATE = 8  # bursts of each rate in a shard, 3,200 in all
-FLOOR_SHORT_LENGTHS = (128, 160)
-
-
-def case_symbol_floor_short(shard):
-    """One shard of noiseless QPSK bursts of 128 to 160 symbols for the symbol floor."""
-    bursts, rng = floor_bursts(8300 + shard, FLOOR_SHORT_PER_RATE,
-                               lambda rng: int(rng.integers(FLOOR_SHORT_LENGTHS[0], FLOOR_SHORT_LENGTHS[1] + 1)))
-    placed = place_two_lanes(bursts, rng, FLOOR_GUARD, 2000)
-    return floor_case("symbol_floor_short_%d" % shard, 8200 + shard, placed)
-
-
 for shard in range(FLOOR_SHORT_SHARDS):
     SIGNAL_CASES["symbol_floor_short_%d" % shard] = lambda shard=shard: case_symbol_floor_short(shard)
+
 generate.CASES.update(SIGNAL_CASES)
 generate.GENERATED.extend(name for name in SIGNAL_CASES if name not in generate.GENERATED)
