@@ -469,8 +469,9 @@ CARRIER_KEPT_SLACK = 0.01
 
 def print_llr_carrier(name, bursts):
     """Prints the signed LLR ratio over the bursts that keep the carrier and over those that lose it."""
-    kept = [b for b in bursts if b[3] <= CARRIER_KEPT_TIMES * b[4] + CARRIER_KEPT_SLACK * b[5]]
-    lost = [b for b in bursts if b not in kept]
+    keeps = [b[3] <= CARRIER_KEPT_TIMES * b[4] + CARRIER_KEPT_SLACK * b[5] for b in bursts]
+    kept = [b for b, keep in zip(bursts, keeps) if keep]
+    lost = [b for b, keep in zip(bursts, keeps) if not keep]
     for label, group in (("keep", kept), ("lose", lost)):
         if not group:
             print(f"llr {name} carrier: no burst of {len(bursts)} {label}s it")
