@@ -191,7 +191,11 @@ took 52.1 minutes of processor time and 32.7 of wall time, against 24.9
 and 15.0 on f7db0e8, so the machine ran about half as fast in this run;
 the cause was not found. A second run on e1400f0 also passed, in 32.8
 minutes of wall time and 224.9 of processor time (proofs 53.8), with the
-same test results. The details are in `doc/verification.rst` and
+same test results. After e1400f0 the short-burst family moved into the
+one case table and the LLR judge's split took one test for both groups;
+the generated-case list, a short shard's samples and the split that
+`llr_scale` prints are the same as before, checked alone, and no CI run
+was made on them. The details are in `doc/verification.rst` and
 `dv/mutants/README.rst`.
 
 ## Releases
