@@ -1438,6 +1438,25 @@ the case module.
        checked as in ``tbg_errors``. A ``START`` with modulation code 3 then
        reads ``REJECTED`` with ``TBG_BITS`` and ``TBG_ERRORS`` zero, and
        nothing is sent.
+   * - ``tbg_full_scale``
+     - Twelve generated QPSK bursts in turn, three at each rate, on lengths
+       of 128 to 300 symbols, up to 10% of the symbol rate off their
+       planned carrier and up to half a symbol off their tick. At each
+       rate one burst of level 65,535 and one of 45,000 take the on-time
+       outputs of select's matched filter and of the loops' filter past
+       their 16-bit range, by 5.6 and 2.3 dB, or one of 34,000 only the
+       outputs between symbols, and one of 16,000 stays inside it: a
+       rail of the raised-cosine response reaches at most 2.08 times its
+       on-time value, 0.95 of the level. Every burst must be detected,
+       with the PRBS in its packet, ``TBG_BITS`` the payload bits and
+       ``TBG_ERRORS`` zero. Arrival, frequency and power are checked on
+       the four bursts of 16,000 alone, because the specification gives
+       no figure past the range (``weak_full_scale_measures``). On a copy
+       of the tree whose filters let positive outputs up to four times
+       the range wrap instead of saturating, the 65,535 bursts at 16, 8
+       and 2 Msym/s and the 34,000 burst at 2 Msym/s are missed and the
+       other four past the range end with 47 to 183 in ``TBG_ERRORS``, so
+       the case fails; the bursts of 16,000 are checked as on the design.
    * - ``host_loop_gains``
      - The 18 ``LOOP_GAINS`` rows read their reset values from the
        specification's table, then a pattern written with the reserved

@@ -82,6 +82,7 @@ class Case:
         self.llr_check = "hard"
         self.packet_order = "end"
         self.unchecked = set()  # record measurements written as x
+        self.unchecked_bursts = {}  # the same for one burst alone, by frame and index
         self.packet_drain = False
         self.drain_cycles_per_beat = 1
         self.model_results = True  # signal model estimates in model.txt
@@ -306,7 +307,8 @@ class Case:
                 m = r.measurement if r.status == control.DETECTED else {}
                 values = []
                 for field in ("arrival", "freq_error", "power", "esn0"):
-                    values.append("x" if m and field in self.unchecked else str(m.get(field, 0)))
+                    unchecked = self.unchecked | self.unchecked_bursts.get((r.frame, r.index), set())
+                    values.append("x" if m and field in unchecked else str(m.get(field, 0)))
                 f.write("%d %d %d %d %d %s %d\n" % (r.departure, r.frame, r.index, r.status, r.dropped,
                                                      " ".join(values), r.ctx))
         with open(os.path.join(out_dir, "packets.txt"), "w") as f:

@@ -117,14 +117,14 @@ class TbgFlipCase(corner_cases.TbgCase):
         self.bursts[(frame, index)] = burst
         return burst, count, errors
 
-    def start(self, burst, plan_entry, pattern, flip, start_cycle):
+    def start(self, burst, plan_entry, pattern, flip, start_cycle, level):
         start = burst.arrival + corner_cases.TIMEBASE_AT_CYCLE_0
         fmt = corner_cases.tbg_format(plan_entry, fixed=pattern is not None)
         self.write(REG_TBG_FLIP, flip, cycle=start_cycle)
         self.write(REG_TBG_PATTERN, pattern or 0)
         self.write(corner_cases.REG_TBG_FORMAT, fmt)
         self.write(corner_cases.REG_TBG_OFFSET, burst.offset)
-        self.write(corner_cases.REG_TBG_LEVEL, self.level)
+        self.write(corner_cases.REG_TBG_LEVEL, level)
         self.write(corner_cases.REG_TBG_START_LO, start & 0xFFFFFFFF)
         self.write(corner_cases.REG_TBG_START_HI, start >> 32)
         self.write(corner_cases.REG_TBG_CTRL, corner_cases.TBG_START)
@@ -132,13 +132,18 @@ class TbgFlipCase(corner_cases.TbgCase):
         assert 2 * self.cursor + corner_cases.TIMEBASE_AT_CYCLE_0 < start - 6 * period - 4000, \
             "generator started too late"
 
-    def run_flipped(self, plan):
+    def run_flipped(self, plan, settings=None):
         """Plans, sends and checks the bursts of plan, rows of (fixed pattern or None for the PRBS, length,
-        TBG_FLIP, rate, modulation); returns the departures and the first cycle after the last reads."""
+        TBG_FLIP, rate, modulation); returns the departures and the first cycle after the last reads.
+        settings gives each row's (planned offset in Hz, timing in symbols, carrier error in symbol
+        rates, TBG_LEVEL); by default the offsets step by 0.25 MHz, the timing by 0.1 symbol, the error
+        is 1% and the level is the case's."""
+        if settings is None:
+            settings = [(0.25e6 * (k - 2), 0.1 * (k % 3) - 0.1, 0.01, self.level) for k in range(len(plan))]
         entries = []
         tick = 6000
         for k, (_, length, _, rate, modulation) in enumerate(plan):
-            entries.append(entry(tick, rate, length, 3 + 5 * k, offset_word(0.25e6 * (k - 2)),
+            entries.append(entry(tick, rate, length, (3 + 5 * k) % 32, offset_word(settings[k][0]),
                                  modulation=modulation))
             tick += control.burst_ticks_ceil(length, rate) + 2 * self.guard + 2 * control.REPORT_LATENCY + 9000
         self.load_plan(entries)
@@ -147,8 +152,9 @@ class TbgFlipCase(corner_cases.TbgCase):
         flipped = []
         for k, (fixed, _, flip, rate, _) in enumerate(plan):
             e = entries[k]
-            offset = e.offset + offset_word(0.01 * waveform.symbol_rate(rate))
-            flipped.append(self.flipped_burst(1, k, e, timing=0.1 * (k % 3) - 0.1, offset=offset, level=self.level,
+            _, timing, error, level = settings[k]
+            offset = e.offset + offset_word(error * waveform.symbol_rate(rate))
+            flipped.append(self.flipped_burst(1, k, e, timing=timing, offset=offset, level=level,
                                               pattern=fixed, flip=flip))
         departures = {r.index: r for r in control.run(self.actions, self.detector).departures()}
 
@@ -157,7 +163,7 @@ class TbgFlipCase(corner_cases.TbgCase):
         for k, (fixed, _, flip, _, _) in enumerate(plan):
             burst, bits, errors = flipped[k]
             assert bits == waveform.bits_per_symbol(entries[k].modulation) * (entries[k].length - control.PREAMBLE_LEN)
-            self.start(burst, entries[k], fixed, flip, start_cycle)
+            self.start(burst, entries[k], fixed, flip, start_cycle, settings[k][3])
             record = departures[k]
             assert record.status == control.DETECTED
             self.read(corner_cases.REG_TBG_BITS, bits, cycle=record.departure + 500)
@@ -212,6 +218,49 @@ def case_tbg_modulations():
     case.read(corner_cases.REG_TBG_BITS, 0)
     case.read(corner_cases.REG_TBG_ERRORS, 0)
     case.read(corner_cases.REG_TBG_STATUS, corner_cases.TBG_REJECTED | (last_ctx << 8), cycle=case.cursor + 2000)
+    case.closing_reads[corner_cases.REG_IRQ_STATUS] = generate.IRQ_FRAME | corner_cases.IRQ_TBG_CHECKED
+
+    # Es/N0 of a burst on a silent input is set by the arithmetic alone.
+    case.unchecked = {"esn0"}
+    case.model_results = False
+    return case
+
+
+# MATCHED FILTERS PAST THEIR OUTPUT RANGE
+# A generated QPSK symbol of TBG_LEVEL L carries L / TBG_PULSE_PEAK (0.95 L) per rail at the on-time
+# output of a unity-gain matched filter, so from L = 34,560 the on-time outputs of select's filter
+# (16-bit samples) and of the loops' filter (16 bits and two fraction bits) pass their range. Between
+# symbols a rail of the raised-cosine response can reach 2.08 times the on-time value (the sum of its
+# magnitudes half a symbol off), so below L = 16,590 no output can pass it, whatever the data.
+FULL_SCALE_INSIDE = 16590
+
+
+def case_tbg_full_scale():
+    """Generated QPSK bursts at every rate whose matched filter outputs pass their range.
+
+    At every rate one burst of level 65,535 and one of 45,000 take the matched filters of select and the
+    loops past their output range on time, or one of 34,000 between symbols, and one of 16,000 stays
+    inside it, at carriers up to 10% of the symbol rate off the plan and up to half a symbol off time.
+    Every burst must be detected, with every LLR sign right in its packet and TBG_ERRORS zero. Arrival,
+    frequency and power are checked on the bursts inside the range only: the specification gives no
+    figure for a burst past it, where select's saturated samples hold the measures.
+    """
+    case = TbgFlipCase("tbg_full_scale", seed=5000, guard=256, noise_rms=0.0)
+    case.write(REG_GUARD, case.guard)
+    # (fixed pattern or None for the PRBS, length, TBG_FLIP, rate, modulation) and (planned offset,
+    # timing, carrier error, TBG_LEVEL); the planned offsets keep a 16 Msym/s carrier 10% off inside its bin
+    plan = [(None, 128, 0, 3, 0), (None, 200, 0, 3, 0), (None, 300, 0, 3, 0),
+            (None, 160, 0, 2, 0), (None, 256, 0, 2, 0), (None, 140, 0, 2, 0),
+            (None, 137, 0, 1, 0), (None, 200, 0, 1, 0), (None, 150, 0, 1, 0),
+            (None, 128, 0, 0, 0), (None, 180, 0, 0, 0), (None, 130, 0, 0, 0)]
+    settings = [(0.0, 0.5, 0.10, 65535), (0.2e6, -0.5, -0.10, 45000), (-0.2e6, 0.2, 0.05, 16000),
+                (0.5e6, -0.3, -0.10, 65535), (-0.4e6, 0.4, 0.10, 34000), (0.3e6, -0.5, 0.10, 16000),
+                (1.0e6, 0.5, -0.10, 65535), (-1.5e6, -0.4, 0.08, 45000), (0.7e6, 0.1, -0.10, 16000),
+                (2.0e6, -0.5, 0.10, 65535), (-2.5e6, 0.3, -0.10, 34000), (1.5e6, 0.5, -0.06, 16000)]
+    case.run_flipped(plan, settings)
+    for k, (_, _, _, level) in enumerate(settings):
+        if level > FULL_SCALE_INSIDE:
+            case.unchecked_bursts[(1, k)] = {"arrival", "freq_error", "power"}
     case.closing_reads[corner_cases.REG_IRQ_STATUS] = generate.IRQ_FRAME | corner_cases.IRQ_TBG_CHECKED
 
     # Es/N0 of a burst on a silent input is set by the arithmetic alone.
@@ -299,6 +348,7 @@ HOST_CASES = {
     "host_time_read": case_host_time_read,
     "tbg_errors": case_tbg_errors,
     "tbg_modulations": case_tbg_modulations,
+    "tbg_full_scale": case_tbg_full_scale,
     "host_loop_gains": case_host_loop_gains,
 }
 generate.CASES.update(HOST_CASES)
