@@ -109,8 +109,10 @@ sample per cycle for pipe ``p``. A context produces two samples per symbol,
 numbered from 0 at its aperture open. Sample ``n`` is the matched-filter
 output (root raised cosine, roll-off 0.2, unity DC gain) taken at tick
 ``open + n x 125 D / 6`` of the input, so a burst whose preamble symbol 0
-is centred on that tick has ``n`` as an on-time sample. The NCO removes the
-planned offset before filtering. The feed runs until ``SEL_FLUSH``
+is centred on that tick has ``n`` as an on-time sample. Each rail is a
+signed 16-bit number in bin units, the filter's sum rounded half up and
+saturated at -32,768 and 32,767. The NCO removes the planned offset before
+filtering. The feed runs until ``SEL_FLUSH``
 samples past the first sample at or after ``close``, and the final sample
 is flagged ``last``. The flush gives the loops the interpolator and Gardner
 samples after the last symbol of a burst that arrives at the late edge. The output of sample ``n``
@@ -401,7 +403,8 @@ through them follows the raised cosine at every lag, with a penalty on the
 stopband. A truncated RRC of this span leaves errors near -45 dB along the
 whole waveform, the fitted one about -52 dB, with the same noise bandwidth.
 The derotated samples and the filter outputs keep two bits below the
-wideband LSB. A sample ends at most one
+wideband LSB. An output rail is a signed 18-bit number, rounded half up and
+saturated at -32,768 and 32,767.75 wideband LSBs. A sample ends at most one
 window, because the output step is longer than a sample. The filter makes
 ``2 x length - 116`` outputs, the number the engine takes, and then stops
 popping. Samples left in the hold are emptied at the release. If the

@@ -1442,21 +1442,27 @@ the case module.
      - Twelve generated QPSK bursts in turn, three at each rate, on lengths
        of 128 to 300 symbols, up to 10% of the symbol rate off their
        planned carrier and up to half a symbol off their tick. At each
-       rate one burst of level 65,535 and one of 45,000 take the on-time
+       rate one burst of level 65,535 and one of 45,000 or 34,000 take the
        outputs of select's matched filter and of the loops' filter past
-       their 16-bit range, by 5.6 and 2.3 dB, or one of 34,000 only the
-       outputs between symbols, and one of 16,000 stays inside it: a
-       rail of the raised-cosine response reaches at most 2.08 times its
-       on-time value, 0.95 of the level. Every burst must be detected,
-       with the PRBS in its packet, ``TBG_BITS`` the payload bits and
-       ``TBG_ERRORS`` zero. Arrival, frequency and power are checked on
-       the four bursts of 16,000 alone, because the specification gives
-       no figure past the range (``weak_full_scale_measures``). On a copy
-       of the tree whose filters let positive outputs up to four times
-       the range wrap instead of saturating, the 65,535 bursts at 16, 8
-       and 2 Msym/s and the 34,000 burst at 2 Msym/s are missed and the
-       other four past the range end with 47 to 183 in ``TBG_ERRORS``, so
-       the case fails; the bursts of 16,000 are checked as on the design.
+       their range (Unit interfaces, Select outputs and Loops), and one of
+       10,000 stays inside it. A QPSK rail reaches 0.95 of the level on
+       time in the symbol's own phase, up to the square root of two
+       times that at select, which filters at the planned carrier, and up
+       to 2.08 times the on-time value between symbols, so no output can
+       pass the range below a level of 11,730. At 65,535 the generator's
+       own 18-bit saturation also cuts the highest peaks. Every burst must
+       be detected, with the PRBS in its packet, ``TBG_BITS`` the payload
+       bits and ``TBG_ERRORS`` zero. Arrival, frequency and power are
+       checked on the four bursts of 10,000 alone, because the
+       specification gives no figure past the range.
+       ``tbg_full_scale_measures`` (outside CI) checks them on every
+       burst and fails (a known issue). ``make test-tbg_full_scale`` on a
+       copy of the tree whose matched filter module (``jh_select_rrc``,
+       which select and the loops both use) saturates its positive outputs
+       above ``2 ** (OUT_W + 1) - 1`` instead of ``2 ** (OUT_W - 1) - 1``,
+       a deliberate test bug applied to the copy alone, misses the 65,535 bursts at 16, 8 and 2 Msym/s and the
+       34,000 burst at 2 Msym/s, and the other four bursts past the range
+       end with 47 to 183 in ``TBG_ERRORS``, so the case fails.
    * - ``host_loop_gains``
      - The 18 ``LOOP_GAINS`` rows read their reset values from the
        specification's table, then a pattern written with the reserved

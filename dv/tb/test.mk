@@ -158,7 +158,8 @@ MEASURE_DETECTION_16qam := $(filter detection_16qam_%,$(TB_GENERATED_CASES))
 MEASURE_FLOOR_WIDE := $(filter symbol_floor_wide_%,$(TB_GENERATED_CASES))
 MEASURE_FLOOR_SEARCH := $(filter symbol_floor_search_%,$(TB_GENERATED_CASES))
 TB_OUTSIDE_CI := $(filter accuracy_%_128 accuracy_%_512 accuracy_%_4096 throughput_%_4096,$(TB_GENERATED_CASES)) \
-	$(MEASURE_DETECTION_8psk) $(MEASURE_DETECTION_16qam) $(MEASURE_FLOOR_WIDE) $(MEASURE_FLOOR_SEARCH)
+	$(MEASURE_DETECTION_8psk) $(MEASURE_DETECTION_16qam) $(MEASURE_FLOOR_WIDE) $(MEASURE_FLOOR_SEARCH) \
+	$(filter tbg_full_scale_measures,$(TB_GENERATED_CASES))
 TESTS := $(filter-out $(TB_OUTSIDE_CI),$(TESTS))
 
 # $(1) group, $(2) its tests; the group fails if any of them did not pass

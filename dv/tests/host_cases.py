@@ -227,25 +227,28 @@ def case_tbg_modulations():
 
 
 # MATCHED FILTERS PAST THEIR OUTPUT RANGE
-# A generated QPSK symbol of TBG_LEVEL L carries L / TBG_PULSE_PEAK (0.95 L) per rail at the on-time
-# output of a unity-gain matched filter, so from L = 34,560 the on-time outputs of select's filter
-# (16-bit samples) and of the loops' filter (16 bits and two fraction bits) pass their range. Between
-# symbols a rail of the raised-cosine response can reach 2.08 times the on-time value (the sum of its
-# magnitudes half a symbol off), so below L = 16,590 no output can pass it, whatever the data.
-FULL_SCALE_INSIDE = 16590
+# A generated QPSK symbol of TBG_LEVEL L reaches 0.95 L per rail (L / TBG_PULSE_PEAK) at the on-time
+# output of a unity-gain matched filter in the symbol's own phase, so from L = 34,560 the on-time
+# outputs of select's filter (16-bit samples) and of the loops' filter (16 bits and two fraction bits)
+# pass their range. Select filters at the planned carrier, where the carrier error turns the symbols
+# and a rail can carry sqrt(2) times that, and between symbols a rail of the raised-cosine response
+# reaches up to 2.08 times its on-time value (the sum of its magnitudes half a symbol off). Below
+# L = 11,730 no output of either filter can pass the range, whatever the data and the phase.
+FULL_SCALE_INSIDE = 11730
 
 
-def case_tbg_full_scale():
+def case_tbg_full_scale(measures=False):
     """Generated QPSK bursts at every rate whose matched filter outputs pass their range.
 
-    At every rate one burst of level 65,535 and one of 45,000 take the matched filters of select and the
-    loops past their output range on time, or one of 34,000 between symbols, and one of 16,000 stays
-    inside it, at carriers up to 10% of the symbol rate off the plan and up to half a symbol off time.
-    Every burst must be detected, with every LLR sign right in its packet and TBG_ERRORS zero. Arrival,
-    frequency and power are checked on the bursts inside the range only: the specification gives no
-    figure for a burst past it, where select's saturated samples hold the measures.
+    At every rate one burst of level 65,535 and one of 45,000 or 34,000 take the outputs of select's
+    filter and the loops' past their range, and one of 10,000 stays inside it, at carriers up to 10% of
+    the symbol rate off the plan and up to half a symbol off time. Every burst must be detected, with
+    every LLR sign right in its packet and TBG_ERRORS zero. Arrival, frequency and power are checked on
+    the bursts inside the range only, because the specification gives no figure for a burst past it.
+    With measures set they are checked on every burst, at the tolerances of a burst inside the range.
     """
-    case = TbgFlipCase("tbg_full_scale", seed=5000, guard=256, noise_rms=0.0)
+    case = TbgFlipCase("tbg_full_scale_measures" if measures else "tbg_full_scale", seed=5000, guard=256,
+                       noise_rms=0.0)
     case.write(REG_GUARD, case.guard)
     # (fixed pattern or None for the PRBS, length, TBG_FLIP, rate, modulation) and (planned offset,
     # timing, carrier error, TBG_LEVEL); the planned offsets keep a 16 Msym/s carrier 10% off inside its bin
@@ -253,13 +256,13 @@ def case_tbg_full_scale():
             (None, 160, 0, 2, 0), (None, 256, 0, 2, 0), (None, 140, 0, 2, 0),
             (None, 137, 0, 1, 0), (None, 200, 0, 1, 0), (None, 150, 0, 1, 0),
             (None, 128, 0, 0, 0), (None, 180, 0, 0, 0), (None, 130, 0, 0, 0)]
-    settings = [(0.0, 0.5, 0.10, 65535), (0.2e6, -0.5, -0.10, 45000), (-0.2e6, 0.2, 0.05, 16000),
-                (0.5e6, -0.3, -0.10, 65535), (-0.4e6, 0.4, 0.10, 34000), (0.3e6, -0.5, 0.10, 16000),
-                (1.0e6, 0.5, -0.10, 65535), (-1.5e6, -0.4, 0.08, 45000), (0.7e6, 0.1, -0.10, 16000),
-                (2.0e6, -0.5, 0.10, 65535), (-2.5e6, 0.3, -0.10, 34000), (1.5e6, 0.5, -0.06, 16000)]
+    settings = [(0.0, 0.5, 0.10, 65535), (0.2e6, -0.5, -0.10, 45000), (-0.2e6, 0.2, 0.05, 10000),
+                (0.5e6, -0.3, -0.10, 65535), (-0.4e6, 0.4, 0.10, 34000), (0.3e6, -0.5, 0.10, 10000),
+                (1.0e6, 0.5, -0.10, 65535), (-1.5e6, -0.4, 0.08, 45000), (0.7e6, 0.1, -0.10, 10000),
+                (2.0e6, -0.5, 0.10, 65535), (-2.5e6, 0.3, -0.10, 34000), (1.5e6, 0.5, -0.06, 10000)]
     case.run_flipped(plan, settings)
     for k, (_, _, _, level) in enumerate(settings):
-        if level > FULL_SCALE_INSIDE:
+        if level > FULL_SCALE_INSIDE and not measures:
             case.unchecked_bursts[(1, k)] = {"arrival", "freq_error", "power"}
     case.closing_reads[corner_cases.REG_IRQ_STATUS] = generate.IRQ_FRAME | corner_cases.IRQ_TBG_CHECKED
 
@@ -349,6 +352,7 @@ HOST_CASES = {
     "tbg_errors": case_tbg_errors,
     "tbg_modulations": case_tbg_modulations,
     "tbg_full_scale": case_tbg_full_scale,
+    "tbg_full_scale_measures": lambda: case_tbg_full_scale(measures=True),
     "host_loop_gains": case_host_loop_gains,
 }
 generate.CASES.update(HOST_CASES)
