@@ -1448,10 +1448,11 @@ the case module.
        10,000 stays inside it. A QPSK rail reaches 0.95 of the level on
        time in the symbol's own phase, up to the square root of two
        times that at select, which filters at the planned carrier, and up
-       to 2.08 times the on-time value between symbols, so no output can
-       pass the range below a level of 11,730. At 65,535 the generator's
-       own 18-bit saturation also cuts the highest peaks. Every burst must
-       be detected, with the PRBS in its packet, ``TBG_BITS`` the payload
+       to 2.08 times the on-time value between symbols, so with the
+       generator's pulse and select's taps no output can pass the range
+       below a level of about 11,700. At 65,535 the generator's own
+       18-bit saturation also cuts the highest peaks. Every burst must be
+       detected, with the PRBS in its packet, ``TBG_BITS`` the payload
        bits and ``TBG_ERRORS`` zero. Arrival, frequency and power are
        checked on the four bursts of 10,000 alone, because the
        specification gives no figure past the range.
@@ -1460,9 +1461,10 @@ the case module.
        copy of the tree whose matched filter module (``jh_select_rrc``,
        which select and the loops both use) saturates its positive outputs
        above ``2 ** (OUT_W + 1) - 1`` instead of ``2 ** (OUT_W - 1) - 1``,
-       a deliberate test bug applied to the copy alone, misses the 65,535 bursts at 16, 8 and 2 Msym/s and the
-       34,000 burst at 2 Msym/s, and the other four bursts past the range
-       end with 47 to 183 in ``TBG_ERRORS``, so the case fails.
+       a deliberate test bug applied to the copy alone, misses the 65,535
+       bursts at 16, 8 and 2 Msym/s and the 34,000 burst at 2 Msym/s, and
+       the other four bursts past the range end with 47 to 183 in
+       ``TBG_ERRORS``, so the case fails.
    * - ``host_loop_gains``
      - The 18 ``LOOP_GAINS`` rows read their reset values from the
        specification's table, then a pattern written with the reserved

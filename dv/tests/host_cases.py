@@ -228,13 +228,14 @@ def case_tbg_modulations():
 
 # MATCHED FILTERS PAST THEIR OUTPUT RANGE
 # A generated QPSK symbol of TBG_LEVEL L reaches 0.95 L per rail (L / TBG_PULSE_PEAK) at the on-time
-# output of a unity-gain matched filter in the symbol's own phase, so from L = 34,560 the on-time
+# output of a unity-gain matched filter in the symbol's own phase, so from about L = 34,560 the on-time
 # outputs of select's filter (16-bit samples) and of the loops' filter (16 bits and two fraction bits)
 # pass their range. Select filters at the planned carrier, where the carrier error turns the symbols
 # and a rail can carry sqrt(2) times that, and between symbols a rail of the raised-cosine response
-# reaches up to 2.08 times its on-time value (the sum of its magnitudes half a symbol off). Below
-# L = 11,730 no output of either filter can pass the range, whatever the data and the phase.
-FULL_SCALE_INSIDE = 11730
+# reaches up to 2.08 times its on-time value (the sum of its magnitudes half a symbol off). With the
+# generator's pulse on its grid and select's taps, below about L = 11,700 no output of either filter
+# can pass the range, whatever the data and the phase.
+FULL_SCALE_INSIDE = 11700
 
 
 def case_tbg_full_scale(measures=False):
