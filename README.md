@@ -173,29 +173,25 @@ preamble and equiprobable unknown data of the burst's modulation).
 | LLR scale: the max-log ratio over the burst's noise estimate (specification, Modulations), held within 15% at Es/N0 8 dB | QPSK 1.058 and 1.060 of the ratio with the channel's N0, 8PSK 0.972 to 0.985; 16QAM missed, 0.784 to 0.811 (`llr_scale`, a known issue). On bursts that keep the sent carrier phase the LLRs follow the ratio less the gain loop's settle point: over 80 bursts of each modulation those read 1.003 (QPSK), 1.015 (8PSK) and 0.959 (16QAM). The shortfall comes from the bursts that lose the carrier phase for part of the burst at this Es/N0 (8PSK 37 and 16QAM 23 of 80, QPSK none), whose LLRs are true to the wrong symbols and for which no figure is given; pooled over all 80, 8PSK b2 reads 0.795 and 16QAM 0.846 to 0.854 (`llr_scale_wide`, outside CI, a known issue) | `make test-llr_scale`, `make test-llr_scale_wide` |
 | Record departure depends on the plan alone | every departure cycle and context number equal the control model's in every top-level case that ran with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: `capacity_min`, `capacity_min_guard` (1,260 ticks of guard) and `capacity_short` (1,261 ticks, two no-free-context records) pass | `make test-capacity_min` |
-| Test list | one `.ci/run` on a clean clone of 63d5d1b, this revision before the shared drawer of the floor families outside CI, the search list's labels and the README's last edits: 179 passed and 10 failed as known issues (`loops_floor`, `loops_floor_16qam`, `loops_floor_reset_rows`, `loops_gain_settle`, `symbol_floor`, `symbol_floor_close`, `throughput_16qam_128`, `accuracy_8psk_240`, `accuracy_16qam_240`, `llr_scale`), and the run passed | `make test` |
+| Test list | one `.ci/run` on a clean clone of 874cf6f: 180 passed and 10 failed as known issues (`loops_floor`, `loops_floor_16qam`, `loops_floor_reset_rows`, `loops_gain_settle`, `symbol_floor`, `symbol_floor_close`, `throughput_16qam_128`, `accuracy_8psk_240`, `accuracy_16qam_240`, `llr_scale`), and the run passed | `make test` |
 | Control proofs | `context_once` (depth 24) and `atomic_swap` (16) with all four rate codes, `record_order` (20, rate codes 0 and 3), each with the arm queues, the record store and the drain-time release, and the unbounded soft-bit reader proof, whose bursts take 2, 3 and 4 bits per symbol at every length up to 4,096 symbols (1 to 16 pages), pass | `make formal` |
-| Line and branch coverage of 90%, with the test plan's cover points | lines 98.6%, branches 98.4%; all 68 cover points hit over 127 passing top-level cases, among them every modulation in the loops' slicer and detectors, the demapper, the packing, the reservation and the generator, and all 18 gain-table rows | `make coverage` |
+| Line and branch coverage of 90%, with the test plan's cover points | lines 98.6%, branches 98.4%; all 68 cover points hit over 128 passing top-level cases, among them every modulation in the loops' slicer and detectors, the demapper, the packing, the reservation and the generator, and all 18 gain-table rows | `make coverage` |
 | One-line faults caught, proved equivalent or waived (at most two) | 48 distinct faults in 49 rows (`M09` and `M37` are one fault): 39 killed, 7 proved equivalent (`M05`, `M16`, `M21`, `M39`, `M49`, `M58`, `M59`, by `make mutants-eqy` on the files as they stand, their hashes checked in CI), 2 waived (`M30`, `M41`), no survivor. `M20`, `M21`, `M25` and `M30` came back with their own faults after leaving the table while they survived, and `M44` to `M59` were drawn from the lines of 8PSK and 16QAM (`dv/mutants/README.rst`) | `make mutants` |
 | 333 MHz in ASAP7 | missed. The whole build after 8PSK and 16QAM misses by 72.8 ps on ideal clocks before repair over 47 endpoints and meets the clock with 81 ps by the synthesis layout estimate (4,911,851 cells); release 1.0 missed by 146.8 ps. Alone: loops -159.3 ps (layout estimate +20 ps) on interpolator and loop-filter paths, generator +252.1 ps (+406 ps), demapper +125.0 ps (+4 ps), soft-bit buffer +335.0 ps (see `tools/README.rst`) | `make synth`, `make synth-unit` |
 | Layout with no negative setup or hold slack at both corners, every net routed, no DRC, routed netlist equal to the RTL, reset from unknown state | met for the units whose RTL this round changed, each on the revision its row names with the RTL of this one: host, tbg, front, plan, out (128 of 1,024 pages, hold at WC met by 30.1 ps) and report; demap and loops (one pipe of eight) as laid out after 8PSK and 16QAM. On earlier revisions the other units were laid out, select, sob and hold at one pipe (see `tools/README.rst`): met for select, hold and acq, and the equivalence checks of chan and sob gave no answer within their budgets. The search changed since and was not laid out again, and the top and its reset synchronizers were never laid out | `make pnr-unit` |
 | One top-level test on the synthesized netlist, from unknown state | `rate3` passed on the netlist of the top at one pipe of eight contexts (`PIPES=1`) on this revision (synthesis 100 s, simulation 190 s); `swap` passed on release 1.0 and was not run again | `make gl-top` |
 
 The test, coverage, proof and mutant figures come from that `.ci/run`, on a
-clean clone with an empty HOME on an otherwise idle eight-core machine. It
-took 32.7 minutes of wall time and 218.6 minutes of processor time (proofs
-52.1, top-level cases 81.4, mutant rows 39.5, unit coverage builds 21.9),
+clean clone with an empty HOME on an eight-core machine that also built and
+ran one copy of the testbench during it. It took 31.8 minutes of wall time and 214.3 minutes of processor time (proofs
+51.8, top-level cases 81.3, mutant rows 37.8, unit coverage builds 21.7),
 over the 150 minutes that a two-core machine needs to finish inside CI's
 limit (`ci_processor_time`). The proofs, which this round did not change,
-took 52.1 minutes of processor time and 32.7 of wall time, against 24.9
-and 15.0 on f7db0e8, so the machine ran about half as fast in this run;
-the cause was not found. A second run on e1400f0 also passed, in 32.8
-minutes of wall time and 224.9 of processor time (proofs 53.8), with the
-same test results. After e1400f0 the short-burst family moved into the
-one case table and the LLR judge's split took one test for both groups;
-the generated-case list, a short shard's samples and the split that
-`llr_scale` prints are the same as before, checked alone, and no CI run
-was made on them. The details are in `doc/verification.rst` and
+took 51.8 minutes of processor time against 24.9 on f7db0e8, so the
+machine ran about half as fast as it did then; the cause was not found.
+After 874cf6f only notes changed: the comments and documents of
+`tbg_full_scale`, whose generated files are the same as in that run, and
+these figures. The details are in `doc/verification.rst` and
 `dv/mutants/README.rst`.
 
 ## Releases
