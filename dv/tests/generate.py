@@ -306,8 +306,8 @@ class Case:
             for r in records:
                 m = r.measurement if r.status == control.DETECTED else {}
                 values = []
+                unchecked = self.unchecked | self.unchecked_bursts.get((r.frame, r.index), set())
                 for field in ("arrival", "freq_error", "power", "esn0"):
-                    unchecked = self.unchecked | self.unchecked_bursts.get((r.frame, r.index), set())
                     values.append("x" if m and field in unchecked else str(m.get(field, 0)))
                 f.write("%d %d %d %d %d %s %d\n" % (r.departure, r.frame, r.index, r.status, r.dropped,
                                                      " ".join(values), r.ctx))
