@@ -183,9 +183,9 @@ preamble and equiprobable unknown data of the burst's modulation).
 
 The test, coverage, proof and mutant figures come from that `.ci/run`, on a
 clean clone with an empty HOME on an eight-core machine that also built and
-ran one copy of the testbench during it. It took 31.8 minutes of wall time and 214.3 minutes of processor time (proofs
-51.8, top-level cases 81.3, mutant rows 37.8, unit coverage builds 21.7),
-over the 150 minutes that a two-core machine needs to finish inside CI's
+ran one copy of the testbench during it. It took 31.8 minutes of wall time
+and 214.3 minutes of processor time (proofs 51.8, top-level cases 81.3,
+mutant rows 37.8, unit coverage builds 21.7), over the 150 minutes that a two-core machine needs to finish inside CI's
 limit (`ci_processor_time`). The proofs, which this round did not change,
 took 51.8 minutes of processor time against 24.9 on f7db0e8, so the
 machine ran about half as fast as it did then; the cause was not found.
