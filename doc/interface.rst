@@ -553,9 +553,13 @@ a complex tone of amplitude 2,048 ADC steps through a 0 dB amplifier. For
 a burst without noise whose samples stay inside the ADC's range it is
 within 0.5 dB of that power, and for a burst at Es/N0 20 dB within 1 dB.
 These figures apply at every rate and modulation, over RMS levels of 100
-to 900 ADC steps (-26.2 to -7.1 dB) without noise (make
-test-symbol_floor) and 33 to 165 steps (-35.9 to -21.9 dB) at Es/N0 20 dB
-(make test-drain_worst_r0 to test-drain_worst_r3, make test-throughput).
+to 900 steps both at the ADC and after the front (Signal levels and
+measurements) without noise (make test-symbol_floor), and of 33 to 165
+steps both at the ADC and after the front at Es/N0 20 dB (make
+test-drain_worst_r0 to test-drain_worst_r3, make test-throughput). At
+``GAIN_REF`` 512 these are -26.2 to -7.1 dB and -35.9 to -21.9 dB. The
+tests named run at ``GAIN_REF`` 512 with the amplifier at 0 dB, where the
+level at the ADC and the level after the front are the same.
 
 ``esn0`` is measured over the data symbols ``y`` with their decisions
 ``d``, the nearest points of the burst's modulation at unit mean energy.
@@ -755,17 +759,18 @@ and ``-1`` when it is one. The default is ``0xF63035966FCBD51F``. Transmit
 and receive pulses are root raised cosine with roll-off 0.2.
 
 The loops' data symbols have an error floor of their own. On a noiseless
-QPSK burst at any rate, of 100 to 900 ADC steps, up to 10% of the symbol
-rate off its planned carrier and up to half a symbol off its scheduled
-time, the MER of the data symbols that leave the loops, against the
-transmitted symbols over the whole burst, must be at least 45 dB (make
-test-symbol_floor). The same error bounds the ``esn0`` field of a record
-(Records).
+QPSK burst at any rate, of RMS levels of 100 to 900 steps both at the ADC
+and after the front, up to 10% of the symbol rate off its planned carrier
+and up to half a symbol off its scheduled time, the MER of the data
+symbols that leave the loops, against the transmitted symbols over the
+whole burst, must be at least 45 dB (make test-symbol_floor). The same
+error bounds the ``esn0`` field of a record (Records).
 
-This revision misses the floor. It is listed at 29 dB over the same range,
-a figure that rests on measurement of noiseless bursts over the range and
-not on a proof (make test-symbol_floor_short, make
-test-symbol_floor_wide).
+This revision misses the floor. It is listed at 29 dB over the same range
+of 100 to 900 steps both at the ADC and after the front, a figure that
+rests on measurement of noiseless bursts at ``GAIN_REF`` 512 with the
+amplifier at 0 dB, where the two levels are the same, and not on a proof
+(make test-symbol_floor_short, make test-symbol_floor_wide).
 
 The floor holds with ``LOOP_MISC`` and ``LOOP_GAINS`` at their reset
 values. The loops apply other values of these registers as described, but

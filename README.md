@@ -169,7 +169,7 @@ preamble and equiprobable unknown data of the burst's modulation).
 | Accuracy: arrival and frequency RMS at most 1.25 times the model's | QPSK: 1.082 and 0.977 at 128 symbols, 1.080 and 1.016 at 240, 1.115 and 1.061 at 512, 1.129 and 0.693 at 4,096 (run again this round on the case's present bursts; 1.133 and 26.0 on its bursts before); 8PSK: 1.054 and 1.040, 1.115 and 1.173, 1.098 and 1.188, 1.046 and 1.028; 16QAM: 1.113 and 1.065, 1.090 and 1.002, 1.072 and 1.036, missed at 4,096 (1.135 and 5.90) | `make test-accuracy-qpsk`, `make test-accuracy-8psk`, `make test-accuracy-16qam` (240 symbols: `accuracy`, `accuracy_8psk_240`, `accuracy_16qam_240` in `make test`) |
 | The model within 2 times its Cramér-Rao bound at Es/N0 10 dB | arrival within 1.20 everywhere; frequency: QPSK 1.311, 1.682 and 1.575 at 128, 240 and 512 symbols, missed at 4,096 (55.9 on the present bursts, from one burst that block and model both lose, and 3.31 on the bursts before); 8PSK 1.836 at 128, missed from 240 on (3.03, 10.3, 6.33); 16QAM 1.695 at 128, missed from 240 on (2.84, 7.36, 13.4) | as above |
 | Throughput: 32 bins of back-to-back 16 Msym/s bursts, no symbol lost, MER within 0.2 dB of the model at 20 dB | every packet complete in every case. QPSK: 19.719 dB against the model's 19.767 dB at 240 symbols, and 19.875 against 19.873 at 4,096 on an earlier revision of this round; 8PSK: 19.263 against 19.306 at 128 symbols, 19.895 against 19.898 at 4,096; 16QAM: 19.201 against 19.246 at 128, 19.851 against 19.867 at 4,096. At 128 symbols the next burst on a carrier can overlap a burst's last symbol, which the plan allows, so these cases hold the hard decisions to the model's on the same samples: 8PSK gets the same 10 of 36,864 wrong as the model and passes, 16QAM 31 of 49,152 against the model's 30, one of them wrong in the block alone (`throughput_16qam_128`, a known issue) | `make test-throughput`, `make test-throughput_long`, `make test-throughput-8psk`, `make test-throughput-16qam` |
-| The loops' symbol floor of 45 dB MER on noiseless bursts at every rate, 100 to 900 ADC steps, offsets to 10% and timing to half a symbol (specification, Signal levels and measurements) | missed; listed at 29 dB over the whole range, a figure that rests on measurement and not on a proof. The lowest of 6,615 noiseless QPSK bursts measured over the range is 31.85 dB (a 149-symbol 4 Msym/s burst, in a draw of 1,600 bursts of 128 to 160 symbols at babd33d), and fits to the low tail of the 3,200 bursts of 128 to 160 symbols on this revision give 1.5e-6 to 9.5e-6 per burst under 29 dB, an extrapolation and not a bound. By set: 128 to 160 symbols, 3,105 of 3,200 under 45 dB, 32.25 dB at worst, 40.49 on average (`symbol_floor_short`); the whole range, 1,154 of 1,504 under 45 dB, 34.13 at worst, 42.62 on average, 38.79 at worst over 768 symbols (`symbol_floor_wide`); variants of its lowest bursts, 33.49 at worst (`symbol_floor_search`); a 204-symbol 16 Msym/s burst beside a burst two bins away, 34.30 (`symbol_floor_close`, in the test list); 32 bursts of 192 to 512 symbols, 37.50 at worst (`symbol_floor`, in the test list). The loss is the loops' timing, which locks early over the whole burst; it is largest at 128 to 255 symbols at every rate and moves mostly with each burst's data and carrier phase. On the loop engine alone 5 of 8 bursts read under 45 dB after symbol 150, 42.25 to 46.15 dB (`loops_floor`), and 1 of 8, 44.81 to 49.19 dB, with the reset gain rows (`loops_floor_reset_rows`), and the timing path's arithmetic is ruled out as the cause | `make test-symbol_floor_short`, `make test-symbol_floor_wide`, `make test-symbol_floor_search`, `make test-symbol_floor_close`, `make test-symbol_floor`, `make test-loops_floor`, `make test-loops_floor_reset_rows`, `make loops-timing-bisect` |
+| The loops' symbol floor of 45 dB MER on noiseless bursts at every rate, RMS levels of 100 to 900 steps both at the ADC and after the front, offsets to 10% and timing to half a symbol (specification, Signal levels and measurements) | missed; listed at 29 dB over the whole range, a figure that rests on measurement at `GAIN_REF` 512 with the amplifier at 0 dB, where the two levels are the same, and not on a proof. The lowest of 6,615 noiseless QPSK bursts measured over the range is 31.85 dB (a 149-symbol 4 Msym/s burst, in a draw of 1,600 bursts of 128 to 160 symbols at babd33d), and fits to the low tail of the 3,200 bursts of 128 to 160 symbols on this revision give 1.5e-6 to 9.5e-6 per burst under 29 dB, an extrapolation and not a bound. By set: 128 to 160 symbols, 3,105 of 3,200 under 45 dB, 32.25 dB at worst, 40.49 on average (`symbol_floor_short`); the whole range, 1,154 of 1,504 under 45 dB, 34.13 at worst, 42.62 on average, 38.79 at worst over 768 symbols (`symbol_floor_wide`); variants of its lowest bursts, 33.49 at worst (`symbol_floor_search`); a 204-symbol 16 Msym/s burst beside a burst two bins away, 34.30 (`symbol_floor_close`, in the test list); 32 bursts of 192 to 512 symbols, 37.50 at worst (`symbol_floor`, in the test list). The loss is the loops' timing, which locks early over the whole burst; it is largest at 128 to 255 symbols at every rate and moves mostly with each burst's data and carrier phase. On the loop engine alone 5 of 8 bursts read under 45 dB after symbol 150, 42.25 to 46.15 dB (`loops_floor`), and 1 of 8, 44.81 to 49.19 dB, with the reset gain rows (`loops_floor_reset_rows`), and the timing path's arithmetic is ruled out as the cause | `make test-symbol_floor_short`, `make test-symbol_floor_wide`, `make test-symbol_floor_search`, `make test-symbol_floor_close`, `make test-symbol_floor`, `make test-loops_floor`, `make test-loops_floor_reset_rows`, `make loops-timing-bisect` |
 | LLR scale: the max-log ratio over the burst's noise estimate (specification, Modulations), held within 15% at Es/N0 8 dB | QPSK 1.058 and 1.060 of the ratio with the channel's N0, 8PSK 0.972 to 0.985; 16QAM missed, 0.784 to 0.811 (`llr_scale`, a known issue). On bursts that keep the sent carrier phase the LLRs follow the ratio less the gain loop's settle point: over 80 bursts of each modulation those read 1.003 (QPSK), 1.015 (8PSK) and 0.959 (16QAM). The shortfall comes from the bursts that lose the carrier phase for part of the burst at this Es/N0 (8PSK 37 and 16QAM 23 of 80, QPSK none), whose LLRs are true to the wrong symbols and for which no figure is given; pooled over all 80, 8PSK b2 reads 0.795 and 16QAM 0.846 to 0.854 (`llr_scale_wide`, outside CI, a known issue) | `make test-llr_scale`, `make test-llr_scale_wide` |
 | Record departure depends on the plan alone | every departure cycle and context number equal the control model's in every top-level case that ran with the record sink always ready | `make test` |
 | Capacity at the shortest legal length (128 symbols) at 16 Msym/s on 32 bins | met: `capacity_min`, `capacity_min_guard` (1,260 ticks of guard) and `capacity_short` (1,261 ticks, two no-free-context records) pass | `make test-capacity_min` |
