@@ -190,8 +190,10 @@ limit (`ci_processor_time`). The proofs, which this round did not change,
 took 51.8 minutes of processor time against 24.9 on f7db0e8, so the
 machine ran about half as fast as it did then; the cause was not found.
 After 874cf6f only notes changed: the comments and documents of
-`tbg_full_scale`, whose generated files are the same as in that run, and
-these figures. The details are in `doc/verification.rst` and
+`tbg_full_scale`, whose generated files are the same as in that run, these
+figures, and the specification's statement of the levels, both at the ADC
+and after the front, over which the record's power figures and the loops'
+symbol floor apply. The details are in `doc/verification.rst` and
 `dv/mutants/README.rst`.
 
 ## Releases
